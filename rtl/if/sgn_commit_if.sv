@@ -1,0 +1,31 @@
+// Committed context changes from the shadow FIFOs to the calendar.
+interface sgn_commit_if;
+  import sgn_pkg::*;
+
+  logic valid;
+  logic ready;
+  commit_op_e op;
+  logic [PORT_W-1:0] port;
+  logic [LOCAL_W-1:0] local_index;
+  logic [FRAME_W-1:0] list_frame;
+  logic fixed_like;  // fixed or non-reporting: due events go to MAP_DUE_FIXED
+  logic [SI_W-1:0] si_max;
+  logic [SI_W-1:0] offset;
+  logic [RANGE_W-1:0] range;
+  logic [BYTES_W-1:0] booking;  // guaranteed bytes booked per placement, overheads included
+
+  logic done;  // one pulse per accepted commit, in order
+
+  modport source(
+      output valid, op, port, local_index, list_frame, fixed_like, si_max, offset, range, booking,
+      input ready, done
+  );
+  modport sink(
+      input valid, op, port, local_index, list_frame, fixed_like, si_max, offset, range, booking,
+      output ready, done
+  );
+  modport monitor(
+      input valid, op, port, local_index, list_frame, fixed_like, si_max, offset, range, booking,
+      input ready, done
+  );
+endinterface

@@ -1,0 +1,20 @@
+// Statistics events into the ordered queue in front of the statistics banks.
+interface sgn_stat_if;
+  import sgn_pkg::*;
+
+  logic valid;
+  logic ready;
+  stat_kind_e kind;
+  logic [PORT_W-1:0] port;
+  logic [LOCAL_W-1:0] local_index;
+  logic [BYTES_W-1:0] bytes;  // granted or used bytes
+  logic [BYTES_W-1:0] idle_bytes;
+
+  // STAT_READ answers in queue order.
+  logic rsp_valid;
+  stat_word_t rsp_data;
+
+  modport source(output valid, kind, port, local_index, bytes, idle_bytes, input ready, rsp_valid, rsp_data);
+  modport sink(input valid, kind, port, local_index, bytes, idle_bytes, output ready, rsp_valid, rsp_data);
+  modport monitor(input valid, kind, port, local_index, bytes, idle_bytes, ready, rsp_valid, rsp_data);
+endinterface

@@ -1,0 +1,26 @@
+rtl/sgn_pkg.sv
+rtl/if/sgn_cfg_if.sv
+rtl/if/sgn_tick_if.sv
+rtl/if/sgn_ctx_if.sv
+rtl/if/sgn_commit_if.sv
+rtl/if/sgn_insert_if.sv
+rtl/if/sgn_walk_if.sv
+rtl/if/sgn_bitmap_if.sv
+rtl/if/sgn_ffs_if.sv
+rtl/if/sgn_alloc_if.sv
+rtl/if/sgn_job_if.sv
+rtl/if/sgn_stat_if.sv
+rtl/if/sgn_err_if.sv
+rtl/if/sgn_csr_if.sv
+rtl/sgn_ram_sp.sv
+rtl/sgn_ram_1r1w.sv
+rtl/sgn_clock_gate.sv
+rtl/sgn_regs.sv
+rtl/sgn_ctx.sv
+rtl/sgn_seq.sv
+rtl/sgn_cal.sv
+rtl/sgn_rpt.sv
+rtl/sgn_gtd.sv
+rtl/sgn_grant.sv
+rtl/sgn_stat.sv
+rtl/sgn_top.sv

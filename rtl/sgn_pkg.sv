@@ -1,0 +1,314 @@
+// Sizes, records, register map and shared helpers of Seginus-DBA.
+package sgn_pkg;
+
+  // SIZES
+  // The formal build shrinks the block to 2 ports, 8 Alloc-IDs and an 8-slot wheel.
+`ifdef SGN_SMALL
+  localparam int unsigned NUM_PORTS = 2;
+  localparam int unsigned ALLOCS_PER_PORT = 4;
+  localparam int unsigned WHEEL_SLOTS = 8;
+  localparam int unsigned MAX_RECORDS = 4;
+  localparam int unsigned NUM_ONUS = 8;
+  localparam int unsigned SHADOW_DEPTH = 4;
+  localparam int unsigned INSERT_QUEUE_DEPTH = 16;
+  localparam int unsigned STAT_QUEUE_DEPTH = 16;
+`else
+  localparam int unsigned NUM_PORTS = 8;
+  localparam int unsigned ALLOCS_PER_PORT = 512;
+  localparam int unsigned WHEEL_SLOTS = 1024;
+  localparam int unsigned MAX_RECORDS = 512;
+  localparam int unsigned NUM_ONUS = 1024;
+  localparam int unsigned SHADOW_DEPTH = 16;
+  localparam int unsigned INSERT_QUEUE_DEPTH = 1024;
+  localparam int unsigned STAT_QUEUE_DEPTH = 512;
+`endif
+
+  localparam int unsigned NUM_ALLOCS = NUM_PORTS * ALLOCS_PER_PORT;
+  localparam int unsigned PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam int unsigned LOCAL_W = $clog2(ALLOCS_PER_PORT);
+  localparam int unsigned ALLOC_W = 12;  // Alloc-ID as seen at the ports, {port, local}
+  localparam int unsigned SLOT_W = $clog2(WHEEL_SLOTS);
+  localparam int unsigned RECORD_IDX_W = $clog2(MAX_RECORDS);
+  localparam int unsigned RECORD_CNT_W = RECORD_IDX_W + 1;
+  localparam int unsigned ONU_W = 10;
+  localparam int unsigned ONU_IDX_W = $clog2(NUM_ONUS);
+  localparam int unsigned SHADOW_CNT_W = $clog2(SHADOW_DEPTH) + 1;
+
+  localparam int unsigned BYTES_W = 18;  // frame capacity up to 155,520 bytes
+  localparam int unsigned REPORT_W = 24;  // queue report, saturating
+  localparam int unsigned FRAME_W = 16;
+  localparam int unsigned SI_W = 11;  // SImax and SImin, 1 to 1,024 frames
+  localparam int unsigned RANGE_W = 3;
+  localparam int unsigned WEIGHT_W = 8;
+  localparam int unsigned PROFILE_W = 2;
+  localparam int unsigned NUM_PROFILES = 4;
+  localparam int unsigned OVERHEAD_W = 12;
+  localparam int unsigned REPORT_BYTES_W = 4;
+  localparam int unsigned GRANULE_LOG_W = 3;
+  localparam int unsigned MAX_GRANULE_LOG = 4;  // granule of 16 bytes
+  localparam int unsigned CYCLE_W = 16;  // cutoff and deadline offsets
+  localparam int unsigned COUNTER_W = 48;
+  localparam int unsigned MISS_W = 16;
+  localparam int unsigned ERR_COUNT_W = 16;
+  localparam int unsigned LOOP_DELAY_W = 4;
+
+  localparam int unsigned MAX_CAPACITY = 155_520;
+  localparam int unsigned JOB_BUDGET = 3_750;  // cycles from cutoff to seal
+  localparam int unsigned CATCHUP_W = SLOT_W + 1;  // slots walked at one tick, 1 to WHEEL_SLOTS
+
+  // SERVICE TYPES
+  typedef enum logic [1:0] {
+    SVC_FIXED = 2'd0,
+    SVC_ASSURED = 2'd1,
+    SVC_NON_ASSURED = 2'd2,
+    SVC_BEST_EFFORT = 2'd3
+  } service_e;
+
+  // CONTEXT WORD
+  typedef struct packed {
+    logic active;
+    service_e service;
+    logic reporting;
+    logic predictive;
+    logic [ONU_W-1:0] onu_id;
+    logic [PROFILE_W-1:0] profile;
+    logic [BYTES_W-1:0] ab_min;
+    logic [BYTES_W-1:0] ab_sur;
+    logic [SI_W-1:0] si_max;
+    logic [SI_W-1:0] si_min;
+    logic [SI_W-1:0] offset;
+    logic [RANGE_W-1:0] range;
+    logic [WEIGHT_W-1:0] weight;
+    logic [BYTES_W-1:0] pred_cap;
+    logic [LOCAL_W-1:0] companion;
+  } context_t;
+
+  // REQUEST WORD
+  typedef struct packed {
+    logic [REPORT_W-1:0] request;  // bytes still asked for
+    logic [FRAME_W-1:0] activation_frame;
+    logic guard;  // activation frame check armed until the first accepted usage record
+    logic eligible;
+    logic queue_empty;  // inferred for non-reporting Alloc-IDs
+    logic [BYTES_W-1:0] rate;  // prediction, bytes per frame
+    logic [FRAME_W-1:0] last_report_frame;
+  } request_t;
+
+  localparam int unsigned CONTEXT_W = $bits(context_t);
+  localparam int unsigned REQUEST_W = $bits(request_t);
+  localparam int unsigned CTX_DATA_W = (CONTEXT_W > REQUEST_W) ? CONTEXT_W : REQUEST_W;
+
+  // CONTEXT ACCESS
+  typedef enum logic [2:0] {
+    CTX_READ = 3'd0,  // read, data returned
+    CTX_WRITE = 3'd1,  // full-word write without a read, nothing returned
+    CTX_SWAP = 3'd2,  // full-word write, old word returned
+    CTX_MERGE = 3'd3,  // write the bits set in the mask, old word returned
+    CTX_SUB_REQUEST = 3'd4  // request field minus operand, floored at zero, new word returned
+  } ctx_op_e;
+
+  typedef enum logic {
+    CTX_RAM_CONTEXT = 1'b0,
+    CTX_RAM_REQUEST = 1'b1
+  } ctx_ram_e;
+
+  localparam int unsigned CTX_RSP_LATENCY = 4;  // cycles from accepted request to response
+
+  // BITMAPS
+  typedef enum logic [2:0] {
+    MAP_DUE_CARRY = 3'd0,  // fixed-like events carried over from an earlier list
+    MAP_DUE_FIXED = 3'd1,  // fixed and non-reporting Alloc-IDs due in this list
+    MAP_DUE_OTHER = 3'd2,  // reporting assured, non-assured and best effort due
+    MAP_NONZERO_NA = 3'd3,
+    MAP_NONZERO_BE = 3'd4,
+    MAP_ELIGIBLE_NA = 3'd5,
+    MAP_ELIGIBLE_BE = 3'd6
+  } map_e;
+
+  localparam int unsigned NUM_MAPS = 7;
+  typedef logic [NUM_MAPS-1:0] map_mask_t;
+
+  // CALENDAR
+  typedef enum logic [1:0] {
+    INSERT_SERVED = 2'd0,  // SImax event after a grant, placed in the flexible window
+    INSERT_CARRY = 2'd1,  // SImax event not served, moved to the next frame
+    INSERT_SI_MIN = 2'd2  // SImin eligibility event
+  } insert_kind_e;
+
+  typedef enum logic [1:0] {
+    COMMIT_ACTIVATE = 2'd0,
+    COMMIT_MODIFY = 2'd1,
+    COMMIT_DEACTIVATE = 2'd2
+  } commit_op_e;
+
+  // GRANT RECORDS
+  typedef enum logic [1:0] {
+    REC_DATA = 2'd0,
+    REC_SN_WINDOW = 2'd1,
+    REC_RANGING_WINDOW = 2'd2,
+    REC_EMPTY = 2'd3
+  } record_kind_e;
+
+  typedef struct packed {
+    logic spare;
+    record_kind_e kind;
+    logic [ALLOC_W-1:0] alloc_id;
+    logic [ONU_W-1:0] onu_id;
+    logic [BYTES_W-1:0] start;
+    logic [BYTES_W-1:0] size;
+    logic [PROFILE_W-1:0] profile;
+    logic report;
+  } grant_record_t;
+
+  localparam int unsigned GRANT_TDATA_W = $bits(grant_record_t);
+  localparam int unsigned GRANT_TUSER_W = FRAME_W + 1;  // {late, frame}
+
+  // STATISTICS
+  typedef enum logic [2:0] {
+    STAT_GRANT = 3'd0,  // granted bytes of one sealed record
+    STAT_USAGE = 3'd1,  // used and idle bytes of one usage record
+    STAT_MISS = 3'd2,  // one SImax miss
+    STAT_ZERO = 3'd3,  // activation clears the counters
+    STAT_READ = 3'd4  // indirect read, answered in queue order
+  } stat_kind_e;
+
+  typedef struct packed {
+    logic [COUNTER_W-1:0] granted;
+    logic [COUNTER_W-1:0] used;
+    logic [COUNTER_W-1:0] idle;
+    logic [MISS_W-1:0] misses;
+  } stat_word_t;
+
+  localparam int unsigned STAT_W = $bits(stat_word_t);
+
+  // ERROR CAUSES
+  // Each cause has a status bit, an enable bit and a counter per port.
+  typedef enum logic [3:0] {
+    ERR_TICK = 4'd0,  // tick number does not follow the last one
+    ERR_OVERRUN = 4'd1,  // previous job still running at the tick
+    ERR_LATE = 4'd2,  // list sealed after its deadline
+    ERR_SPACING = 4'd3,  // cutoff closer than one job budget to the previous cutoff
+    ERR_SKIP = 4'd4,  // job skipped
+    ERR_COMMIT = 4'd5,  // staging command rejected
+    ERR_MISS = 4'd6,  // SImax miss
+    ERR_MALFORMED = 4'd7,  // report or usage record for another port or out of range
+    ERR_DROPPED = 4'd8,  // report or usage record dropped
+    ERR_WINDOW = 4'd9,  // quiet window deferred past its period
+    ERR_QUEUE = 4'd10  // insert or statistics queue overflow
+  } err_cause_e;
+
+  localparam int unsigned NUM_ERRS = 11;
+  typedef logic [NUM_ERRS-1:0] err_vec_t;
+
+  // CONFIGURATION
+  typedef struct packed {
+    logic enable;
+    logic [BYTES_W-1:0] capacity;
+    logic [GRANULE_LOG_W-1:0] granule_log;
+    logic [CYCLE_W-1:0] cutoff;
+    logic [CYCLE_W-1:0] deadline;
+    logic [BYTES_W-1:0] min_grant;
+    logic [REPORT_BYTES_W-1:0] report_bytes;
+    logic [NUM_PROFILES-1:0][OVERHEAD_W-1:0] overhead;
+    logic [BYTES_W-1:0] gtd_budget;
+    logic [LOOP_DELAY_W-1:0] loop_delay;
+    logic [BYTES_W-1:0] sn_window_size;
+    logic [FRAME_W-1:0] sn_window_period;
+    logic [BYTES_W-1:0] ranging_window_size;
+    logic [FRAME_W-1:0] ranging_window_period;
+  } port_cfg_t;
+
+  // REGISTER MAP
+  // Byte addresses on the AXI4-Lite port. Per-port registers repeat every PORT_STRIDE bytes.
+  localparam int unsigned AXI_ADDR_W = 16;
+  localparam int unsigned AXI_DATA_W = 32;
+
+  localparam logic [AXI_ADDR_W-1:0] REG_ID = 16'h0000;
+  localparam logic [AXI_ADDR_W-1:0] REG_STATUS = 16'h0004;
+  localparam logic [AXI_ADDR_W-1:0] REG_PORT_ENABLE = 16'h0008;
+  localparam logic [AXI_ADDR_W-1:0] REG_IRQ_STATUS = 16'h000C;
+  localparam logic [AXI_ADDR_W-1:0] REG_IRQ_ENABLE = 16'h0010;
+
+  localparam logic [AXI_ADDR_W-1:0] REG_STAGE_WORD0 = 16'h0100;
+  localparam int unsigned STAGE_WORDS = 5;
+  localparam logic [AXI_ADDR_W-1:0] REG_STAGE_CMD = 16'h0120;
+
+  localparam logic [AXI_ADDR_W-1:0] REG_IND_CMD = 16'h0140;
+  localparam logic [AXI_ADDR_W-1:0] REG_IND_DATA0 = 16'h0150;
+  localparam int unsigned IND_WORDS = 5;
+
+  localparam logic [AXI_ADDR_W-1:0] REG_PORT_BASE = 16'h1000;
+  localparam int unsigned PORT_STRIDE = 256;
+
+  localparam logic [7:0] PREG_CAPACITY = 8'h00;
+  localparam logic [7:0] PREG_GRANULE = 8'h04;
+  localparam logic [7:0] PREG_CUTOFF = 8'h08;
+  localparam logic [7:0] PREG_DEADLINE = 8'h0C;
+  localparam logic [7:0] PREG_MIN_GRANT = 8'h10;
+  localparam logic [7:0] PREG_REPORT_BYTES = 8'h14;
+  localparam logic [7:0] PREG_OVERHEAD0 = 8'h18;  // four profiles, 4 bytes apart
+  localparam logic [7:0] PREG_GTD_BUDGET = 8'h28;
+  localparam logic [7:0] PREG_LOOP_DELAY = 8'h2C;
+  localparam logic [7:0] PREG_SN_WINDOW = 8'h30;  // size
+  localparam logic [7:0] PREG_SN_PERIOD = 8'h34;
+  localparam logic [7:0] PREG_RANGING_WINDOW = 8'h38;
+  localparam logic [7:0] PREG_RANGING_PERIOD = 8'h3C;
+  localparam logic [7:0] PREG_FRAME = 8'h40;  // last tick frame number and list frame
+  localparam logic [7:0] PREG_STAGE = 8'h44;  // shadow FIFO level and last staged target
+  localparam logic [7:0] PREG_JOB_CYCLES = 8'h48;  // last job, cutoff to seal
+  localparam logic [7:0] PREG_ERR_STATUS = 8'h50;
+  localparam logic [7:0] PREG_ERR_ENABLE = 8'h54;
+  localparam logic [7:0] PREG_ERR_COUNT0 = 8'h60;  // one counter per cause, 4 bytes apart
+
+  localparam logic [31:0] BLOCK_ID = 32'h5347_0100;
+
+  // Reset values
+  localparam logic [BYTES_W-1:0] RESET_CAPACITY = BYTES_W'(MAX_CAPACITY);
+  localparam logic [CYCLE_W-1:0] RESET_CUTOFF = CYCLE_W'(12_000);
+  localparam logic [CYCLE_W-1:0] RESET_DEADLINE = CYCLE_W'(20_000);
+  localparam logic [BYTES_W-1:0] RESET_MIN_GRANT = BYTES_W'(16);
+  localparam logic [REPORT_BYTES_W-1:0] RESET_REPORT_BYTES = REPORT_BYTES_W'(4);
+  localparam logic [BYTES_W-1:0] RESET_GTD_BUDGET = BYTES_W'(139_968);
+
+  // Staging command fields
+  localparam int unsigned STAGE_CMD_ALLOC_LSB = 0;
+  localparam int unsigned STAGE_CMD_OP_LSB = 12;
+  localparam int unsigned STAGE_CMD_TARGET_LSB = 16;
+
+  // Indirect read spaces
+  typedef enum logic [1:0] {
+    IND_CONTEXT = 2'd0,
+    IND_REQUEST = 2'd1,
+    IND_STATISTICS = 2'd2
+  } ind_space_e;
+
+  // HELPERS
+  // Frames compare modulo 2^16: a is at or before b when b - a is below half the range.
+  function automatic logic frame_at_or_before(input logic [FRAME_W-1:0] a, input logic [FRAME_W-1:0] b);
+    logic [FRAME_W-1:0] diff;
+    diff = b - a;
+    return !diff[FRAME_W-1];
+  endfunction
+
+  function automatic logic [BYTES_W-1:0] round_up_granule(input logic [BYTES_W-1:0] bytes,
+                                                          input logic [GRANULE_LOG_W-1:0] granule_log);
+    logic [BYTES_W:0] mask;
+    logic [BYTES_W:0] sum;
+    mask = (BYTES_W + 1)'((1 << granule_log) - 1);
+    sum  = {1'b0, bytes} + mask;
+    return BYTES_W'(sum & ~mask);
+  endfunction
+
+  function automatic logic [BYTES_W-1:0] round_down_granule(input logic [BYTES_W-1:0] bytes,
+                                                            input logic [GRANULE_LOG_W-1:0] granule_log);
+    logic [BYTES_W-1:0] mask;
+    mask = BYTES_W'((1 << granule_log) - 1);
+    return bytes & ~mask;
+  endfunction
+
+  function automatic logic [ALLOC_W-1:0] alloc_id_of(input logic [PORT_W-1:0] port,
+                                                     input logic [LOCAL_W-1:0] local_index);
+    return ALLOC_W'({port, local_index});
+  endfunction
+
+endpackage
