@@ -253,7 +253,7 @@ package sgn_pkg;
   localparam logic [7:0] PREG_SN_PERIOD = 8'h34;
   localparam logic [7:0] PREG_RANGING_WINDOW = 8'h38;
   localparam logic [7:0] PREG_RANGING_PERIOD = 8'h3C;
-  localparam logic [7:0] PREG_FRAME = 8'h40;  // last tick frame number and list frame
+  localparam logic [7:0] PREG_FRAME = 8'h40;  // list frame of the last tick taken, ticked flag
   localparam logic [7:0] PREG_STAGE = 8'h44;  // shadow FIFO level and last staged target
   localparam logic [7:0] PREG_JOB_CYCLES = 8'h48;  // last job, cutoff to seal
   localparam logic [7:0] PREG_ERR_STATUS = 8'h50;

@@ -9,7 +9,7 @@ interface sgn_tick_if;
   logic [FRAME_W-1:0] commit_list_frame;
   logic commit_done;  // pulse once the port's due entries are all applied
 
-  logic [NUM_PORTS-1:0] ticked;  // a tick was taken since the port was enabled
+  logic [NUM_PORTS-1:0] ticked;  // a tick was taken since reset
   logic [NUM_PORTS-1:0][FRAME_W-1:0] list_frame;  // list frame of the last tick taken
   logic [NUM_PORTS-1:0][CYCLE_W-1:0] job_cycles;  // last job, cutoff to seal
 

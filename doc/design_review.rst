@@ -1,0 +1,141 @@
+Design review
+=============
+
+The plan was reviewed before design work by working concrete cases through it. Rows R1 to R12 are
+the faults found in the plan, and rows S1 to S6 are the faults found when the settled rules were
+reviewed again. Each fault is fixed in the specification. A test marked planned belongs to a unit
+that is not built yet and is named as it will be added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - R1
+     - Commits left the shadow FIFO in staging order, so a deactivation staged for frame 150 behind
+       an activation for frame 300 waited until 299 and the Alloc-ID kept its grants. After a tick
+       that skipped numbers, a head entry never committed and the FIFO filled.
+     - high
+     - Every tick commits all entries targeted at or before its list frame. A target before the
+       last staged one or already passed is rejected.
+     - stage_commit
+   * - R2
+     - Outstanding bytes drifted for good. A list dropped at the seal had already lowered requests,
+       and usage records of an earlier instance arrived after a reactivation had cleared the
+       counters.
+     - high
+     - A job without a free list buffer at its cutoff is skipped and touches nothing. Records
+       framed before the activation list frame are dropped, and an activation writes the whole
+       request word.
+     - stall_port, planned: report_ingest (sgn_rpt)
+   * - R3
+     - A commit shortened SImax and offset and moved a pending event into a slot already walked,
+       so it fired 1,024 frames late.
+     - high
+     - A moved event goes to max(previous service + new offset, list frame), and a miss is counted
+       when the new deadline has passed.
+     - commit_race
+   * - R4
+     - A job still running at its port's next tick raced the walk and the commit, so calendar
+       events were lost or linked twice.
+     - high
+     - The commit and the walk wait until the port's job has sealed and its inserts have drained.
+     - overrun
+   * - R5
+     - Generation-tagged accumulator and ONU tables aliased after reset and after exactly 2^w jobs,
+       so a stale match skipped an overhead and lost or overlapped a record at the seal.
+     - high
+     - Per-job present bits in flops, cleared in one cycle at job start.
+     - min_grant_edge
+   * - R6
+     - With 64 saturated best-effort Alloc-IDs on 16 ONUs the water-fill reserved 64 overheads
+       while the ledger charged 16, leaving 48 overheads unassigned in every frame.
+     - high
+     - Overheads are settled after guaranteed and colorless grants, one per ONU, carried by the
+       ONU's first contender. A leftover pass offers the ledger's real remainder.
+     - planned: be_fairness (sgn_sur)
+   * - R7
+     - Two inserts into one slot on consecutive cycles both read the old head, and two placements
+       read one booking word before either write landed.
+     - high
+     - Inserts go through a queue drained by the calendar, with forwarding between back-to-back
+       operations on one head, link or booking word.
+     - tb_cal
+   * - R8
+     - Two ports ticked 200 cycles apart with equal cutoffs, so the second job waited and its list
+       was late in every frame.
+     - medium
+     - Software spaces cutoffs at least one job budget apart, and a spacing error is flagged.
+     - cutoff_spacing
+   * - R9
+     - With 512 reporting assured Alloc-IDs every allocation read and wrote its accumulator and ONU
+       entries on one-port RAMs, and the job took about 4,000 cycles against 3,750.
+     - high
+     - Present bits in flops, guaranteed bytes held per contender, inserts queued after the passes,
+       and budget lines for windows and colorless grants.
+     - fixed_512, planned: demand_512 (sgn_gtd demand pass)
+   * - R10
+     - 26 reporting best-effort Alloc-IDs per port cost about 11 counted accesses each against an
+       allowance of 4, and the plan counted only some RAMs.
+     - high
+     - Bitmaps in flops, report fields in their own macro, no SImin event for SImin of 1, one head
+       write per run of inserts. Other RAMs are reported beside the figure.
+     - planned: activity (sgn_rpt ingest)
+   * - R11
+     - Single-bit bitmap writes replaced whole 64-bit words on macros without a write mask, and a
+       full walk needed 2,048 accesses, so jobs started with due bits unset.
+     - high
+     - Bitmaps in clock-gated flops, a job never starts before its walk has ended, and the walk is
+       budgeted at about 1,150 cycles.
+     - fixed_512
+   * - R12
+     - Refusing any grant that would leave a remainder below the minimum grant refused the last
+       water-fill allocation and left a whole share unused.
+     - medium
+     - The ledger refuses only a data grant below the minimum grant and a new burst without room
+       for overhead plus the minimum grant.
+     - min_grant_edge
+   * - S1
+     - Reports and usage of an Alloc-ID active for more than 4.1 s failed the modulo-2^16
+       activation compare and were dropped. A port that staged nothing for 4.1 s had its next
+       command rejected.
+     - high
+     - A guard bit, set at activation and cleared by the first accepted usage record, limits the
+       activation compare. The last-staged check applies only while the FIFO holds entries.
+     - stage_commit, planned: report_ingest (sgn_rpt)
+   * - S2
+     - A small remaining request below the minimum grant was refused by the ledger in every frame,
+       which silenced an assured Alloc-ID.
+     - high
+     - A nonzero guaranteed request below the minimum grant is raised to the minimum grant rounded
+       up to the granule.
+     - planned: demand_min_grant (sgn_gtd demand pass)
+   * - S3
+     - Colorless grants kept going to a companion Alloc-ID after it had been deactivated.
+     - high
+     - A colorless grant needs the companion's own context active and on the same ONU-ID as the
+       predictive Alloc-ID.
+     - planned: colorless_companion (sgn_pred)
+   * - S4
+     - Booking counted ABmin only, so a slot admitted more fixed load than fits once overheads are
+       paid, and admitted fixed Alloc-IDs starved.
+     - high
+     - The booking amount includes the burst overhead and the report field, and carried-over fixed
+       Alloc-IDs are served before newly due ones.
+     - overhead_booking
+   * - S5
+     - One lost tick left a wheel slot unwalked, so its events waited 1,024 frames.
+     - high
+     - A tick whose number jumps walks every skipped slot, at most 1,024, before the port's next
+       job.
+     - tick_jump
+   * - S6
+     - The activity target could not be met as planned, and the count left out most RAMs.
+     - medium
+     - Every RAM is counted and reported, bitmaps are flops, and each visit reads one wide word.
+       The target covers the scheduling-state RAMs.
+     - planned: activity (sgn_rpt ingest)

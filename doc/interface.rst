@@ -1,0 +1,901 @@
+Seginus-DBA interface specification
+===================================
+
+Seginus-DBA builds one upstream grant list per port per frame for eight ports of a TDM-PON optical
+line terminal. The ports share one set of scheduling engines and one clock. Each port has its own
+frame tick, so the frames of the eight ports are staggered, and a port's list is computed in a job
+that starts at the port's report cutoff. Software provisions Alloc-IDs through AXI4-Lite by staging
+whole contexts that take effect at a named frame. The transmission-convergence framer of each port
+delivers queue reports and burst usage as records and takes the finished list as an AXI4-Stream.
+
+This document describes what is seen at the ports and registers, in enough detail for a
+transaction-level model to be written without the RTL. Sizes, record layouts, register offsets and
+reset values are those of the package ``sgn_pkg``, and the names used here are the package names.
+
+Numbering and sizes
+-------------------
+
+An Alloc-ID is 12 bits wide and is formed as ``{port[2:0], local[8:0]}``. Every port owns the
+Alloc-IDs whose port field is its own number, with local indices 0 to 511.
+
+A tick that carries frame number *n* starts frame *n*. The list built after that tick is for frame
+*n* + 1, which we call the list frame *L*. Frame numbers are 16 bits and all frame arithmetic wraps
+modulo 2^16. Frame *a* is at or before frame *b* when (*b* - *a*) mod 2^16 is below 2^15, and the
+words "before" and "after" in this document always mean this comparison. Frame *f* maps to wheel
+slot *f* mod ``WHEEL_SLOTS``.
+
+.. table:: Sizes
+
+   =================== ========= ==========================================================
+   Name                Value     Meaning
+   =================== ========= ==========================================================
+   ``NUM_PORTS``       8         ports, each with its own tick, streams and registers
+   ``ALLOCS_PER_PORT`` 512       Alloc-IDs per port, 4,096 in all
+   ``MAX_RECORDS``     512       records per list, quiet windows included
+   ``MAX_CAPACITY``    155,520   largest frame capacity in bytes
+   ``WHEEL_SLOTS``     1,024     calendar slots per port, also the largest SImax and SImin
+   ``SHADOW_DEPTH``    16        staged context changes per port
+   ``JOB_BUDGET``      3,750     cycles allowed from a cutoff to the seal of its list
+   ``NUM_PROFILES``    4         burst profiles per port, each with its own overhead
+   ``MAX_GRANULE_LOG`` 4         the granule is 2^GRANULE bytes, so 1 to 16 bytes
+   =================== ========= ==========================================================
+
+The block runs on one 480 MHz clock, which gives 60,000 cycles per 125 µs frame. A number of
+cycles in this document counts rising edges of ``clk``.
+
+Ports
+-----
+
+Every port of ``sgn_top`` is synchronous to the rising edge of ``clk``. Per-port signals are packed
+vectors with the port number as the outer index, so ``tick_frame[p]`` is the frame number of port
+*p*. A valid/ready transfer takes place in a cycle where both are high. An output valid, once
+raised, stays high with its payload stable until the transfer takes place. A payload input is
+sampled only in the cycle of its transfer (``tick_frame`` with ``tick_valid``, ``rpt_*`` and
+``usg_*`` with their handshake), and ``gnt_tdata``, ``gnt_tlast`` and ``gnt_tuser`` are meaningful
+only while ``gnt_tvalid`` is high.
+
+.. table:: Top-level ports
+
+   ==================== ====== ========= ===================================================
+   Port                 Dir    Width     Use
+   ==================== ====== ========= ===================================================
+   ``clk``              in     1         the one clock of the block
+   ``rst_n``            in     1         synchronous reset, active low
+   ``s_axi_awvalid``    in     1         AXI4-Lite write address
+   ``s_axi_awready``    out    1
+   ``s_axi_awaddr``     in     16
+   ``s_axi_awprot``     in     3         ignored
+   ``s_axi_wvalid``     in     1         AXI4-Lite write data
+   ``s_axi_wready``     out    1
+   ``s_axi_wdata``      in     32
+   ``s_axi_wstrb``      in     4
+   ``s_axi_bvalid``     out    1         AXI4-Lite write response
+   ``s_axi_bready``     in     1
+   ``s_axi_bresp``      out    2
+   ``s_axi_arvalid``    in     1         AXI4-Lite read address
+   ``s_axi_arready``    out    1
+   ``s_axi_araddr``     in     16
+   ``s_axi_arprot``     in     3         ignored
+   ``s_axi_rvalid``     out    1         AXI4-Lite read data
+   ``s_axi_rready``     in     1
+   ``s_axi_rdata``      out    32
+   ``s_axi_rresp``      out    2
+   ``tick_valid``       in     8         one-cycle pulse per port at a frame start, no ready
+   ``tick_frame``       in     8 x 16    number of the frame that starts
+   ``rpt_valid``        in     8         report stream
+   ``rpt_ready``        out    8
+   ``rpt_alloc_id``     in     8 x 12    Alloc-ID of the report
+   ``rpt_bytes``        in     8 x 24    queue occupancy in bytes, saturated by the framer
+   ``rpt_frame``        in     8 x 16    upstream frame that carried the report
+   ``usg_valid``        in     8         usage stream
+   ``usg_ready``        out    8
+   ``usg_alloc_id``     in     8 x 12    Alloc-ID of the allocation
+   ``usg_used_bytes``   in     8 x 18    bytes of the allocation that carried data
+   ``usg_idle_bytes``   in     8 x 18    bytes of the allocation that carried idle fill
+   ``usg_frame``        in     8 x 16    list frame of the allocation
+   ``gnt_tvalid``       out    8         grant stream
+   ``gnt_tready``       in     8
+   ``gnt_tdata``        out    8 x 64    one grant record (``grant_record_t``)
+   ``gnt_tlast``        out    8         last record of a list
+   ``gnt_tuser``        out    8 x 17    ``{late, frame}`` of the list
+   ``irq``              out    1         level interrupt
+   ==================== ====== ========= ===================================================
+
+AXI4-Lite slave
+---------------
+
+The slave has a 16-bit byte address and 32-bit data. Address bits [1:0] are ignored, and so are
+``awprot`` and ``arprot``. One write and one read can be in progress at a time, and they proceed
+independently of each other. AW and W can arrive in either order or in the same cycle. The slave
+accepts no new AW or W until the B response of the previous write has been taken, and no new AR
+until the previous R beat has been taken. The responses used are OKAY (0) and SLVERR (2).
+
+Every access completes. The following cases answer SLVERR and write nothing, although a rejected
+staging command flags ``ERR_COMMIT``:
+
+* a read or write of an address that is not in the register map (read data 0),
+* a ``STAGE_CMD`` write that is rejected (see `Staging and commit`_),
+* an ``IND_CMD`` write with ``SPACE`` = 3 or with ``wstrb`` other than ``4'hF``,
+* a ``CAPACITY`` write whose new value is above ``MAX_CAPACITY``,
+* a ``GRANULE`` write whose new value is above ``MAX_GRANULE_LOG``.
+
+RW registers honour the byte strobes, and the new value checked above is the old value with the
+strobed bytes replaced. Writes to RO registers are ignored and answer OKAY. Reads of the two
+write-only command registers return 0 with OKAY. Bits that a register does not define read as 0 and
+ignore writes.
+
+A write of ``IND_CMD`` holds its B response until the requested word is in ``IND_DATA0`` to
+``IND_DATA4``, so a read issued after that response returns the new word. Reads go on while the
+write waits, and ``STATUS.IND_BUSY`` reads as 1 during that time.
+
+Grant stream
+------------
+
+Each port has an AXI4-Stream master that carries one record per beat. A list is a run of beats in
+start order, and ``gnt_tlast`` is high on its last beat. ``gnt_tuser`` bits [15:0] hold the list
+frame and bit 16 is the late flag, set when the list was sealed at or after its deadline. Both
+are the same on every beat of a list.
+
+.. table:: Grant record in ``gnt_tdata`` (``grant_record_t``, 64 bits)
+
+   ========= ============ ===============================================================
+   Bits      Field        Meaning
+   ========= ============ ===============================================================
+   [63]      ``spare``    always 0
+   [62:61]   ``kind``     ``record_kind_e``: 0 ``REC_DATA``, 1 ``REC_SN_WINDOW``,
+                          2 ``REC_RANGING_WINDOW``, 3 ``REC_EMPTY``
+   [60:49]   ``alloc_id`` Alloc-ID of a data record, otherwise 0
+   [48:39]   ``onu_id``   ONU-ID of a data record, otherwise 0
+   [38:21]   ``start``    first byte of the allocation, counted from the start of the frame
+   [20:3]    ``size``     granted data bytes, 0 for a poll, the length of a quiet window
+   [2:1]     ``profile``  burst-profile index of the burst, otherwise 0
+   [0]       ``report``   report field requested
+   ========= ============ ===============================================================
+
+A data record occupies ``size`` bytes from ``start``, followed by ``REPORT_BYTES`` more when
+``report`` is set. The overhead of a burst comes just before its first record. A list with no
+records is sent as one ``REC_EMPTY`` beat, with every TDATA field 0 and ``gnt_tlast`` high.
+
+Each port has two list buffers. Lists stream in the order they were sealed, and a sealed list
+waits until the list ahead of it has been sent. A buffer becomes free in the cycle its
+``gnt_tlast`` beat is taken. A port whose framer stops taking beats never holds up another port or
+the engines.
+
+Ticks, reports and usage
+------------------------
+
+A tick is one cycle of ``tick_valid[p]`` high. A tick is taken only when the port's bit of
+``PORT_ENABLE`` is set and ``STATUS.INIT_DONE`` is 1. Every other tick is ignored entirely.
+
+A report carries the occupancy of one Alloc-ID's queue (``rpt_bytes``, where 2^24 - 1 stands for
+that much or more) and the number of the upstream frame in which it arrived. A usage record
+carries the used and idle bytes of one allocation and the list frame of that allocation. Their sum
+is the size of the allocation as the framer received it. For each list it received, the framer
+sends one usage record per allocation, polls and colorless grants included, and it sends the usage
+records of a frame before the reports carried in the same frame.
+
+Each port's reports and usage records enter one input FIFO. When both streams offer a record in the
+same cycle, the usage record is taken first. Records are applied in the order taken. Records of a
+port whose job is running stay in the FIFO until the list is sealed, so a job sees a frozen request
+table for its own port. ``rpt_ready`` and ``usg_ready`` are low while the FIFO is full, during
+reset and during initialisation.
+
+Register map
+------------
+
+Offsets are byte addresses. The per-port registers of port *p* sit at ``REG_PORT_BASE`` (0x1000)
+plus ``PORT_STRIDE`` (0x100) times *p* plus the offset in the second table. Reset values are
+hexadecimal unless written with a thousands separator.
+
+.. table:: Global registers
+
+   ==================== =============== ====== =========== =========================================
+   Name                 Offset          Access Reset       Fields
+   ==================== =============== ====== =========== =========================================
+   ``ID``               0x0000          RO     0x53470100  [31:0] ``BLOCK_ID``
+   ``STATUS``           0x0004          RO     0           [0] ``INIT_DONE``, [1] ``IND_BUSY``
+   ``PORT_ENABLE``      0x0008          RW     0           [7:0] one bit per port
+   ``IRQ_STATUS``       0x000C          RO     0           [7:0] port *p* has an enabled error bit
+   ``IRQ_ENABLE``       0x0010          RW     0           [7:0] one bit per port
+   ``STAGE_WORD0``      0x0100          RW     0           staged context, see below
+   ``STAGE_WORD1``      0x0104          RW     0           staged context
+   ``STAGE_WORD2``      0x0108          RW     0           staged context
+   ``STAGE_WORD3``      0x010C          RW     0           staged context
+   ``STAGE_WORD4``      0x0110          RW     0           staged context
+   ``STAGE_CMD``        0x0120          WO     none        [11:0] ``ALLOC_ID``, [13:12] ``OP``,
+                                                           [31:16] ``TARGET``
+   ``IND_CMD``          0x0140          WO     none        [11:0] ``ALLOC_ID``, [13:12] ``SPACE``
+   ``IND_DATA0`` to 4   0x0150..0x0160  RO     0           word of the last ``IND_CMD``
+   ==================== =============== ====== =========== =========================================
+
+.. table:: Per-port registers
+
+   ==================== =========== ====== =========== =============================================
+   Name                 Offset      Access Reset       Fields
+   ==================== =========== ====== =========== =============================================
+   ``CAPACITY``         0x00        RW     155,520     [17:0] frame capacity in bytes
+   ``GRANULE``          0x04        RW     0           [2:0] log2 of the granule in bytes
+   ``CUTOFF``           0x08        RW     12,000      [15:0] cycles from the tick to the cutoff
+   ``DEADLINE``         0x0C        RW     20,000      [15:0] cycles from the tick to the deadline
+   ``MIN_GRANT``        0x10        RW     0x10        [17:0] smallest data grant in bytes
+   ``REPORT_BYTES``     0x14        RW     0x4         [3:0] bytes of a report field
+   ``OVERHEAD0`` to 3   0x18..0x24  RW     0           [11:0] burst overhead of profile 0 to 3
+   ``GTD_BUDGET``       0x28        RW     139,968     [17:0] guaranteed bytes booked per slot
+   ``LOOP_DELAY``       0x2C        RW     0           [3:0] report loop delay in frames
+   ``SN_WINDOW``        0x30        RW     0           [17:0] serial-number window size in bytes
+   ``SN_PERIOD``        0x34        RW     0           [15:0] serial-number window period in jobs
+   ``RANGING_WINDOW``   0x38        RW     0           [17:0] ranging window size in bytes
+   ``RANGING_PERIOD``   0x3C        RW     0           [15:0] ranging window period in jobs
+   ``FRAME``            0x40        RO     0           [15:0] list frame of the last tick taken,
+                                                       [16] ``TICKED``
+   ``STAGE``            0x44        RO     0           [4:0] shadow FIFO level,
+                                                       [31:16] last staged target
+   ``JOB_CYCLES``       0x48        RO     0           [15:0] cutoff to seal of the last job,
+                                                       [31:16] largest since reset
+   ``ERR_STATUS``       0x50        W1C    0           [10:0] one bit per ``err_cause_e``
+   ``ERR_ENABLE``       0x54        RW     0           [10:0] one bit per ``err_cause_e``
+   ``ERR_COUNT0`` to 10 0x60..0x88  RO, WC 0           [15:0] count of cause 0 to 10, saturating
+   ==================== =========== ====== =========== =============================================
+
+Registers with a number range repeat every 4 bytes. Offsets 0x4C, 0x58, 0x5C and 0x8C to 0xFF of a
+port block are not in the map, and neither are the blocks of ports at or above ``NUM_PORTS``.
+
+``TICKED`` is set by the first tick taken after reset and is cleared only by reset. ``FRAME``
+changes in the cycle a tick is taken. Both halves of ``JOB_CYCLES`` saturate at 0xFFFF. A write of
+``ERR_STATUS`` clears each bit whose data bit and byte strobe are both 1. Any write of an
+``ERR_COUNT`` register (WC) clears the whole counter, whatever its data and strobes.
+
+Software changes ``CAPACITY``, ``GRANULE``, ``MIN_GRANT``, ``REPORT_BYTES``, the overheads,
+``GTD_BUDGET`` and ``LOOP_DELAY`` of a port while the port is disabled, or it accepts that a job
+running at that time may use the old or the new value of each. ``CUTOFF`` and ``DEADLINE`` are
+taken at each tick. A write of ``SN_WINDOW`` or ``SN_PERIOD`` restarts the serial-number window
+timer, and a write of either ranging register restarts the ranging timer.
+
+Staging words and commands
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``STAGE_WORD0`` to ``STAGE_WORD4`` hold the context of the next staging command. They keep their
+values after the command, so software rewrites only the words that change.
+
+.. table:: Staging words and command fields
+
+   ================ ======== ================ =====================================================
+   Register         Bits     Field            Meaning
+   ================ ======== ================ =====================================================
+   ``STAGE_WORD0``  [17:0]   ``AB_MIN``       guaranteed bytes per service (ABmin)
+   ``STAGE_WORD0``  [19:18]  ``SERVICE``      ``service_e``: 0 fixed, 1 assured, 2 non-assured,
+                                              3 best effort
+   ``STAGE_WORD0``  [20]     ``REPORTING``    status-reporting Alloc-ID
+   ``STAGE_WORD0``  [21]     ``PREDICTIVE``   colorless grants go to the companion
+   ``STAGE_WORD0``  [23:22]  ``PROFILE``      burst-profile index
+   ``STAGE_WORD0``  [31:24]  ``WEIGHT``       surplus weight
+   ``STAGE_WORD1``  [17:0]   ``AB_SUR``       largest surplus per list (ABsur)
+   ``STAGE_WORD1``  [27:18]  ``ONU_ID``       ONU-ID
+   ``STAGE_WORD2``  [10:0]   ``SI_MAX``       largest service interval in frames (SImax)
+   ``STAGE_WORD2``  [21:11]  ``SI_MIN``       smallest surplus interval in frames (SImin)
+   ``STAGE_WORD2``  [24:22]  ``RANGE``        flexible range in frames
+   ``STAGE_WORD3``  [10:0]   ``OFFSET``       flexible offset in frames
+   ``STAGE_WORD3``  [19:11]  ``COMPANION``    local index of the colorless companion
+   ``STAGE_WORD4``  [17:0]   ``PRED_CAP``     cap of colorless grants and rate estimates in bytes
+   ``STAGE_CMD``    [11:0]   ``ALLOC_ID``     Alloc-ID to change, its port field selects the FIFO
+   ``STAGE_CMD``    [13:12]  ``OP``           ``commit_op_e``: 0 activate, 1 modify,
+                                              2 deactivate, 3 rejected
+   ``STAGE_CMD``    [31:16]  ``TARGET``       list frame whose tick commits the change
+   ``IND_CMD``      [11:0]   ``ALLOC_ID``     Alloc-ID to read
+   ``IND_CMD``      [13:12]  ``SPACE``        ``ind_space_e``: 0 context, 1 request,
+                                              2 statistics, 3 rejected
+   ================ ======== ================ =====================================================
+
+Indirect read spaces
+~~~~~~~~~~~~~~~~~~~~
+
+``IND_CMD`` reads one word of the context RAM, the request RAM or the statistics RAM. The word is
+the packed structure of ``sgn_pkg`` (``context_t``, ``request_t`` or ``stat_word_t``), zero-extended
+to 160 bits and split over the data registers, with bits [31:0] in ``IND_DATA0`` and bits [159:128]
+in ``IND_DATA4``. All five data registers change in the same cycle.
+
+.. table:: Context word (``context_t``, 124 bits)
+
+   =========== ================ ===================================================
+   Bits        Field            Meaning
+   =========== ================ ===================================================
+   [123]       ``active``       the Alloc-ID is provisioned
+   [122:121]   ``service``      ``SERVICE``
+   [120]       ``reporting``    ``REPORTING``
+   [119]       ``predictive``   ``PREDICTIVE``
+   [118:109]   ``onu_id``       ``ONU_ID``
+   [108:107]   ``profile``      ``PROFILE``
+   [106:89]    ``ab_min``       ``AB_MIN``
+   [88:71]     ``ab_sur``       ``AB_SUR``
+   [70:60]     ``si_max``       ``SI_MAX``
+   [59:49]     ``si_min``       ``SI_MIN``
+   [48:38]     ``offset``       ``OFFSET``
+   [37:35]     ``range``        ``RANGE``
+   [34:27]     ``weight``       ``WEIGHT``
+   [26:9]      ``pred_cap``     ``PRED_CAP``
+   [8:0]       ``companion``    ``COMPANION``
+   =========== ================ ===================================================
+
+.. table:: Request word (``request_t``, 77 bits)
+
+   =========== ======================== ===========================================
+   Bits        Field                    Meaning
+   =========== ======================== ===========================================
+   [76:53]     ``request``              bytes still asked for
+   [52:37]     ``activation_frame``     list frame of the activation
+   [36]        ``guard``                activation-frame check armed
+   [35]        ``eligible``             eligibility as last written, see `Surplus`_
+   [34]        ``queue_empty``          queue inferred empty (non-reporting only)
+   [33:16]     ``rate``                 arrival estimate in bytes per frame
+   [15:0]      ``last_report_frame``    frame of the last accepted report
+   =========== ======================== ===========================================
+
+.. table:: Statistics word (``stat_word_t``, 160 bits)
+
+   =========== ============== =====================================================
+   Bits        Field          Meaning
+   =========== ============== =====================================================
+   [159:112]   ``granted``    data bytes granted, wrapping
+   [111:64]    ``used``       used bytes of usage records, wrapping
+   [63:16]     ``idle``       idle bytes of usage records, wrapping
+   [15:0]      ``misses``     SImax misses, saturating
+   =========== ============== =====================================================
+
+Frame timeline of a port
+------------------------
+
+A tick for frame *n* starts the work on list *L* = *n* + 1. In normal operation the port goes
+through these steps once per frame:
+
+1. The tick is taken. ``FRAME`` shows *L* and ``TICKED`` is set.
+2. Once the port's previous job has sealed and the port has no entries left in the calendar
+   insert queue, the shadow FIFO commits every entry due at *L* (see `Staging and commit`_).
+3. The calendar then walks wheel slot *L* mod ``WHEEL_SLOTS``. Its SImax events set due bits and
+   its SImin events set eligible bits.
+4. Reports and usage records are applied as they arrive, and until the cutoff they all count for
+   list *L*.
+5. At the cutoff, ``CUTOFF`` cycles after the tick, the port's job is queued.
+6. The job builds and seals list *L* into a free list buffer, and the list streams out.
+7. At the deadline, ``DEADLINE`` cycles after the tick, a job that has not sealed is late.
+
+Jobs run one at a time. A queued job starts when it is the oldest in the queue, no job is running
+and its own walk has ended. Jobs queue in cutoff order, and cutoffs in the same cycle queue in
+ascending port order. A job never starts before its walk has ended, so a ``CUTOFF`` too short for
+the commit and the walk only delays the job.
+
+Software sets ``CUTOFF`` below ``DEADLINE`` and spaces the cutoffs of the ports at least
+``JOB_BUDGET`` cycles apart. When a port's cutoff comes less than ``JOB_BUDGET`` cycles after the
+last cutoff of another port whose enable bit is set, ``ERR_SPACING`` is flagged on the later port,
+and its job is still queued. ``JOB_CYCLES`` records the cycles from each cutoff to the seal of its
+list.
+
+A list sealed in its deadline cycle or later still streams, with the late flag set in
+``gnt_tuser``, and ``ERR_LATE`` is flagged at the seal.
+
+Clearing a port's enable bit only stops it from taking ticks. The commit, walk, cutoff, job and
+deadline of a tick already taken go ahead.
+
+Special cases of the timeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+**Tick errors.** After the port has ticked once, a tick whose number is not the last one plus 1
+flags ``ERR_TICK``. Its walk then covers count = min((*L* - last *L*) mod 2^16, ``WHEEL_SLOTS``)
+frames, from *L* - count + 1 to *L*, one slot after another, before the port's next job. A tick
+that repeats the last number gives count 0 and walks nothing, because slot *L* may already hold an
+event booked ``WHEEL_SLOTS`` frames ahead. The first tick after reset walks one slot and is no
+error.
+
+**Overrun.** A tick that finds the port's previous job queued or running flags ``ERR_OVERRUN``. Its
+commit and walk wait for that job to seal. A tick that comes while an earlier tick's commit or
+walk is still pending also flags ``ERR_OVERRUN``. When that commit has not started, the two merge
+into one commit at the newer *L* and one walk that ends at it, capped at ``WHEEL_SLOTS`` slots.
+Otherwise the new tick's commit and walk follow once the earlier walk has ended.
+
+**Skip.** At the cutoff the job is skipped when the port's previous job has not sealed or when
+neither list buffer of the port is free. A skipped job flags ``ERR_SKIP`` and touches nothing, so
+its due bits stay set for the next job, which serves them. Every tick restarts the port's cutoff
+and deadline counts. A cutoff that has not come when the next tick is taken is dropped and counted
+as a skip, and a list that has not sealed by the next tick of its port is late. A skipped job leaves
+``JOB_CYCLES`` unchanged.
+
+Service types and parameters
+----------------------------
+
+Every Alloc-ID has one of four service types and is either status-reporting or non-reporting.
+Fixed and non-reporting Alloc-IDs are called fixed-like, because they are served by the fixed pass
+without looking at reports.
+
+.. table:: Service types
+
+   ================ ====================================== =====================================
+   Type             Guaranteed part                        Surplus part
+   ================ ====================================== =====================================
+   fixed            ABmin every SImax, unconditional       none
+   assured          ABmin every SImax, validated by report none
+   non-assured      as assured                             non-assured tier, up to ABsur
+   best effort      a poll of ABmin every SImax            best-effort tier, up to ABsur
+   ================ ====================================== =====================================
+
+Non-reporting assured, non-assured and best-effort Alloc-IDs get ABmin unconditionally like fixed
+ones, and non-reporting non-assured and best-effort Alloc-IDs contend for surplus on the strength of
+an inferred queue state. SImin limits how often an Alloc-ID can receive surplus.
+
+**Granule.** The granule is 2^GRANULE bytes. Rounding up means ``round_up_granule`` (the next
+multiple of the granule at or above the value) and rounding down means ``round_down_granule``.
+Every data grant is a multiple of the granule.
+
+**Base grant.** The base grant of an Alloc-ID is ABmin raised to ``MIN_GRANT`` and rounded up,
+round_up(max(``AB_MIN``, ``MIN_GRANT``)).
+
+**Booking amount.** The booking amount *k* of an Alloc-ID is its base grant plus the overhead of
+its profile plus ``REPORT_BYTES`` when it is reporting. The calendar books *k* for every placement,
+with the port's register values at the time the placement is posted.
+
+Staging and commit
+------------------
+
+Software never writes a live context. It writes the staging words and then ``STAGE_CMD`` with an
+Alloc-ID, an operation and a target list frame. The command goes into the shadow FIFO of the
+Alloc-ID's port as {operation, local index, context, target}. ``STAGE_CMD`` is accepted during
+initialisation.
+
+A command is rejected with SLVERR when any of the following holds. Nothing is staged, and
+``ERR_COMMIT`` of the port is flagged once:
+
+* ``OP`` = 3, or ``wstrb`` is not ``4'hF``,
+* the port's FIFO is full,
+* ``TICKED`` is set and the target is at or before ``FRAME`` (already passed),
+* the FIFO holds entries and the target is before the last staged target (an equal target is
+  accepted),
+* for activate and modify: ``SI_MAX`` or ``SI_MIN`` outside 1 to ``WHEEL_SLOTS``, ``OFFSET`` = 0,
+  ``OFFSET`` + ``RANGE`` above ``SI_MAX``, ``AB_MIN`` = 0, ``AB_MIN`` above ``MAX_CAPACITY``, or
+  ``WEIGHT`` = 0 for non-assured or best effort.
+
+The last-staged check applies only while the FIFO holds entries. A port that has not staged for
+more than 2^15 frames therefore still accepts commands, although its last staged target then
+compares as being in the future. Because ``FRAME`` moves in the cycle the tick is taken, a command
+accepted after a tick always has a target after that tick's list frame.
+
+At each tick the port's FIFO commits, in staging order, every entry at its head whose target is at
+or before *L*. The targets in one FIFO never decrease, so an entry never waits behind a later one.
+Each entry is applied as follows:
+
+* **Activate.** The context becomes the staged one with ``active`` set. An Alloc-ID that was already
+  active is first deactivated. The request word is cleared except ``activation_frame`` = *L*,
+  ``guard`` = 1 and ``eligible`` = 1, a non-assured or best-effort Alloc-ID becomes eligible for
+  surplus, the statistics word is cleared and the calendar places the first SImax event.
+* **Modify.** For an active Alloc-ID the context becomes the staged one, the request word is kept
+  and the calendar adjusts the pending event. A modify of an inactive Alloc-ID is dropped and flags
+  ``ERR_COMMIT``.
+* **Deactivate.** ``active`` is cleared and the rest of the context is kept. The request word is
+  cleared, the SImax event is unlinked and its booking released, and every bitmap bit of the
+  Alloc-ID is cleared. A deactivation of an inactive Alloc-ID changes nothing.
+
+The commit completes before the walk of the same tick begins, so a change that targets *L* is seen
+by the walk of slot *L* and by the job of list *L*. Nothing is granted to an Alloc-ID in its
+deactivation list frame or after it, even with a report or a calendar event pending.
+
+Calendar
+--------
+
+Each Alloc-ID has one SImax event, which is idle, linked in a slot, or due (walked and awaiting
+service). The event carries the frame of the previous service, the deadline (previous service +
+SImax), the booked amount, and a carry flag and a missed flag. SImin events form a second, singly
+linked set of lists on the same wheel.
+
+**Flexible placement.** A placement with base frame *b* considers the frames *b* to *b* + ``RANGE``.
+It takes the first frame *c* whose booked amount plus *k* is at most ``GTD_BUDGET``, or the least
+booked frame when none fits (the first of equals), and adds *k* to the booked amount of *c*.
+A slot's booked amount is wide enough to hold the bookings of every Alloc-ID of the port without
+wrapping. Walking a slot clears its booked amount, and removing or moving an event subtracts its
+own booked amount from its slot, floored at 0.
+
+**Events.** The calendar changes an Alloc-ID's SImax event in five ways:
+
+* An activation at *L* sets the previous service to *L* - ``OFFSET`` and the deadline to the
+  previous service + ``SI_MAX``, and places the event with *b* = *L*. An event placed in frame *L*
+  fires in list *L*, because slot *L* is walked right after the commit.
+* A served event of list *L* first counts one miss when its deadline is before *L* and the missed
+  flag is clear. The previous service then becomes *L*, the deadline *L* + ``SI_MAX``, both flags
+  are cleared, and the event is placed with *b* = *L* + ``OFFSET``.
+* A carried event of list *L* goes to frame *L* + 1, books nothing and sets the carry flag. When its
+  deadline is at or before *L* and the missed flag is clear, one miss is counted and the missed flag
+  is set.
+* A modify at *L* that changes ``SI_MAX`` or ``OFFSET`` moves a linked event to exactly
+  max(previous service + new ``OFFSET``, *L*), books the new *k* there and sets the deadline to the
+  previous service + new ``SI_MAX``. When that deadline is before *L* and the missed flag is clear,
+  one miss is counted and the missed flag is set. A due event only takes the new deadline. When
+  both are unchanged the event stays where it is.
+* A deactivation unlinks the event and releases its booking.
+
+A counted miss increments the statistics ``misses`` and flags ``ERR_MISS`` on the Alloc-ID's port.
+No event is ever placed in a frame that has already been walked. A served event is placed at
+*L* + 1 or later, and an ``SI_MAX`` of ``WHEEL_SLOTS`` with the same offset lands in the slot just
+walked and fires ``WHEEL_SLOTS`` frames later. Every placement is at most SImax after the
+previous service, so a grant made when the event fires keeps the SImax guarantee.
+
+**SImin events.** After an Alloc-ID receives surplus in list *L* with ``SI_MIN`` above 1, an SImin
+event is wanted at *L* + ``SI_MIN``. An idle SImin event is linked there. A linked one is never
+moved. When it fires, it is linked again at the wanted frame if that frame is still ahead, and
+otherwise it makes the Alloc-ID eligible. With ``SI_MIN`` = 1 no event is posted and the Alloc-ID
+stays eligible. A deactivation leaves a linked SImin event in place. When it fires it only sets an
+eligible bit, which grants nothing without a nonzero request.
+
+**Walk.** Walking frame *f* empties slot *f* mod ``WHEEL_SLOTS``. Each SImax event found there
+becomes due. A fixed-like Alloc-ID sets its bit in ``MAP_DUE_CARRY`` when the carry flag is set and
+in ``MAP_DUE_FIXED`` otherwise. Any other Alloc-ID sets its bit in ``MAP_DUE_OTHER``, carried or not,
+because the demand pass serves it from its report. Each SImin
+event found there sets the Alloc-ID's bit in both ``MAP_ELIGIBLE_NA`` and ``MAP_ELIGIBLE_BE``. Only
+the map of its own tier has an effect, because its nonzero bit is never set in the other tier.
+
+Jobs post their events to an insert queue that the calendar drains in the background, in the order
+posted. The next commit of a port waits until the port's entries have drained. The order matters
+for placement, because each placement sees the bookings of those before it.
+
+Building a list
+---------------
+
+A job builds the list of one port for list frame *L*. It runs these phases one after another:
+
+1. the fixed pass,
+2. quiet windows,
+3. the demand pass,
+4. the colorless pass,
+5. surplus, non-assured tier then best-effort tier,
+6. the leftover pass,
+7. write-back of request words and bitmaps,
+8. the seal.
+
+Each phase asks the capacity ledger for allocations one at a time, and the ledger's answer is final.
+The list depends only on the sequence of requests, which this section defines. The bitmaps are
+those of the port. A bitmap scan visits the set bits of a snapshot taken at the start of the scan
+in ascending local index. Every pass serves an Alloc-ID by the context it reads at the visit, and
+an inactive Alloc-ID found by a pass is skipped and its bits in the scanned maps are cleared.
+
+Capacity ledger
+~~~~~~~~~~~~~~~
+
+The ledger keeps the bytes used *U* and the record count *N*, both 0 at the start of the job, and a
+present bit per Alloc-ID and per ONU-ID, all cleared at the start of the job. A data request names
+an Alloc-ID *a*, its ONU *o*, profile *pr*, a byte count *x*, a report flag *f* and whether it is
+whole or partial. The ledger computes:
+
+* oh = ``OVERHEAD[pr]`` when *o* is not yet present, otherwise 0,
+* rb = ``REPORT_BYTES`` when *f* is set and *a* has not yet been flagged in this list, otherwise 0,
+* room = ``CAPACITY`` - *U* and avail = room - oh - rb.
+
+It refuses the request when *a* is not yet present and *N* = ``MAX_RECORDS``, when *o* is not yet
+present and room < oh + rb + ``MIN_GRANT``, or when avail is negative. A whole request is granted
+*g* = *x* when *x* ≤ avail and *x* is either 0 or at least ``MIN_GRANT``, and is refused
+otherwise.
+A partial request is granted *g* = round_down(min(*x*, avail)) and is refused when *x* > 0 and
+*g* < ``MIN_GRANT``. A request with *x* = 0 is a poll. It is granted 0 bytes and still makes *a*
+and *o* present.
+
+A grant adds oh + rb + *g* to *U* and *g* to *a*'s accumulated size. A first grant to *a* appends
+*a* to *o*'s chain and increments *N*, and a first grant to *o* appends *o* to the ONU order and
+fixes the burst profile to *pr*. A grant with *f* set marks *a* flagged. A refusal changes nothing.
+All grants to one Alloc-ID merge into one record.
+
+A window request carries only a size *x*. It is granted when *x* ≤ ``CAPACITY`` - *U* and *N* <
+``MAX_RECORDS``, adds *x* to *U* and increments *N*. It pays no overhead and no report field.
+
+Fixed pass
+~~~~~~~~~~
+
+The fixed pass scans ``MAP_DUE_CARRY`` and then ``MAP_DUE_FIXED``, so carried-over Alloc-IDs are
+served before newly due ones. For each bit it clears the bit and reads the context. An active
+Alloc-ID is asked for its base grant, whole, with the report flag equal to ``REPORTING``. A grant
+posts a served event and a refusal posts a carry event. The base grant of an Alloc-ID never falls
+below ``MIN_GRANT``, and booking reserves it with its overhead and report field, so admitted fixed
+load fits as booked. The fixed pass writes no request word.
+
+Quiet windows
+~~~~~~~~~~~~~
+
+The serial-number window and the ranging window of a port each have a job counter and a deferral
+counter, both 0 after reset and after a write of either of the window's registers. A window is off
+while its size or period is 0, and its counters then stand still.
+
+At every job after the fixed pass the serial-number window and then the ranging window are handled
+in turn. The job counter is incremented, saturating at 0xFFFF. When it has reached the period, the
+window is due and is requested from the ledger with its size. A granted window clears both
+counters. A refused window is deferred to the next job and increments the deferral counter. When
+the deferral counter reaches the period, ``ERR_WINDOW`` is flagged and the deferral counter
+restarts from 0. Windows follow the fixed pass, so a window never pushes out a fixed grant. Software
+keeps ``GTD_BUDGET`` plus the two window sizes within ``CAPACITY``, so a window cannot cost an
+assured Alloc-ID its SImax either.
+
+Demand pass
+~~~~~~~~~~~
+
+The demand pass scans the union of ``MAP_DUE_OTHER``, ``MAP_NONZERO_NA`` AND ``MAP_ELIGIBLE_NA``,
+and ``MAP_NONZERO_BE`` AND ``MAP_ELIGIBLE_BE``. It reads the context and request word of each
+Alloc-ID once and does three things.
+
+First, when the Alloc-ID's bit in ``MAP_DUE_OTHER`` is set, the bit is cleared and the guaranteed
+request *x* is sent, whole:
+
+* a reporting assured or non-assured Alloc-ID with ``request`` = 0 gets a poll with the report
+  flag,
+* a reporting assured or non-assured Alloc-ID with a nonzero ``request`` asks for
+  round_up(max(min(``AB_MIN``, ``request``), ``MIN_GRANT``)) with the report flag. A small
+  remaining request below the minimum grant is thus raised to the minimum grant rounded up, so an
+  assured Alloc-ID is never silenced by it,
+* a reporting best-effort Alloc-ID asks for its base grant with the report flag,
+* a fixed-like Alloc-ID (changed by a modify since its event was walked) asks for its base grant
+  with the report flag equal to ``REPORTING``.
+
+A grant posts a served event and a refusal posts a carry event. The guaranteed bytes *g0* are the
+granted bytes, 0 for a poll or a refusal.
+
+Second, the remaining request is left = max(``request`` - *g0*, 0). A non-assured or best-effort
+Alloc-ID whose eligible bit of its tier is set and whose demand *d* = round_down(min(``AB_SUR``,
+left)) is at least ``MIN_GRANT`` becomes a contender of its tier, in visit order. A demand below
+``MIN_GRANT`` makes no contender, and such a request is served at the Alloc-ID's next SImax event.
+
+Third, a predictive reporting Alloc-ID is noted for the colorless pass unless its guaranteed request
+was refused.
+
+Colorless pass
+~~~~~~~~~~~~~~
+
+The colorless pass runs only when ``LOOP_DELAY`` is not 0. It visits the Alloc-IDs noted by the
+demand pass in visit order. For a predictive Alloc-ID *A* with companion *B* (local index
+``COMPANION`` on the same port), a colorless grant is made only when *B*'s own context is active
+and has the same ONU-ID as *A*. Its size is
+
+   *x* = round_down(min(``PRED_CAP`` of *A*, ``rate`` of *B* × *E*)),
+
+where *E* = (*L* - ``last_report_frame`` of *A*) mod 2^16, clamped to 1 to 15. When *x* is not 0,
+a partial request of *x* bytes without the report flag is sent for *B* with *B*'s ONU-ID and
+profile. A colorless grant changes no request word and posts no event. It comes after all
+guaranteed grants and ahead of surplus.
+
+Surplus
+~~~~~~~
+
+The non-assured tier is settled first and the best-effort tier second, each against the ledger's
+remainder *R* = ``CAPACITY`` - *U* at the start of the tier. Contender *i* of a tier has demand
+*d*\ :sub:`i`, weight *w*\ :sub:`i` and a fixed cost *c*\ :sub:`i`. The cost is the overhead of its
+profile when its ONU is not yet present in the ledger and it is the first contender of that ONU in
+the tier, plus ``REPORT_BYTES`` when it is reporting and not yet flagged.
+
+For a ceiling *C* the share of contender *i* is s\ :sub:`i`\ (*C*) = round_down(min(*d*\ :sub:`i`,
+*C* × *w*\ :sub:`i`)), set to 0 when it is below ``MIN_GRANT``. The total is the sum of
+s\ :sub:`i`\ (*C*) + *c*\ :sub:`i` over the contenders with a nonzero share, so a dropped share
+drops the cost it carries. The total never decreases as *C* grows. The tier uses the largest *C* in
+0 to 2^18 - 1 whose total is at most *R*, found by bisection. At *C* = 2^18 - 1 every share equals
+its demand. A tier whose total at that ceiling exceeds *R* is in overload, and when the non-assured
+tier is in overload the best-effort tier gets nothing in that job, the leftover pass included.
+
+The tier's final pass then sends, in contender order, a partial request with the report flag equal
+to ``REPORTING`` for every contender with a nonzero share.
+
+Leftover pass
+~~~~~~~~~~~~~
+
+The ledger is the authority, so the bytes that the ceiling's rounding left over are offered
+again. Each port keeps a round-robin pointer per tier, 0 after reset. The leftover pass visits the
+non-assured contenders and then the best-effort ones, each tier in ascending local index starting
+from its pointer and wrapping. Every contender that has received less surplus than its demand in
+this job asks for the difference, partial, with the report flag equal to ``REPORTING``. Afterwards
+a tier's pointer moves to one past the last contender that received bytes in the leftover pass, or
+stays when none did. The pointer moves on every frame in which rounding leaves bytes over, so those
+bytes are shared evenly over time.
+
+Write-back
+~~~~~~~~~~
+
+Every Alloc-ID visited by the demand pass has its request word written back in visit order, with
+``request`` = max(left - surplus received, 0), where surplus received counts its final-pass and
+leftover grants. Its nonzero bit in its own tier becomes ``request`` ≠ 0, and its nonzero and
+eligible bits in any tier that is not its own are cleared. An Alloc-ID that received surplus with
+``SI_MIN`` above 1 loses its eligible bit, gets ``eligible`` = 0 in its request word and posts an
+SImin event.
+The walk sets the eligible bit again without writing the request word, so ``eligible`` in an
+indirect read shows the value last written.
+
+The SImax events of a job are posted in this order: the fixed pass in its visit order, then the
+demand pass in its visit order.
+
+Seal and stream
+~~~~~~~~~~~~~~~
+
+The seal lays out the list with a running byte offset that starts at 0. Granted windows come first,
+in the order granted, each starting at the offset and adding its size. Then come the ONUs in order
+of first appearance. Each adds the overhead of its burst profile to the offset, and then each of its
+Alloc-IDs in order of first appearance gives one record with ``start`` at the offset, ``size`` the
+accumulated size, ``profile`` the burst profile and ``report`` the flagged bit. The record adds its
+size and, when flagged, ``REPORT_BYTES`` to the offset. The final offset equals *U*, so bursts
+never overlap and the list never exceeds ``CAPACITY``. Each data record adds its size to the
+Alloc-ID's statistics ``granted``. The list goes into a free buffer of the port and streams out.
+
+Reports, usage and outstanding bytes
+------------------------------------
+
+The bytes outstanding for an Alloc-ID are granted - used - idle, taken from its statistics word
+modulo 2^48 as a signed value and treated as 0 when negative. They are the bytes granted whose
+usage has not come back yet. Because the activation clears the statistics, they count only the
+current instance.
+
+A report on port *p* is handled in this order:
+
+1. a port field other than *p* flags ``ERR_MALFORMED`` and drops the report,
+2. an inactive, fixed or non-reporting Alloc-ID flags ``ERR_DROPPED`` and drops it,
+3. with ``guard`` set, a ``rpt_frame`` before ``activation_frame`` flags ``ERR_DROPPED`` and drops
+   it,
+4. otherwise ``request`` = max(``rpt_bytes`` - outstanding, 0), ``last_report_frame`` =
+   ``rpt_frame``, and for non-assured and best effort the nonzero bit becomes ``request`` ≠ 0.
+
+Subtracting the outstanding bytes keeps a report loop of several frames from granting one backlog
+more than once.
+
+A usage record on port *p* is handled in this order:
+
+1. a port field other than *p* flags ``ERR_MALFORMED`` and drops the record,
+2. for an inactive Alloc-ID the used and idle bytes are added to the statistics and nothing else
+   changes,
+3. with ``guard`` set, a ``usg_frame`` before ``activation_frame`` flags ``ERR_DROPPED`` and drops
+   it,
+4. otherwise ``guard`` is cleared, the used and idle bytes are added to the statistics, and the
+   rate and the queue state are updated as below.
+
+**Guard bit.** The activation sets ``guard``, and the first accepted usage record clears it. Frames
+are compared with ``activation_frame`` only while it is set, so late records of an earlier instance
+are dropped while an Alloc-ID active for more than 2^15 frames (4.1 s) keeps receiving reports.
+Every active Alloc-ID is polled at least once per SImax, so the guard clears within SImax frames of
+the activation plus the report loop delay.
+
+**Empty-queue inference.** For a non-reporting assured, non-assured or best-effort Alloc-ID an
+accepted usage record with used + idle > 0 sets the queue state. Idle = 0 means the burst filled
+its allocation, so ``queue_empty`` = 0 and ``request`` = 2^24 - 1 (backlogged). Idle > 0, one byte
+short included, means the queue ran dry, so ``queue_empty`` = 1 and ``request`` = 0 until the next
+poll's usage record. For non-assured and best effort the nonzero bit follows ``request``.
+
+**Rate estimate.** Every accepted usage record with used + idle > 0 updates ``rate`` of its own
+Alloc-ID, which is read when the Alloc-ID is some predictive Alloc-ID's companion. With
+*E*\ :sub:`d` = ``LOOP_DELAY`` clamped to 1 to 15 and a cap of the Alloc-ID's own ``PRED_CAP``:
+
+* idle > 0: ``rate`` = min(cap, (used × RECIP[*E*\ :sub:`d`]) >> 16), where RECIP[*e*] =
+  ceil(2^16 / *e*), because idle fill shows that the allocation exceeded what arrived,
+* idle = 0: ``rate`` = min(cap, ``rate`` + (``rate`` >> 1) + 2^GRANULE).
+
+Statistics, errors and the interrupt
+------------------------------------
+
+Each Alloc-ID has a statistics word with 48-bit ``granted``, ``used`` and ``idle`` counters, which
+wrap, and a 16-bit ``misses`` counter, which saturates. Grants are counted at the seal, usage
+records when they are applied, misses when the calendar counts them, and the activation clears the
+word. Every statistics access of a port, indirect reads and the outstanding-bytes read of a report
+included, passes through one ordered queue. A read therefore sees every event that entered the
+queue before it.
+
+Each error cause of ``err_cause_e`` has, per port, a status bit in ``ERR_STATUS``, an enable bit in
+``ERR_ENABLE`` and a 16-bit saturating counter in ``ERR_COUNT``\ *n*. An error pulse sets the status
+bit and increments the counter by one. No error stops the block.
+
+.. table:: Error causes
+
+   ===== =================== ====================================== ================================
+   Bit   Cause               Flagged when                           Outcome
+   ===== =================== ====================================== ================================
+   0     ``ERR_TICK``        tick number does not follow the last   catch-up walk of skipped slots
+   1     ``ERR_OVERRUN``     tick while the previous job is queued  commit and walk wait, or merge
+                             or running, or while an earlier
+                             commit or walk is pending
+   2     ``ERR_LATE``        list sealed at or after its deadline   list streams with late set
+   3     ``ERR_SPACING``     cutoff within ``JOB_BUDGET`` of        job still queued
+                             another port's cutoff
+   4     ``ERR_SKIP``        job skipped or cutoff dropped          nothing touched, due bits kept
+   5     ``ERR_COMMIT``      ``STAGE_CMD`` rejected, or modify of   SLVERR, or entry dropped
+                             an inactive Alloc-ID at commit
+   6     ``ERR_MISS``        SImax miss counted                     ``misses`` incremented
+   7     ``ERR_MALFORMED``   report or usage for another port       record dropped
+   8     ``ERR_DROPPED``     record of an inactive, fixed or        record dropped
+                             non-reporting Alloc-ID, or framed
+                             before its activation
+   9     ``ERR_WINDOW``      window deferred for a whole period     window stays due
+   10    ``ERR_QUEUE``       insert or statistics event waits for   event waits, nothing lost
+                             room in a full queue
+   ===== =================== ====================================== ================================
+
+``ERR_QUEUE`` is flagged once per waiting event, on the event's port. ``IRQ_STATUS`` bit *p* is the
+OR of ``ERR_STATUS[p]`` AND ``ERR_ENABLE[p]``, and ``irq`` is the OR of ``IRQ_STATUS`` AND
+``IRQ_ENABLE``. An error pulse in the same cycle as a write that clears its status bit leaves the
+bit set, and in the same cycle as a write that clears its counter leaves the counter at 1.
+
+Where requests meet
+-------------------
+
+Requests that can reach one address or resource in the same period are listed here with their
+outcome. Where the order is free, the outcome holds in every order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Case
+     - Outcome
+   * - Two commits of one Alloc-ID at one tick
+     - Applied in staging order. An activation followed by a deactivation leaves the Alloc-ID
+       inactive with cleared statistics.
+   * - A staging command and the commit of its port
+     - Order free. A command accepted after the tick targets a later frame, so the commit never
+       takes it.
+   * - A report or usage record and a commit of the same Alloc-ID
+     - Order free. The request word and statistics come out the same in every order, because a
+       record framed before the activation is dropped by the guard check and a deactivation clears
+       the request word. Only the ``ERR_DROPPED`` count can differ by the one record. After a modify
+       that changes ``SERVICE`` or ``REPORTING`` the record is judged by whichever context it reads.
+   * - A report or usage record and the job of its port
+     - The record waits in the port's FIFO until the list is sealed.
+   * - An indirect read and a job or a commit
+     - Order free. The word returned is whole, as it stood before or after each update.
+   * - A statistics read and statistics updates
+     - Queue order.
+   * - Cutoffs of two ports
+     - Cutoff order, and in one cycle the lower port first.
+   * - A walk set and an engine clear of one bitmap bit
+     - They never meet on one port, because a port's walk waits for its job to seal and its job
+       waits for its walk. A set and a clear of one bit in one cycle leave it clear.
+   * - Two inserts into one slot
+     - Both are linked, in queue order, and the later placement sees the earlier booking.
+   * - Two SImin events wanted for one Alloc-ID
+     - The linked event is never moved, see `Calendar`_.
+   * - An AXI read and write of one register in one cycle
+     - Order free. The read returns the whole old or the whole new value.
+   * - An error pulse and a clearing write
+     - The status bit stays set and the counter reads 1.
+
+Reset and initialisation
+------------------------
+
+The block has one clock domain and one reset, so a reset always resets the whole block. ``rst_n``
+is synchronous and active low. In every cycle where it is sampled low, every control flop returns
+to its reset value, ``s_axi_awready``, ``s_axi_wready``, ``s_axi_arready``, ``s_axi_bvalid``,
+``s_axi_rvalid``, ``gnt_tvalid``, ``rpt_ready``, ``usg_ready`` and ``irq`` are low, and ticks are
+ignored.
+
+A reset in mid-traffic loses everything in flight: staged entries, queued and running jobs, lists
+in the buffers and records in the input FIFOs. A list that was streaming stops without its
+``gnt_tlast`` beat, and the framer discards it. Registers return to their reset values, ``TICKED``
+is cleared, and error status, counters, pointers and window counters return to 0.
+
+After reset an initialisation sweep clears every context and request word, every wheel head, event
+node and booking word, and every statistics word. ``STATUS.INIT_DONE`` becomes 1 when the sweep has
+ended, and software waits for it rather than counting cycles. Until then ticks are ignored,
+``rpt_ready`` and ``usg_ready`` stay low, and an ``IND_CMD`` holds its B response until the sweep
+has ended and the word has been read. Other register accesses, ``STAGE_CMD`` included, work during
+the sweep.
+
+In the first cycle after reset an AXI transfer is accepted in that cycle or a later one and
+completes normally with reset values, a tick is ignored, no stream beat is offered and no report or
+usage record is taken.
+
+Activity accounting
+-------------------
+
+An SRAM access is one enabled port cycle of an ``sgn_ram_*`` wrapper instance, so a 1R1W cycle
+with both ports enabled counts two. Every RAM of the block is counted and reported. The target (4
+per due or reporting Alloc-ID plus 64 per port per frame) covers the scheduling-state RAMs, which
+are every RAM wrapper inside ``sgn_ctx`` and ``sgn_cal``, because those hold the state a timer scan
+would otherwise sweep. The list buffers, the statistics RAM and the engines' working RAMs grow with
+records and usage rather than with provisioned Alloc-IDs, and their counts are reported beside the
+figure. An Alloc-ID is due or reporting in a frame when its SImax event was walked or carried for
+that list or an accepted report of it arrived in that frame.
+
+The scheduling bitmaps are flops, so walks, reports and jobs set and clear single bits without a
+RAM access, and each visit of an Alloc-ID reads its context in one wide word. Each engine runs
+behind one ``sgn_clock_gate`` instance named ``u_clock_gate``, and the testbench counts the cycles
+in which its enable is on.
+
+Implementation status
+---------------------
+
+The current RTL implements registers, contexts, the sequencer, the calendar, the bitmaps, the fixed
+pass, the burst builder, statistics and the grant streams for all eight ports. Report and usage
+ingest, the demand pass, the colorless pass, surplus with the water-fill and leftover pass, and
+quiet windows are specified above and not yet built. Until they are, ``rpt_ready`` and
+``usg_ready`` stay low, the due bits of reporting Alloc-IDs are set by the walk and never served,
+and the window and loop-delay registers are held without effect.

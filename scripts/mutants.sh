@@ -1,0 +1,121 @@
+#!/usr/bin/env bash
+# One-line RTL faults: "draw" adds rows to the table, "run" applies each row to a copy and runs its test.
+set -u
+table=dv/mutants/mutants.tsv
+units_in_ci=dv/mutants/units_in_ci.txt
+
+# Fixed operator list, tried in a shuffled order on each drawn line.
+operators=(
+  ' == | != '
+  ' != | == '
+  ' && | || '
+  ' || | && '
+  ' + | - '
+  ' - | + '
+  ' < | <= '
+  ' > | >= '
+  "1'b1|1'b0"
+  "1'b0|1'b1"
+  '(!|('
+  ' & | | '
+  ' | | & '
+  '~|'
+)
+
+is_control() {
+  grep -q -E 'if \(|case|valid|ready|state|start|done|busy|full|empty' <<< "$1"
+}
+
+draw() {
+  local unit=$1 count=$2 kind=$3 test=$4
+  local files
+  files=$(ls rtl/sgn_"$unit".sv rtl/sgn_"$unit"_*.sv 2>/dev/null)
+  [ -n "$files" ] || { echo "draw: no files for $unit"; exit 1; }
+  touch "$table"
+  local next
+  next=$(($(grep -c -v '^#' "$table") + 1))
+  local added=0
+  while read -r file line; do
+    [ "$added" -ge "$count" ] && break
+    local text
+    text=$(sed -n "${line}p" "$file")
+    grep -q -E '^\s*(//|$)' <<< "$text" && continue
+    grep -q -E '^\s*(localparam|parameter|import|module|input|output|logic \[|typedef)' <<< "$text" && continue
+    if [ "$kind" = control ]; then is_control "$text" || continue; else is_control "$text" && continue; fi
+    grep -q -P "\t$file\t$line\t" "$table" && continue
+    local code=${text%%//*}
+    local op
+    for op in $(printf '%s\n' "${!operators[@]}" | shuf); do
+      local from=${operators[$op]%%|*} to=${operators[$op]#*|}
+      if [[ "$code" == *"$from"* ]]; then
+        local new=${text/"$from"/"$to"}
+        printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "M$(printf %02d "$next")" "$unit" "$file" "$line" "$kind" \
+          "$text" "$new" "$test" >> "$table"
+        next=$((next + 1))
+        added=$((added + 1))
+        break
+      fi
+    done
+  done < <(for f in $files; do awk -v f="$f" '{print f, NR}' "$f"; done | shuf)
+  [ "$added" -eq "$count" ] || { echo "draw: only $added of $count lines found for $unit"; exit 1; }
+}
+
+run() {
+  local build=$1
+  local root=$build/mutants
+  mkdir -p "$root"
+  local killed=0 survived=0 broken=0 waived=0
+  while IFS=$'\t' read -r id unit file line kind old new test waiver; do
+    [[ "$id" == \#* || -z "$id" ]] && continue
+    grep -q -x "$unit" "$units_in_ci" || continue
+    local copy=$root/$id
+    rm -rf "$copy"
+    mkdir -p "$copy"
+    cp -r rtl dv Makefile scripts "$copy"/
+    if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
+      echo "$id $unit: line $file:$line no longer holds the drawn text"
+      broken=$((broken + 1))
+      continue
+    fi
+    MUTANT_NEW=$new awk -v n="$line" 'NR == n { print ENVIRON["MUTANT_NEW"]; next } { print }' "$copy/$file" > "$copy/$file.new"
+    mv "$copy/$file.new" "$copy/$file"
+    local target binary
+    case "$test" in
+      tb_*) target=build/unit_${test#tb_}/Vtb; binary=unit_${test#tb_} ;;
+      *) target=build/tb/Vtb_top; binary=tb ;;
+    esac
+    if ! make -C "$copy" -s "$target" > "$copy/build.log" 2>&1; then
+      echo "$id $unit: does not build"
+      broken=$((broken + 1))
+      continue
+    fi
+    local exe=$copy/$target
+    timeout 900 "$exe" +TEST="$test" +SEED=1 +verilator+rand+reset+2 +verilator+seed+1 > "$copy/run.log" 2>&1
+    local status=$?
+    if [ $status -eq 124 ]; then
+      # A wall-clock time-out is no kill, only the testbench's own cycle watchdog is.
+      echo "$id $unit: TIMED OUT, not a kill"
+      survived=$((survived + 1))
+    elif [ $status -eq 0 ] && grep -q "^TEST PASSED: $test\b" "$copy/run.log"; then
+      if [ -n "${waiver:-}" ]; then
+        echo "$id $unit: survived, waived ($waiver)"
+        waived=$((waived + 1))
+      else
+        echo "$id $unit: SURVIVED $file:$line"
+        survived=$((survived + 1))
+      fi
+    else
+      echo "$id $unit: killed by $test"
+      killed=$((killed + 1))
+      rm -rf "$copy"
+    fi
+  done < "$table"
+  echo "mutants: $killed killed, $survived survived, $waived waived, $broken broken"
+  [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$waived" -le 2 ]
+}
+
+case "${1:-}" in
+  draw) draw "$2" "$3" "$4" "$5" ;;
+  run) run "${2:-build}" ;;
+  *) echo "usage: $0 draw UNIT COUNT control|data TEST | run [BUILD]"; exit 2 ;;
+esac

@@ -1,0 +1,51 @@
+#!/usr/bin/env bash
+# Runs every test of dv/tests/regress.txt and prints one line per test and a closing count.
+set -u
+build=${1:-build}
+jobs=${2:-2}
+list=dv/tests/regress.txt
+known=dv/tests/known_failures.txt
+logs=$build/logs
+mkdir -p "$logs"
+
+run_one() {
+  local build=$1 logs=$2 binary=$3 test=$4 seed=$5
+  shift 5
+  local exe=$build/$binary/Vtb
+  [ "$binary" = tb ] && exe=$build/tb/Vtb_top
+  local log=$logs/$test.$seed.log
+  if [ ! -x "$exe" ]; then
+    echo "FAIL $test $seed (no binary $exe)"
+    return
+  fi
+  "$exe" +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" "$@" > "$log" 2>&1
+  local status=$?
+  if [ $status -eq 0 ] && grep -q "^TEST PASSED: $test\b" "$log"; then
+    echo "PASS $test $seed"
+  else
+    echo "FAIL $test $seed (exit $status, $(grep -m1 -E 'TEST FAILED|Assertion|%Error|%Fatal' "$log" | cut -c1-160))"
+  fi
+}
+export -f run_one
+
+results=$(grep -v -E '^\s*(#|$)' "$list" |
+  xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4" "${@:5}"' "$build" "$logs")
+echo "$results" | sort -k2
+
+passed=0
+failed=0
+known_failed=0
+while read -r verdict test seed rest; do
+  [ -z "$verdict" ] && continue
+  if [ "$verdict" = PASS ]; then
+    passed=$((passed + 1))
+  elif grep -q -E "^$test\s" "$known" 2>/dev/null; then
+    known_failed=$((known_failed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+done <<< "$results"
+
+echo "known failures (listed in $known): $known_failed"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
