@@ -1,4 +1,5 @@
 rtl/sgn_pkg.sv
+rtl/sgn_cal_pkg.sv
 rtl/if/sgn_cfg_if.sv
 rtl/if/sgn_tick_if.sv
 rtl/if/sgn_ctx_if.sv
@@ -15,12 +16,24 @@ rtl/if/sgn_csr_if.sv
 rtl/sgn_ram_sp.sv
 rtl/sgn_ram_1r1w.sv
 rtl/sgn_clock_gate.sv
+rtl/sgn_regs_shadow.sv
+rtl/sgn_regs_indirect.sv
 rtl/sgn_regs.sv
+rtl/sgn_ctx_bank.sv
 rtl/sgn_ctx.sv
 rtl/sgn_seq.sv
+rtl/sgn_cal_queue.sv
+rtl/sgn_cal_place.sv
+rtl/sgn_cal_walk.sv
+rtl/sgn_cal_commit.sv
+rtl/sgn_cal_bank.sv
 rtl/sgn_cal.sv
 rtl/sgn_rpt.sv
 rtl/sgn_gtd.sv
+rtl/sgn_grant_ledger.sv
+rtl/sgn_grant_seal.sv
+rtl/sgn_grant_stream.sv
 rtl/sgn_grant.sv
+rtl/sgn_stat_err.sv
 rtl/sgn_stat.sv
 rtl/sgn_top.sv

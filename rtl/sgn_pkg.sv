@@ -1,6 +1,9 @@
 // Sizes, records, register map and shared helpers of Seginus-DBA.
 package sgn_pkg;
 
+  // Every unit imports the whole package and uses a part of it.
+  /* verilator lint_off UNUSEDPARAM */
+
   // SIZES
   // The formal build shrinks the block to 2 ports, 8 Alloc-IDs and an 8-slot wheel.
 `ifdef SGN_SMALL
@@ -310,5 +313,7 @@ package sgn_pkg;
                                                      input logic [LOCAL_W-1:0] local_index);
     return ALLOC_W'({port, local_index});
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -27,6 +27,11 @@ module sgn_ram_1r1w #(
     logic [ROW_W-1:0] read_row_q;
     logic [ROW_W-1:0] write_row;
 
+    logic [$clog2(MACRO_DEPTH)-1:0] macro_read_addr;
+    logic [$clog2(MACRO_DEPTH)-1:0] macro_write_addr;
+
+    assign macro_read_addr = $clog2(MACRO_DEPTH)'(read_addr);
+    assign macro_write_addr = $clog2(MACRO_DEPTH)'(write_addr);
     assign wide_wdata = (COLS * MACRO_WIDTH)'(write_data);
     assign read_row = (ROWS > 1) ? ROW_W'(read_addr >> $clog2(MACRO_DEPTH)) : '0;
     assign write_row = (ROWS > 1) ? ROW_W'(write_addr >> $clog2(MACRO_DEPTH)) : '0;
@@ -37,10 +42,10 @@ module sgn_ram_1r1w #(
             .rclk     (clk),
             .wclk     (clk),
             .ren_in   (read_enable && (read_row == ROW_W'(row))),
-            .raddr_in (read_addr[6:0]),
+            .raddr_in (macro_read_addr),
             .rdata_out(row_data[row][col*MACRO_WIDTH+:MACRO_WIDTH]),
             .wen_in   (write_enable && (write_row == ROW_W'(row))),
-            .waddr_in (write_addr[6:0]),
+            .waddr_in (macro_write_addr),
             .wdata_in (wide_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .wmask_in ('1)
         );

@@ -25,6 +25,9 @@ module sgn_ram_sp #(
     logic [ROW_W-1:0] row_sel;
     logic [ROW_W-1:0] row_sel_q;
 
+    logic [$clog2(MACRO_DEPTH)-1:0] macro_addr;
+
+    assign macro_addr = $clog2(MACRO_DEPTH)'(addr);
     assign wide_wdata = (COLS * MACRO_WIDTH)'(wdata);
     assign row_sel = (ROWS > 1) ? ROW_W'(addr >> $clog2(MACRO_DEPTH)) : '0;
 
@@ -34,7 +37,7 @@ module sgn_ram_sp #(
             .clk    (clk),
             .ce_in  (enable && (row_sel == ROW_W'(row))),
             .we_in  (write),
-            .addr_in(addr[7:0]),
+            .addr_in(macro_addr),
             .wd_in  (wide_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .rd_out (row_data[row][col*MACRO_WIDTH+:MACRO_WIDTH])
         );

@@ -31,6 +31,8 @@ module sgn_top
     input logic [NUM_PORTS-1:0][FRAME_W-1:0] tick_frame,
 
     // REPORT STREAMS
+    // Report and usage ingest is not in this release, so the stream inputs are not read yet.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [NUM_PORTS-1:0]               rpt_valid,
     output logic [NUM_PORTS-1:0]               rpt_ready,
     input  logic [NUM_PORTS-1:0][ ALLOC_W-1:0] rpt_alloc_id,
@@ -44,6 +46,7 @@ module sgn_top
     input  logic [NUM_PORTS-1:0][BYTES_W-1:0] usg_used_bytes,
     input  logic [NUM_PORTS-1:0][BYTES_W-1:0] usg_idle_bytes,
     input  logic [NUM_PORTS-1:0][FRAME_W-1:0] usg_frame,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // GRANT STREAMS
     output logic [NUM_PORTS-1:0]                    gnt_tvalid,
@@ -83,7 +86,7 @@ module sgn_top
 
   assign cfg.init_done = ctx_init_done & cal_init_done & stat_init_done;
 
-  // Report and usage ingest is not part of this release yet, so neither stream is accepted.
+  // No ingest yet, so neither stream is accepted
   assign rpt_ready = '0;
   assign usg_ready = '0;
 
