@@ -1,0 +1,150 @@
+module sgn_ctx_chk
+  import sgn_pkg::*;
+#(
+    parameter int unsigned NUM_CLIENTS = 3,
+    parameter int unsigned INDIRECT = 2,
+    parameter int unsigned WAIT_LIMIT = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    // CLIENTS
+    input logic     [NUM_CLIENTS-1:0]                 req_valid,
+    input logic     [NUM_CLIENTS-1:0]                 req_ready,
+    input ctx_op_e  [NUM_CLIENTS-1:0]                 req_op,
+    input ctx_ram_e [NUM_CLIENTS-1:0]                 req_ram,
+    input logic     [NUM_CLIENTS-1:0][    PORT_W-1:0] req_port,
+    input logic     [NUM_CLIENTS-1:0][   LOCAL_W-1:0] req_local,
+    input logic     [NUM_CLIENTS-1:0][CTX_DATA_W-1:0] req_wdata,
+    input logic     [NUM_CLIENTS-1:0][CTX_DATA_W-1:0] req_mask,
+    input logic     [NUM_CLIENTS-1:0]                 rsp_valid,
+
+    // BANKS
+    input logic                                  sweeping,
+    input logic                                  clock_enable,
+    input logic [NUM_PORTS-1:0][NUM_CLIENTS-1:0] bank_grant,
+    input logic [NUM_PORTS-1:0]                  context_read,
+    input logic [NUM_PORTS-1:0]                  context_write,
+    input logic [NUM_PORTS-1:0]                  request_read,
+    input logic [NUM_PORTS-1:0]                  request_write
+);
+
+  // The winner at a bank may wait up to three cycles for the writes ahead of it to drain.
+  localparam int unsigned MAX_INDIRECT_WAIT = WAIT_LIMIT + 3;
+  localparam int unsigned STALL_W = $clog2(MAX_INDIRECT_WAIT + 2);
+  localparam int unsigned OP_W = $bits(ctx_op_e);
+  localparam int unsigned RAM_SELECT_W = $bits(ctx_ram_e);
+  localparam int unsigned REQUEST_BITS = OP_W + RAM_SELECT_W + PORT_W + LOCAL_W + 2 * CTX_DATA_W;
+
+  // CLIENT HANDSHAKES
+  for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_client
+    logic accepted;
+    logic answered;
+    logic [CTX_RSP_LATENCY-1:0] rsp_due;
+    logic [REQUEST_BITS-1:0] request;
+    logic [REQUEST_BITS-1:0] request_q;
+
+    assign request = {
+      req_op[client],
+      req_ram[client],
+      req_port[client],
+      req_local[client],
+      req_wdata[client],
+      req_mask[client]
+    };
+    assign accepted = req_valid[client] && req_ready[client];
+    assign answered = accepted && (req_op[client] != CTX_WRITE);
+
+    // Under Verilator 5.052, $stable of this concatenation reads stale values, so the previous
+    // request is kept in a flop of our own.
+    always_ff @(posedge clk) begin
+      request_q <= request;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        rsp_due <= '0;
+      end else begin
+        rsp_due <= {rsp_due[CTX_RSP_LATENCY-2:0], answered};
+      end
+    end
+
+    request_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid[client] && !req_ready[client] |=> req_valid[client] && (request == request_q));
+
+    op_legal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid[client] |-> req_op[client] inside {
+        CTX_READ, CTX_WRITE, CTX_SWAP, CTX_MERGE, CTX_SUB_REQUEST});
+
+    accept_after_init :
+    assert property (@(posedge clk) accepted |-> rst_n && init_done);
+
+    ready_low_until_init :
+    assert property (@(posedge clk) !init_done |-> !req_ready[client]);
+
+    response_follows_accept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      answered |-> ##CTX_RSP_LATENCY rsp_valid[client]);
+
+    // Written as an equality so that a response without a matching accept, or one surviving a
+    // reset, fails as well.
+    response_exact :
+    assert property (@(posedge clk) rsp_valid[client] == (rst_n && rsp_due[CTX_RSP_LATENCY-1]));
+  end
+
+  // INDIRECT PROGRESS
+  logic [STALL_W-1:0] indirect_stall;
+  logic indirect_waiting;
+
+  assign indirect_waiting = init_done && req_valid[INDIRECT] && !req_ready[INDIRECT];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !indirect_waiting) begin
+      indirect_stall <= '0;
+    end else if (indirect_stall != STALL_W'(MAX_INDIRECT_WAIT + 1)) begin
+      indirect_stall <= indirect_stall + 1'b1;
+    end
+  end
+
+  indirect_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    indirect_waiting |-> indirect_stall < STALL_W'(MAX_INDIRECT_WAIT));
+
+  // INIT
+  init_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !init_done);
+
+  init_stays_done :
+  assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done);
+
+  sweep_clocked :
+  assert property (@(posedge clk) disable iff (!rst_n) sweeping |-> clock_enable);
+
+  // BANK PIPELINES
+  for (genvar bank = 0; bank < NUM_PORTS; bank++) begin : g_bank
+    one_accept_per_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_grant[bank]));
+
+    context_ram_one_access :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(context_read[bank] && context_write[bank]));
+
+    request_ram_one_access :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(request_read[bank] && request_write[bank]));
+
+    sweep_owns_rams :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sweeping |-> !(context_read[bank] || context_write[bank]
+                     || request_read[bank] || request_write[bank]));
+
+    access_clocked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (context_read[bank] || context_write[bank] || request_read[bank] || request_write[bank])
+        |-> clock_enable);
+  end
+
+endmodule

@@ -1,0 +1,867 @@
+// Lint does not follow class members set and read through object handles.
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off DECLFILENAME */
+package tb_ctx_pkg;
+  import sgn_pkg::*;
+
+  `include "sgn_ctx_model.sv"
+
+  typedef logic [CTX_DATA_W-1:0] ctx_word_t;
+
+  localparam int NUM_CLIENTS = 3;
+  localparam int CLIENT_COMMIT = 0;
+  localparam int CLIENT_ENGINE = 1;
+  localparam int CLIENT_INDIRECT = 2;
+  localparam int INDIRECT_WAIT_LIMIT = 16;  // cycles before a waiting indirect request outranks
+  localparam int HISTORY = 5;
+
+  function automatic void fail(string reason);
+    $display("TEST FAILED: tb_ctx: %s", reason);
+    $fatal(1);
+  endfunction
+
+  function automatic string client_name(int client);
+    case (client)
+      CLIENT_COMMIT: return "commit";
+      CLIENT_ENGINE: return "engine";
+      default: return "indirect";
+    endcase
+  endfunction
+
+  function automatic void fail_client(int client, string reason);
+    fail($sformatf("%s: %s", client_name(client), reason));
+  endfunction
+
+  // RANDOM DATA
+  function automatic ctx_word_t random_word();
+    logic [127:0] wide;
+    for (int chunk = 0; chunk < 4; chunk++) begin
+      wide[chunk*32+:32] = $urandom();
+    end
+    return wide[CTX_DATA_W-1:0];
+  endfunction
+
+  function automatic logic [REPORT_W-1:0] random_bytes();
+    int pick;
+    pick = $urandom_range(9, 0);
+    case (pick)
+      0: return '0;
+      1: return '1;
+      2, 3, 4, 5: return REPORT_W'($urandom_range(1023, 0));
+      default: return REPORT_W'($urandom());
+    endcase
+  endfunction
+
+  function automatic ctx_word_t with_request(ctx_word_t word, logic [REPORT_W-1:0] bytes);
+    request_t fields;
+    fields = request_t'(word[REQUEST_W-1:0]);
+    fields.request = bytes;
+    word[REQUEST_W-1:0] = fields;
+    return word;
+  endfunction
+
+  function automatic ctx_word_t random_mask();
+    ctx_word_t mask;
+    int pick;
+    pick = $urandom_range(9, 0);
+    case (pick)
+      0: mask = '1;
+      1: mask = '0;
+      2: mask = with_request('0, '1);
+      default: mask = random_word();
+    endcase
+    return mask;
+  endfunction
+
+  // TRANSACTION
+  class ctx_item;
+    ctx_op_e op;
+    ctx_ram_e ram;
+    int bank;
+    int local_index;
+    ctx_word_t wdata;
+    ctx_word_t mask;
+
+    function string describe();
+      return $sformatf("%s %s bank %0d local %0d", op.name(), ram.name(), bank, local_index);
+    endfunction
+  endclass
+
+  // GENERATOR
+  typedef enum {
+    TRAFFIC_IDLE,
+    TRAFFIC_HOT,
+    TRAFFIC_SPREAD,
+    TRAFFIC_STREAM,
+    TRAFFIC_SCAN
+  } traffic_e;
+
+  class ctx_generator;
+    int client;
+    traffic_e mode;
+    int load_percent;
+    int hot_bank;
+    int hot_local;
+    ctx_op_e stream_op;
+    ctx_ram_e stream_ram;
+    bit stream_alternate;
+    int remaining;  // items left in a stream or scan
+    int scan_index;
+    int scan_banks[$];
+
+    function new(int owner);
+      client = owner;
+      mode = TRAFFIC_IDLE;
+      load_percent = 100;
+      remaining = 0;
+    endfunction
+
+    function void set_idle();
+      mode = TRAFFIC_IDLE;
+    endfunction
+
+    function void set_hot(int bank, int local_index, int load);
+      mode = TRAFFIC_HOT;
+      hot_bank = bank;
+      hot_local = local_index;
+      load_percent = load;
+    endfunction
+
+    function void set_spread(int load);
+      mode = TRAFFIC_SPREAD;
+      load_percent = load;
+    endfunction
+
+    function void set_stream(int bank, ctx_op_e op, ctx_ram_e ram, bit alternate, int count);
+      mode = TRAFFIC_STREAM;
+      hot_bank = bank;
+      stream_op = op;
+      stream_ram = ram;
+      stream_alternate = alternate;
+      remaining = count;
+      load_percent = 100;
+    endfunction
+
+    // Reads every word of the banks given to this client, both RAMs.
+    function void set_scan();
+      mode = TRAFFIC_SCAN;
+      scan_banks.delete();
+      for (int bank = client; bank < NUM_PORTS; bank += NUM_CLIENTS) scan_banks.push_back(bank);
+      scan_index = 0;
+      remaining = scan_banks.size() * 2 * ALLOCS_PER_PORT;
+      load_percent = 100;
+    endfunction
+
+    function bit done();
+      return (mode == TRAFFIC_IDLE)
+        || ((mode inside {TRAFFIC_STREAM, TRAFFIC_SCAN}) && (remaining == 0));
+    endfunction
+
+    function bit wants();
+      if (done()) return 1'b0;
+      return $urandom_range(99, 0) < load_percent;
+    endfunction
+
+    function ctx_op_e random_op();
+      int pick;
+      pick = $urandom_range(19, 0);
+      case (pick)
+        0, 1, 2, 3, 4: return CTX_READ;
+        5, 6, 7: return CTX_WRITE;
+        8, 9, 10: return CTX_SWAP;
+        11, 12, 13, 14: return CTX_MERGE;
+        default: return CTX_SUB_REQUEST;
+      endcase
+    endfunction
+
+    function int pool_local();
+      int pick;
+      pick = $urandom_range(9, 0);
+      case (pick)
+        0, 1, 2: return 0;
+        3, 4: return 1;
+        5, 6: return ALLOCS_PER_PORT - 1;
+        default: return $urandom_range(ALLOCS_PER_PORT - 1, 0);
+      endcase
+    endfunction
+
+    function void fill_data(ctx_item item);
+      item.wdata = random_word();
+      item.mask  = random_mask();
+      if (item.op == CTX_SUB_REQUEST) begin
+        if ($urandom_range(4, 0) == 0) item.wdata = with_request(item.wdata, random_bytes());
+        else item.wdata = with_request(item.wdata, REPORT_W'($urandom_range(600, 0)));
+      end else begin
+        item.wdata = with_request(item.wdata, random_bytes());
+      end
+    endfunction
+
+    function ctx_item next();
+      ctx_item item;
+      item = new();
+      case (mode)
+        TRAFFIC_HOT: begin
+          item.op = random_op();
+          item.ram = ctx_ram_e'($urandom_range(1, 0));
+          item.bank = hot_bank;
+          item.local_index = ($urandom_range(3, 0) == 0) ? (hot_local ^ 1) : hot_local;
+        end
+        TRAFFIC_STREAM: begin
+          item.op = stream_op;
+          if (stream_alternate) item.ram = ctx_ram_e'(remaining % 2);
+          else item.ram = stream_ram;
+          item.bank = hot_bank;
+          item.local_index = pool_local();
+          remaining--;
+        end
+        TRAFFIC_SCAN: begin
+          item.op = CTX_READ;
+          item.bank = scan_banks[scan_index/(2*ALLOCS_PER_PORT)];
+          item.ram = ctx_ram_e'((scan_index / ALLOCS_PER_PORT) % 2);
+          item.local_index = scan_index % ALLOCS_PER_PORT;
+          scan_index++;
+          remaining--;
+        end
+        default: begin
+          item.op = random_op();
+          item.ram = ctx_ram_e'($urandom_range(1, 0));
+          item.bank = $urandom_range(NUM_PORTS - 1, 0);
+          item.local_index = pool_local();
+        end
+      endcase
+      fill_data(item);
+      return item;
+    endfunction
+  endclass
+
+  // DRIVER
+  class ctx_driver;
+    ctx_generator generator;
+    ctx_item pending;
+
+    function new(ctx_generator source);
+      generator = source;
+      pending   = null;
+    endfunction
+
+    function bit busy();
+      return pending != null;
+    endfunction
+
+    // Called once per cycle just after the clock edge, with the handshake of the cycle before.
+    // Returns the request to present, or null when the channel idles.
+    function ctx_item present(bit accepted);
+      if (accepted) pending = null;
+      if ((pending == null) && generator.wants()) pending = generator.next();
+      return pending;
+    endfunction
+
+    // Idle fields carry noise so that nothing downstream may depend on them.
+    function ctx_item noise();
+      ctx_item item;
+      item = new();
+      item.op = ctx_op_e'($urandom_range(4, 0));
+      item.ram = ctx_ram_e'($urandom_range(1, 0));
+      item.bank = $urandom_range(NUM_PORTS - 1, 0);
+      item.local_index = $urandom_range(ALLOCS_PER_PORT - 1, 0);
+      item.wdata = random_word();
+      item.mask = random_word();
+      return item;
+    endfunction
+  endclass
+
+  // MONITOR
+  class ctx_monitor;
+    bit valid;
+    bit ready;
+    bit rsp_valid;
+    ctx_word_t rsp_rdata;
+    ctx_item request;
+
+    function void observe(bit req_valid, bit req_ready, ctx_op_e req_op, ctx_ram_e req_ram,
+                          int req_port, int req_local, ctx_word_t req_wdata, ctx_word_t req_mask,
+                          bit response_valid, ctx_word_t response_data);
+      valid = req_valid;
+      ready = req_ready;
+      rsp_valid = response_valid;
+      rsp_rdata = response_data;
+      request = new();
+      request.op = req_op;
+      request.ram = req_ram;
+      request.bank = req_port;
+      request.local_index = req_local;
+      request.wdata = req_wdata;
+      request.mask = req_mask;
+    endfunction
+  endclass
+
+  // SCOREBOARD
+  class ctx_expect;
+    longint due;
+    ctx_word_t data;
+    string what;
+  endclass
+
+  typedef struct {
+    bit valid;
+    bit writes;
+    ctx_ram_e ram;
+    int local_index;
+  } accept_record_t;
+
+  class ctx_scoreboard;
+    sgn_ctx_model model;
+    ctx_monitor monitors[NUM_CLIENTS];
+    ctx_expect expected[NUM_CLIENTS][$];
+    bit accepted[NUM_CLIENTS];
+
+    // Handshake history per bank, index 0 being the cycle before.
+    accept_record_t history[NUM_PORTS][HISTORY];
+    int indirect_wait;
+    int indirect_stall;
+    int cycles_since_reset;
+    bit in_reset;
+
+    // Measurements
+    longint first_accept[NUM_CLIENTS];
+    longint last_accept[NUM_CLIENTS];
+    int accept_count[NUM_CLIENTS];
+    int max_indirect_stall;
+
+    // Coverage
+    int op_count[NUM_CLIENTS][5];
+    int near_forward[2];
+    int far_forward[2];
+    int after_write[2];
+    int blocked_winners;
+    int urgent_accepts;
+    int multi_bank_cycles;
+    int floor_subtracts;
+    int plain_subtracts;
+    int traffic_resets;
+    int sweep_resets;
+    int first_cycle_requests;
+    int responses_checked;
+
+    function new();
+      model = new();
+      model.clear();
+      clear_history();
+      indirect_wait = 0;
+      indirect_stall = 0;
+      cycles_since_reset = 0;
+      in_reset = 1'b0;
+      max_indirect_stall = 0;
+      for (int client = 0; client < NUM_CLIENTS; client++) begin
+        accepted[client] = 1'b0;
+        accept_count[client] = 0;
+        for (int op = 0; op < 5; op++) op_count[client][op] = 0;
+      end
+      for (int ram = 0; ram < 2; ram++) begin
+        near_forward[ram] = 0;
+        far_forward[ram]  = 0;
+        after_write[ram]  = 0;
+      end
+      blocked_winners = 0;
+      urgent_accepts = 0;
+      multi_bank_cycles = 0;
+      floor_subtracts = 0;
+      plain_subtracts = 0;
+      traffic_resets = 0;
+      sweep_resets = 0;
+      first_cycle_requests = 0;
+      responses_checked = 0;
+    endfunction
+
+    function void clear_history();
+      for (int bank = 0; bank < NUM_PORTS; bank++) begin
+        for (int age = 0; age < HISTORY; age++) history[bank][age].valid = 1'b0;
+      end
+    endfunction
+
+    function void restart_measurement();
+      for (int client = 0; client < NUM_CLIENTS; client++) begin
+        accept_count[client] = 0;
+        first_accept[client] = -1;
+        last_accept[client]  = -1;
+      end
+      max_indirect_stall = 0;
+    endfunction
+
+    function int pending_responses();
+      int total;
+      total = 0;
+      for (int client = 0; client < NUM_CLIENTS; client++) total += expected[client].size();
+      return total;
+    endfunction
+
+    // Called in the middle of every cycle, when the handshake signals have settled.
+    function void step(longint cycle, bit rst_n, bit init_done);
+      bit expect_accept  [NUM_CLIENTS];
+      bit any_valid;
+      int accepted_banks;
+
+      any_valid = 1'b0;
+      for (int client = 0; client < NUM_CLIENTS; client++) any_valid |= monitors[client].valid;
+
+      // RESET
+      if (!rst_n) begin
+        if (!in_reset) begin
+          if (pending_responses() > 0) traffic_resets++;
+          if (!init_done && (cycles_since_reset > 0)) sweep_resets++;
+        end
+        for (int client = 0; client < NUM_CLIENTS; client++) begin
+          if (monitors[client].ready) fail_client(client, "ready in reset");
+          if (monitors[client].rsp_valid) fail_client(client, "response in reset");
+          expected[client].delete();
+          accepted[client] = 1'b0;
+        end
+        if (init_done) fail("init_done high in reset");
+        model.clear();
+        clear_history();
+        indirect_wait = 0;
+        indirect_stall = 0;
+        cycles_since_reset = 0;
+        in_reset = 1'b1;
+        return;
+      end
+
+      if (in_reset && any_valid) first_cycle_requests++;
+      in_reset = 1'b0;
+
+      // INIT SWEEP
+      if (init_done != (cycles_since_reset >= ALLOCS_PER_PORT)) begin
+        fail($sformatf("init_done %0b %0d cycles after reset", init_done, cycles_since_reset));
+      end
+      if (cycles_since_reset <= ALLOCS_PER_PORT) cycles_since_reset++;
+
+      // RESPONSES
+      for (int client = 0; client < NUM_CLIENTS; client++) begin
+        ctx_expect head;
+        head = (expected[client].size() > 0) ? expected[client][0] : null;
+        if ((head != null) && (head.due < cycle)) begin
+          fail_client(client, $sformatf("no response to %s", head.what));
+        end
+        if (monitors[client].rsp_valid) begin
+          if ((head == null) || (head.due != cycle)) begin
+            fail_client(client, $sformatf("unexpected response in cycle %0d", cycle));
+          end
+          if (monitors[client].rsp_rdata !== head.data) begin
+            fail_client(
+                client, $sformatf(
+                "%s answered %h, expected %h", head.what, monitors[client].rsp_rdata, head.data));
+          end
+          void'(expected[client].pop_front());
+          responses_checked++;
+        end else if ((head != null) && (head.due == cycle)) begin
+          fail_client(client, $sformatf("no response to %s", head.what));
+        end
+      end
+
+      // ARBITRATION
+      for (int client = 0; client < NUM_CLIENTS; client++) expect_accept[client] = 1'b0;
+      for (int bank = 0; bank < NUM_PORTS; bank++) begin
+        int winner;
+        bit reads;
+        winner = -1;
+        if (monitors[CLIENT_INDIRECT].valid && (monitors[CLIENT_INDIRECT].request.bank == bank)
+          && (indirect_wait == INDIRECT_WAIT_LIMIT)) begin
+          winner = CLIENT_INDIRECT;
+        end else begin
+          for (int client = NUM_CLIENTS - 1; client >= 0; client--) begin
+            if (monitors[client].valid && (monitors[client].request.bank == bank)) winner = client;
+          end
+        end
+        if (winner >= 0) begin
+          reads = monitors[winner].request.op != CTX_WRITE;
+          if (!init_done) begin
+            expect_accept[winner] = 1'b0;
+          end else if (reads && history[bank][2].valid && history[bank][2].writes
+            && (history[bank][2].ram == monitors[winner].request.ram)) begin
+            blocked_winners++;
+          end else begin
+            expect_accept[winner] = 1'b1;
+          end
+        end
+      end
+
+      for (int client = 0; client < NUM_CLIENTS; client++) begin
+        if (monitors[client].valid && (monitors[client].ready != expect_accept[client])) begin
+          string request;
+          request = monitors[client].request.describe();
+          fail_client(client, $sformatf(
+                      "ready %0b in cycle %0d for %s", monitors[client].ready, cycle, request));
+        end
+      end
+
+      // ACCEPTED OPS
+      for (int bank = 0; bank < NUM_PORTS; bank++) begin
+        for (int age = HISTORY - 1; age > 0; age--) history[bank][age] = history[bank][age-1];
+        history[bank][0].valid = 1'b0;
+      end
+
+      accepted_banks = 0;
+      for (int client = 0; client < NUM_CLIENTS; client++) begin
+        ctx_item   request;
+        ctx_word_t answer;
+        bit        answers;
+        accepted[client] = monitors[client].valid && monitors[client].ready;
+        if (!accepted[client]) continue;
+        request = monitors[client].request;
+        accepted_banks++;
+
+        if (history[request.bank][0].valid) begin
+          fail($sformatf("bank %0d took two ops in cycle %0d", request.bank, cycle));
+        end
+
+        if (request.op != CTX_WRITE) begin
+          for (int age = 1; age < HISTORY; age++) begin
+            accept_record_t earlier;
+            earlier = history[request.bank][age];
+            if (earlier.valid && earlier.writes && (earlier.ram == request.ram)
+              && (earlier.local_index == request.local_index)) begin
+              if (age == 1) near_forward[request.ram]++;
+              else if (age == 2) far_forward[request.ram]++;
+              else after_write[request.ram]++;
+              break;
+            end
+          end
+        end
+
+        if (request.op == CTX_SUB_REQUEST) begin
+          request_t current;
+          request_t operand;
+          current = request_t'(model.peek(request.ram, request.bank, request.local_index));
+          operand = request_t'(request.wdata[REQUEST_W-1:0]);
+          if (operand.request > current.request) floor_subtracts++;
+          else if ((operand.request != 0) && (operand.request < current.request)) plain_subtracts++;
+        end
+
+        answers = model.apply(
+            request.op,
+            request.ram,
+            request.bank,
+            request.local_index,
+            request.wdata,
+            request.mask,
+            answer
+        );
+        if (answers) begin
+          ctx_expect entry;
+          entry = new();
+          entry.due = cycle + longint'(CTX_RSP_LATENCY);
+          entry.data = answer;
+          entry.what = $sformatf("%s accepted in cycle %0d", request.describe(), cycle);
+          expected[client].push_back(entry);
+        end
+
+        history[request.bank][0].valid = 1'b1;
+        history[request.bank][0].writes = request.op != CTX_READ;
+        history[request.bank][0].ram = request.ram;
+        history[request.bank][0].local_index = request.local_index;
+
+        op_count[client][int'(request.op)]++;
+        if ((client == CLIENT_INDIRECT) && (indirect_wait == INDIRECT_WAIT_LIMIT)) urgent_accepts++;
+        if (accept_count[client] == 0) first_accept[client] = cycle;
+        last_accept[client] = cycle;
+        accept_count[client]++;
+      end
+      if (accepted_banks > 1) multi_bank_cycles++;
+
+      // INDIRECT WAIT
+      if (monitors[CLIENT_INDIRECT].valid && !monitors[CLIENT_INDIRECT].ready) begin
+        if (indirect_wait < INDIRECT_WAIT_LIMIT) indirect_wait++;
+        if (init_done) indirect_stall++;
+        if (indirect_stall > max_indirect_stall) max_indirect_stall = indirect_stall;
+      end else begin
+        indirect_wait  = 0;
+        indirect_stall = 0;
+      end
+    endfunction
+  endclass
+
+endpackage
+/* verilator lint_on DECLFILENAME */
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on UNDRIVEN */
+
+module tb_ctx;
+  import sgn_pkg::*;
+  import tb_ctx_pkg::*;
+
+  localparam longint WATCHDOG_CYCLES = 400_000;
+  localparam realtime HALF_PERIOD = 1.04ns;  // 480 MHz
+  localparam realtime DRIVE_DELAY = 0.2ns;
+  localparam realtime CHECK_DELAY = 0.1ns;  // after the mid-cycle samples
+  localparam int STREAM_LENGTH = 60;
+
+  logic   clk;
+  logic   rst_n;
+  logic   init_done;
+  longint cycle;
+
+  sgn_ctx_if channel[NUM_CLIENTS] ();
+
+  sgn_ctx u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .commit_port  (channel[CLIENT_COMMIT]),
+      .engine_port  (channel[CLIENT_ENGINE]),
+      .indirect_port(channel[CLIENT_INDIRECT]),
+      .init_done    (init_done)
+  );
+
+  ctx_generator generators[NUM_CLIENTS];
+  ctx_driver drivers[NUM_CLIENTS];
+  ctx_scoreboard scoreboard;
+
+  // CLOCK AND WATCHDOG
+  initial begin
+    clk = 1'b0;
+    forever #(HALF_PERIOD) clk = ~clk;
+  end
+
+  initial cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED: tb_ctx: watchdog after %0d cycles", cycle);
+      $fatal(1);
+    end
+  end
+
+  // PER-CYCLE WORK
+  // Requests change just after the clock edge and are sampled in mid-cycle, once settled.
+  for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_channel
+    always @(posedge clk) begin
+      ctx_item item;
+      bit valid;
+      #(DRIVE_DELAY);
+      if (scoreboard != null) begin
+        item  = drivers[client].present(scoreboard.accepted[client]);
+        valid = item != null;
+        if (!valid) item = drivers[client].noise();
+        channel[client].req_valid = valid;
+        channel[client].req_op = item.op;
+        channel[client].req_ram = item.ram;
+        channel[client].req_port = PORT_W'(item.bank);
+        channel[client].req_local = LOCAL_W'(item.local_index);
+        channel[client].req_wdata = item.wdata;
+        channel[client].req_mask = item.mask;
+      end
+    end
+
+    always @(negedge clk) begin
+      if (scoreboard != null) begin
+        scoreboard.monitors[client].observe(
+            channel[client].req_valid, channel[client].req_ready, channel[client].req_op,
+            channel[client].req_ram, int'(channel[client].req_port),
+            int'(channel[client].req_local), channel[client].req_wdata, channel[client].req_mask,
+            channel[client].rsp_valid, channel[client].rsp_rdata);
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    #(CHECK_DELAY);
+    if (scoreboard != null) scoreboard.step(cycle, rst_n, init_done);
+  end
+
+  // SEQUENCE HELPERS
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic apply_reset(int length);
+    @(posedge clk);
+    #(DRIVE_DELAY);
+    rst_n = 1'b0;
+    repeat (length) @(posedge clk);
+    #(DRIVE_DELAY);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_init();
+    while (!init_done) @(posedge clk);
+  endtask
+
+  function automatic bit all_done();
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      if (!generators[client].done() || drivers[client].busy()) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic run_until_done();
+    while (!all_done()) @(posedge clk);
+  endtask
+
+  task automatic drain();
+    for (int client = 0; client < NUM_CLIENTS; client++) generators[client].set_idle();
+    run_until_done();
+    wait_cycles(CTX_RSP_LATENCY + 2);
+    if (scoreboard.pending_responses() != 0) fail("responses outstanding after drain");
+  endtask
+
+  task automatic scan_all();
+    for (int client = 0; client < NUM_CLIENTS; client++) generators[client].set_scan();
+    run_until_done();
+    drain();
+  endtask
+
+  task automatic random_traffic(int cycles, bit hot);
+    int bank;
+    int local_index;
+    bank = $urandom_range(NUM_PORTS - 1, 0);
+    local_index = $urandom_range(ALLOCS_PER_PORT - 1, 0);
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      if (hot) generators[client].set_hot(bank, local_index, $urandom_range(100, 60));
+      else generators[client].set_spread($urandom_range(100, 40));
+    end
+    wait_cycles(cycles);
+  endtask
+
+  // One client alone sends a stream, and the accept rate is measured.
+  task automatic measure_stream(string label, ctx_op_e op, ctx_ram_e ram, bit alternate,
+                                int allowed_cycles);
+    int span;
+    drain();
+    scoreboard.restart_measurement();
+    generators[CLIENT_ENGINE].set_stream($urandom_range(NUM_PORTS - 1, 0), op, ram, alternate,
+                                         STREAM_LENGTH);
+    run_until_done();
+    drain();
+    span = int'(scoreboard.last_accept[CLIENT_ENGINE] - scoreboard.first_accept[CLIENT_ENGINE]) + 1;
+    $display("tb_ctx: %s: %0d ops accepted in %0d cycles (%.2f per cycle)", label, STREAM_LENGTH,
+             span, real'(STREAM_LENGTH) / real'(span));
+    if (span > allowed_cycles) begin
+      fail($sformatf("%s took %0d cycles, limit %0d", label, span, allowed_cycles));
+    end
+  endtask
+
+  // Commit and engine keep one bank busy while indirect requests queue behind them.
+  task automatic measure_indirect_wait(ctx_op_e stream_op);
+    int bank;
+    drain();
+    scoreboard.restart_measurement();
+    bank = $urandom_range(NUM_PORTS - 1, 0);
+    generators[CLIENT_COMMIT].set_stream(bank, stream_op, CTX_RAM_CONTEXT, 1'b0, 2000);
+    generators[CLIENT_ENGINE].set_stream(bank, stream_op, CTX_RAM_CONTEXT, 1'b0, 2000);
+    generators[CLIENT_INDIRECT].set_hot(bank, $urandom_range(ALLOCS_PER_PORT - 1, 0), 100);
+    wait_cycles(1500);
+    drain();
+    $display("tb_ctx: indirect behind %s streams: %0d accepted, longest wait %0d cycles",
+             stream_op.name(), scoreboard.accept_count[CLIENT_INDIRECT],
+             scoreboard.max_indirect_stall);
+    if (scoreboard.max_indirect_stall > INDIRECT_WAIT_LIMIT + 3) begin
+      fail($sformatf("indirect waited %0d cycles", scoreboard.max_indirect_stall));
+    end
+    if (scoreboard.max_indirect_stall < INDIRECT_WAIT_LIMIT) fail("indirect never contended");
+  endtask
+
+  task automatic reset_in_traffic(int delay, int length);
+    random_traffic(delay, $urandom_range(1, 0) == 1);
+    apply_reset(length);
+  endtask
+
+  // COVERAGE
+  task automatic check_coverage();
+    $display(
+        "tb_ctx: forwarded near %0d/%0d, far %0d/%0d, after the write %0d/%0d (context/request)",
+        scoreboard.near_forward[0], scoreboard.near_forward[1], scoreboard.far_forward[0],
+        scoreboard.far_forward[1], scoreboard.after_write[0], scoreboard.after_write[1]);
+    $display("tb_ctx: %0d held-back reads, %0d urgent indirect accepts, %0d multi-bank cycles",
+             scoreboard.blocked_winners, scoreboard.urgent_accepts, scoreboard.multi_bank_cycles);
+    $display("tb_ctx: %0d floored and %0d plain subtractions, %0d requests just after reset",
+             scoreboard.floor_subtracts, scoreboard.plain_subtracts,
+             scoreboard.first_cycle_requests);
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      for (int op = 0; op < 5; op++) begin
+        if (scoreboard.op_count[client][op] < 20) begin
+          fail_client(client, $sformatf(
+                      "only %0d ops of kind %0d", scoreboard.op_count[client][op], op));
+        end
+      end
+    end
+    for (int ram = 0; ram < 2; ram++) begin
+      if ((scoreboard.near_forward[ram] < 20) || (scoreboard.far_forward[ram] < 20)
+          || (scoreboard.after_write[ram] < 20)) begin
+        fail($sformatf(
+             "forwarding on RAM %0d: %0d near, %0d far, %0d after the write",
+             ram,
+             scoreboard.near_forward[ram],
+             scoreboard.far_forward[ram],
+             scoreboard.after_write[ram]
+             ));
+      end
+    end
+    if (scoreboard.blocked_winners < 20) fail("too few held-back reads");
+    if (scoreboard.urgent_accepts < 5) fail("too few urgent indirect accepts");
+    if (scoreboard.multi_bank_cycles < 100) fail("too few cycles with several banks taking ops");
+    if ((scoreboard.floor_subtracts < 10) || (scoreboard.plain_subtracts < 10)) begin
+      fail("too few request subtractions on either side of zero");
+    end
+    if (scoreboard.traffic_resets < 3) fail("too few resets under traffic");
+    if (scoreboard.sweep_resets < 1) fail("no reset during the sweep");
+    if (scoreboard.first_cycle_requests < 4)
+      fail("too few requests in the first cycle after reset");
+  endtask
+
+  // TEST SEQUENCE
+  initial begin
+    rst_n = 1'b0;
+    scoreboard = new();
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      scoreboard.monitors[client] = new();
+      generators[client] = new(client);
+      drivers[client] = new(generators[client]);
+    end
+    scoreboard.restart_measurement();
+
+    // Requests are already waiting when the first reset ends.
+    for (int client = 0; client < NUM_CLIENTS; client++) generators[client].set_spread(100);
+    wait_cycles(4);
+    #(DRIVE_DELAY);
+    rst_n = 1'b1;
+    wait_init();
+    drain();
+
+    // Every word is zero after the sweep, whatever the RAMs held before.
+    scan_all();
+
+    random_traffic(4000, 1'b1);
+    random_traffic(4000, 1'b0);
+    random_traffic(3000, 1'b1);
+
+    measure_stream("read-modify-write stream, one RAM", CTX_SWAP, CTX_RAM_CONTEXT, 1'b0,
+                   2 * STREAM_LENGTH);
+    measure_stream("merge stream, one RAM", CTX_MERGE, CTX_RAM_REQUEST, 1'b0, 2 * STREAM_LENGTH);
+    measure_stream("read-modify-write stream, RAMs alternating", CTX_SUB_REQUEST, CTX_RAM_CONTEXT,
+                   1'b1, STREAM_LENGTH);
+    measure_stream("read stream", CTX_READ, CTX_RAM_REQUEST, 1'b0, STREAM_LENGTH);
+    measure_stream("write stream", CTX_WRITE, CTX_RAM_CONTEXT, 1'b0, STREAM_LENGTH);
+    measure_indirect_wait(CTX_READ);
+    measure_indirect_wait(CTX_MERGE);
+
+    // Resets under traffic, one of them during the sweep that follows another reset.
+    reset_in_traffic($urandom_range(3000, 500), $urandom_range(4, 1));
+    random_traffic(2000, 1'b0);
+    reset_in_traffic($urandom_range(2000, 200), 1);
+    wait_cycles($urandom_range(ALLOCS_PER_PORT - 2, 1));
+    apply_reset($urandom_range(3, 1));
+    random_traffic(3000, 1'b1);
+    reset_in_traffic($urandom_range(2000, 200), $urandom_range(4, 1));
+    random_traffic(3000, 1'b0);
+    drain();
+    scan_all();
+
+    check_coverage();
+    $display("tb_ctx: %0d responses checked, %0d resets under traffic",
+             scoreboard.responses_checked, scoreboard.traffic_resets);
+    $display("TEST PASSED: tb_ctx");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,259 @@
+// Context and request RAMs of every port, with per-bank arbitration and access pipelines.
+module sgn_ctx
+  import sgn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    sgn_ctx_if.server commit_port,
+    sgn_ctx_if.server engine_port,
+    sgn_ctx_if.server indirect_port,
+
+    output logic init_done
+);
+
+  // CLIENTS
+  localparam int unsigned NUM_CLIENTS = 3;
+  localparam int unsigned CLIENT_W = $clog2(NUM_CLIENTS);
+  localparam logic [CLIENT_W-1:0] CLIENT_COMMIT = CLIENT_W'(0);
+  localparam logic [CLIENT_W-1:0] CLIENT_ENGINE = CLIENT_W'(1);
+  localparam logic [CLIENT_W-1:0] CLIENT_INDIRECT = CLIENT_W'(2);
+
+  // An indirect request that has waited this many cycles outranks the other clients at its bank,
+  // and is then taken within three more cycles.
+  localparam int unsigned INDIRECT_WAIT_LIMIT = 16;
+  localparam int unsigned WAIT_W = $clog2(INDIRECT_WAIT_LIMIT + 1);
+
+  logic     [NUM_CLIENTS-1:0]                 req_valid;
+  logic     [NUM_CLIENTS-1:0]                 req_ready;
+  ctx_op_e  [NUM_CLIENTS-1:0]                 req_op;
+  ctx_ram_e [NUM_CLIENTS-1:0]                 req_ram;
+  logic     [NUM_CLIENTS-1:0][    PORT_W-1:0] req_port;
+  logic     [NUM_CLIENTS-1:0][   LOCAL_W-1:0] req_local;
+  logic     [NUM_CLIENTS-1:0][CTX_DATA_W-1:0] req_wdata;
+  logic     [NUM_CLIENTS-1:0][CTX_DATA_W-1:0] req_mask;
+  logic     [NUM_CLIENTS-1:0]                 rsp_valid;
+  logic     [NUM_CLIENTS-1:0][CTX_DATA_W-1:0] rsp_rdata;
+
+  assign req_valid[CLIENT_COMMIT] = commit_port.req_valid;
+  assign req_op[CLIENT_COMMIT] = commit_port.req_op;
+  assign req_ram[CLIENT_COMMIT] = commit_port.req_ram;
+  assign req_port[CLIENT_COMMIT] = commit_port.req_port;
+  assign req_local[CLIENT_COMMIT] = commit_port.req_local;
+  assign req_wdata[CLIENT_COMMIT] = commit_port.req_wdata;
+  assign req_mask[CLIENT_COMMIT] = commit_port.req_mask;
+  assign commit_port.req_ready = req_ready[CLIENT_COMMIT];
+  assign commit_port.rsp_valid = rsp_valid[CLIENT_COMMIT];
+  assign commit_port.rsp_rdata = rsp_rdata[CLIENT_COMMIT];
+
+  assign req_valid[CLIENT_ENGINE] = engine_port.req_valid;
+  assign req_op[CLIENT_ENGINE] = engine_port.req_op;
+  assign req_ram[CLIENT_ENGINE] = engine_port.req_ram;
+  assign req_port[CLIENT_ENGINE] = engine_port.req_port;
+  assign req_local[CLIENT_ENGINE] = engine_port.req_local;
+  assign req_wdata[CLIENT_ENGINE] = engine_port.req_wdata;
+  assign req_mask[CLIENT_ENGINE] = engine_port.req_mask;
+  assign engine_port.req_ready = req_ready[CLIENT_ENGINE];
+  assign engine_port.rsp_valid = rsp_valid[CLIENT_ENGINE];
+  assign engine_port.rsp_rdata = rsp_rdata[CLIENT_ENGINE];
+
+  assign req_valid[CLIENT_INDIRECT] = indirect_port.req_valid;
+  assign req_op[CLIENT_INDIRECT] = indirect_port.req_op;
+  assign req_ram[CLIENT_INDIRECT] = indirect_port.req_ram;
+  assign req_port[CLIENT_INDIRECT] = indirect_port.req_port;
+  assign req_local[CLIENT_INDIRECT] = indirect_port.req_local;
+  assign req_wdata[CLIENT_INDIRECT] = indirect_port.req_wdata;
+  assign req_mask[CLIENT_INDIRECT] = indirect_port.req_mask;
+  assign indirect_port.req_ready = req_ready[CLIENT_INDIRECT];
+  assign indirect_port.rsp_valid = rsp_valid[CLIENT_INDIRECT];
+  assign indirect_port.rsp_rdata = rsp_rdata[CLIENT_INDIRECT];
+
+  // INIT SWEEP
+  logic sweeping;
+  logic [LOCAL_W-1:0] sweep_addr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweeping   <= 1'b1;
+      sweep_addr <= '0;
+    end else if (sweeping) begin
+      sweep_addr <= sweep_addr + 1'b1;
+      if (sweep_addr == LOCAL_W'(ALLOCS_PER_PORT - 1)) begin
+        sweeping <= 1'b0;
+      end
+    end
+  end
+
+  // Qualified by rst_n so that nothing is taken in the first cycle of a reset.
+  assign init_done = rst_n && !sweeping;
+
+  // INDIRECT WAIT
+  logic [WAIT_W-1:0] indirect_wait;
+  logic indirect_urgent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      indirect_wait <= '0;
+    end else if (!req_valid[CLIENT_INDIRECT] || req_ready[CLIENT_INDIRECT]) begin
+      indirect_wait <= '0;
+    end else if (!indirect_urgent) begin
+      indirect_wait <= indirect_wait + 1'b1;
+    end
+  end
+
+  assign indirect_urgent = indirect_wait == WAIT_W'(INDIRECT_WAIT_LIMIT);
+
+  // BANK ARBITRATION
+  // The bank takes its highest-ranked client or nobody. A winner held back by a pending write
+  // keeps the bank idle rather than letting a lower client pass, so no client starves behind
+  // write-only traffic. Ready is combinational from the request fields through a few gate levels,
+  // and every other input of the decision is a flop, so clients must drive requests from flops.
+  logic [NUM_PORTS-1:0][NUM_CLIENTS-1:0] bank_grant;
+  logic [NUM_PORTS-1:0][CLIENT_W-1:0] bank_choice;
+  logic [NUM_PORTS-1:0] bank_valid;
+  logic [NUM_PORTS-1:0] context_read_blocked;
+  logic [NUM_PORTS-1:0] request_read_blocked;
+
+  for (genvar bank = 0; bank < NUM_PORTS; bank++) begin : g_arbiter
+    logic [NUM_CLIENTS-1:0] hit;
+    logic [CLIENT_W-1:0] choice;
+    logic blocked;
+
+    for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_hit
+      assign hit[client] = req_valid[client] && (req_port[client] == PORT_W'(bank));
+    end
+
+    always_comb begin
+      if (hit[CLIENT_INDIRECT] && indirect_urgent) begin
+        choice = CLIENT_INDIRECT;
+      end else if (hit[CLIENT_COMMIT]) begin
+        choice = CLIENT_COMMIT;
+      end else if (hit[CLIENT_ENGINE]) begin
+        choice = CLIENT_ENGINE;
+      end else begin
+        choice = CLIENT_INDIRECT;
+      end
+    end
+
+    always_comb begin
+      if (req_ram[choice] == CTX_RAM_CONTEXT) begin
+        blocked = (req_op[choice] != CTX_WRITE) && context_read_blocked[bank];
+      end else begin
+        blocked = (req_op[choice] != CTX_WRITE) && request_read_blocked[bank];
+      end
+    end
+
+    assign bank_choice[bank] = choice;
+    assign bank_valid[bank]  = init_done && hit[choice] && !blocked;
+
+    for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_grant
+      assign bank_grant[bank][client] = bank_valid[bank] && (choice == CLIENT_W'(client));
+    end
+  end
+
+  always_comb begin
+    req_ready = '0;
+    for (int unsigned bank = 0; bank < NUM_PORTS; bank++) begin
+      req_ready |= bank_grant[bank];
+    end
+  end
+
+  // CLOCK GATE
+  logic gated_clk;
+  logic clock_enable;
+  logic [NUM_PORTS-1:0] bank_busy;
+
+  assign clock_enable = sweeping || (|req_valid) || (|bank_busy);
+
+  sgn_clock_gate u_clock_gate (
+      .clk      (clk),
+      .enable   (clock_enable),
+      .gated_clk(gated_clk)
+  );
+
+  // BANKS
+  logic [NUM_PORTS-1:0] context_read;
+  logic [NUM_PORTS-1:0] context_write;
+  logic [NUM_PORTS-1:0][LOCAL_W-1:0] context_addr;
+  logic [NUM_PORTS-1:0][CONTEXT_W-1:0] context_wdata;
+  logic [NUM_PORTS-1:0][CONTEXT_W-1:0] context_rdata;
+  logic [NUM_PORTS-1:0] request_read;
+  logic [NUM_PORTS-1:0] request_write;
+  logic [NUM_PORTS-1:0][LOCAL_W-1:0] request_addr;
+  logic [NUM_PORTS-1:0][REQUEST_W-1:0] request_wdata;
+  logic [NUM_PORTS-1:0][REQUEST_W-1:0] request_rdata;
+  logic [NUM_PORTS-1:0][NUM_CLIENTS-1:0] bank_rsp_client;
+  logic [NUM_PORTS-1:0][CTX_DATA_W-1:0] bank_rsp_data;
+
+  for (genvar bank = 0; bank < NUM_PORTS; bank++) begin : g_bank
+    sgn_ctx_bank #(
+        .NUM_CLIENTS(NUM_CLIENTS)
+    ) u_bank (
+        .clk                 (clk),
+        .gated_clk           (gated_clk),
+        .rst_n               (rst_n),
+        .op_valid            (bank_valid[bank]),
+        .op_client           (bank_grant[bank]),
+        .op_code             (req_op[bank_choice[bank]]),
+        .op_ram              (req_ram[bank_choice[bank]]),
+        .op_local            (req_local[bank_choice[bank]]),
+        .op_wdata            (req_wdata[bank_choice[bank]]),
+        .op_mask             (req_mask[bank_choice[bank]]),
+        .context_read_blocked(context_read_blocked[bank]),
+        .request_read_blocked(request_read_blocked[bank]),
+        .busy                (bank_busy[bank]),
+        .context_read        (context_read[bank]),
+        .context_write       (context_write[bank]),
+        .context_addr        (context_addr[bank]),
+        .context_wdata       (context_wdata[bank]),
+        .context_rdata       (context_rdata[bank]),
+        .request_read        (request_read[bank]),
+        .request_write       (request_write[bank]),
+        .request_addr        (request_addr[bank]),
+        .request_wdata       (request_wdata[bank]),
+        .request_rdata       (request_rdata[bank]),
+        .rsp_client          (bank_rsp_client[bank]),
+        .rsp_data            (bank_rsp_data[bank])
+    );
+
+    // The sweep owns both RAMs until it ends, and no op is taken meanwhile.
+    sgn_ram_sp #(
+        .DEPTH(ALLOCS_PER_PORT),
+        .WIDTH(CONTEXT_W)
+    ) u_context_ram (
+        .clk   (gated_clk),
+        .enable(sweeping || context_read[bank] || context_write[bank]),
+        .write (sweeping || context_write[bank]),
+        .addr  (sweeping ? sweep_addr : context_addr[bank]),
+        .wdata (sweeping ? '0 : context_wdata[bank]),
+        .rdata (context_rdata[bank])
+    );
+
+    sgn_ram_sp #(
+        .DEPTH(ALLOCS_PER_PORT),
+        .WIDTH(REQUEST_W)
+    ) u_request_ram (
+        .clk   (gated_clk),
+        .enable(sweeping || request_read[bank] || request_write[bank]),
+        .write (sweeping || request_write[bank]),
+        .addr  (sweeping ? sweep_addr : request_addr[bank]),
+        .wdata (sweeping ? '0 : request_wdata[bank]),
+        .rdata (request_rdata[bank])
+    );
+  end
+
+  // RESPONSES
+  // A client has at most one op per accept cycle, so at most one bank answers it at a time.
+  always_comb begin
+    for (int unsigned client = 0; client < NUM_CLIENTS; client++) begin
+      rsp_valid[client] = 1'b0;
+      rsp_rdata[client] = '0;
+      for (int unsigned bank = 0; bank < NUM_PORTS; bank++) begin
+        rsp_valid[client] |= bank_rsp_client[bank][client];
+        rsp_rdata[client] |= bank_rsp_data[bank] & {CTX_DATA_W{bank_rsp_client[bank][client]}};
+      end
+      rsp_valid[client] &= rst_n;
+    end
+  end
+
+endmodule
