@@ -6,20 +6,20 @@ units_in_ci=dv/mutants/units_in_ci.txt
 
 # Fixed operator list, tried in a shuffled order on each drawn line.
 operators=(
-  ' == | != '
-  ' != | == '
-  ' && | || '
-  ' || | && '
-  ' + | - '
-  ' - | + '
-  ' < | <= '
-  ' > | >= '
-  "1'b1|1'b0"
-  "1'b0|1'b1"
-  '(!|('
-  ' & | | '
-  ' | | & '
-  '~|'
+  ' == @@ != '
+  ' != @@ == '
+  ' && @@ || '
+  ' || @@ && '
+  ' + @@ - '
+  ' - @@ + '
+  ' < @@ <= '
+  ' > @@ >= '
+  "1'b1@@1'b0"
+  "1'b0@@1'b1"
+  '(!@@('
+  ' & @@ | '
+  ' | @@ & '
+  '~@@'
 )
 
 is_control() {
@@ -40,13 +40,13 @@ draw() {
     local text
     text=$(sed -n "${line}p" "$file")
     grep -q -E '^\s*(//|$)' <<< "$text" && continue
-    grep -q -E '^\s*(localparam|parameter|import|module|input|output|logic \[|typedef)' <<< "$text" && continue
+    grep -q -E '^\s*(localparam|parameter|import|module|input|output|logic|typedef|\.[a-z_]+ *\()' <<< "$text" && continue
     if [ "$kind" = control ]; then is_control "$text" || continue; else is_control "$text" && continue; fi
     grep -q -P "\t$file\t$line\t" "$table" && continue
     local code=${text%%//*}
     local op
     for op in $(printf '%s\n' "${!operators[@]}" | shuf); do
-      local from=${operators[$op]%%|*} to=${operators[$op]#*|}
+      local from=${operators[$op]%%@@*} to=${operators[$op]#*@@}
       if [[ "$code" == *"$from"* ]]; then
         local new=${text/"$from"/"$to"}
         printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "M$(printf %02d "$next")" "$unit" "$file" "$line" "$kind" \
