@@ -1,0 +1,466 @@
+// Capacity ledger and per-job tables of the burst builder.
+module sgn_grant_ledger
+  import sgn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // JOB
+    input  logic                                       start,
+    input  logic                                       open,
+    input  logic                                       sealing,
+    input  logic [        BYTES_W-1:0]                 start_capacity,
+    input  logic [        BYTES_W-1:0]                 min_grant,
+    input  logic [        BYTES_W-1:0]                 min_grant_up,
+    input  logic [        BYTES_W-1:0]                 granule_mask,
+    input  logic [ REPORT_BYTES_W-1:0]                 report_bytes,
+    input  logic [   NUM_PROFILES-1:0][OVERHEAD_W-1:0] overhead,
+    input  logic [   NUM_PROFILES-1:0][  OVERHEAD_W:0] overhead_report,
+    output logic                                       drained,
+    output logic [   RECORD_CNT_W-1:0]                 record_count,
+    output logic [   RECORD_CNT_W-1:0]                 burst_count,
+    output logic [ALLOCS_PER_PORT-1:0]                 alloc_flagged,
+
+    // REQUESTS
+    sgn_alloc_if.ledger alloc,
+
+    // SEAL READS
+    input  logic                    order_read,
+    input  logic [RECORD_IDX_W-1:0] order_index,
+    output logic [       ONU_W-1:0] order_onu,
+    input  logic                    burst_read,
+    input  logic [   ONU_IDX_W-1:0] burst_slot,
+    output logic [     LOCAL_W-1:0] burst_head,
+    output logic [RECORD_CNT_W-1:0] burst_records,
+    output logic [   PROFILE_W-1:0] burst_profile,
+    input  logic                    chain_read,
+    input  logic [     LOCAL_W-1:0] chain_index,
+    output logic [     LOCAL_W-1:0] chain_next,
+    output logic [     BYTES_W-1:0] chain_bytes
+);
+
+  localparam int unsigned BASE_W = OVERHEAD_W + 1;  // overhead and report field
+  localparam int unsigned COST_W = BYTES_W + 1;  // overhead, report field and grant together
+  localparam int unsigned VARIANTS = 4;  // bit 0 opens a burst, bit 1 charges the report field
+
+  typedef struct packed {
+    logic [LOCAL_W-1:0]      head;
+    logic [LOCAL_W-1:0]      tail;
+    logic [RECORD_CNT_W-1:0] records;
+    logic [PROFILE_W-1:0]    profile;
+  } burst_entry_t;
+
+  localparam int unsigned BURST_ENTRY_W = $bits(burst_entry_t);
+
+  // PRESENT BITS
+  logic [ALLOCS_PER_PORT-1:0] alloc_present;
+  logic [NUM_ONUS-1:0] onu_present;
+
+  // LOOKUP STAGE
+  logic accepted;
+  logic lookup_valid;
+  logic [LOCAL_W-1:0] lookup_local;
+  logic [ONU_W-1:0] lookup_onu;
+  logic [PROFILE_W-1:0] lookup_profile;
+  logic [BYTES_W-1:0] lookup_bytes;
+  logic lookup_report;
+  logic lookup_whole;
+  logic lookup_data;
+
+  logic [ONU_IDX_W-1:0] lookup_slot;
+  logic seen_alloc;
+  logic seen_onu;
+  logic seen_flag;
+  logic new_alloc;
+  logic opens;
+  logic charge_report;
+  logic [$clog2(VARIANTS)-1:0] variant;
+  logic poll;
+  logic [BYTES_W-1:0] amount;
+  logic [BYTES_W-1:0] plain_extra;
+  logic [BYTES_W-1:0] opening_extra;
+  logic [VARIANTS-1:0][BASE_W-1:0] variant_base;
+  logic [VARIANTS-1:0][COST_W-1:0] variant_need;
+  logic [VARIANTS-1:0][COST_W-1:0] variant_floor;
+
+  // DECISION STAGE
+  logic decide_valid;
+  logic [LOCAL_W-1:0] decide_local;
+  logic [ONU_W-1:0] decide_onu;
+  logic [ONU_IDX_W-1:0] decide_slot;
+  logic [PROFILE_W-1:0] decide_profile;
+  logic decide_report;
+  logic decide_new_alloc;
+  logic decide_opens;
+  logic decide_poll;
+  logic decide_whole;
+  logic decide_data;
+  logic decide_amount_ok;
+  logic [BYTES_W-1:0] decide_amount;
+  logic [BASE_W-1:0] decide_base;
+  logic [COST_W-1:0] decide_need;
+  logic [COST_W-1:0] decide_floor;
+
+  logic [BYTES_W-1:0] room;  // capacity minus every byte charged so far
+  logic [COST_W:0] need_left;
+  logic [BYTES_W-1:0] base_left;  // valid where the fixed cost fits
+  logic fits;
+  logic floor_fits;
+  logic cut;
+  logic accept;
+  logic granted;
+  logic [BYTES_W-1:0] cut_bytes;
+  logic [BYTES_W-1:0] grant_bytes;
+  logic [BYTES_W-1:0] room_after;
+  logic [BYTES_W-1:0] prior_bytes;
+  burst_entry_t prior_entry;
+
+  // UPDATE STAGE
+  logic update_valid;
+  logic [LOCAL_W-1:0] update_local;
+  logic [ONU_W-1:0] update_onu;
+  logic [ONU_IDX_W-1:0] update_slot;
+  logic [PROFILE_W-1:0] update_profile;
+  logic update_new_alloc;
+  logic update_opens;
+  logic [BYTES_W-1:0] update_bytes;
+  logic [BYTES_W-1:0] update_base;
+  burst_entry_t update_entry;
+
+  logic [BYTES_W-1:0] update_sum;
+  logic entry_write;
+  burst_entry_t entry_data;
+  logic link_write;
+  logic order_write;
+
+  // WRITTEN STAGE
+  logic written_valid;
+  logic [LOCAL_W-1:0] written_local;
+  logic [BYTES_W-1:0] written_sum;
+  logic written_entry_valid;
+  logic [ONU_IDX_W-1:0] written_slot;
+  burst_entry_t written_entry;
+
+  // RAM PORTS
+  logic [BYTES_W-1:0] bytes_read_data;
+  logic [BURST_ENTRY_W-1:0] entry_read_data;
+  burst_entry_t entry_read;
+
+  // ACCEPT
+  // Ready is masked by the reset because the phase is unknown until the first edge of a reset.
+  assign alloc.req_ready = open && rst_n;
+  assign accepted = alloc.req_valid && alloc.req_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      lookup_valid <= 1'b0;
+    end else begin
+      lookup_valid <= accepted;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accepted) begin
+      lookup_local   <= alloc.local_index;
+      lookup_onu     <= alloc.onu_id;
+      lookup_profile <= alloc.profile;
+      lookup_bytes   <= alloc.bytes;
+      lookup_report  <= alloc.report;
+      lookup_whole   <= alloc.whole;
+      lookup_data    <= alloc.kind == REC_DATA;
+    end
+  end
+
+  // LOOKUP
+  // The request one ahead is decided in this cycle and its present bits are not in the flops yet,
+  // so its outcome is folded in here and the cost variant is picked late.
+  assign lookup_slot = ONU_IDX_W'(lookup_onu);
+  assign seen_alloc = alloc_present[lookup_local] || (granted && decide_local == lookup_local);
+  assign seen_onu = onu_present[lookup_slot]
+      || (granted && decide_opens && decide_slot == lookup_slot);
+  assign seen_flag = alloc_flagged[lookup_local]
+      || (granted && decide_report && decide_local == lookup_local);
+  assign new_alloc = !seen_alloc;
+
+  // An Alloc-ID already listed stays in its burst, so only a new one can open a burst.
+  assign opens = !seen_onu && new_alloc;
+  assign charge_report = lookup_report && !seen_flag;
+  assign variant = {charge_report, opens};
+
+  // Cost variants
+  assign poll = lookup_bytes == '0;
+  assign amount = lookup_whole ? lookup_bytes : lookup_bytes & ~granule_mask;
+  assign plain_extra = poll ? '0 : amount;
+  assign opening_extra = poll ? min_grant : amount;
+
+  assign variant_base[0] = '0;
+  assign variant_base[1] = BASE_W'(overhead[lookup_profile]);
+  assign variant_base[2] = BASE_W'(report_bytes);
+  assign variant_base[3] = overhead_report[lookup_profile];
+
+  for (genvar index = 0; index < VARIANTS; index++) begin : g_variant
+    localparam bit OPENING = (index % 2) == 1;
+
+    assign variant_need[index] = COST_W'(variant_base[index])
+        + COST_W'(OPENING ? opening_extra : plain_extra);
+    assign variant_floor[index] = COST_W'(variant_base[index]) + COST_W'(min_grant_up);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      decide_valid <= 1'b0;
+    end else begin
+      decide_valid <= lookup_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_valid) begin
+      decide_local     <= lookup_local;
+      decide_onu       <= lookup_onu;
+      decide_slot      <= lookup_slot;
+      decide_profile   <= lookup_profile;
+      decide_report    <= lookup_report;
+      decide_new_alloc <= new_alloc;
+      decide_opens     <= opens;
+      decide_poll      <= poll;
+      decide_whole     <= lookup_whole;
+      decide_data      <= lookup_data;
+      decide_amount    <= amount;
+      decide_amount_ok <= amount >= min_grant;
+      decide_base      <= variant_base[variant];
+      decide_need      <= variant_need[variant];
+      decide_floor     <= variant_floor[variant];
+    end
+  end
+
+  // DECISION
+  // One compare per candidate cost against the room register keeps back-to-back requests at one
+  // per cycle. A cut-down part is the room left after the fixed cost, rounded down to the granule.
+  assign need_left = (COST_W + 1)'(room) - (COST_W + 1)'(decide_need);
+  assign base_left = room - BYTES_W'(decide_base);
+  assign fits = !need_left[COST_W];
+  assign floor_fits = COST_W'(room) >= decide_floor;
+  assign cut = !decide_poll && !decide_whole && !fits;
+
+  always_comb begin
+    if (decide_poll) begin
+      accept = fits;
+    end else if (decide_whole || fits) begin
+      accept = decide_amount_ok && fits;
+    end else begin
+      accept = floor_fits;
+    end
+  end
+
+  // Quiet windows are not placed by the ledger, so a request of any other kind is refused.
+  assign granted = decide_valid && decide_data && accept
+      && (!decide_new_alloc || record_count != RECORD_CNT_W'(MAX_RECORDS));
+
+  assign cut_bytes = base_left & ~granule_mask;
+
+  always_comb begin
+    if (decide_poll) begin
+      grant_bytes = '0;
+      room_after  = base_left;
+    end else if (cut) begin
+      grant_bytes = cut_bytes;
+      room_after  = base_left & granule_mask;
+    end else begin
+      grant_bytes = decide_amount;
+      room_after  = need_left[BYTES_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      room         <= '0;
+      record_count <= '0;
+    end else if (start) begin
+      room         <= start_capacity;
+      record_count <= '0;
+    end else if (granted) begin
+      room <= room_after;
+      if (decide_new_alloc) record_count <= record_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      alloc_present <= '0;
+      alloc_flagged <= '0;
+      onu_present   <= '0;
+    end else if (granted) begin
+      alloc_present[decide_local] <= 1'b1;
+      if (decide_report) alloc_flagged[decide_local] <= 1'b1;
+      if (decide_opens) onu_present[decide_slot] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc.rsp_valid   <= 1'b0;
+      alloc.rsp_granted <= 1'b0;
+      alloc.rsp_bytes   <= '0;
+    end else begin
+      alloc.rsp_valid   <= decide_valid;
+      alloc.rsp_granted <= granted;
+      alloc.rsp_bytes   <= granted ? grant_bytes : '0;
+    end
+  end
+
+  // TABLE FORWARDING
+  // The tables were read in the lookup stage, before the writes of the two requests ahead had
+  // landed, so those writes take the place of the RAM data.
+  assign entry_read = burst_entry_t'(entry_read_data);
+
+  always_comb begin
+    if (update_valid && update_local == decide_local) begin
+      prior_bytes = update_sum;
+    end else if (written_valid && written_local == decide_local) begin
+      prior_bytes = written_sum;
+    end else begin
+      prior_bytes = bytes_read_data;
+    end
+
+    if (entry_write && update_slot == decide_slot) begin
+      prior_entry = entry_data;
+    end else if (written_entry_valid && written_slot == decide_slot) begin
+      prior_entry = written_entry;
+    end else begin
+      prior_entry = entry_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      update_valid <= 1'b0;
+    end else begin
+      update_valid <= granted;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decide_valid) begin
+      update_local     <= decide_local;
+      update_onu       <= decide_onu;
+      update_slot      <= decide_slot;
+      update_profile   <= decide_profile;
+      update_new_alloc <= decide_new_alloc;
+      update_opens     <= decide_opens;
+      update_bytes     <= grant_bytes;
+      update_base      <= decide_new_alloc ? '0 : prior_bytes;
+      update_entry     <= prior_entry;
+    end
+  end
+
+  // UPDATE
+  assign update_sum  = update_base + update_bytes;
+  assign entry_write = update_valid && update_new_alloc;
+  assign link_write  = entry_write && !update_opens;
+  assign order_write = update_valid && update_opens;
+
+  always_comb begin
+    if (update_opens) begin
+      entry_data = '{
+          head: update_local,
+          tail: update_local,
+          records: RECORD_CNT_W'(1),
+          profile: update_profile
+      };
+    end else begin
+      entry_data = '{
+          head: update_entry.head,
+          tail: update_local,
+          records: update_entry.records + 1'b1,
+          profile: update_entry.profile
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      burst_count <= '0;
+    end else if (order_write) begin
+      burst_count <= burst_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written_valid       <= 1'b0;
+      written_entry_valid <= 1'b0;
+    end else begin
+      written_valid       <= update_valid;
+      written_entry_valid <= entry_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    written_local <= update_local;
+    written_sum   <= update_sum;
+    written_slot  <= update_slot;
+    written_entry <= entry_data;
+  end
+
+  assign drained = !lookup_valid && !decide_valid && !update_valid;
+
+  // TABLES
+  // Entries are only meaningful where the present bits say so. Everything else is left over
+  // from earlier jobs or from power-up and is never read as valid.
+  sgn_ram_1r1w #(
+      .DEPTH(ALLOCS_PER_PORT),
+      .WIDTH(BYTES_W)
+  ) u_bytes_ram (
+      .clk         (clk),
+      .read_enable (sealing ? chain_read : lookup_valid),
+      .read_addr   (sealing ? chain_index : lookup_local),
+      .read_data   (bytes_read_data),
+      .write_enable(update_valid),
+      .write_addr  (update_local),
+      .write_data  (update_sum)
+  );
+
+  sgn_ram_1r1w #(
+      .DEPTH(NUM_ONUS),
+      .WIDTH(BURST_ENTRY_W)
+  ) u_burst_ram (
+      .clk         (clk),
+      .read_enable (sealing ? burst_read : lookup_valid),
+      .read_addr   (sealing ? burst_slot : lookup_slot),
+      .read_data   (entry_read_data),
+      .write_enable(entry_write),
+      .write_addr  (update_slot),
+      .write_data  (entry_data)
+  );
+
+  sgn_ram_sp #(
+      .DEPTH(ALLOCS_PER_PORT),
+      .WIDTH(LOCAL_W)
+  ) u_chain_ram (
+      .clk   (clk),
+      .enable(sealing ? chain_read : link_write),
+      .write (!sealing),
+      .addr  (sealing ? chain_index : update_entry.tail),
+      .wdata (update_local),
+      .rdata (chain_next)
+  );
+
+  sgn_ram_sp #(
+      .DEPTH(MAX_RECORDS),
+      .WIDTH(ONU_W)
+  ) u_order_ram (
+      .clk   (clk),
+      .enable(sealing ? order_read : order_write),
+      .write (!sealing),
+      .addr  (sealing ? order_index : RECORD_IDX_W'(burst_count)),
+      .wdata (update_onu),
+      .rdata (order_onu)
+  );
+
+  assign chain_bytes = bytes_read_data;
+  assign burst_head = entry_read.head;
+  assign burst_records = entry_read.records;
+  assign burst_profile = entry_read.profile;
+
+endmodule

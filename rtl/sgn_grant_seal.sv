@@ -1,0 +1,324 @@
+// Seal walk that turns the job tables into a list of grant records.
+module sgn_grant_seal
+  import sgn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // JOB
+    input  logic                                       start,
+    input  logic [         PORT_W-1:0]                 port,
+    input  logic [   RECORD_CNT_W-1:0]                 record_count,
+    input  logic [   RECORD_CNT_W-1:0]                 burst_count,
+    input  logic [   NUM_PROFILES-1:0][OVERHEAD_W-1:0] overhead,
+    input  logic [ REPORT_BYTES_W-1:0]                 report_bytes,
+    input  logic [ALLOCS_PER_PORT-1:0]                 alloc_flagged,
+    output logic                                       done,
+
+    // LEDGER TABLES
+    output logic                    order_read,
+    output logic [RECORD_IDX_W-1:0] order_index,
+    input  logic [       ONU_W-1:0] order_onu,
+    output logic                    burst_read,
+    output logic [   ONU_IDX_W-1:0] burst_slot,
+    input  logic [     LOCAL_W-1:0] burst_head,
+    input  logic [RECORD_CNT_W-1:0] burst_records,
+    input  logic [   PROFILE_W-1:0] burst_profile,
+    output logic                    chain_read,
+    output logic [     LOCAL_W-1:0] chain_index,
+    input  logic [     LOCAL_W-1:0] chain_next,
+    input  logic [     BYTES_W-1:0] chain_bytes,
+
+    // LIST BUFFER
+    output logic                             list_write,
+    output logic          [RECORD_IDX_W-1:0] list_index,
+    output grant_record_t                    list_record,
+
+    // STATISTICS
+    sgn_stat_if.source stat
+);
+
+  localparam int unsigned QUEUE_DEPTH = 4;  // two-read fetch latency at one burst a cycle
+  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned QUEUE_CNT_W = QUEUE_PTR_W + 1;
+  localparam int unsigned EVENT_DEPTH = 4;
+  localparam int unsigned EVENT_PTR_W = $clog2(EVENT_DEPTH);
+  localparam int unsigned EVENT_CNT_W = EVENT_PTR_W + 1;
+
+  typedef struct packed {
+    logic [ONU_W-1:0]        onu;
+    logic [LOCAL_W-1:0]      head;
+    logic [RECORD_CNT_W-1:0] records;
+    logic [PROFILE_W-1:0]    profile;
+  } burst_t;
+
+  typedef struct packed {
+    logic [LOCAL_W-1:0] local_index;
+    logic [BYTES_W-1:0] bytes;
+  } event_t;
+
+  logic running;
+
+  // BURST FETCH
+  logic [RECORD_CNT_W-1:0] fetch_index;
+  logic fetch_issue;
+  logic order_pending;
+  logic entry_pending;
+  logic [ONU_W-1:0] entry_onu;
+
+  // BURST QUEUE
+  burst_t queue[QUEUE_DEPTH];
+  logic [QUEUE_PTR_W-1:0] queue_head;
+  logic [QUEUE_PTR_W-1:0] queue_tail;
+  logic [QUEUE_CNT_W-1:0] queue_count;
+  logic queue_push;
+  logic queue_pop;
+  burst_t queue_front;
+
+  // WALK
+  logic [RECORD_CNT_W-1:0] remaining;  // records of the current burst not yet issued
+  logic [ONU_W-1:0] walk_onu;
+  logic [PROFILE_W-1:0] walk_profile;
+  logic need_burst;
+  logic chain_pending;
+  logic [LOCAL_W-1:0] held_next;
+  logic [EVENT_CNT_W-1:0] reserved;  // events in flight or queued
+  logic event_room;
+
+  // RECORD STAGES
+  logic first_valid;
+  logic [LOCAL_W-1:0] first_local;
+  logic [ONU_W-1:0] first_onu;
+  logic [PROFILE_W-1:0] first_profile;
+  logic first_leads;
+  logic first_flag;
+  logic [OVERHEAD_W-1:0] first_lead;
+  logic [BYTES_W-1:0] first_span;
+
+  logic place_valid;
+  logic [LOCAL_W-1:0] place_local;
+  logic [ONU_W-1:0] place_onu;
+  logic [PROFILE_W-1:0] place_profile;
+  logic place_flag;
+  logic [BYTES_W-1:0] place_size;
+  logic [OVERHEAD_W-1:0] place_lead;
+  logic [BYTES_W-1:0] place_span;
+  logic [BYTES_W-1:0] frame_end;  // first byte after the last placed record
+  logic [RECORD_CNT_W-1:0] written;
+
+  // EVENT QUEUE
+  event_t events[EVENT_DEPTH];
+  logic [EVENT_PTR_W-1:0] event_head;
+  logic [EVENT_PTR_W-1:0] event_tail;
+  logic [EVENT_CNT_W-1:0] event_count;
+  logic event_taken;
+
+  // CONTROL
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else if (start) begin
+      running <= 1'b1;
+    end else if (done) begin
+      running <= 1'b0;
+    end
+  end
+
+  assign done = running && written == record_count && !first_valid && !place_valid
+      && event_count == '0;
+
+  // BURST FETCH
+  // The order RAM gives the ONU of each burst, and that ONU's entry gives the head of its chain.
+  assign fetch_issue = running && fetch_index != burst_count
+      && QUEUE_CNT_W'(queue_count + order_pending + entry_pending) < QUEUE_CNT_W'(QUEUE_DEPTH);
+  assign order_read = fetch_issue;
+  assign order_index = RECORD_IDX_W'(fetch_index);
+  assign burst_read = order_pending;
+  assign burst_slot = ONU_IDX_W'(order_onu);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      fetch_index   <= '0;
+      order_pending <= 1'b0;
+      entry_pending <= 1'b0;
+    end else begin
+      if (fetch_issue) fetch_index <= fetch_index + 1'b1;
+      order_pending <= fetch_issue;
+      entry_pending <= order_pending;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (order_pending) entry_onu <= order_onu;
+  end
+
+  // BURST QUEUE
+  assign queue_push  = entry_pending;
+  assign queue_front = queue[queue_head];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      queue_head  <= '0;
+      queue_tail  <= '0;
+      queue_count <= '0;
+    end else begin
+      if (queue_push) queue_tail <= queue_tail + 1'b1;
+      if (queue_pop) queue_head <= queue_head + 1'b1;
+      queue_count <= queue_count + QUEUE_CNT_W'(queue_push) - QUEUE_CNT_W'(queue_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_push) begin
+      queue[queue_tail] <= '{
+          onu: entry_onu,
+          head: burst_head,
+          records: burst_records,
+          profile: burst_profile
+      };
+    end
+  end
+
+  // WALK
+  // A chain read returns the next Alloc-ID of the burst one cycle later, and that value is the
+  // next read address. The RAM does not hold its output, so a walk that pauses keeps it aside.
+  assign need_burst = remaining == '0;
+  assign event_room = reserved < EVENT_CNT_W'(EVENT_DEPTH);
+  assign chain_read = running && event_room && (!need_burst || queue_count != '0);
+  assign queue_pop  = chain_read && need_burst;
+
+  always_comb begin
+    if (need_burst) begin
+      chain_index = queue_front.head;
+    end else if (chain_pending) begin
+      chain_index = chain_next;
+    end else begin
+      chain_index = held_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      remaining     <= '0;
+      chain_pending <= 1'b0;
+    end else begin
+      if (queue_pop) begin
+        remaining <= queue_front.records - 1'b1;
+      end else if (chain_read) begin
+        remaining <= remaining - 1'b1;
+      end
+      chain_pending <= chain_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_pop) begin
+      walk_onu     <= queue_front.onu;
+      walk_profile <= queue_front.profile;
+    end
+    if (chain_pending && !chain_read) held_next <= chain_next;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserved <= '0;
+    end else begin
+      reserved <= reserved + EVENT_CNT_W'(chain_read) - EVENT_CNT_W'(event_taken);
+    end
+  end
+
+  // RECORD SIZE
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      first_valid <= 1'b0;
+    end else begin
+      first_valid <= chain_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chain_read) begin
+      first_local   <= chain_index;
+      first_onu     <= need_burst ? queue_front.onu : walk_onu;
+      first_profile <= need_burst ? queue_front.profile : walk_profile;
+      first_leads   <= need_burst;
+    end
+  end
+
+  assign first_flag = alloc_flagged[first_local];
+  assign first_lead = first_leads ? overhead[first_profile] : '0;
+  assign first_span = BYTES_W'(first_lead) + chain_bytes + BYTES_W'(first_flag ? report_bytes : '0);
+
+  // PLACEMENT
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      place_valid <= 1'b0;
+    end else begin
+      place_valid <= first_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (first_valid) begin
+      place_local   <= first_local;
+      place_onu     <= first_onu;
+      place_profile <= first_profile;
+      place_flag    <= first_flag;
+      place_size    <= chain_bytes;
+      place_lead    <= first_lead;
+      place_span    <= first_span;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      frame_end <= '0;
+      written   <= '0;
+    end else if (place_valid) begin
+      frame_end <= frame_end + place_span;
+      written   <= written + 1'b1;
+    end
+  end
+
+  assign list_write = place_valid;
+  assign list_index = RECORD_IDX_W'(written);
+  assign list_record = '{
+          spare: 1'b0,
+          kind: REC_DATA,
+          alloc_id: alloc_id_of(port, place_local),
+          onu_id: place_onu,
+          start: frame_end + BYTES_W'(place_lead),
+          size: place_size,
+          profile: place_profile,
+          report: place_flag
+      };
+
+  // GRANT EVENTS
+  // Every issued record holds a slot here from the chain read on, so a statistics queue that
+  // stops taking events pauses the walk and never drops one.
+  assign event_taken = stat.valid && stat.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_head  <= '0;
+      event_tail  <= '0;
+      event_count <= '0;
+    end else begin
+      if (place_valid) event_tail <= event_tail + 1'b1;
+      if (event_taken) event_head <= event_head + 1'b1;
+      event_count <= event_count + EVENT_CNT_W'(place_valid) - EVENT_CNT_W'(event_taken);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (place_valid) events[event_tail] <= '{local_index: place_local, bytes: place_size};
+  end
+
+  assign stat.valid = event_count != '0;
+  assign stat.kind = STAT_GRANT;
+  assign stat.port = port;
+  assign stat.local_index = events[event_head].local_index;
+  assign stat.bytes = events[event_head].bytes;
+  assign stat.idle_bytes = '0;
+
+endmodule
