@@ -31,13 +31,17 @@ lint:
 
 # SIMULATION
 $(BUILD)/tb/Vtb_top: $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(wildcard dv/tb/*.sv dv/tb/*.svh) $(TB_F)
+	@mkdir -p $(BUILD)
 	$(VERILATOR) $(VFLAGS) -f $(RTL_F) $(CHECKERS) -f $(TB_F) --top-module tb_top \
 	  --Mdir $(BUILD)/tb -o Vtb_top > $(BUILD)/tb.build.log 2>&1 || { tail -40 $(BUILD)/tb.build.log; exit 1; }
 
-$(BUILD)/unit_%/Vtb: $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) dv/unit/%/tb_%.sv dv/unit/%/tb_%.f
+define unit_rule
+$(BUILD)/unit_$(1)/Vtb: $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(wildcard dv/unit/$(1)/*.sv) dv/unit/$(1)/tb_$(1).f
 	@mkdir -p $(BUILD)
-	$(VERILATOR) $(VFLAGS) -f dv/unit/$*/tb_$*.f $(CHECKERS) --top-module tb_$* \
-	  --Mdir $(BUILD)/unit_$* -o Vtb > $(BUILD)/unit_$*.build.log 2>&1 || { tail -40 $(BUILD)/unit_$*.build.log; exit 1; }
+	$(VERILATOR) $(VFLAGS) -f dv/unit/$(1)/tb_$(1).f --top-module tb_$(1) \
+	  --Mdir $(BUILD)/unit_$(1) -o Vtb > $(BUILD)/unit_$(1).build.log 2>&1 || { tail -40 $(BUILD)/unit_$(1).build.log; exit 1; }
+endef
+$(foreach u,$(UNIT_TBS),$(eval $(call unit_rule,$(u))))
 
 test: $(BUILD)/tb/Vtb_top $(foreach u,$(UNIT_TBS),$(BUILD)/unit_$(u)/Vtb)
 	scripts/run_tests.sh $(BUILD) $(JOBS)
@@ -48,7 +52,7 @@ elab:
 	BUILD=$(BUILD) $(YOSYS) -q -l $(BUILD)/elab.log -c syn/elab.tcl
 
 # MUTANTS
-mutants: $(BUILD)/tb/Vtb_top $(foreach u,$(UNIT_TBS),$(BUILD)/unit_$(u)/Vtb)
+mutants:
 	scripts/mutants.sh run $(BUILD)
 
 clean:

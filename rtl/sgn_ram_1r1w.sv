@@ -66,11 +66,16 @@ module sgn_ram_1r1w #(
     end
   end
 `else
+  // The macros do not hold read data, so the model keeps shifting it after the cycle that follows a read.
   logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge clk) begin
     if (write_enable) mem[write_addr] <= write_data;
-    if (read_enable) read_data <= mem[read_addr];
+    if (read_enable) begin
+      read_data <= mem[read_addr];
+    end else begin
+      read_data <= {read_data[WIDTH-2:0], ~read_data[WIDTH-1]};
+    end
   end
 `endif
 

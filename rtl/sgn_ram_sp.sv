@@ -58,11 +58,16 @@ module sgn_ram_sp #(
     end
   end
 `else
+  // The macros do not hold read data, so the model keeps shifting it after the cycle that follows a read.
   logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge clk) begin
     if (enable && write) mem[addr] <= wdata;
-    if (enable && !write) rdata <= mem[addr];
+    if (enable && !write) begin
+      rdata <= mem[addr];
+    end else begin
+      rdata <= {rdata[WIDTH-2:0], ~rdata[WIDTH-1]};
+    end
   end
 `endif
 
