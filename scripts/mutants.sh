@@ -84,7 +84,7 @@ run() {
       tb_*) target=build/unit_${test#tb_}/Vtb; binary=unit_${test#tb_} ;;
       *) target=build/tb/Vtb_top; binary=tb ;;
     esac
-    if ! make -C "$copy" -s "$target" > "$copy/build.log" 2>&1; then
+    if ! make -C "$copy" -s BUILD=build "$target" > "$copy/build.log" 2>&1; then
       echo "$id $unit: does not build"
       broken=$((broken + 1))
       continue
