@@ -1,0 +1,288 @@
+class sgn_cal_model;
+  typedef enum {
+    EVENT_IDLE,
+    EVENT_LINKED,
+    EVENT_DUE
+  } event_state_e;
+
+  typedef struct {
+    event_state_e state;
+    int unsigned frame;  // frame whose walk fires the SImax event
+    bit carry;
+    bit missed;
+    bit fixed_like;
+    int unsigned prev_service;
+    int unsigned deadline;
+    int unsigned booked;
+    int unsigned si_max;
+    int unsigned offset;
+    int unsigned range;
+    bit min_linked;
+    bit min_live;
+    int unsigned min_frame;  // frame whose walk takes the SImin event
+    int unsigned min_target;
+  } alloc_t;
+
+  typedef struct {
+    int local_index;
+    map_mask_t maps;
+  } fire_t;
+
+  alloc_t allocs[NUM_PORTS][ALLOCS_PER_PORT];
+  int unsigned booked[NUM_PORTS][WHEEL_SLOTS];
+  int unsigned budget[NUM_PORTS];
+  int misses[NUM_PORTS][$];  // Alloc-IDs of expected SImax misses, in order
+  int miss_total[NUM_PORTS];
+  string error;  // first inconsistency found in the model itself
+  int first_fits;
+  int later_fits;
+  int least_booked;
+
+  function new();
+    reset();
+  endfunction
+
+  function void reset();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int index = 0; index < ALLOCS_PER_PORT; index++) begin
+        allocs[port][index] = '{state: EVENT_IDLE, default: 0};
+      end
+      for (int slot = 0; slot < WHEEL_SLOTS; slot++) booked[port][slot] = 0;
+      misses[port].delete();
+    end
+    error = "";
+  endfunction
+
+  // FRAME ARITHMETIC
+  // Sums and differences wrap modulo 2^32 first, which keeps them right modulo 2^16.
+  static function int unsigned wrap(int unsigned value);
+    return value & 32'hFFFF;
+  endfunction
+
+  static function bit at_or_before(int unsigned a, int unsigned b);
+    return wrap(b - a) < 32'h8000;
+  endfunction
+
+  static function int unsigned slot_of(int unsigned frame);
+    return frame % WHEEL_SLOTS;
+  endfunction
+
+  static function map_mask_t due_maps(bit carry, bit fixed_like);
+    map_mask_t maps;
+    maps = '0;
+    if (carry) maps[MAP_DUE_CARRY] = 1'b1;
+    else if (fixed_like) maps[MAP_DUE_FIXED] = 1'b1;
+    else maps[MAP_DUE_OTHER] = 1'b1;
+    return maps;
+  endfunction
+
+  static function map_mask_t eligible_maps();
+    map_mask_t maps;
+    maps = '0;
+    maps[MAP_ELIGIBLE_NA] = 1'b1;
+    maps[MAP_ELIGIBLE_BE] = 1'b1;
+    return maps;
+  endfunction
+
+  // BOOKING
+  // First candidate with room in the budget, else the least booked one, the earliest on ties.
+  function int unsigned place(int port, int unsigned base, int unsigned range, int unsigned amount);
+    int unsigned least;
+    for (int unsigned step = 0; step <= range; step++) begin
+      if (booked[port][slot_of(base+step)] + amount <= budget[port]) begin
+        booked[port][slot_of(base+step)] += amount;
+        if (step == 0) first_fits++;
+        else later_fits++;
+        return wrap(base + step);
+      end
+    end
+    least = 0;
+    for (int unsigned step = 1; step <= range; step++) begin
+      if (booked[port][slot_of(base+step)] < booked[port][slot_of(base+least)]) least = step;
+    end
+    booked[port][slot_of(base+least)] += amount;
+    if (range != 0) least_booked++;
+    return wrap(base + least);
+  endfunction
+
+  function void release_booking(int port, int index);
+    int unsigned slot;
+    slot = slot_of(allocs[port][index].frame);
+    if (booked[port][slot] > allocs[port][index].booked)
+      booked[port][slot] -= allocs[port][index].booked;
+    else booked[port][slot] = 0;
+  endfunction
+
+  function void count_miss(int port, int index);
+    allocs[port][index].missed = 1'b1;
+    misses[port].push_back(index);
+    miss_total[port]++;
+  endfunction
+
+  // COMMITS
+  // Each returns whether the commit clears the bitmap bits of the Alloc-ID.
+  function bit activate(int port, int index, int unsigned list_frame, bit fixed_like,
+                        int unsigned si_max, int unsigned offset, int unsigned range,
+                        int unsigned amount);
+    bit clears;
+    clears = allocs[port][index].state != EVENT_IDLE;
+    if (allocs[port][index].state == EVENT_LINKED) release_booking(port, index);
+    if (clears) allocs[port][index].min_live = 1'b0;
+    allocs[port][index].fixed_like = fixed_like;
+    allocs[port][index].si_max = si_max;
+    allocs[port][index].offset = offset;
+    allocs[port][index].range = range;
+    allocs[port][index].carry = 1'b0;
+    allocs[port][index].missed = 1'b0;
+    allocs[port][index].prev_service = wrap(list_frame - offset);
+    allocs[port][index].deadline = wrap(allocs[port][index].prev_service + si_max);
+    allocs[port][index].frame = place(port, list_frame, range, amount);
+    allocs[port][index].booked = amount;
+    allocs[port][index].state = EVENT_LINKED;
+    return clears;
+  endfunction
+
+  function bit modify(int port, int index, int unsigned list_frame, bit fixed_like,
+                      int unsigned si_max, int unsigned offset, int unsigned range,
+                      int unsigned amount);
+    bit changed;
+    int unsigned wanted;
+    if (allocs[port][index].state == EVENT_IDLE) return 1'b0;
+    changed = (si_max != allocs[port][index].si_max) || (offset != allocs[port][index].offset);
+    allocs[port][index].deadline = wrap(allocs[port][index].prev_service + si_max);
+    if (changed && (allocs[port][index].state == EVENT_LINKED)) begin
+      release_booking(port, index);
+      if (!allocs[port][index].missed && at_or_before(
+              allocs[port][index].deadline, list_frame
+          ) && (allocs[port][index].deadline != list_frame)) begin
+        count_miss(port, index);
+      end
+      wanted = wrap(allocs[port][index].prev_service + offset);
+      if (at_or_before(wanted, list_frame)) wanted = list_frame;
+      allocs[port][index].frame  = place(port, wanted, 0, amount);
+      allocs[port][index].booked = amount;
+    end
+    allocs[port][index].fixed_like = fixed_like;
+    allocs[port][index].si_max = si_max;
+    allocs[port][index].offset = offset;
+    allocs[port][index].range = range;
+    return 1'b0;
+  endfunction
+
+  function bit deactivate(int port, int index);
+    if (allocs[port][index].state == EVENT_LINKED) release_booking(port, index);
+    allocs[port][index].state = EVENT_IDLE;
+    allocs[port][index].min_live = 1'b0;
+    return 1'b1;
+  endfunction
+
+  // INSERTS
+  function void served(int port, int index, int unsigned list_frame, int unsigned si_max,
+                       int unsigned offset, int unsigned range, int unsigned amount);
+    if (allocs[port][index].state != EVENT_DUE) return;
+    if (!allocs[port][index].missed && allocs[port][index].deadline != list_frame &&
+        at_or_before(allocs[port][index].deadline, list_frame)) begin
+      count_miss(port, index);
+    end
+    allocs[port][index].prev_service = list_frame;
+    allocs[port][index].deadline = wrap(list_frame + si_max);
+    allocs[port][index].missed = 1'b0;
+    allocs[port][index].carry = 1'b0;
+    allocs[port][index].si_max = si_max;
+    allocs[port][index].offset = offset;
+    allocs[port][index].range = range;
+    allocs[port][index].frame = place(port, wrap(list_frame + offset), range, amount);
+    allocs[port][index].booked = amount;
+    allocs[port][index].state = EVENT_LINKED;
+  endfunction
+
+  function void carried(int port, int index, int unsigned list_frame);
+    if (allocs[port][index].state != EVENT_DUE) return;
+    if (!allocs[port][index].missed && at_or_before(allocs[port][index].deadline, list_frame)) begin
+      count_miss(port, index);
+    end
+    allocs[port][index].carry  = 1'b1;
+    allocs[port][index].frame  = wrap(list_frame + 1);
+    allocs[port][index].booked = 0;
+    allocs[port][index].state  = EVENT_LINKED;
+  endfunction
+
+  // A linked SImin event is never moved. It takes the new target and is carried on to it when
+  // its old frame is walked.
+  function void si_min_event(int port, int index, int unsigned list_frame, int unsigned si_min);
+    int unsigned target;
+    if (allocs[port][index].state == EVENT_IDLE) return;
+    target = wrap(list_frame + si_min);
+    allocs[port][index].min_target = target;
+    allocs[port][index].min_live = 1'b1;
+    if (!allocs[port][index].min_linked) begin
+      allocs[port][index].min_linked = 1'b1;
+      allocs[port][index].min_frame  = target;
+    end
+  endfunction
+
+  // WALK
+  function void walk(int port, int unsigned first_frame, int unsigned count, ref fire_t fires[$]);
+    int unsigned last_frame;
+    fires.delete();
+    last_frame = wrap(first_frame + count - 1);
+    for (int unsigned step = 0; step < count; step++) begin
+      int unsigned frame;
+      frame = wrap(first_frame + step);
+      for (int index = 0; index < ALLOCS_PER_PORT; index++) begin
+        if ((allocs[port][index].state == EVENT_LINKED) && (slot_of(
+                allocs[port][index].frame
+            ) == slot_of(
+                frame
+            ))) begin
+          if ((allocs[port][index].frame != frame) && (error == "")) begin
+            error = $sformatf(
+                "port %0d Alloc-ID %0d: SImax event for frame %0d walked at frame %0d",
+                port,
+                index,
+                allocs[port][index].frame,
+                frame
+            );
+          end
+          allocs[port][index].state = EVENT_DUE;
+          fires.push_back('{index,
+                          due_maps(allocs[port][index].carry, allocs[port][index].fixed_like)});
+        end
+        if (allocs[port][index].min_linked && (slot_of(
+                allocs[port][index].min_frame
+            ) == slot_of(
+                frame
+            ))) begin
+          if ((allocs[port][index].min_frame != frame) && (error == "")) begin
+            error = $sformatf(
+                "port %0d Alloc-ID %0d: SImin event for frame %0d walked at frame %0d",
+                port,
+                index,
+                allocs[port][index].min_frame,
+                frame
+            );
+          end
+          if (!allocs[port][index].min_live) begin
+            allocs[port][index].min_linked = 1'b0;
+          end else if (!at_or_before(allocs[port][index].min_target, last_frame)) begin
+            allocs[port][index].min_frame = allocs[port][index].min_target;
+          end else begin
+            allocs[port][index].min_linked = 1'b0;
+            allocs[port][index].min_live   = 1'b0;
+            fires.push_back('{index, eligible_maps()});
+          end
+        end
+      end
+      booked[port][slot_of(frame)] = 0;
+    end
+  endfunction
+
+  function bit is_active(int port, int index);
+    return allocs[port][index].state != EVENT_IDLE;
+  endfunction
+
+  function bit is_due(int port, int index);
+    return allocs[port][index].state == EVENT_DUE;
+  endfunction
+
+endclass

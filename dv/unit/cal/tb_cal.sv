@@ -1,0 +1,942 @@
+/* verilator lint_off DECLFILENAME */  // the package of the testbench shares its file
+/* verilator lint_off UNUSEDSIGNAL */  // ports and Alloc-IDs are integers used as indices
+/* verilator lint_off UNDRIVEN */  // the testbench sets the budgets of the model
+package tb_cal_pkg;
+  import sgn_pkg::*;
+
+  `include "sgn_cal_model.sv"
+
+  function automatic void fail(string reason);
+    $display("TEST FAILED: tb_cal: %s", reason);
+    $fatal(1);
+  endfunction
+
+  // Provisioned parameters of one Alloc-ID, as the context would hold them.
+  typedef struct {
+    bit active;
+    bit fixed_like;
+    int unsigned si_max;
+    int unsigned si_min;
+    int unsigned offset;
+    int unsigned range;
+    int unsigned booking;
+  } params_t;
+
+  typedef struct {
+    bit set;
+    int port;
+    int local_index;
+    map_mask_t maps;
+  } bit_op_t;
+
+  typedef struct {
+    insert_kind_e kind;
+    int port;
+    int local_index;
+    int unsigned list_frame;
+    params_t params;
+  } insert_item_t;
+
+  function automatic params_t random_params(int unsigned budget);
+    params_t params;
+    int unsigned choice;
+    params.active = 1'b1;
+    params.fixed_like = $urandom_range(1, 0) == 1;
+    choice = $urandom_range(9, 0);
+    case (choice)
+      0: params.si_max = 1;
+      1: params.si_max = WHEEL_SLOTS;
+      2: params.si_max = WHEEL_SLOTS - 1;
+      3, 4: params.si_max = $urandom_range(40, 2);
+      5, 6, 7: params.si_max = $urandom_range(12, 1);
+      default: params.si_max = $urandom_range(WHEEL_SLOTS, 1);
+    endcase
+    params.offset = ($urandom_range(2, 0) == 0) ? params.si_max : $urandom_range(params.si_max, 1);
+    params.range =
+        $urandom_range(params.si_max - params.offset < 7 ? params.si_max - params.offset : 7, 0);
+    choice = $urandom_range(5, 0);
+    case (choice)
+      0: params.si_min = 1;
+      1: params.si_min = WHEEL_SLOTS;
+      default: params.si_min = $urandom_range(24, 1);
+    endcase
+    choice = $urandom_range(5, 0);
+    case (choice)
+      0: params.booking = budget + $urandom_range(100, 1);
+      1: params.booking = budget;
+      default: params.booking = $urandom_range(budget / 2 > 0 ? budget / 2 : 1, 1);
+    endcase
+    return params;
+  endfunction
+
+endpackage
+/* verilator lint_on UNDRIVEN */
+/* verilator lint_on DECLFILENAME */
+
+module tb_cal;
+  import sgn_pkg::*;
+  import tb_cal_pkg::*;
+
+  localparam longint WATCHDOG_CYCLES = 3_000_000;
+  localparam int OP_TIMEOUT = 20_000;
+  localparam realtime HALF_PERIOD = 1.04ns;
+  localparam realtime DRIVE_DELAY = 0.2ns;
+  localparam int WALK_BUDGET = 1_150;
+  localparam int FULL_SLOT = 512;
+  localparam int FLOOD_LEAD = 600;  // cycles of inserts ahead of the walk that stalls the drain
+
+  logic   clk;
+  logic   rst_n;
+  logic   init_done;
+  longint cycle;
+
+  sgn_cfg_if cfg ();
+  sgn_walk_if walk ();
+  sgn_insert_if insert ();
+  sgn_commit_if commit ();
+  sgn_bitmap_if bits ();
+  sgn_stat_if stat ();
+  sgn_err_if err ();
+
+  sgn_cal u_dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg      (cfg.user),
+      .walk     (walk.sink),
+      .insert   (insert.sink),
+      .commit   (commit.sink),
+      .bits     (bits.source),
+      .stat     (stat.source),
+      .err      (err.source),
+      .init_done(init_done)
+  );
+
+  sgn_cal_model model;
+  params_t params[NUM_PORTS][ALLOCS_PER_PORT];
+  bit maps_seen[NUM_PORTS][NUM_MAPS][ALLOCS_PER_PORT];
+  int unsigned next_frame[NUM_PORTS];
+  bit_op_t bit_ops[$];
+  insert_item_t insert_items[$];
+  int fire_frames[NUM_PORTS][ALLOCS_PER_PORT][$];
+
+  bit expect_bits;
+  bit insert_burst;  // no gaps between inserts
+  int stat_ready_percent;
+  int insert_gap_percent;
+  int queue_errors[NUM_PORTS];
+  int miss_events;
+  int walks_done;
+  int commits_done;
+  int inserts_posted;
+  int catchup_walks;
+  int relinked_min;
+  int longest_walk;
+  int walk_cycles;  // accept to done, last walk
+
+  // CLOCK AND WATCHDOG
+  initial begin
+    clk = 1'b0;
+    forever #(HALF_PERIOD) clk = ~clk;
+  end
+
+  initial cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) fail($sformatf("watchdog after %0d cycles", cycle));
+  end
+
+  // STATISTICS SINK
+  always @(posedge clk) begin
+    #(DRIVE_DELAY);
+    stat.ready = ($urandom_range(99, 0) < stat_ready_percent);
+  end
+
+  // MONITORS
+  // Everything is sampled in mid-cycle, after the inputs of the cycle have settled.
+  function automatic void check_errors();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      bit handshake;
+      handshake = stat.valid && stat.ready && (int'(stat.port) == port);
+      if (err.pulse[port][ERR_MISS] != handshake) begin
+        fail($sformatf("ERR_MISS pulse of port %0d does not match the statistics event", port));
+      end
+      if (err.pulse[port][ERR_QUEUE]) queue_errors[port]++;
+      for (int cause = 0; cause < NUM_ERRS; cause++) begin
+        if (err.pulse[port][cause] && (cause != int'(ERR_MISS)) && (cause != int'(ERR_QUEUE))) begin
+          fail($sformatf("error cause %0d pulsed on port %0d", cause, port));
+        end
+      end
+    end
+  endfunction
+
+  function automatic void check_miss();
+    int port;
+    int expected;
+    port = int'(stat.port);
+    if (stat.kind != STAT_MISS) fail("statistics event of another kind than STAT_MISS");
+    if (model.misses[port].size() == 0) begin
+      fail($sformatf("unexpected miss of port %0d Alloc-ID %0d", port, stat.local_index));
+    end
+    expected = model.misses[port].pop_front();
+    if (expected != int'(stat.local_index)) begin
+      fail($sformatf(
+           "miss of port %0d Alloc-ID %0d, expected Alloc-ID %0d", port, stat.local_index, expected
+           ));
+    end
+    miss_events++;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (bits.valid) begin
+        if (!expect_bits) fail("bitmap operation outside a walk or a commit");
+        bit_ops.push_back('{bits.set, int'(bits.port), int'(bits.local_index), bits.maps});
+      end
+      check_errors();
+      if (stat.valid && stat.ready) check_miss();
+    end
+  end
+
+  // COVERAGE PROBES
+  int head_hits;
+  int head_evictions;
+  int walk_relinks;
+  int unlink_middle;
+  int unlink_end;
+  int queue_full_cycles;
+
+  function automatic void count_probes();
+    if (u_dut.u_place.link && u_dut.u_place.hit) head_hits++;
+    if (u_dut.u_place.link && !u_dut.u_place.hit && u_dut.u_place.cache_valid) head_evictions++;
+    if (u_dut.u_walk.relink) walk_relinks++;
+    if (u_dut.u_commit.req.max_next.enable && u_dut.u_commit.req.max_next.write) unlink_middle++;
+    if (u_dut.u_commit.req.head.write) unlink_end++;
+    if (insert.valid && !insert.ready && init_done) queue_full_cycles++;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) count_probes();
+  end
+
+  // INSERT DRIVER
+  logic insert_accepted;
+
+  function automatic void drive_insert();
+    insert_item_t item;
+    if (insert.valid && insert_accepted) begin
+      void'(insert_items.pop_front());
+      insert.valid = 1'b0;
+    end
+    if (insert.valid || (insert_items.size() == 0)) return;
+    if (!insert_burst && ($urandom_range(99, 0) < insert_gap_percent)) return;
+    item = insert_items[0];
+    insert.valid = 1'b1;
+    insert.kind = item.kind;
+    insert.port = PORT_W'(item.port);
+    insert.local_index = LOCAL_W'(item.local_index);
+    insert.list_frame = FRAME_W'(item.list_frame);
+    insert.si_max = SI_W'(item.params.si_max);
+    insert.si_min = SI_W'(item.params.si_min);
+    insert.offset = SI_W'(item.params.offset);
+    insert.range = RANGE_W'(item.params.range);
+    insert.booking = BYTES_W'(item.params.booking);
+  endfunction
+
+  always @(negedge clk) insert_accepted <= insert.valid && insert.ready;
+
+  always @(posedge clk) begin
+    #(DRIVE_DELAY);
+    if (!rst_n) insert.valid = 1'b0;
+    else drive_insert();
+  end
+
+  // SEQUENCE HELPERS
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic settle();
+    @(posedge clk);
+    #(DRIVE_DELAY);
+  endtask
+
+  function automatic void check_model();
+    if (model.error != "") fail(model.error);
+  endfunction
+
+  function automatic void set_budget(int port, int unsigned budget);
+    cfg.port_cfg[port].gtd_budget = BYTES_W'(budget);
+    model.budget[port] = budget;
+  endfunction
+
+  function automatic bit port_queued(int port);
+    foreach (insert_items[item]) begin
+      if (insert_items[item].port == port) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The sequencer waits for the inserts of a port before its commits and walk. The unit holds
+  // them back itself while its queue has entries of the port, so only the testbench queue is
+  // waited on here.
+  task automatic wait_port_posted(int port);
+    for (int waited = 0; port_queued(port); waited++) begin
+      if (waited > OP_TIMEOUT) fail($sformatf("inserts of port %0d not taken", port));
+      @(posedge clk);
+    end
+  endtask
+
+  // The budget is read when an insert drains, so it changes only while the port has none.
+  task automatic wait_port_drained(int port);
+    int waited;
+    wait_port_posted(port);
+    waited = 0;
+    while (walk.inserts_pending[port]) begin
+      @(posedge clk);
+      waited++;
+      if (waited > OP_TIMEOUT) fail($sformatf("inserts of port %0d never drained", port));
+    end
+  endtask
+
+  task automatic wait_quiet();
+    int waited;
+    waited = 0;
+    while ((insert_items.size() != 0) || (walk.inserts_pending != '0) || stat.valid) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 4 * OP_TIMEOUT) fail("inserts or misses never drained");
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (model.misses[port].size() != 0) begin
+        fail($sformatf(
+             "%0d expected misses of port %0d never reported", model.misses[port].size(), port));
+      end
+    end
+  endtask
+
+  function automatic void apply_clear(int port, int index);
+    for (int map = 0; map < NUM_MAPS; map++) maps_seen[port][map][index] = 1'b0;
+  endfunction
+
+  // COMMITS
+  task automatic commit_op(commit_op_e op, int port, int index, int unsigned list_frame,
+                           params_t values, bit presented = 1'b0);
+    bit clears;
+    int waited;
+    list_frame = sgn_cal_model::wrap(list_frame);
+    if (!presented) settle();
+    commit.valid = 1'b1;
+    commit.op = op;
+    commit.port = PORT_W'(port);
+    commit.local_index = LOCAL_W'(index);
+    commit.list_frame = FRAME_W'(list_frame);
+    commit.fixed_like = values.fixed_like;
+    commit.si_max = SI_W'(values.si_max);
+    commit.offset = SI_W'(values.offset);
+    commit.range = RANGE_W'(values.range);
+    commit.booking = BYTES_W'(values.booking);
+    expect_bits = 1'b1;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > OP_TIMEOUT) fail("commit never accepted");
+    end while (!commit.ready);
+
+    // The model takes the commit when the unit does, ahead of any miss it reports.
+    case (op)
+      COMMIT_ACTIVATE: begin
+        clears = model.activate(
+            port,
+            index,
+            list_frame,
+            values.fixed_like,
+            values.si_max,
+            values.offset,
+            values.range,
+            values.booking
+        );
+        params[port][index] = values;
+      end
+      COMMIT_MODIFY: begin
+        clears = model.modify(
+            port,
+            index,
+            list_frame,
+            values.fixed_like,
+            values.si_max,
+            values.offset,
+            values.range,
+            values.booking
+        );
+        if (params[port][index].active) params[port][index] = values;
+      end
+      default: begin
+        clears = model.deactivate(port, index);
+        params[port][index].active = 1'b0;
+      end
+    endcase
+
+    settle();
+    commit.valid = 1'b0;
+    commit.op = commit_op_e'($urandom_range(2, 0));
+    commit.local_index = LOCAL_W'($urandom());
+    while (!commit.done) begin
+      @(negedge clk);
+      waited++;
+      if (waited > OP_TIMEOUT) fail("commit never done");
+    end
+    expect_bits = 1'b0;
+
+    if (clears) begin
+      map_mask_t all_maps;
+      all_maps = '1;
+      if (bit_ops.size() != 1)
+        fail($sformatf("%0d bitmap operations for one clearing commit", bit_ops.size()));
+      if (bit_ops[0].set || (bit_ops[0].port != port) || (bit_ops[0].local_index != index)
+          || (bit_ops[0].maps != all_maps)) begin
+        fail($sformatf("wrong bitmap clear for port %0d Alloc-ID %0d", port, index));
+      end
+      apply_clear(port, index);
+    end else if (bit_ops.size() != 0) begin
+      fail($sformatf(
+           "bitmap operation for a commit of port %0d Alloc-ID %0d that clears nothing", port, index
+           ));
+    end
+    bit_ops.delete();
+    commits_done++;
+    check_model();
+  endtask
+
+  // WALKS
+  task automatic walk_frames(int port, int unsigned first_frame, int unsigned count,
+                             bit presented = 1'b0);
+    sgn_cal_model::fire_t fires[$];
+    int expected[int];
+    int waited;
+    longint accepted_at;
+    map_mask_t due_maps;
+    due_maps = '0;
+    due_maps[MAP_DUE_CARRY] = 1'b1;
+    due_maps[MAP_DUE_FIXED] = 1'b1;
+    due_maps[MAP_DUE_OTHER] = 1'b1;
+    first_frame = sgn_cal_model::wrap(first_frame);
+    if (!presented) settle();
+    walk.valid = 1'b1;
+    walk.port = PORT_W'(port);
+    walk.first_frame = FRAME_W'(first_frame);
+    walk.count = CATCHUP_W'(count);
+    expect_bits = 1'b1;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > OP_TIMEOUT) fail("walk never accepted");
+    end while (!walk.ready);
+    accepted_at = cycle;
+    model.walk(port, first_frame, count, fires);
+    check_model();
+    settle();
+    walk.valid = 1'b0;
+    walk.port  = PORT_W'($urandom());
+    walk.count = CATCHUP_W'($urandom());
+    while (!walk.done) begin
+      @(negedge clk);
+      waited++;
+      if (waited > OP_TIMEOUT + 4 * WHEEL_SLOTS) fail("walk never done");
+    end
+    walk_cycles = int'(cycle - accepted_at);
+    expect_bits = 1'b0;
+
+    foreach (fires[fire]) expected[fires[fire].local_index*256+int'(fires[fire].maps)]++;
+    foreach (bit_ops[op]) begin
+      int key;
+      if (!bit_ops[op].set || (bit_ops[op].port != port)) begin
+        fail($sformatf("walk of port %0d made a wrong bitmap operation", port));
+      end
+      key = bit_ops[op].local_index * 256 + int'(bit_ops[op].maps);
+      if (!expected.exists(key) || (expected[key] == 0)) begin
+        fail($sformatf(
+             "walk of port %0d frames %0d+%0d set maps %b of Alloc-ID %0d unexpectedly",
+             port,
+             first_frame,
+             count,
+             bit_ops[op].maps,
+             bit_ops[op].local_index
+             ));
+      end
+      expected[key]--;
+      for (int map = 0; map < NUM_MAPS; map++) begin
+        if (bit_ops[op].maps[map]) maps_seen[port][map][bit_ops[op].local_index] = 1'b1;
+      end
+      if ((count == 1) && ((bit_ops[op].maps & due_maps) != '0)) begin
+        fire_frames[port][bit_ops[op].local_index].push_back(int'(first_frame));
+      end
+    end
+    foreach (expected[key]) begin
+      if (expected[key] != 0) begin
+        fail($sformatf(
+             "walk of port %0d frames %0d+%0d lost maps %b of Alloc-ID %0d",
+             port,
+             first_frame,
+             count,
+             key % 256,
+             key / 256
+             ));
+      end
+    end
+    if (count > 1) catchup_walks++;
+    if (walk_cycles > longest_walk) longest_walk = walk_cycles;
+    bit_ops.delete();
+    walks_done++;
+  endtask
+
+  // INSERTS
+  function automatic void post(insert_kind_e kind, int port, int index, int unsigned list_frame);
+    insert_item_t item;
+    item.kind = kind;
+    item.port = port;
+    item.local_index = index;
+    item.list_frame = list_frame;
+    item.params = params[port][index];
+    insert_items.push_back(item);
+    inserts_posted++;
+    case (kind)
+      INSERT_SERVED:
+      model.served(port, index, list_frame, item.params.si_max, item.params.offset,
+                   item.params.range, item.params.booking);
+      INSERT_CARRY: model.carried(port, index, list_frame);
+      default: begin
+        int unsigned target;
+        target = sgn_cal_model::wrap(list_frame + item.params.si_min);
+        if (model.allocs[port][index].min_linked && model.allocs[port][index].min_live
+            && (model.allocs[port][index].min_target != target)) begin
+          relinked_min++;
+        end
+        model.si_min_event(port, index, list_frame, item.params.si_min);
+      end
+    endcase
+  endfunction
+
+  // The job of a port: every due bit is served, carried or left for a later job, and eligible
+  // bits are used up and posted again.
+  function automatic void job(int port, int unsigned list_frame, int serve_percent,
+                              int carry_percent, int min_percent);
+    for (int index = 0; index < ALLOCS_PER_PORT; index++) begin
+      bit due;
+      due = maps_seen[port][MAP_DUE_CARRY][index] || maps_seen[port][MAP_DUE_FIXED][index]
+          || maps_seen[port][MAP_DUE_OTHER][index];
+      if (due) begin
+        int choice;
+        choice = $urandom_range(99, 0);
+        if (choice < serve_percent) begin
+          post(INSERT_SERVED, port, index, list_frame);
+          if ($urandom_range(99, 0) < min_percent) post(INSERT_SI_MIN, port, index, list_frame);
+        end else if (choice < serve_percent + carry_percent) begin
+          post(INSERT_CARRY, port, index, list_frame);
+        end
+        if (choice < serve_percent + carry_percent) begin
+          maps_seen[port][MAP_DUE_CARRY][index] = 1'b0;
+          maps_seen[port][MAP_DUE_FIXED][index] = 1'b0;
+          maps_seen[port][MAP_DUE_OTHER][index] = 1'b0;
+        end
+      end
+      if (maps_seen[port][MAP_ELIGIBLE_NA][index] && ($urandom_range(1, 0) == 0)) begin
+        maps_seen[port][MAP_ELIGIBLE_NA][index] = 1'b0;
+        maps_seen[port][MAP_ELIGIBLE_BE][index] = 1'b0;
+        if (params[port][index].active && ($urandom_range(99, 0) < min_percent)) begin
+          post(INSERT_SI_MIN, port, index, list_frame);
+        end
+      end
+      if (params[port][index].active && !due && ($urandom_range(99, 0) < min_percent / 8)) begin
+        post(INSERT_SI_MIN, port, index, list_frame);
+      end
+    end
+  endfunction
+
+  // One tick of a port: commits for the list frame, the walk, then the job. After a lost tick
+  // the frames before the list frame are walked ahead of the commits, because a commit can place
+  // an event up to 1,023 frames on, in a slot that the catch-up has still to walk for its
+  // earlier frame.
+  task automatic tick(int port, int unsigned count, int commits, int serve_percent,
+                      int carry_percent, int min_percent);
+    int unsigned list_frame;
+    list_frame = sgn_cal_model::wrap(next_frame[port] + count - 1);
+    wait_port_posted(port);
+    if (count > 1) begin
+      walk_frames(port, next_frame[port], count - 1);
+    end
+    for (int commit_index = 0; commit_index < commits; commit_index++) begin
+      random_commit(port, list_frame);
+    end
+    walk_frames(port, list_frame, 1);
+    next_frame[port] = sgn_cal_model::wrap(list_frame + 1);
+    job(port, list_frame, serve_percent, carry_percent, min_percent);
+  endtask
+
+  task automatic random_commit(int port, int unsigned list_frame);
+    int index;
+    int choice;
+    params_t values;
+    index = $urandom_range(ALLOCS_PER_PORT - 1, 0);
+    if ($urandom_range(3, 0) != 0) index = index % 48;
+    values = random_params(int'(model.budget[port]));
+    if (!params[port][index].active) begin
+      commit_op(COMMIT_ACTIVATE, port, index, list_frame, values);
+    end else begin
+      choice = $urandom_range(9, 0);
+      case (choice)
+        0, 1, 2: begin
+          // Same SImax and offset as before, so the event stays where it is.
+          if ($urandom_range(1, 0) == 0) begin
+            values.si_max = params[port][index].si_max;
+            values.offset = params[port][index].offset;
+            values.range  = 0;
+          end
+          commit_op(COMMIT_MODIFY, port, index, list_frame, values);
+        end
+        3, 4: commit_op(COMMIT_MODIFY, port, index, list_frame, values);
+        5: commit_op(COMMIT_ACTIVATE, port, index, list_frame, values);
+        default: commit_op(COMMIT_DEACTIVATE, port, index, list_frame, values);
+      endcase
+    end
+  endtask
+
+  // RESET
+  task automatic reset_state();
+    model.reset();
+    insert_items.delete();
+    bit_ops.delete();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int index = 0; index < ALLOCS_PER_PORT; index++) begin
+        params[port][index].active = 1'b0;
+        apply_clear(port, index);
+        fire_frames[port][index].delete();
+      end
+      set_budget(port, int'(model.budget[port]));
+    end
+  endtask
+
+  task automatic apply_reset(int length);
+    settle();
+    rst_n = 1'b0;
+    walk.valid = 1'b0;
+    commit.valid = 1'b0;
+    expect_bits = 1'b0;
+    repeat (length) @(posedge clk);
+    reset_state();
+    #(DRIVE_DELAY / 2);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_init();
+    int waited;
+    waited = 0;
+    while (!init_done) begin
+      @(negedge clk);
+      if (!init_done && (walk.ready || commit.ready || insert.ready)) begin
+        fail("a channel was ready during the sweep");
+      end
+      waited++;
+      if (waited > 2 * WHEEL_SLOTS + 10) fail("sweep never ended");
+    end
+  endtask
+
+  // DIRECTED CASES
+  function automatic params_t fixed_params(int unsigned si_max, int unsigned offset,
+                                           int unsigned range, int unsigned booking);
+    params_t values;
+    values.active = 1'b1;
+    values.fixed_like = 1'b1;
+    values.si_max = si_max;
+    values.si_min = si_max;
+    values.offset = offset;
+    values.range = range;
+    values.booking = booking;
+    return values;
+  endfunction
+
+  // A full slot of 512 SImax and 512 SImin events, then a full insert queue while it is walked.
+  task automatic full_slot(int port, int flood_port);
+    int unsigned list_frame;
+    params_t values;
+    list_frame = next_frame[port];
+    values = fixed_params(2, 2, 0, 10);
+    for (int index = 0; index < FULL_SLOT; index++) begin
+      commit_op(COMMIT_ACTIVATE, port, index, list_frame, values);
+    end
+    walk_frames(port, list_frame, 1);
+    $display("tb_cal: walk of %0d SImax events in one slot: %0d cycles", FULL_SLOT, walk_cycles);
+    for (int index = 0; index < FULL_SLOT; index++) begin
+      post(INSERT_SERVED, port, index, list_frame);
+      post(INSERT_SI_MIN, port, index, list_frame);
+      apply_clear(port, index);
+    end
+    wait_quiet();
+    walk_frames(port, list_frame + 1, 1);
+
+    // The walk takes the unit while the queue fills up behind it.
+    insert_burst = 1'b1;
+    for (int item = 0; item < INSERT_QUEUE_DEPTH + FLOOD_LEAD; item++) begin
+      post(INSERT_SI_MIN, flood_port, item % ALLOCS_PER_PORT, next_frame[flood_port]);
+    end
+    wait_cycles(FLOOD_LEAD);
+    walk_frames(port, list_frame + 2, 1);
+    $display("tb_cal: walk of %0d SImax and %0d SImin events in one slot: %0d cycles", FULL_SLOT,
+             FULL_SLOT, walk_cycles);
+    if (walk_cycles > WALK_BUDGET) fail($sformatf("full slot walked in %0d cycles", walk_cycles));
+    wait_quiet();
+    insert_burst = 1'b0;
+    if (queue_errors[flood_port] == 0) fail("a full insert queue raised no ERR_QUEUE");
+    for (int other = 0; other < NUM_PORTS; other++) begin
+      if ((other != flood_port) && (queue_errors[other] != 0)) fail("ERR_QUEUE on the wrong port");
+    end
+    next_frame[port] = list_frame + 3;
+    for (int index = 0; index < FULL_SLOT; index++) begin
+      commit_op(COMMIT_DEACTIVATE, port, index, next_frame[port], values);
+    end
+    queue_errors[flood_port] = 0;
+  endtask
+
+  // SImax of 1, WHEEL_SLOTS - 1 and WHEEL_SLOTS fire exactly that many frames apart.
+  task automatic interval_edges(int port);
+    params_t values;
+    int unsigned list_frame;
+    int unsigned intervals[3];
+    list_frame = next_frame[port];
+    intervals  = '{1, WHEEL_SLOTS - 1, WHEEL_SLOTS};
+    for (int index = 0; index < 3; index++) begin
+      values = fixed_params(intervals[index], intervals[index], 0, 100);
+      commit_op(COMMIT_ACTIVATE, port, index, list_frame, values);
+      params[port][index].si_min = WHEEL_SLOTS;
+      fire_frames[port][index].delete();
+    end
+    for (int frame = 0; frame < 2 * WHEEL_SLOTS + 2; frame++) begin
+      tick(port, 1, 0, 100, 0, 100);
+    end
+    for (int index = 0; index < 3; index++) begin
+      if (fire_frames[port][index].size() < 3) fail("interval edge fired too rarely");
+      if (fire_frames[port][index][0] != int'(sgn_cal_model::wrap(list_frame))) begin
+        fail("activation did not fire at once");
+      end
+      for (int fire = 1; fire < fire_frames[port][index].size(); fire++) begin
+        int unsigned gap;
+        gap =
+            sgn_cal_model::wrap(fire_frames[port][index][fire] - fire_frames[port][index][fire-1]);
+        if (gap != intervals[index]) begin
+          fail($sformatf("SImax %0d fired %0d frames apart", intervals[index], gap));
+        end
+      end
+      commit_op(COMMIT_DEACTIVATE, port, index, next_frame[port], fixed_params(1, 1, 0, 1));
+    end
+  endtask
+
+  // Flexible placements racing for one booking word, with every window alignment.
+  task automatic booking_race(int port);
+    params_t values;
+    int unsigned list_frame;
+    set_budget(port, 1000);
+    for (int round = 0; round < 10; round++) begin
+      list_frame = next_frame[port];
+      for (int index = 0; index < 40; index++) begin
+        values = fixed_params(16, 8, 7, 0);
+        case (index % 4)
+          0: values.booking = 300;
+          1: values.booking = 450;
+          2: values.booking = 600;
+          default: values.booking = 1100;
+        endcase
+        commit_op(COMMIT_ACTIVATE, port, index, list_frame, values);
+      end
+      tick(port, 1, 0, 100, 0, 0);
+      for (int frame = 0; frame < 20; frame++) tick(port, 1, 0, 100, 0, 0);
+      for (int index = 0; index < 40; index++) begin
+        commit_op(COMMIT_DEACTIVATE, port, index, next_frame[port], values);
+      end
+      wait_quiet();
+      tick(port, $urandom_range(7, 1), 0, 100, 0, 0);
+    end
+    wait_port_drained(port);
+    set_budget(port, 5000);
+  endtask
+
+  // Commits in the frame their slot fires: a shorter SImax into a walked slot, a move to a later
+  // frame, and a deactivation.
+  task automatic commit_races(int port);
+    int unsigned served_frame;
+    int unsigned frame_seen;
+    int misses_before;
+    params_t values;
+    for (int index = 0; index < 4; index++) begin
+      commit_op(COMMIT_ACTIVATE, port, index, next_frame[port], fixed_params(20, 20, 0, 50));
+      fire_frames[port][index].delete();
+    end
+    served_frame = next_frame[port];
+    tick(port, 1, 0, 100, 0, 0);
+    for (int frame = 0; frame < 9; frame++) tick(port, 1, 0, 100, 0, 0);
+
+    // Frame served + 10: SImax 20 shrinks to 5, so the event moves into this very frame.
+    wait_port_posted(port);
+    misses_before = model.miss_total[port];
+    commit_op(COMMIT_MODIFY, port, 0, next_frame[port], fixed_params(5, 5, 0, 50));
+    if (model.miss_total[port] != misses_before + 1) begin
+      fail("a shortened SImax past its deadline counted no miss");
+    end
+    values = fixed_params(30, 15, 0, 50);
+    commit_op(COMMIT_MODIFY, port, 1, next_frame[port], values);
+    tick(port, 1, 0, 0, 0, 0);
+    frame_seen = (fire_frames[port][0].size() == 2) ? fire_frames[port][0][1] : 0;
+    if (frame_seen != sgn_cal_model::wrap(served_frame + 10)) begin
+      fail("a shortened SImax did not fire in the commit frame");
+    end
+
+    for (int frame = 0; frame < 9; frame++) tick(port, 1, 0, 0, 0, 0);
+
+    // Frame served + 20: Alloc-ID 2 fires here unless deactivated, Alloc-ID 3 gets a new offset.
+    wait_port_posted(port);
+    commit_op(COMMIT_DEACTIVATE, port, 2, next_frame[port], values);
+    commit_op(COMMIT_MODIFY, port, 3, next_frame[port], fixed_params(20, 17, 3, 50));
+    tick(port, 1, 0, 0, 0, 0);
+    if (fire_frames[port][2].size() != 1) fail("a deactivated event fired in its commit frame");
+    if (fire_frames[port][3].size() != 2) fail("a moved event did not fire in the commit frame");
+    for (int frame = 0; frame < 6; frame++) tick(port, 1, 0, 0, 0, 0);
+    frame_seen = (fire_frames[port][1].size() == 2) ? fire_frames[port][1][1] : 0;
+    if (frame_seen != sgn_cal_model::wrap(served_frame + 15)) begin
+      fail("a lengthened offset did not move the event");
+    end
+    for (int index = 0; index < 4; index++) begin
+      if (params[port][index].active) begin
+        commit_op(COMMIT_DEACTIVATE, port, index, next_frame[port], values);
+      end
+    end
+    wait_quiet();
+  endtask
+
+  // Random ticks over every port, with catch-up walks now and then.
+  task automatic random_traffic(int ticks, int catchup_percent);
+    for (int step = 0; step < ticks; step++) begin
+      int port;
+      int unsigned count;
+      if ((step % 500) == 0) stat_ready_percent = ($urandom_range(2, 0) == 0) ? 5 : 70;
+      port  = $urandom_range(NUM_PORTS - 1, 0);
+      count = 1;
+      if ($urandom_range(99, 0) < catchup_percent) begin
+        count = ($urandom_range(19, 0) == 0) ? WHEEL_SLOTS + 1 : $urandom_range(12, 3);
+      end
+      if ($urandom_range(49, 0) == 0) begin
+        wait_port_drained(port);
+        set_budget(port, $urandom_range(6000, 200));
+      end
+      tick(port, count, $urandom_range(3, 0), $urandom_range(90, 50), 20, 40);
+    end
+  endtask
+
+  // A reset while a walk runs and inserts wait, with requests waiting when it ends.
+  task automatic reset_in_traffic(int port);
+    int waited;
+    for (int frame = 0; frame < 6; frame++) tick(port, 1, 3, 100, 0, 100);
+    for (int other = 0; other < NUM_PORTS; other++) begin
+      if (other != port) job(other, next_frame[other], 100, 0, 100);
+    end
+    settle();
+    walk.valid = 1'b1;
+    walk.port = PORT_W'(port);
+    walk.first_frame = FRAME_W'(next_frame[port]);
+    walk.count = CATCHUP_W'(WHEEL_SLOTS);
+    expect_bits = 1'b1;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > OP_TIMEOUT) fail("walk never accepted");
+    end while (!walk.ready);
+    wait_cycles($urandom_range(200, 2));
+    apply_reset(3);
+
+    // Requests are presented in the first cycle after the reset.
+    for (int other = 0; other < NUM_PORTS; other++) next_frame[other] = 7 + other * 100;
+    post(INSERT_SI_MIN, (port + 2) % NUM_PORTS, 3, 7);
+    fork
+      wait_init();
+      walk_frames(port, next_frame[port], 1, 1'b1);
+      commit_op(COMMIT_ACTIVATE, (port + 1) % NUM_PORTS, 5, next_frame[(port+1)%NUM_PORTS],
+                fixed_params(4, 4, 0, 10), 1'b1);
+    join
+    next_frame[port]++;
+  endtask
+
+  // TEST SEQUENCE
+  initial begin
+    model = new();
+    rst_n = 1'b0;
+    expect_bits = 1'b0;
+    insert_burst = 1'b0;
+    stat_ready_percent = 70;
+    insert_gap_percent = 30;
+    walk.valid = 1'b0;
+    commit.valid = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      cfg.port_cfg[port] = '0;
+      set_budget(port, 5000);
+      next_frame[port] = 32'hFFF0 - port * 37;
+    end
+    cfg.init_done = 1'b0;
+
+    // Requests wait at the end of the first reset, and a second reset cuts the sweep short.
+    wait_cycles(3);
+    settle();
+    rst_n = 1'b1;
+    wait_cycles(100);
+    apply_reset(2);
+    fork
+      wait_init();
+      walk_frames(0, next_frame[0], 1, 1'b1);
+    join
+    next_frame[0]++;
+    cfg.init_done = 1'b1;
+    walk_frames(1, next_frame[1], WHEEL_SLOTS);
+    next_frame[1] = sgn_cal_model::wrap(next_frame[1] + WHEEL_SLOTS);
+
+    full_slot(0, 1);
+    interval_edges(2);
+    booking_race(3);
+    commit_races(4);
+    random_traffic(3000, 3);
+    wait_quiet();
+    for (int round = 0; round < 3; round++) begin
+      reset_in_traffic((5 + 3 * round) % NUM_PORTS);
+      random_traffic(1500, 3);
+      wait_quiet();
+    end
+
+    if (catchup_walks < 20) fail("too few catch-up walks");
+    if (relinked_min < 20) fail("too few SImin events given a new target while linked");
+    if (miss_events < 10) fail("too few misses");
+    if ((model.first_fits < 100) || (model.later_fits < 100) || (model.least_booked < 100)) begin
+      fail($sformatf(
+           "placements: %0d first fits, %0d later fits, %0d least booked",
+           model.first_fits,
+           model.later_fits,
+           model.least_booked
+           ));
+    end
+    if ((head_hits < 1000) || (head_evictions < 1000)) fail("too few head cache hits or evictions");
+    if (walk_relinks < 20) fail("too few SImin events carried on by a walk");
+    if ((unlink_middle < 20) || (unlink_end < 20))
+      fail("too few unlinks inside and at the ends of lists");
+    if (queue_full_cycles == 0) fail("the insert queue never filled");
+    $display("tb_cal: placements %0d first, %0d later, %0d least booked", model.first_fits,
+             model.later_fits, model.least_booked);
+    $display("tb_cal: head cache %0d hits, %0d evictions", head_hits, head_evictions);
+    $display(
+        "tb_cal: %0d SImin carried on, %0d unlinks inside and %0d at an end, %0d catch-up walks",
+        walk_relinks, unlink_middle, unlink_end, catchup_walks);
+    $display("tb_cal: %0d walks, %0d commits, %0d inserts, %0d misses, longest walk %0d cycles",
+             walks_done, commits_done, inserts_posted, miss_events, longest_walk);
+    $display("TEST PASSED: tb_cal");
+    $finish;
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

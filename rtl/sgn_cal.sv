@@ -1,0 +1,405 @@
+// Calendar wheels of every port: SImax and SImin event lists, booking and the insert queue.
+module sgn_cal
+  import sgn_pkg::*;
+  import sgn_cal_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    sgn_cfg_if.user      cfg,
+    sgn_walk_if.sink     walk,
+    sgn_insert_if.sink   insert,
+    sgn_commit_if.sink   commit,
+    sgn_bitmap_if.source bits,
+    sgn_stat_if.source   stat,
+    sgn_err_if.source    err,
+
+    output logic init_done
+);
+
+  localparam int unsigned MISS_COUNT_W = $clog2(MISS_DEPTH + 1);
+
+  typedef enum logic [2:0] {
+    MODE_INIT,
+    MODE_IDLE,
+    MODE_WALK,
+    MODE_COMMIT,
+    MODE_DRAIN
+  } mode_e;
+
+  mode_e mode;
+  logic [SLOT_W-1:0] sweep_index;
+  logic sweep;
+
+  logic walk_eligible;
+  logic commit_eligible;
+  logic walk_start;
+  logic commit_start;
+  logic preempt;
+  logic preempt_q;
+  logic drain_stop;
+  logic drain_issue;
+
+  logic clock_enable;
+  logic engine_clk;
+
+  // QUEUE
+  insert_entry_t push_entry;
+  logic queue_head_valid;
+  insert_entry_t queue_head;
+  logic [NUM_PORTS-1:0] pending;
+  logic [NUM_PORTS-1:0] overflow;
+  logic [QUEUE_COUNT_W-1:0] queue_count;
+
+  // ENGINES
+  ram_req_t walk_req;
+  ram_req_t commit_req;
+  ram_req_t place_req;
+  ram_req_t req;
+  ram_rsp_t rsp;
+  ram_rsp_t bank_rsp[NUM_PORTS];
+
+  logic walk_done;
+  logic walk_bits_valid;
+  logic [LOCAL_W-1:0] walk_bits_local;
+  map_mask_t walk_bits_maps;
+  logic [PORT_W-1:0] walk_port;
+
+  logic commit_done;
+  logic commit_place_valid;
+  place_op_t commit_place_op;
+  logic commit_bits_valid;
+  logic commit_miss_valid;
+  logic [PORT_W-1:0] commit_port;
+  logic [LOCAL_W-1:0] commit_local;
+
+  logic place_valid;
+  logic place_ready;
+  place_op_t place_op;
+  place_op_t drain_op;
+  logic place_busy;
+  logic place_retire;
+  logic [PORT_W-1:0] place_retire_port;
+  logic place_miss;
+  logic [PORT_W-1:0] place_miss_port;
+  logic [LOCAL_W-1:0] place_miss_local;
+
+  logic [NUM_PORTS-1:0][BYTES_W-1:0] budget;
+
+  // MISSES
+  logic [MISS_DEPTH-1:0][PORT_W-1:0] miss_port;
+  logic [MISS_DEPTH-1:0][LOCAL_W-1:0] miss_local;
+  logic [MISS_COUNT_W-1:0] miss_count;
+  logic miss_push;
+  logic miss_pop;
+  logic miss_room;
+  logic [PORT_W-1:0] miss_push_port;
+  logic [LOCAL_W-1:0] miss_push_local;
+
+  // MODE
+  assign walk_eligible = walk.valid && !pending[walk.port];
+  assign commit_eligible = commit.valid && !pending[commit.port];
+  assign commit_start = rst_n && (mode == MODE_IDLE) && commit_eligible;
+  assign walk_start = rst_n && (mode == MODE_IDLE) && walk_eligible && !commit_eligible;
+  // The drain stops for a waiting walk or commit a cycle after the request arrives, which keeps
+  // the channel inputs off the RAM enables.
+  assign preempt = commit_eligible || walk_eligible;
+  assign drain_stop = preempt_q || (queue_count == '0);
+  assign drain_issue = (mode == MODE_DRAIN) && !drain_stop && queue_head_valid && place_ready
+      && miss_room;
+
+  assign walk.ready = walk_start;
+  assign commit.ready = commit_start;
+  assign walk.done = walk_done;
+  assign commit.done = commit_done;
+  assign walk.inserts_pending = pending;
+  assign sweep = mode == MODE_INIT;
+  assign init_done = rst_n && (mode != MODE_INIT);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mode        <= MODE_INIT;
+      sweep_index <= '0;
+      preempt_q   <= 1'b0;
+    end else begin
+      preempt_q <= preempt;
+      case (mode)
+        MODE_INIT: begin
+          sweep_index <= sweep_index + 1'b1;
+          if (sweep_index == SLOT_W'(WHEEL_SLOTS - 1)) mode <= MODE_IDLE;
+        end
+        MODE_IDLE: begin
+          if (commit_start) mode <= MODE_COMMIT;
+          else if (walk_start) mode <= MODE_WALK;
+          else if (queue_count != '0) mode <= MODE_DRAIN;
+        end
+        MODE_WALK: if (walk_done) mode <= MODE_IDLE;
+        MODE_COMMIT: if (commit_done) mode <= MODE_IDLE;
+        default: if (drain_stop && !place_busy) mode <= MODE_IDLE;
+      endcase
+    end
+  end
+
+  // CLOCK GATE
+  // The engines see a clock while they hold work and in the cycle one of them is started.
+  assign clock_enable = !rst_n || (mode == MODE_WALK) || (mode == MODE_COMMIT)
+      || (mode == MODE_DRAIN) || place_busy;
+
+  sgn_clock_gate u_clock_gate (
+      .clk      (clk),
+      .enable   (clock_enable || commit_start || walk_start),
+      .gated_clk(engine_clk)
+  );
+
+  // INSERT QUEUE
+  always_comb begin
+    push_entry.kind        = insert.kind;
+    push_entry.port        = insert.port;
+    push_entry.local_index = insert.local_index;
+    push_entry.list_frame  = insert.list_frame;
+    push_entry.si_max      = insert.si_max;
+    push_entry.si_min      = insert.si_min;
+    push_entry.offset      = insert.offset;
+    push_entry.range       = insert.range;
+    push_entry.booking     = insert.booking;
+  end
+
+  sgn_cal_queue u_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .open       (init_done),
+      .push_valid (insert.valid),
+      .push_ready (insert.ready),
+      .push_entry (push_entry),
+      .head_valid (queue_head_valid),
+      .head_entry (queue_head),
+      .pop        (drain_issue),
+      .retire     (place_retire),
+      .retire_port(place_retire_port),
+      .pending    (pending),
+      .overflow   (overflow),
+      .count      (queue_count)
+  );
+
+  // DRAIN
+  always_comb begin
+    drain_op = '0;
+    drain_op.port = queue_head.port;
+    drain_op.local_index = queue_head.local_index;
+    drain_op.list_frame = queue_head.list_frame;
+    drain_op.booking = queue_head.booking;
+    drain_op.node.state = NODE_LINKED;
+    drain_op.node.prev_service = queue_head.list_frame;
+    drain_op.node.deadline = frame_add(queue_head.list_frame, queue_head.si_max);
+    drain_op.node.booked = queue_head.booking;
+    drain_op.node.si_max = queue_head.si_max;
+    drain_op.node.offset = queue_head.offset;
+    drain_op.node.range = queue_head.range;
+    case (queue_head.kind)
+      INSERT_SERVED: begin
+        drain_op.kind   = PLACE_SERVED;
+        drain_op.base   = frame_add(queue_head.list_frame, queue_head.offset);
+        drain_op.window = queue_head.range;
+      end
+      INSERT_CARRY: begin
+        drain_op.kind = PLACE_CARRY;
+        drain_op.base = queue_head.list_frame + 1'b1;
+      end
+      default: begin
+        drain_op.kind = PLACE_SI_MIN;
+        drain_op.base = frame_add(queue_head.list_frame, queue_head.si_min);
+      end
+    endcase
+  end
+
+  assign place_valid = drain_issue || ((mode == MODE_COMMIT) && commit_place_valid);
+  assign place_op = (mode == MODE_COMMIT) ? commit_place_op : drain_op;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_budget
+    assign budget[port] = cfg.port_cfg[port].gtd_budget;
+  end
+
+  sgn_cal_place u_place (
+      .clk        (engine_clk),
+      .rst_n      (rst_n),
+      .budget     (budget),
+      .op_valid   (place_valid),
+      .op_ready   (place_ready),
+      .op         (place_op),
+      .req        (place_req),
+      .rsp        (rsp),
+      .retire     (place_retire),
+      .retire_port(place_retire_port),
+      .miss       (place_miss),
+      .miss_port  (place_miss_port),
+      .miss_local (place_miss_local),
+      .busy       (place_busy)
+  );
+
+  // WALKER
+  sgn_cal_walk u_walk (
+      .clk        (engine_clk),
+      .rst_n      (rst_n),
+      .start      (walk_start),
+      .start_port (walk.port),
+      .start_frame(walk.first_frame),
+      .start_count(walk.count),
+      .done       (walk_done),
+      .req        (walk_req),
+      .rsp        (rsp),
+      .bits_valid (walk_bits_valid),
+      .bits_local (walk_bits_local),
+      .bits_maps  (walk_bits_maps),
+      .port       (walk_port)
+  );
+
+  // COMMITS
+  sgn_cal_commit u_commit (
+      .clk             (engine_clk),
+      .rst_n           (rst_n),
+      .start           (commit_start),
+      .start_op        (commit.op),
+      .start_port      (commit.port),
+      .start_local     (commit.local_index),
+      .start_frame     (commit.list_frame),
+      .start_fixed_like(commit.fixed_like),
+      .start_si_max    (commit.si_max),
+      .start_offset    (commit.offset),
+      .start_range     (commit.range),
+      .start_booking   (commit.booking),
+      .done            (commit_done),
+      .req             (commit_req),
+      .rsp             (rsp),
+      .place_valid     (commit_place_valid),
+      .place_ready     (place_ready),
+      .place_op        (commit_place_op),
+      .place_busy      (place_busy),
+      .bits_valid      (commit_bits_valid),
+      .miss_valid      (commit_miss_valid),
+      .miss_ready      (miss_room),
+      .port            (commit_port),
+      .local_index     (commit_local)
+  );
+
+  // RAM BANKS
+  always_comb begin
+    if (mode == MODE_WALK) req = walk_req;
+    else if ((mode == MODE_COMMIT) && !place_busy) req = commit_req;
+    else req = place_req;
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_bank
+    sgn_cal_bank #(
+        .PORT(port)
+    ) u_bank (
+        .clk        (clk),
+        .sweep      (sweep),
+        .sweep_index(sweep_index),
+        .req        (req),
+        .rsp        (bank_rsp[port])
+    );
+  end
+
+  // Read data comes from the bank that each RAM kind read last.
+  logic [PORT_W-1:0] head_port;
+  logic [PORT_W-1:0] max_next_port;
+  logic [PORT_W-1:0] max_prev_port;
+  logic [PORT_W-1:0] min_next_port;
+  logic [PORT_W-1:0] node_port;
+  logic [PORT_W-1:0] min_node_port;
+  logic [BOOK_BANKS-1:0][PORT_W-1:0] book_port;
+
+  always_ff @(posedge clk) begin
+    if (req.head.read) head_port <= req.head.read_port;
+    if (req.max_next.enable && !req.max_next.write) max_next_port <= req.max_next.port;
+    if (req.max_prev.enable && !req.max_prev.write) max_prev_port <= req.max_prev.port;
+    if (req.min_next.read) min_next_port <= req.min_next.read_port;
+    if (req.node.enable && !req.node.write) node_port <= req.node.port;
+    if (req.min_node.enable && !req.min_node.write) min_node_port <= req.min_node.port;
+    for (int unsigned bank = 0; bank < BOOK_BANKS; bank++) begin
+      if (req.book[bank].enable && !req.book[bank].write) book_port[bank] <= req.book[bank].port;
+    end
+  end
+
+  always_comb begin
+    rsp.head = bank_rsp[head_port].head;
+    rsp.max_next = bank_rsp[max_next_port].max_next;
+    rsp.max_prev = bank_rsp[max_prev_port].max_prev;
+    rsp.min_next = bank_rsp[min_next_port].min_next;
+    rsp.node = bank_rsp[node_port].node;
+    rsp.min_node = bank_rsp[min_node_port].min_node;
+    for (int unsigned bank = 0; bank < BOOK_BANKS; bank++) begin
+      rsp.book[bank] = bank_rsp[book_port[bank]].book[bank];
+    end
+  end
+
+  // BITMAPS
+  // Registered, so the bitmap flops of the next unit see no RAM read path.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bits.valid <= 1'b0;
+    end else begin
+      bits.valid <= ((mode == MODE_WALK) && walk_bits_valid)
+          || ((mode == MODE_COMMIT) && commit_bits_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mode == MODE_COMMIT) begin
+      bits.set <= 1'b0;
+      bits.port <= commit_port;
+      bits.local_index <= commit_local;
+      bits.maps <= '1;
+    end else begin
+      bits.set <= 1'b1;
+      bits.port <= walk_port;
+      bits.local_index <= walk_bits_local;
+      bits.maps <= walk_bits_maps;
+    end
+  end
+
+  // MISS EVENTS
+  assign miss_room = miss_count < MISS_COUNT_W'(MISS_DEPTH);
+  assign miss_push = place_miss || (commit_miss_valid && miss_room);
+  assign miss_push_port = place_miss ? place_miss_port : commit_port;
+  assign miss_push_local = place_miss ? place_miss_local : commit_local;
+  assign miss_pop = stat.valid && stat.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      miss_count <= '0;
+    end else begin
+      miss_count <= miss_count + MISS_COUNT_W'(miss_push) - MISS_COUNT_W'(miss_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned entry = 0; entry < MISS_DEPTH; entry++) begin
+      if (miss_pop && (entry + 1 < MISS_DEPTH)) begin
+        miss_port[entry]  <= miss_port[entry+1];
+        miss_local[entry] <= miss_local[entry+1];
+      end
+      if (miss_push && (32'(miss_count) - 32'(miss_pop) == entry)) begin
+        miss_port[entry]  <= miss_push_port;
+        miss_local[entry] <= miss_push_local;
+      end
+    end
+  end
+
+  assign stat.valid = miss_count != '0;
+  assign stat.kind = STAT_MISS;
+  assign stat.port = miss_port[0];
+  assign stat.local_index = miss_local[0];
+  assign stat.bytes = '0;
+  assign stat.idle_bytes = '0;
+
+  // ERRORS
+  always_comb begin
+    err.pulse = '0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      err.pulse[port][ERR_MISS]  = miss_pop && (stat.port == PORT_W'(port));
+      err.pulse[port][ERR_QUEUE] = overflow[port];
+    end
+  end
+
+endmodule

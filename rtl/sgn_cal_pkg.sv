@@ -1,0 +1,235 @@
+// Node, head and booking formats of the calendar and the access records of its RAM banks.
+package sgn_cal_pkg;
+  import sgn_pkg::*;
+
+  // BOOKING LAYOUT
+  localparam int unsigned CANDIDATES = 1 << RANGE_W;
+  // Eight slots per word, so the window of a placement spans two words, one from each bank.
+  localparam int unsigned SLOTS_PER_WORD =
+      (WHEEL_SLOTS >= 2 * CANDIDATES) ? CANDIDATES : WHEEL_SLOTS / 2;
+  localparam int unsigned LANE_W = $clog2(SLOTS_PER_WORD);
+  localparam int unsigned BOOK_WORDS = WHEEL_SLOTS / SLOTS_PER_WORD;
+  localparam int unsigned WORD_W = $clog2(BOOK_WORDS);
+  localparam int unsigned BOOK_BANKS = 2;
+  localparam int unsigned BANK_DEPTH = BOOK_WORDS / BOOK_BANKS;
+  localparam int unsigned BANK_ADDR_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
+  // Every booking of a port can sit in one slot without the sum wrapping.
+  localparam int unsigned BOOK_W = BYTES_W + LOCAL_W;
+
+  typedef logic [SLOTS_PER_WORD-1:0][BOOK_W-1:0] book_word_t;
+
+  // QUEUE
+  localparam int unsigned QUEUE_ADDR_W = $clog2(INSERT_QUEUE_DEPTH);
+  localparam int unsigned QUEUE_COUNT_W = QUEUE_ADDR_W + 1;
+  localparam int unsigned MISS_DEPTH = 2;
+
+  typedef struct packed {
+    insert_kind_e kind;
+    logic [PORT_W-1:0] port;
+    logic [LOCAL_W-1:0] local_index;
+    logic [FRAME_W-1:0] list_frame;
+    logic [SI_W-1:0] si_max;
+    logic [SI_W-1:0] si_min;
+    logic [SI_W-1:0] offset;
+    logic [RANGE_W-1:0] range;
+    logic [BYTES_W-1:0] booking;
+  } insert_entry_t;
+
+  // NODES AND LISTS
+  typedef enum logic [1:0] {
+    NODE_IDLE = 2'd0,
+    NODE_LINKED = 2'd1,
+    NODE_DUE = 2'd2
+  } node_state_e;
+
+  typedef struct packed {
+    node_state_e state;
+    logic carry;
+    logic missed;
+    logic fixed_like;
+    logic [SLOT_W-1:0] slot;
+    logic [FRAME_W-1:0] prev_service;
+    logic [FRAME_W-1:0] deadline;
+    logic [BYTES_W-1:0] booked;
+    logic [SI_W-1:0] si_max;
+    logic [SI_W-1:0] offset;
+    logic [RANGE_W-1:0] range;
+  } node_t;
+
+  typedef struct packed {
+    logic linked;
+    logic live;  // cleared by a deactivation, so the event fires nothing
+    logic [FRAME_W-1:0] target;  // frame from which the Alloc-ID is eligible
+  } min_node_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [LOCAL_W-1:0] index;
+  } min_link_t;
+
+  // The SImax list is terminated by its tail, so the next link of a tail and the previous link of
+  // a head are never read and never written.
+  typedef struct packed {
+    logic max_valid;
+    logic [LOCAL_W-1:0] max_head;
+    logic [LOCAL_W-1:0] max_tail;
+    logic min_valid;
+    logic [LOCAL_W-1:0] min_head;
+  } head_t;
+
+  // PLACEMENT OPERATIONS
+  typedef enum logic [1:0] {
+    PLACE_SERVED = 2'd0,
+    PLACE_CARRY  = 2'd1,
+    PLACE_SI_MIN = 2'd2,
+    PLACE_COMMIT = 2'd3
+  } place_kind_e;
+
+  typedef struct packed {
+    place_kind_e kind;
+    logic [PORT_W-1:0] port;
+    logic [LOCAL_W-1:0] local_index;
+    logic [FRAME_W-1:0] list_frame;
+    logic [FRAME_W-1:0] base;  // first candidate frame
+    logic [RANGE_W-1:0] window;  // candidates after the first
+    logic [BYTES_W-1:0] booking;
+    node_t node;  // node written, slot filled in by the placement
+  } place_op_t;
+
+  // RAM ACCESS RECORDS
+  typedef struct packed {
+    logic read;
+    logic [PORT_W-1:0] read_port;
+    logic [SLOT_W-1:0] read_slot;
+    logic write;
+    logic [PORT_W-1:0] write_port;
+    logic [SLOT_W-1:0] write_slot;
+    head_t write_data;
+  } head_req_t;
+
+  typedef struct packed {
+    logic enable;
+    logic write;
+    logic [PORT_W-1:0] port;
+    logic [LOCAL_W-1:0] addr;
+    logic [LOCAL_W-1:0] data;
+  } link_req_t;
+
+  typedef struct packed {
+    logic read;
+    logic [PORT_W-1:0] read_port;
+    logic [LOCAL_W-1:0] read_addr;
+    logic write;
+    logic [PORT_W-1:0] write_port;
+    logic [LOCAL_W-1:0] write_addr;
+    min_link_t write_data;
+  } min_link_req_t;
+
+  typedef struct packed {
+    logic enable;
+    logic write;
+    logic [PORT_W-1:0] port;
+    logic [LOCAL_W-1:0] addr;
+    node_t data;
+  } node_req_t;
+
+  typedef struct packed {
+    logic enable;
+    logic write;
+    logic [PORT_W-1:0] port;
+    logic [LOCAL_W-1:0] addr;
+    min_node_t data;
+  } min_node_req_t;
+
+  typedef struct packed {
+    logic enable;
+    logic write;
+    logic [PORT_W-1:0] port;
+    logic [BANK_ADDR_W-1:0] addr;
+    book_word_t data;
+  } book_req_t;
+
+  typedef struct packed {
+    head_req_t head;
+    link_req_t max_next;
+    link_req_t max_prev;
+    min_link_req_t min_next;
+    node_req_t node;
+    min_node_req_t min_node;
+    book_req_t [BOOK_BANKS-1:0] book;
+  } ram_req_t;
+
+  typedef struct packed {
+    head_t head;
+    logic [LOCAL_W-1:0] max_next;
+    logic [LOCAL_W-1:0] max_prev;
+    min_link_t min_next;
+    node_t node;
+    min_node_t min_node;
+    book_word_t [BOOK_BANKS-1:0] book;
+  } ram_rsp_t;
+
+  // HELPERS
+  // These take whole slots, words and frames and use some of their bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [WORD_W-1:0] word_of(input logic [SLOT_W-1:0] slot);
+    return WORD_W'(slot >> LANE_W);
+  endfunction
+
+  function automatic logic [LANE_W-1:0] lane_of(input logic [SLOT_W-1:0] slot);
+    return slot[LANE_W-1:0];
+  endfunction
+
+  // Even words sit in bank 0 and odd words in bank 1.
+  function automatic logic bank_of(input logic [WORD_W-1:0] word);
+    return word[0];
+  endfunction
+
+  function automatic logic [BANK_ADDR_W-1:0] bank_addr_of(input logic [WORD_W-1:0] word);
+    return BANK_ADDR_W'({1'b0, word} >> 1);
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] slot_of(input logic [FRAME_W-1:0] frame);
+    return frame[SLOT_W-1:0];
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Frame a strictly before frame b, modulo 2^16.
+  function automatic logic frame_before(input logic [FRAME_W-1:0] a, input logic [FRAME_W-1:0] b);
+    return frame_at_or_before(a, b) && (a != b);
+  endfunction
+
+  // Later of two frames, modulo 2^16.
+  function automatic logic [FRAME_W-1:0] frame_max(input logic [FRAME_W-1:0] a,
+                                                   input logic [FRAME_W-1:0] b);
+    return frame_at_or_before(a, b) ? b : a;
+  endfunction
+
+  function automatic logic [FRAME_W-1:0] frame_add(input logic [FRAME_W-1:0] frame,
+                                                   input logic [SI_W-1:0] frames);
+    return frame + FRAME_W'(frames);
+  endfunction
+
+  // Bitmap of a due SImax event.
+  function automatic map_mask_t due_map(input logic carry, input logic fixed_like);
+    map_mask_t mask;
+    mask = '0;
+    if (carry) mask[MAP_DUE_CARRY] = 1'b1;
+    else if (fixed_like) mask[MAP_DUE_FIXED] = 1'b1;
+    else mask[MAP_DUE_OTHER] = 1'b1;
+    return mask;
+  endfunction
+
+  // The node does not know its tier, so an SImin event sets the eligible bit in both maps. The
+  // surplus scans AND each map with the nonzero map of its own tier, where the Alloc-ID appears
+  // only in its tier, so the extra bit selects nothing.
+  function automatic map_mask_t eligible_map();
+    map_mask_t mask;
+    mask = '0;
+    mask[MAP_ELIGIBLE_NA] = 1'b1;
+    mask[MAP_ELIGIBLE_BE] = 1'b1;
+    return mask;
+  endfunction
+
+endpackage

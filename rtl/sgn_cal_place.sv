@@ -1,0 +1,383 @@
+// Placement pipeline: books a slot, links the event into its list and writes the node.
+module sgn_cal_place
+  import sgn_pkg::*;
+  import sgn_cal_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NUM_PORTS-1:0][BYTES_W-1:0] budget,
+
+    // OPERATIONS
+    input  logic      op_valid,
+    output logic      op_ready,
+    input  place_op_t op,
+
+    // RAMS
+    output ram_req_t req,
+    // Each engine reads only some of the RAMs.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ram_rsp_t rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // RESULTS
+    output logic               retire,
+    output logic [ PORT_W-1:0] retire_port,
+    output logic               miss,
+    output logic [ PORT_W-1:0] miss_port,
+    output logic [LOCAL_W-1:0] miss_local,
+    output logic               busy
+);
+
+  localparam int unsigned PAIRS = CANDIDATES * (CANDIDATES - 1) / 2;
+
+  // An operation enters every third cycle. Each stage then reads a RAM only after the previous
+  // operation has written it, and the head of the last slot linked stays in the head cache, so a
+  // run of inserts into one slot reads and writes that head once.
+  logic                                     issue;
+  logic                                     book_read;
+
+  logic                                     s1_valid;
+  place_op_t                                s1_op;
+  logic                                     s1_book;  // placement reads the booking words
+  logic                                     s1_over_budget;
+  logic        [   BYTES_W-1:0]             s1_limit;
+
+  logic                                     s2_valid;
+  place_kind_e                              s2_kind;
+  logic        [    PORT_W-1:0]             s2_port;
+  logic        [   LOCAL_W-1:0]             s2_local;
+  logic        [   FRAME_W-1:0]             s2_base;
+  node_t                                    s2_template;
+  logic                                     s2_apply;
+  logic                                     s2_min_update;
+  logic                                     s2_miss;
+  node_t                                    s2_node;
+  logic        [CANDIDATES-1:0]             s2_fit;
+  logic        [CANDIDATES-1:0]             s2_in_window;
+  logic        [     PAIRS-1:0]             s2_not_above;
+  logic        [CANDIDATES-1:0][BOOK_W-1:0] s2_sum;
+  logic        [CANDIDATES-1:0][SLOT_W-1:0] s2_slots;
+  logic        [CANDIDATES-1:0]             s2_hits;
+  book_word_t  [BOOK_BANKS-1:0]             s2_words;
+
+  logic                                     s3_valid;
+  place_kind_e                              s3_kind;
+  logic        [    PORT_W-1:0]             s3_port;
+  logic        [   LOCAL_W-1:0]             s3_local;
+  logic                                     s3_link;
+  logic                                     s3_hit;
+  logic        [    SLOT_W-1:0]             s3_slot;
+
+  logic                                     cache_valid;
+  logic        [    PORT_W-1:0]             cache_port;
+  logic        [    SLOT_W-1:0]             cache_slot;
+  head_t                                    cache_head;
+
+  assign op_ready = !s1_valid && !s2_valid;
+  assign issue = op_valid && op_ready;
+  assign busy = issue || s1_valid || s2_valid || s3_valid || cache_valid;
+
+  // STAGE 0: READ NODE AND BOOKING WORDS
+  logic [WORD_W-1:0] base_word;
+  logic [WORD_W-1:0] next_word;
+
+  assign book_read = (op.kind == PLACE_SERVED) || (op.kind == PLACE_COMMIT);
+  assign base_word = word_of(slot_of(op.base));
+  assign next_word = base_word + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      s1_op <= op;
+      s1_book <= book_read;
+      {s1_over_budget, s1_limit} <= {1'b0, budget[op.port]} - {1'b0, op.booking};
+    end
+  end
+
+  // STAGE 1: COMPARE CANDIDATES
+  logic [CANDIDATES-1:0][BOOK_W-1:0] value;
+  logic [CANDIDATES-1:0] fit;
+  logic [CANDIDATES-1:0] in_window;
+  logic [PAIRS-1:0] not_above;
+  logic [CANDIDATES-1:0][BOOK_W-1:0] sum;
+  logic [CANDIDATES-1:0][SLOT_W-1:0] cand_slot;
+  logic [CANDIDATES-1:0] cand_hit;
+  logic apply;
+  logic min_update;
+  logic carry_miss;
+  logic late_miss;
+
+  // The head cache does not change between this stage and the next, so the hit of every
+  // candidate is found here, off the path of the choice.
+  always_comb begin
+    for (int unsigned cand = 0; cand < CANDIDATES; cand++) begin
+      logic [WORD_W-1:0] cand_word;
+      cand_slot[cand] = slot_of(s1_op.base) + SLOT_W'(cand);
+      cand_word = word_of(cand_slot[cand]);
+      cand_hit[cand] = cache_valid && (cache_port == s1_op.port) && (cache_slot == cand_slot[cand]);
+      value[cand] = rsp.book[bank_of(cand_word)][lane_of(cand_slot[cand])];
+      in_window[cand] = cand <= 32'(s1_op.window);
+      fit[cand] = in_window[cand] && s1_book && !s1_over_budget
+          && (value[cand] <= BOOK_W'(s1_limit));
+      sum[cand] = value[cand] + BOOK_W'(s1_op.booking);
+    end
+  end
+
+  // One comparison per pair of candidates, so the least booked is found in the next stage
+  // without a comparison tree.
+  always_comb begin
+    int unsigned pair;
+    pair = 0;
+    for (int unsigned first = 0; first < CANDIDATES; first++) begin
+      for (int unsigned second = first + 1; second < CANDIDATES; second++) begin
+        not_above[pair] = value[first] <= value[second];
+        pair++;
+      end
+    end
+  end
+
+  always_comb begin
+    case (s1_op.kind)
+      PLACE_SERVED, PLACE_CARRY: apply = rsp.node.state == NODE_DUE;
+      PLACE_SI_MIN: apply = rsp.node.state != NODE_IDLE;
+      default: apply = 1'b1;
+    endcase
+    min_update = (s1_op.kind == PLACE_SI_MIN) && rsp.min_node.linked;
+    carry_miss = (s1_op.kind == PLACE_CARRY) && apply && !rsp.node.missed &&
+        frame_at_or_before(rsp.node.deadline, s1_op.list_frame);
+
+    // A service after the deadline, as after a skipped job or a tick jump, still counts its miss
+    late_miss = (s1_op.kind == PLACE_SERVED) && apply && !rsp.node.missed &&
+        frame_at_or_before(rsp.node.deadline, s1_op.list_frame) &&
+        (rsp.node.deadline != s1_op.list_frame);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      s2_kind       <= s1_op.kind;
+      s2_port       <= s1_op.port;
+      s2_local      <= s1_op.local_index;
+      s2_base       <= s1_op.base;
+      s2_template   <= s1_op.node;
+      s2_apply      <= apply;
+      s2_min_update <= min_update;
+      s2_miss       <= carry_miss || late_miss;
+      s2_node       <= rsp.node;
+      s2_fit        <= fit;
+      s2_in_window  <= in_window;
+      s2_not_above  <= not_above;
+      s2_sum        <= sum;
+      s2_slots      <= cand_slot;
+      s2_hits       <= cand_hit;
+      s2_words      <= rsp.book;
+    end
+  end
+
+  // STAGE 2: CHOOSE, BOOK AND WRITE THE NODE
+  logic [CANDIDATES-1:0] least;
+  logic [RANGE_W-1:0] pick;
+  logic [SLOT_W-1:0] chosen_slot;
+  logic [WORD_W-1:0] chosen_word;
+  book_word_t booked_word;
+  node_t node_new;
+  logic link;
+  logic hit;
+
+  // First candidate that fits the budget, else the least booked, the first one on ties.
+  always_comb begin
+    int unsigned pair;
+    pair  = 0;
+    least = s2_in_window;
+    for (int unsigned first = 0; first < CANDIDATES; first++) begin
+      for (int unsigned second = first + 1; second < CANDIDATES; second++) begin
+        if (s2_in_window[second] && !s2_not_above[pair]) least[first] = 1'b0;
+        if (s2_in_window[first] && s2_not_above[pair]) least[second] = 1'b0;
+        pair++;
+      end
+    end
+
+    pick = '0;
+    if (s2_fit != '0) begin
+      for (int cand = CANDIDATES - 1; cand >= 0; cand--) begin
+        if (s2_fit[cand]) pick = RANGE_W'(cand);
+      end
+    end else begin
+      for (int cand = CANDIDATES - 1; cand >= 0; cand--) begin
+        if (least[cand]) pick = RANGE_W'(cand);
+      end
+    end
+  end
+
+  assign chosen_slot = s2_slots[pick];
+  assign chosen_word = word_of(chosen_slot);
+
+  always_comb begin
+    booked_word = s2_words[bank_of(chosen_word)];
+    booked_word[lane_of(chosen_slot)] = s2_sum[pick];
+  end
+
+  always_comb begin
+    node_new = s2_template;
+    case (s2_kind)
+      PLACE_SERVED: node_new.fixed_like = s2_node.fixed_like;
+      PLACE_CARRY: begin
+        node_new        = s2_node;
+        node_new.state  = NODE_LINKED;
+        node_new.carry  = 1'b1;
+        node_new.missed = s2_node.missed || s2_miss;
+        node_new.booked = '0;
+      end
+      default:      ;
+    endcase
+    node_new.slot = chosen_slot;
+  end
+
+  assign link = s2_valid && s2_apply && !s2_min_update;
+  assign hit = s2_hits[pick];
+
+  assign miss = s2_valid && s2_miss;
+  assign miss_port = s2_port;
+  assign miss_local = s2_local;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s3_valid <= 1'b0;
+    end else begin
+      s3_valid <= s2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid) begin
+      s3_kind  <= s2_kind;
+      s3_port  <= s2_port;
+      s3_local <= s2_local;
+      s3_link  <= link;
+      s3_hit   <= hit;
+      s3_slot  <= chosen_slot;
+    end
+  end
+
+  // STAGE 3: LINK
+  head_t old_head;
+  head_t new_head;
+
+  assign old_head = s3_hit ? cache_head : rsp.head;
+
+  always_comb begin
+    new_head = old_head;
+    if (s3_kind == PLACE_SI_MIN) begin
+      new_head.min_valid = 1'b1;
+      new_head.min_head  = s3_local;
+    end else begin
+      if (!old_head.max_valid) new_head.max_head = s3_local;
+      new_head.max_valid = 1'b1;
+      new_head.max_tail  = s3_local;
+    end
+  end
+
+  assign retire = s3_valid && (s3_kind != PLACE_COMMIT);
+  assign retire_port = s3_port;
+
+  // HEAD CACHE
+  logic flush;
+
+  assign flush = cache_valid && !issue && !s1_valid && !s2_valid && !s3_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cache_valid <= 1'b0;
+    end else if (s3_valid && s3_link) begin
+      cache_valid <= 1'b1;
+    end else if (flush || (link && !hit)) begin
+      cache_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_valid && s3_link) begin
+      cache_port <= s3_port;
+      cache_slot <= s3_slot;
+      cache_head <= new_head;
+    end
+  end
+
+  // RAM REQUESTS
+  always_comb begin
+    req = '0;
+
+    // Stage 0 reads
+    req.node.port = issue ? op.port : s2_port;
+    req.node.addr = issue ? op.local_index : s2_local;
+    req.node.enable = issue && (op.kind != PLACE_COMMIT);
+    req.min_node.port = issue ? op.port : s2_port;
+    req.min_node.addr = issue ? op.local_index : s2_local;
+    req.min_node.enable = issue && (op.kind == PLACE_SI_MIN);
+    for (int unsigned bank = 0; bank < BOOK_BANKS; bank++) begin
+      req.book[bank].enable = issue && book_read;
+      req.book[bank].port   = op.port;
+      req.book[bank].addr   = bank_addr_of((bank_of(base_word) == bank[0]) ? base_word : next_word);
+    end
+
+    // Stage 2 writes
+    if (s2_valid && s2_apply && (s2_kind != PLACE_SI_MIN)) begin
+      req.node.enable = 1'b1;
+      req.node.write  = 1'b1;
+      req.node.data   = node_new;
+    end
+    if (s2_valid && s2_apply && (s2_kind == PLACE_SI_MIN)) begin
+      req.min_node.enable = 1'b1;
+      req.min_node.write  = 1'b1;
+      req.min_node.data   = '{linked: 1'b1, live: 1'b1, target: s2_base};
+    end
+    if (s2_valid && s2_apply && ((s2_kind == PLACE_SERVED) || (s2_kind == PLACE_COMMIT))) begin
+      req.book[bank_of(chosen_word)].enable = 1'b1;
+      req.book[bank_of(chosen_word)].write  = 1'b1;
+      req.book[bank_of(chosen_word)].port   = s2_port;
+      req.book[bank_of(chosen_word)].addr   = bank_addr_of(chosen_word);
+      req.book[bank_of(chosen_word)].data   = booked_word;
+    end
+
+    // Stage 2 head read, with the cached head written back when another slot is needed
+    req.head.read = link && !hit;
+    req.head.read_port = s2_port;
+    req.head.read_slot = chosen_slot;
+    req.head.write = (link && !hit && cache_valid) || flush;
+    req.head.write_port = cache_port;
+    req.head.write_slot = cache_slot;
+    req.head.write_data = cache_head;
+
+    // Stage 3 link writes
+    req.max_prev.port = s3_port;
+    req.max_prev.addr = s3_local;
+    req.max_prev.data = old_head.max_tail;
+    req.max_prev.enable = s3_valid && s3_link && (s3_kind != PLACE_SI_MIN) && old_head.max_valid;
+    req.max_prev.write = 1'b1;
+    req.max_next.port = s3_port;
+    req.max_next.addr = old_head.max_tail;
+    req.max_next.data = s3_local;
+    req.max_next.enable = s3_valid && s3_link && (s3_kind != PLACE_SI_MIN) && old_head.max_valid;
+    req.max_next.write = 1'b1;
+    req.min_next.write = s3_valid && s3_link && (s3_kind == PLACE_SI_MIN);
+    req.min_next.write_port = s3_port;
+    req.min_next.write_addr = s3_local;
+    req.min_next.write_data = '{valid: old_head.min_valid, index: old_head.min_head};
+  end
+
+endmodule
