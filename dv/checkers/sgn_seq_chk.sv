@@ -1,0 +1,128 @@
+// Assertions on the job, commit and walk handshakes of the sequencer and on its job queue.
+module sgn_seq_chk
+  import sgn_pkg::*;
+#(
+    parameter int unsigned QUEUE_COUNT_W = $clog2(NUM_PORTS + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // JOB
+    input logic                 job_start,
+    input logic                 job_active,
+    input logic                 job_sealed,
+    input logic [   PORT_W-1:0] job_port,
+    input logic [  FRAME_W-1:0] job_list_frame,
+    input logic [NUM_PORTS-1:0] job_outstanding,
+    input logic [NUM_PORTS-1:0] job_walked,
+
+    // COMMIT AND WALK
+    input logic                 commit_valid,
+    input logic                 commit_ready,
+    input logic [   PORT_W-1:0] commit_port,
+    input logic [  FRAME_W-1:0] commit_list_frame,
+    input logic                 walk_valid,
+    input logic                 walk_ready,
+    input logic [   PORT_W-1:0] walk_port,
+    input logic [  FRAME_W-1:0] walk_first_frame,
+    input logic [CATCHUP_W-1:0] walk_count,
+    input logic                 serve_busy,
+    input logic [   PORT_W-1:0] serve_port,
+    input logic [NUM_PORTS-1:0] work_pending,
+
+    // JOB QUEUE
+    input logic [QUEUE_COUNT_W-1:0] queue_count,
+    input logic [    NUM_PORTS-1:0] queue_push,
+    input logic                     queue_pop
+);
+
+  // ONE JOB AT A TIME
+  start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !$past(job_active));
+
+  start_raises_active :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> job_active);
+
+  active_only_from_start :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(job_active) |-> job_start);
+
+  active_until_sealed :
+  assert property (@(posedge clk) disable iff (!rst_n) job_active && !job_sealed |=> job_active);
+
+  inactive_after_seal :
+  assert property (@(posedge clk) disable iff (!rst_n) job_sealed |=> !job_active);
+
+  sealed_while_active :
+  assert property (@(posedge clk) disable iff (!rst_n) job_sealed |-> job_active);
+
+  job_fields_held :
+  assert property (@(posedge clk) disable iff (!rst_n) job_active && !job_start |-> $stable(
+      job_port
+  ) && $stable(
+      job_list_frame
+  ));
+
+  running_job_is_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) job_active |-> job_outstanding[job_port]);
+
+  // COMMIT AND WALK HANDSHAKES
+  commit_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_valid && !commit_ready |=>
+      commit_valid && $stable(
+      commit_port
+  ) && $stable(
+      commit_list_frame
+  ));
+
+  walk_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_valid && !walk_ready |=>
+      walk_valid && $stable(
+      walk_port
+  ) && $stable(
+      walk_first_frame
+  ) && $stable(
+      walk_count
+  ));
+
+  walk_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_valid |-> (walk_count != '0) && (walk_count <= CATCHUP_W'(WHEEL_SLOTS)));
+
+  walk_ends_at_commit_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_valid |-> walk_first_frame + FRAME_W'(walk_count) - FRAME_W'(1) == commit_list_frame);
+
+  one_request_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) !(commit_valid && walk_valid));
+
+  // A queued job that waits for its walk always has that walk pending or in progress.
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    unwalked_job_has_work :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      job_outstanding[port] && !job_walked[port] |->
+        work_pending[port] || (serve_busy && (serve_port == PORT_W'(port))));
+
+    push_only_when_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      queue_push[port] |-> !job_outstanding[port] || job_sealed);
+  end
+
+  // JOB QUEUE
+  queue_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= QUEUE_COUNT_W'(NUM_PORTS));
+
+  queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(queue_count) - int'(queue_pop) + $countones(
+      queue_push
+  ) <= NUM_PORTS);
+
+  pop_only_when_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_count != '0);
+
+  start_follows_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> $past(queue_pop));
+
+endmodule

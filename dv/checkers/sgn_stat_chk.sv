@@ -1,0 +1,98 @@
+// Assertions on the statistics sources, the event queue and the bank pipeline.
+module sgn_stat_chk
+  import sgn_pkg::*;
+#(
+    parameter int unsigned NUM_SOURCES = 3,
+    parameter int unsigned QUEUE_COUNT_W = $clog2(STAT_QUEUE_DEPTH + 1),
+    parameter int unsigned STAGED_COUNT_W = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    // SOURCES
+    input logic       [NUM_SOURCES-1:0]              valid,
+    input logic       [NUM_SOURCES-1:0]              ready,
+    input stat_kind_e [NUM_SOURCES-1:0]              kind,
+    input logic       [NUM_SOURCES-1:0][ PORT_W-1:0] port,
+    input logic       [NUM_SOURCES-1:0][LOCAL_W-1:0] local_index,
+    input logic       [NUM_SOURCES-1:0][BYTES_W-1:0] bytes,
+    input logic       [NUM_SOURCES-1:0][BYTES_W-1:0] idle_bytes,
+    input logic       [NUM_SOURCES-1:0]              rsp_valid,
+
+    // QUEUE AND PIPELINE
+    input logic                      push,
+    input logic [ QUEUE_COUNT_W-1:0] queue_count,
+    input logic [STAGED_COUNT_W-1:0] staged_count,
+    input logic                      issue,
+    input logic                      issue_read,
+    input logic                      bank_busy,
+    input logic                      gate_enable
+);
+
+  localparam int unsigned PENDING_W = 16;
+
+  for (genvar source = 0; source < NUM_SOURCES; source++) begin : g_source
+    logic accepted_read;
+    logic [PENDING_W-1:0] reads_pending;
+
+    assign accepted_read = valid[source] && ready[source] && (kind[source] == STAT_READ);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) reads_pending <= '0;
+      else
+        reads_pending <= reads_pending + PENDING_W'(accepted_read) - PENDING_W'(rsp_valid[source]);
+    end
+
+    event_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      valid[source] && !ready[source] |=>
+        valid[source] && $stable(
+        kind[source]
+    ) && $stable(
+        port[source]
+    ) && $stable(
+        local_index[source]
+    ) && $stable(
+        bytes[source]
+    ) && $stable(
+        idle_bytes[source]
+    ));
+
+    ready_after_init :
+    assert property (@(posedge clk) disable iff (!rst_n) ready[source] |-> init_done);
+
+    response_follows_read :
+    assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[source] |-> reads_pending != '0);
+  end
+
+  one_event_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(valid & ready));
+
+  // QUEUE
+  queue_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_count <= QUEUE_COUNT_W'(STAT_QUEUE_DEPTH));
+
+  push_only_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push |-> queue_count < QUEUE_COUNT_W'(STAT_QUEUE_DEPTH));
+
+  push_is_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n) push == |(valid & ready));
+
+  staged_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) staged_count <= STAGED_COUNT_W'(2));
+
+  // PIPELINE
+  issue_only_when_staged :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> staged_count != '0);
+
+  no_read_into_a_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(issue && issue_read && bank_busy));
+
+  clock_on_with_work :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push || (queue_count != '0) || (staged_count != '0) || !init_done |-> gate_enable);
+
+endmodule

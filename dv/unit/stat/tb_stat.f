@@ -1,0 +1,12 @@
+rtl/sgn_pkg.sv
+rtl/if/sgn_stat_if.sv
+rtl/if/sgn_err_if.sv
+rtl/if/sgn_csr_if.sv
+rtl/sgn_ram_sp.sv
+rtl/sgn_ram_1r1w.sv
+rtl/sgn_clock_gate.sv
+rtl/sgn_stat_err.sv
+rtl/sgn_stat.sv
+dv/checkers/sgn_stat_chk.sv
+dv/checkers/sgn_stat_bind.sv
+dv/unit/stat/tb_stat.sv

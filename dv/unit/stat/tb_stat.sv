@@ -1,0 +1,863 @@
+// Loop indices and counters are plain ints whose upper bits go unused.
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_stat;
+  import sgn_pkg::*;
+
+  localparam int unsigned NUM_SOURCES = 3;
+  localparam int unsigned SOURCE_REGS = 0;
+  localparam int unsigned SOURCE_CAL = 1;
+  localparam int unsigned SOURCE_GRANT = 2;
+  localparam int unsigned HALF_PERIOD = 5;
+  localparam longint WATCHDOG_CYCLES = 400_000;
+  localparam int unsigned COUNT_MAX = (1 << ERR_COUNT_W) - 1;
+  localparam int unsigned MISS_MAX = (1 << MISS_W) - 1;
+  localparam int unsigned HOT_IDS = 4;
+
+  // DESIGN
+  logic clk;
+  logic rst_n;
+  logic hold_reset;
+  logic irq;
+  logic init_done;
+
+  sgn_stat_if regs_stat ();
+  sgn_stat_if cal_stat ();
+  sgn_stat_if grant_stat ();
+  sgn_err_if regs_err ();
+  sgn_err_if seq_err ();
+  sgn_err_if cal_err ();
+  sgn_csr_if csr ();
+
+  sgn_stat u_dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .regs_port (regs_stat.sink),
+      .cal_port  (cal_stat.sink),
+      .grant_port(grant_stat.sink),
+      .regs_err  (regs_err.sink),
+      .seq_err   (seq_err.sink),
+      .cal_err   (cal_err.sink),
+      .csr       (csr.slave),
+      .irq       (irq),
+      .init_done (init_done)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #HALF_PERIOD clk = ~clk;
+  end
+
+
+  logic bus_valid[NUM_SOURCES];
+  logic bus_ready[NUM_SOURCES];
+  logic bus_rsp_valid[NUM_SOURCES];
+  stat_word_t bus_rsp_data[NUM_SOURCES];
+
+  assign bus_valid = '{regs_stat.valid, cal_stat.valid, grant_stat.valid};
+  assign bus_ready = '{regs_stat.ready, cal_stat.ready, grant_stat.ready};
+  assign bus_rsp_valid = '{regs_stat.rsp_valid, cal_stat.rsp_valid, grant_stat.rsp_valid};
+  assign bus_rsp_data = '{regs_stat.rsp_data, cal_stat.rsp_data, grant_stat.rsp_data};
+
+  // TEST STATE
+  typedef struct {
+    stat_kind_e  kind;
+    int unsigned port;
+    int unsigned local_index;
+    int unsigned bytes;
+    int unsigned idle_bytes;
+  } stat_event_t;
+
+  longint cycle;
+  int unsigned seed;
+
+  // Traffic knobs
+  int unsigned source_rate[NUM_SOURCES];  // percent of cycles a new event is offered
+  int unsigned kind_weight[5];  // grant, usage, miss, zero, read
+  int unsigned error_rate;  // percent of cycles per source with a pulse
+  int unsigned csr_rate;
+  stat_event_t script[NUM_SOURCES][$];
+
+  // Source drivers
+  logic offered[NUM_SOURCES];
+  stat_event_t offer[NUM_SOURCES];
+  logic accepted[NUM_SOURCES];
+  int unsigned stalls[NUM_SOURCES];
+  int unsigned passed_over[NUM_SOURCES];
+  longint accepted_count[NUM_SOURCES];
+  int unsigned hot_port[HOT_IDS];
+  int unsigned hot_local[HOT_IDS];
+
+  // Error and register drivers
+  err_vec_t [NUM_PORTS-1:0] pulse[NUM_SOURCES];
+  logic csr_valid;
+  logic csr_write;
+  logic [AXI_ADDR_W-1:0] csr_addr;
+  logic [AXI_DATA_W-1:0] csr_wdata;
+  logic forced_pulse;
+  typedef struct {
+    logic write;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_DATA_W-1:0] wdata;
+  } register_access_t;
+  register_access_t register_script[$];
+  int unsigned forced_port;
+  int unsigned forced_cause;
+
+  // MODEL
+  stat_word_t model_word[NUM_ALLOCS];
+  stat_word_t expected_rsp[NUM_SOURCES][$];
+  err_vec_t model_status[NUM_PORTS];
+  err_vec_t model_enable[NUM_PORTS];
+  int unsigned model_count[NUM_PORTS][NUM_ERRS];
+  logic [NUM_PORTS-1:0] model_irq_enable;
+  logic model_irq;
+  logic rdata_due;
+  logic [AXI_DATA_W-1:0] rdata_expected;
+  bit register_address[logic [AXI_ADDR_W-1:0]];
+  longint responses_checked;
+  longint register_reads_checked;
+
+  function automatic void fail(string reason);
+    $display("TEST FAILED: tb_stat: %s", reason);
+    $fatal(1);
+  endfunction
+
+  function automatic logic [AXI_ADDR_W-1:0] port_register(int unsigned port, logic [7:0] offset);
+    return AXI_ADDR_W'(int'(REG_PORT_BASE) + port * PORT_STRIDE + int'(offset));
+  endfunction
+
+  function automatic logic [AXI_ADDR_W-1:0] count_register(int unsigned port, int unsigned cause);
+    return port_register(port, PREG_ERR_COUNT0) + AXI_ADDR_W'(4 * cause);
+  endfunction
+
+  function automatic int unsigned alloc_of(int unsigned port, int unsigned local_index);
+    return port * ALLOCS_PER_PORT + local_index;
+  endfunction
+
+  function automatic string word_text(stat_word_t word);
+    return $sformatf("granted %0d used %0d idle %0d misses %0d", word.granted, word.used, word.idle,
+                     word.misses);
+  endfunction
+
+  // STATISTICS MODEL
+  function automatic void model_reset();
+    foreach (model_word[index]) model_word[index] = '0;
+    for (int source = 0; source < NUM_SOURCES; source++) expected_rsp[source].delete();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      model_status[port] = '0;
+      model_enable[port] = '0;
+      for (int cause = 0; cause < NUM_ERRS; cause++) model_count[port][cause] = 0;
+    end
+    model_irq_enable = '0;
+    model_irq = 1'b0;
+    rdata_due = 1'b0;
+  endfunction
+
+  function automatic void model_apply(int unsigned source, stat_event_t item);
+    int unsigned index;
+    index = alloc_of(item.port, item.local_index);
+    case (item.kind)
+      STAT_GRANT: model_word[index].granted += COUNTER_W'(item.bytes);
+      STAT_USAGE: begin
+        model_word[index].used += COUNTER_W'(item.bytes);
+        model_word[index].idle += COUNTER_W'(item.idle_bytes);
+      end
+      STAT_MISS: if (model_word[index].misses != MISS_W'(MISS_MAX)) model_word[index].misses++;
+      STAT_ZERO: model_word[index] = '0;
+      STAT_READ: expected_rsp[source].push_back(model_word[index]);
+      default: fail("testbench offered an undefined event kind");
+    endcase
+  endfunction
+
+  function automatic bit additive(stat_kind_e kind);
+    return (kind == STAT_GRANT) || (kind == STAT_USAGE) || (kind == STAT_MISS);
+  endfunction
+
+  // REGISTER MODEL
+  function automatic void build_register_map();
+    register_address[REG_IRQ_STATUS] = 1'b1;
+    register_address[REG_IRQ_ENABLE] = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      register_address[port_register(port, PREG_ERR_STATUS)] = 1'b1;
+      register_address[port_register(port, PREG_ERR_ENABLE)] = 1'b1;
+      for (int cause = 0; cause < NUM_ERRS; cause++) begin
+        register_address[count_register(port, cause)] = 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic logic [NUM_PORTS-1:0] model_irq_status();
+    logic [NUM_PORTS-1:0] status;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      status[port] = |(model_status[port] & model_enable[port]);
+    end
+    return status;
+  endfunction
+
+  // Decodes the address the long way, from the register list, into a port and a field.
+  function automatic void register_field(logic [AXI_ADDR_W-1:0] addr, output int port,
+                                         output int field);
+    port  = -1;
+    field = -1;
+    for (int candidate = 0; candidate < NUM_PORTS; candidate++) begin
+      if (addr == port_register(candidate, PREG_ERR_STATUS)) begin
+        port  = candidate;
+        field = 100;
+      end
+      if (addr == port_register(candidate, PREG_ERR_ENABLE)) begin
+        port  = candidate;
+        field = 101;
+      end
+      for (int cause = 0; cause < NUM_ERRS; cause++) begin
+        if (addr == count_register(candidate, cause)) begin
+          port  = candidate;
+          field = cause;
+        end
+      end
+    end
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] model_read(logic [AXI_ADDR_W-1:0] addr);
+    int port;
+    int field;
+    if (addr == REG_IRQ_STATUS) return AXI_DATA_W'(model_irq_status());
+    if (addr == REG_IRQ_ENABLE) return AXI_DATA_W'(model_irq_enable);
+    register_field(addr, port, field);
+    if (port < 0) return '0;
+    if (field == 100) return AXI_DATA_W'(model_status[port]);
+    if (field == 101) return AXI_DATA_W'(model_enable[port]);
+    return AXI_DATA_W'(model_count[port][field]);
+  endfunction
+
+  // One cycle of the error registers: pulses and the register write of this cycle.
+  function automatic void model_error_cycle();
+    int port;
+    int field;
+    bit clear_count[NUM_PORTS][NUM_ERRS];
+    err_vec_t clear_status[NUM_PORTS];
+
+    foreach (clear_status[index]) clear_status[index] = '0;
+    foreach (clear_count[index, cause]) clear_count[index][cause] = 1'b0;
+
+    if (csr_valid && csr_write) begin
+      if (csr_addr == REG_IRQ_ENABLE) model_irq_enable = csr_wdata[NUM_PORTS-1:0];
+      register_field(csr_addr, port, field);
+      if (port >= 0) begin
+        if (field == 100) clear_status[port] = csr_wdata[NUM_ERRS-1:0];
+        else if (field == 101) model_enable[port] = csr_wdata[NUM_ERRS-1:0];
+        else clear_count[port][field] = 1'b1;
+      end
+    end
+
+    for (int index = 0; index < NUM_PORTS; index++) begin
+      for (int cause = 0; cause < NUM_ERRS; cause++) begin
+        int unsigned pulses;
+        pulses = 0;
+        for (int source = 0; source < NUM_SOURCES; source++) pulses += pulse[source][index][cause];
+        if (clear_count[index][cause]) model_count[index][cause] = 0;
+        model_count[index][cause] += pulses;
+        if (model_count[index][cause] > COUNT_MAX) model_count[index][cause] = COUNT_MAX;
+        if (pulses != 0) model_status[index][cause] = 1'b1;
+        else if (clear_status[index][cause]) model_status[index][cause] = 1'b0;
+      end
+    end
+  endfunction
+
+  // TRAFFIC
+  function automatic stat_event_t random_event(int unsigned source);
+    stat_event_t item;
+    int unsigned total;
+    int unsigned pick;
+    int unsigned place;
+
+    total = 0;
+    for (int kind = 0; kind < 5; kind++) begin
+      if ((kind == 4) && (source != SOURCE_REGS)) continue;
+      total += kind_weight[kind];
+    end
+    pick = $urandom_range(total - 1);
+    item.kind = STAT_GRANT;
+    for (int kind = 0; kind < 5; kind++) begin
+      if ((kind == 4) && (source != SOURCE_REGS)) continue;
+      if (pick < kind_weight[kind]) begin
+        item.kind = stat_kind_e'(kind);
+        break;
+      end
+      pick -= kind_weight[kind];
+    end
+
+    place = $urandom_range(99);
+    if (place < 45) begin
+      int unsigned hot;
+      hot = $urandom_range(HOT_IDS - 1);
+      item.port = hot_port[hot];
+      item.local_index = hot_local[hot];
+    end else if (place < 75) begin
+      item.port = hot_port[0];
+      item.local_index = $urandom_range(ALLOCS_PER_PORT - 1);
+    end else begin
+      item.port = $urandom_range(NUM_PORTS - 1);
+      item.local_index = $urandom_range(ALLOCS_PER_PORT - 1);
+    end
+
+    if ($urandom_range(9) == 0) item.bytes = (1 << BYTES_W) - 1;
+    else item.bytes = $urandom_range((1 << BYTES_W) - 1);
+    item.idle_bytes = $urandom_range((1 << BYTES_W) - 1);
+    return item;
+  endfunction
+
+  function automatic void drive_bus(int unsigned source, logic valid, stat_event_t item);
+    case (source)
+      SOURCE_REGS: begin
+        regs_stat.valid = valid;
+        regs_stat.kind = item.kind;
+        regs_stat.port = PORT_W'(item.port);
+        regs_stat.local_index = LOCAL_W'(item.local_index);
+        regs_stat.bytes = BYTES_W'(item.bytes);
+        regs_stat.idle_bytes = BYTES_W'(item.idle_bytes);
+      end
+      SOURCE_CAL: begin
+        cal_stat.valid = valid;
+        cal_stat.kind = item.kind;
+        cal_stat.port = PORT_W'(item.port);
+        cal_stat.local_index = LOCAL_W'(item.local_index);
+        cal_stat.bytes = BYTES_W'(item.bytes);
+        cal_stat.idle_bytes = BYTES_W'(item.idle_bytes);
+      end
+      default: begin
+        grant_stat.valid = valid;
+        grant_stat.kind = item.kind;
+        grant_stat.port = PORT_W'(item.port);
+        grant_stat.local_index = LOCAL_W'(item.local_index);
+        grant_stat.bytes = BYTES_W'(item.bytes);
+        grant_stat.idle_bytes = BYTES_W'(item.idle_bytes);
+      end
+    endcase
+  endfunction
+
+  function automatic void drive_sources();
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      if (!offered[source] || accepted[source]) begin
+        offered[source] = 1'b0;
+        if (script[source].size() != 0) begin
+          offered[source] = 1'b1;
+          offer[source]   = script[source].pop_front();
+        end else if ($urandom_range(99) < source_rate[source]) begin
+          offered[source] = 1'b1;
+          offer[source]   = random_event(source);
+        end
+      end
+      if (offered[source]) begin
+        drive_bus(source, 1'b1, offer[source]);
+      end else begin
+        drive_bus(source, 1'b0, random_event(source));
+      end
+    end
+  endfunction
+
+  function automatic void drive_errors();
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      pulse[source] = '0;
+      if ($urandom_range(99) < error_rate) begin
+        pulse[source][$urandom_range(NUM_PORTS-1)][$urandom_range(NUM_ERRS-1)] = 1'b1;
+        if ($urandom_range(3) == 0) begin
+          pulse[source][$urandom_range(NUM_PORTS-1)][$urandom_range(NUM_ERRS-1)] = 1'b1;
+        end
+      end
+      if (forced_pulse) pulse[source][forced_port][forced_cause] = 1'b1;
+    end
+    regs_err.pulse = pulse[SOURCE_REGS];
+    cal_err.pulse  = pulse[SOURCE_CAL];
+    seq_err.pulse  = pulse[SOURCE_GRANT];
+  endfunction
+
+  function automatic logic [AXI_ADDR_W-1:0] random_address();
+    int unsigned port;
+    int unsigned pick;
+    port = $urandom_range(NUM_PORTS - 1);
+    pick = $urandom_range(99);
+    if (pick < 5) return REG_IRQ_STATUS;
+    if (pick < 12) return REG_IRQ_ENABLE;
+    if (pick < 35) return port_register(port, PREG_ERR_STATUS);
+    if (pick < 50) return port_register(port, PREG_ERR_ENABLE);
+    if (pick < 88) return count_register(port, $urandom_range(NUM_ERRS - 1));
+    case ($urandom_range(
+        6
+    ))
+      0: return REG_ID;
+      1: return port_register(port, PREG_CUTOFF);
+      2: return count_register(port, NUM_ERRS);
+      3: return port_register(port, PREG_ERR_STATUS) + AXI_ADDR_W'(1);
+      4: return port_register(NUM_PORTS, PREG_ERR_STATUS);
+      5: return port_register(port, PREG_JOB_CYCLES);
+      default: return AXI_ADDR_W'($urandom);
+    endcase
+  endfunction
+
+  function automatic void drive_register_access();
+    csr_valid = $urandom_range(99) < csr_rate;
+    csr_write = $urandom_range(99) < 40;
+    csr_addr  = random_address();
+    csr_wdata = $urandom;
+    if ($urandom_range(3) == 0) csr_wdata = '1;
+    if (register_script.size() != 0) begin
+      register_access_t access;
+      access = register_script.pop_front();
+      csr_valid = 1'b1;
+      csr_write = access.write;
+      csr_addr = access.addr;
+      csr_wdata = access.wdata;
+    end
+    csr.valid = csr_valid;
+    csr.write = csr_write;
+    csr.addr  = csr_addr;
+    csr.wdata = csr_wdata;
+  endfunction
+
+  // SAMPLING
+  // Called just before the rising edge, when every input and output of the cycle has settled.
+  function automatic void sample ();
+    int unsigned accepted_sources[$];
+
+    // Responses and register read data of this cycle
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      if (bus_rsp_valid[source]) begin
+        if (expected_rsp[source].size() == 0) begin
+          fail($sformatf("source %0d got a response without a read", source));
+        end
+        if (bus_rsp_data[source] !== expected_rsp[source][0]) begin
+          fail($sformatf(
+               "source %0d read returned %s, expected %s",
+               source,
+               word_text(
+                   bus_rsp_data[source]
+               ),
+               word_text(
+                   expected_rsp[source][0]
+               )
+               ));
+        end
+        void'(expected_rsp[source].pop_front());
+        responses_checked++;
+      end
+    end
+    if (rdata_due) begin
+      if (csr.rdata !== rdata_expected) begin
+        fail($sformatf("register read returned %h, expected %h", csr.rdata, rdata_expected));
+      end
+      register_reads_checked++;
+    end
+    if (irq !== model_irq) fail($sformatf("irq is %b, expected %b", irq, model_irq));
+
+    // Reset ends the cycle with every model cleared
+    if (!rst_n) begin
+      for (int source = 0; source < NUM_SOURCES; source++) begin
+        if (bus_ready[source]) fail("an event was accepted during reset");
+        accepted[source] = 1'b0;
+      end
+      for (int source = 0; source < NUM_SOURCES; source++) passed_over[source] = 0;
+      model_reset();
+      return;
+    end
+
+    // Handshakes
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      accepted[source] = bus_valid[source] && bus_ready[source];
+      if (bus_ready[source] && !init_done) fail("an event was accepted before init_done");
+      if (bus_valid[source] && !bus_ready[source]) stalls[source]++;
+      if (accepted[source]) begin
+        accepted_sources.push_back(source);
+        accepted_count[source]++;
+      end
+    end
+
+    // Events taken in one cycle have no observable order, so they must commute.
+    foreach (accepted_sources[first]) begin
+      foreach (accepted_sources[second]) begin
+        stat_event_t a;
+        stat_event_t b;
+        if (second <= first) continue;
+        a = offer[accepted_sources[first]];
+        b = offer[accepted_sources[second]];
+        if ((a.port == b.port) && (a.local_index == b.local_index) && !(additive(
+                a.kind
+            ) && additive(
+                b.kind
+            ))) begin
+          fail("two events on one Alloc-ID were accepted in one cycle in no defined order");
+        end
+      end
+    end
+    // No waiting source is passed over more than once by each of the others.
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      if (accepted[source] || !bus_valid[source]) passed_over[source] = 0;
+      else if (accepted_sources.size() != 0) passed_over[source]++;
+      if (passed_over[source] >= NUM_SOURCES) fail($sformatf("source %0d is starved", source));
+    end
+    foreach (accepted_sources[position]) begin
+      model_apply(accepted_sources[position], offer[accepted_sources[position]]);
+    end
+
+    // Registers
+    if (csr_valid && (csr.hit !== register_address.exists(csr_addr))) begin
+      fail($sformatf("hit is %b for address %h", csr.hit, csr_addr));
+    end
+    rdata_due = csr_valid && !csr_write;
+    if (rdata_due) begin
+      rdata_expected = register_address.exists(csr_addr) ? model_read(csr_addr) : '0;
+    end
+    model_irq = |(model_irq_status() & model_irq_enable);
+    model_error_cycle();
+  endfunction
+
+  // COVERAGE
+  // Probes of the bank pipeline show that the traffic reached every forwarding distance and the
+  // bank conflict, so a pass means those paths were compared against the model.
+  longint forwarded[4];
+  longint bank_conflicts;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.issue) forwarded[u_dut.head_forward] <= forwarded[u_dut.head_forward] + 1;
+    if (rst_n && !u_dut.issue && (u_dut.staged_count_q != 0)) bank_conflicts <= bank_conflicts + 1;
+  end
+
+  // CYCLE
+  task automatic step();
+    @(negedge clk);
+    rst_n = !hold_reset;
+    drive_sources();
+    drive_errors();
+    drive_register_access();
+    #(HALF_PERIOD - 1);
+    sample ();
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) fail("watchdog expired");
+  endtask
+
+  task automatic run(int unsigned cycles);
+    repeat (cycles) step();
+  endtask
+
+  task automatic quiet();
+    for (int source = 0; source < NUM_SOURCES; source++) source_rate[source] = 0;
+    error_rate = 0;
+    csr_rate   = 0;
+  endtask
+
+  function automatic bit scripts_empty();
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      if ((script[source].size() != 0) || (offered[source] && !accepted[source])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit responses_pending();
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      if (expected_rsp[source].size() != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Runs until every offered event is accepted and every read answered.
+  task automatic drain(int unsigned limit, string what);
+    int unsigned waited;
+    waited = 0;
+    while (!scripts_empty() || responses_pending()) begin
+      step();
+      waited++;
+      if (waited > limit) fail($sformatf("%s did not drain in %0d cycles", what, limit));
+    end
+  endtask
+
+  // Every source offers an event through the reset, so a transfer taken in reset is seen.
+  task automatic reset_design(int unsigned cycles);
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      script[source].push_back(random_event(source));
+    end
+    hold_reset = 1'b1;
+    repeat (cycles) step();
+    hold_reset = 1'b0;
+  endtask
+
+  task automatic wait_init();
+    int unsigned waited;
+    waited = 0;
+    while (!init_done) begin
+      step();
+      waited++;
+      if (waited > ALLOCS_PER_PORT + 8) fail("init_done did not rise after the sweep");
+    end
+  endtask
+
+  function automatic stat_event_t make_event(stat_kind_e kind, int unsigned port,
+                                             int unsigned local_index, int unsigned bytes,
+                                             int unsigned idle_bytes);
+    stat_event_t item;
+    item.kind = kind;
+    item.port = port % NUM_PORTS;
+    item.local_index = local_index % ALLOCS_PER_PORT;
+    item.bytes = bytes;
+    item.idle_bytes = idle_bytes;
+    return item;
+  endfunction
+
+  task automatic read_all(string what);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int local_index = 0; local_index < ALLOCS_PER_PORT; local_index++) begin
+        script[SOURCE_REGS].push_back(make_event(STAT_READ, port, local_index, 0, 0));
+      end
+    end
+    drain(8 * NUM_ALLOCS, what);
+  endtask
+
+  // Throughput of one source alone, from the first offer to the answer of a closing read.
+  task automatic timed_burst(int unsigned source, stat_event_t items[$], int unsigned limit,
+                             string what, output int unsigned stall_cycles);
+    longint start;
+    int unsigned stall_start;
+    start = cycle;
+    stall_start = stalls[source];
+    foreach (items[index]) script[source].push_back(items[index]);
+    while (script[source].size() != 0 || (offered[source] && !accepted[source])) step();
+    script[SOURCE_REGS].push_back(make_event(STAT_READ, items[$].port, items[$].local_index, 0, 0));
+    drain(4 * limit, what);
+    stall_cycles = stalls[source] - stall_start;
+    $display("tb_stat: %s: %0d events answered after %0d cycles, %0d stall cycles", what,
+             items.size(), cycle - start, stall_cycles);
+    if (cycle - start > longint'(limit)) begin
+      fail($sformatf("%s took %0d cycles, limit %0d", what, cycle - start, limit));
+    end
+  endtask
+
+  // PHASES
+  task automatic phase_sweep();
+    quiet();
+    read_all("sweep read-back");
+  endtask
+
+  task automatic phase_random(int unsigned cycles, bit with_reset);
+    int unsigned reset_at;
+    kind_weight = '{30, 30, 15, 5, 20};
+    source_rate = '{60, 40, 70};
+    error_rate = 20;
+    csr_rate = 50;
+    reset_at = with_reset ? $urandom_range(cycles / 4, 3 * cycles / 4) : cycles;
+    run(reset_at);
+    if (with_reset) begin
+      reset_design($urandom_range(1, 6));
+      wait_init();
+      run(cycles - reset_at);
+    end
+    quiet();
+    drain(4 * STAT_QUEUE_DEPTH + 64, "random traffic");
+  endtask
+
+  task automatic phase_bursts();
+    stat_event_t items[$];
+    int unsigned stall_cycles;
+    quiet();
+
+    // A sealed list of 512 records on one port: the queue takes it whole.
+    items.delete();
+    for (int index = 0; index < MAX_RECORDS; index++) begin
+      items.push_back(make_event(STAT_GRANT, 3 % NUM_PORTS, index % ALLOCS_PER_PORT, index + 1, 0));
+    end
+    timed_burst(SOURCE_GRANT, items, 2 * MAX_RECORDS + 32, "list burst on one bank", stall_cycles);
+    if (stall_cycles != 0) fail("the list burst was held back by the queue");
+
+    // One Alloc-ID back to back: forwarding gives one event per cycle.
+    items.delete();
+    for (int index = 0; index < 2000; index++) begin
+      items.push_back(make_event(
+                      index % 7 == 3 ? STAT_USAGE : STAT_GRANT,
+                      1 % NUM_PORTS,
+                      17 % ALLOCS_PER_PORT,
+                      $urandom_range(
+                          (1 << BYTES_W) - 1
+                      ),
+                      $urandom_range(
+                          99)
+                      ));
+    end
+    timed_burst(SOURCE_GRANT, items, 2000 + 32, "one Alloc-ID back to back", stall_cycles);
+
+    // Banks in turn: one event per cycle.
+    items.delete();
+    for (int index = 0; index < 2000; index++) begin
+      items.push_back(make_event(
+                      STAT_GRANT,
+                      index % NUM_PORTS,
+                      (index / NUM_PORTS) % ALLOCS_PER_PORT,
+                      $urandom_range(
+                          1000
+                      ),
+                      0
+                      ));
+    end
+    timed_burst(SOURCE_CAL, items, 2000 + 32, "banks in turn", stall_cycles);
+
+    // Distinct words of one bank: one read and one write each.
+    items.delete();
+    for (int index = 0; index < 1000; index++) begin
+      items.push_back(make_event(
+                      STAT_USAGE, 5 % NUM_PORTS, index % ALLOCS_PER_PORT, index, 1000 - index));
+    end
+    timed_burst(SOURCE_REGS, items, 2 * 1000 + 32, "distinct words of one bank", stall_cycles);
+  endtask
+
+  // Every source offers without a gap into one bank, so the queue fills and ready drops.
+  task automatic phase_full_queue();
+    int unsigned stall_start;
+    quiet();
+    stall_start = stalls[SOURCE_GRANT];
+    for (int index = 0; index < 1500; index++) begin
+      for (int source = 0; source < NUM_SOURCES; source++) begin
+        stat_kind_e kind;
+        kind = (source == SOURCE_REGS && index % 5 == 0) ? STAT_READ :
+            (index % 11 == 0) ? STAT_ZERO : STAT_GRANT;
+        script[source].push_back(
+            make_event(kind, 6 % NUM_PORTS, (index * 3 + source) % 40, $urandom_range(5000), 0));
+      end
+    end
+    drain(20_000, "full queue");
+    if (stalls[SOURCE_GRANT] == stall_start) fail("the queue never filled");
+  endtask
+
+  task automatic phase_miss_saturation();
+    quiet();
+    script[SOURCE_REGS].push_back(make_event(STAT_ZERO, 2 % NUM_PORTS, 9 % ALLOCS_PER_PORT, 0, 0));
+    drain(64, "zero before misses");
+    for (int index = 0; index < MISS_MAX + 3; index++) begin
+      script[SOURCE_CAL].push_back(make_event(STAT_MISS, 2 % NUM_PORTS, 9 % ALLOCS_PER_PORT, 0, 0));
+    end
+    drain(MISS_MAX + 200, "miss stream");
+    if (model_word[alloc_of(2%NUM_PORTS, 9%ALLOCS_PER_PORT)].misses != MISS_W'(MISS_MAX)) begin
+      fail("miss model did not saturate");
+    end
+    script[SOURCE_REGS].push_back(make_event(STAT_READ, 2 % NUM_PORTS, 9 % ALLOCS_PER_PORT, 0, 0));
+    drain(64, "read after misses");
+  endtask
+
+  task automatic phase_error_saturation();
+    quiet();
+    forced_port  = 4 % NUM_PORTS;
+    forced_cause = int'(ERR_SKIP);
+    forced_pulse = 1'b1;
+    run(COUNT_MAX / NUM_SOURCES + 20);
+    if (model_count[forced_port][forced_cause] != COUNT_MAX)
+      fail("error count model did not saturate");
+
+    // Saturated count, a clear under pulses, status W1C and the interrupt path
+    register_script.push_back('{1'b0, count_register(forced_port, forced_cause), '0});
+    register_script.push_back('{1'b1, count_register(forced_port, forced_cause), '0});
+    register_script.push_back('{1'b0, count_register(forced_port, forced_cause), '0});
+    register_script.push_back('{1'b1, port_register(forced_port, PREG_ERR_ENABLE),
+                              32'(1 << forced_cause)});
+    register_script.push_back('{1'b1, REG_IRQ_ENABLE, 32'(1 << forced_port)});
+    register_script.push_back('{1'b0, REG_IRQ_STATUS, '0});
+    run(8);
+    if (!irq) fail("irq did not rise for an enabled error");
+    forced_pulse = 1'b0;
+    register_script.push_back('{1'b1, port_register(forced_port, PREG_ERR_STATUS), '1});
+    register_script.push_back('{1'b0, port_register(forced_port, PREG_ERR_STATUS), '0});
+    register_script.push_back('{1'b0, REG_IRQ_STATUS, '0});
+    run(8);
+    if (irq) fail("irq stayed up after the status was cleared");
+    error_rate = 10;
+    csr_rate   = 90;
+    run(4000);
+    quiet();
+    run(4);
+  endtask
+
+  // Events and a register read in the first cycle after reset.
+  task automatic first_cycle_access();
+    script[SOURCE_REGS].push_back(make_event(STAT_READ, 0, 0, 0, 0));
+    script[SOURCE_CAL].push_back(make_event(STAT_MISS, 0, 0, 0, 0));
+    script[SOURCE_GRANT].push_back(make_event(STAT_GRANT, 0, 0, 77, 0));
+    hold_reset = 1'b1;
+    repeat (3) step();
+    hold_reset = 1'b0;
+    register_script.push_back('{1'b0, count_register(NUM_PORTS - 1, int'(ERR_SKIP)), '0});
+    step();
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      if (!offered[source]) fail("no event was offered in the first cycle after reset");
+    end
+  endtask
+
+  task automatic check_gate_idle();
+    quiet();
+    run(16);
+    if (u_dut.u_clock_gate.enable !== 1'b0) fail("statistics clock enable is on while idle");
+  endtask
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    build_register_map();
+    for (int hot = 0; hot < HOT_IDS; hot++) begin
+      hot_port[hot]  = $urandom_range(NUM_PORTS - 1);
+      hot_local[hot] = $urandom_range(ALLOCS_PER_PORT - 1);
+    end
+    hot_port[1] = hot_port[0];
+    cycle = 0;
+    forwarded = '{0, 0, 0, 0};
+    bank_conflicts = 0;
+    responses_checked = 0;
+    register_reads_checked = 0;
+    forced_pulse = 1'b0;
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      offered[source] = 1'b0;
+      accepted[source] = 1'b0;
+      stalls[source] = 0;
+      passed_over[source] = 0;
+      accepted_count[source] = 0;
+    end
+    kind_weight = '{30, 30, 15, 5, 20};
+    source_rate = '{100, 100, 100};
+    error_rate = 0;
+    csr_rate = 0;
+    model_reset();
+
+    // Reset from random state with events already offered
+    rst_n = 1'b0;
+    hold_reset = 1'b1;
+    reset_design(4);
+    run(1);
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      if (!offered[source]) fail("no event was offered across reset");
+    end
+    wait_init();
+
+    phase_sweep();
+    phase_random(30_000, 1'b1);
+    first_cycle_access();
+    wait_init();
+    quiet();
+    drain(4 * STAT_QUEUE_DEPTH + 64, "traffic offered across reset");
+    phase_bursts();
+    phase_full_queue();
+    phase_miss_saturation();
+    phase_error_saturation();
+    phase_random(10_000, 1'b0);
+    read_all("final read-back");
+    check_gate_idle();
+
+    $display(
+        "tb_stat: %0d cycles, %0d responses and %0d register reads checked, accepted %0d/%0d/%0d",
+        cycle, responses_checked, register_reads_checked, accepted_count[SOURCE_REGS],
+        accepted_count[SOURCE_CAL], accepted_count[SOURCE_GRANT]);
+    $display(
+        "tb_stat: issued with forwarding distance 0/1/2/3: %0d/%0d/%0d/%0d, bank conflicts %0d",
+        forwarded[0], forwarded[1], forwarded[2], forwarded[3], bank_conflicts);
+    for (int distance = 0; distance < 4; distance++) begin
+      if (forwarded[distance] == 0)
+        fail($sformatf("no event issued at forwarding distance %0d", distance));
+    end
+    if (bank_conflicts == 0) fail("no bank conflict was exercised");
+    $display("TEST PASSED: tb_stat");
+    $finish;
+  end
+
+endmodule

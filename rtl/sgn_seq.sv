@@ -1,0 +1,439 @@
+// Frame timeline of every port and the queue of jobs that share the engines.
+module sgn_seq
+  import sgn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    sgn_cfg_if.user cfg,
+
+    input logic [NUM_PORTS-1:0]              tick_valid,
+    input logic [NUM_PORTS-1:0][FRAME_W-1:0] tick_frame,
+
+    sgn_tick_if.sequencer tick,
+    sgn_walk_if.source    walk,
+    sgn_job_if.sequencer  job,
+    sgn_err_if.source     err
+);
+
+  localparam int unsigned QUEUE_COUNT_W = $clog2(NUM_PORTS + 1);
+  localparam int unsigned GAP_W = $clog2(JOB_BUDGET + 1);
+  localparam logic [GAP_W-1:0] GAP_LIMIT = GAP_W'(JOB_BUDGET);
+  localparam logic [CATCHUP_W:0] CATCHUP_LIMIT = (CATCHUP_W + 1)'(WHEEL_SLOTS);
+  localparam logic [CYCLE_W-1:0] CYCLE_MAX = '1;
+
+  typedef enum logic [2:0] {
+    SERVE_IDLE,
+    SERVE_PREPARE,
+    SERVE_CATCHUP,
+    SERVE_CATCHUP_WAIT,
+    SERVE_COMMIT,
+    SERVE_COMMIT_WAIT,
+    SERVE_WALK,
+    SERVE_WALK_WAIT
+  } serve_state_e;
+
+  // TICK INPUTS
+  logic [NUM_PORTS-1:0] tick_valid_q;
+  logic [NUM_PORTS-1:0][FRAME_W-1:0] tick_frame_q;
+
+  // TIMELINE
+  logic [NUM_PORTS-1:0] ticked_q;
+  logic [NUM_PORTS-1:0][FRAME_W-1:0] list_frame_q;
+  logic [NUM_PORTS-1:0][CYCLE_W-1:0] tick_age_q;  // cycles since the last tick at the input
+  logic [NUM_PORTS-1:0] cutoff_armed_q;
+  logic [NUM_PORTS-1:0] deadline_armed_q;
+  logic [NUM_PORTS-1:0] list_overdue_q;
+
+  // TICK WORK NOT STARTED
+  logic [NUM_PORTS-1:0] work_pending_q;
+  logic [NUM_PORTS-1:0][CATCHUP_W-1:0] work_count_q;  // slots ending at list_frame_q
+
+  // JOB OF EACH PORT
+  logic [NUM_PORTS-1:0] job_outstanding_q;  // queued or running
+  logic [NUM_PORTS-1:0] job_walked_q;
+  logic [NUM_PORTS-1:0] job_overdue_q;
+  logic [NUM_PORTS-1:0][FRAME_W-1:0] job_frame_q;
+  logic [NUM_PORTS-1:0][CYCLE_W-1:0] job_age_q;  // cycles since the cutoff
+  logic [NUM_PORTS-1:0][CYCLE_W-1:0] job_cycles_q;
+
+  // CUTOFF SPACING
+  logic [NUM_PORTS-1:0] cutoff_seen_q;
+  logic [NUM_PORTS-1:0][GAP_W-1:0] cutoff_gap_q;
+
+  // JOB QUEUE
+  logic [NUM_PORTS-1:0][PORT_W-1:0] queue_port_q;
+  logic [QUEUE_COUNT_W-1:0] queue_count_q;
+
+  // RUNNING JOB
+  logic start_q;
+  logic active_q;
+  logic [PORT_W-1:0] run_port_q;
+  logic [FRAME_W-1:0] run_frame_q;
+
+  // COMMIT AND WALK
+  serve_state_e serve_state_q;
+  logic [PORT_W-1:0] serve_port_q;
+  logic [PORT_W-1:0] serve_pointer_q;
+  logic [FRAME_W-1:0] serve_first_q;
+  logic [FRAME_W-1:0] serve_last_q;
+  logic [CATCHUP_W-1:0] serve_count_q;
+
+  err_vec_t [NUM_PORTS-1:0] err_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tick_valid_q <= '0;
+      tick_frame_q <= '0;
+    end else begin
+      tick_valid_q <= tick_valid;
+      tick_frame_q <= tick_frame;
+    end
+  end
+
+  // PER-PORT EVENTS
+  logic [NUM_PORTS-1:0]                tick_taken;
+  logic [NUM_PORTS-1:0]                tick_jump;
+  logic [NUM_PORTS-1:0][CATCHUP_W-1:0] tick_count;
+  logic [NUM_PORTS-1:0]                cutoff_event;
+  logic [NUM_PORTS-1:0]                deadline_event;
+  logic [NUM_PORTS-1:0]                seal_now;
+  logic [NUM_PORTS-1:0]                queue_now;
+  logic [NUM_PORTS-1:0]                walked_now;
+  logic [NUM_PORTS-1:0]                job_covered;
+  logic [NUM_PORTS-1:0]                spacing_violation;
+  logic [NUM_PORTS-1:0]                serve_eligible;
+  logic [NUM_PORTS-1:0]                remaining_valid;
+  logic [NUM_PORTS-1:0][CATCHUP_W-1:0] remaining_count;
+  logic [NUM_PORTS-1:0][CATCHUP_W-1:0] merged_count;
+  logic [NUM_PORTS-1:0]                outstanding_after;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic [FRAME_W-1:0] span;
+
+      tick_taken[p] = tick_valid_q[p] && cfg.init_done && cfg.port_cfg[p].enable;
+      tick_jump[p] = ticked_q[p] && (tick_frame_q[p] != list_frame_q[p]);
+      span = tick_frame_q[p] + FRAME_W'(1) - list_frame_q[p];
+      if (!tick_jump[p]) tick_count[p] = CATCHUP_W'(1);
+      else if (span > FRAME_W'(WHEEL_SLOTS)) tick_count[p] = CATCHUP_W'(WHEEL_SLOTS);
+      else tick_count[p] = CATCHUP_W'(span);
+
+      cutoff_event[p] = cutoff_armed_q[p] && (tick_age_q[p] >= cfg.port_cfg[p].cutoff);
+      deadline_event[p] = deadline_armed_q[p] && (tick_age_q[p] >= cfg.port_cfg[p].deadline);
+      seal_now[p] = job.sealed && active_q && (run_port_q == PORT_W'(p));
+    end
+  end
+
+  // COMMIT AND WALK SERVICE
+  logic                         pick_found;
+  logic         [   PORT_W-1:0] pick_port;
+  logic                         commit_finished;
+  logic                         walk_finished;
+  logic                         catchup_finished;
+  logic                         serve_finished;
+  logic                         take_partial;
+  logic         [CATCHUP_W-1:0] take_count;
+  logic         [  FRAME_W-1:0] take_first;
+  logic         [  FRAME_W-1:0] take_last;
+  logic                         taken_q;  // the service took its share of the work last cycle
+  serve_state_e                 serve_state_d;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      serve_eligible[p] = work_pending_q[p] && !walk.inserts_pending[p] &&
+          (!job_outstanding_q[p] || !job_walked_q[p]);
+    end
+
+    pick_found = 1'b0;
+    pick_port  = serve_pointer_q;
+    for (int offset = 0; offset < NUM_PORTS; offset++) begin
+      int unsigned index;
+      index = int'(serve_pointer_q) + offset;
+      if (index >= NUM_PORTS) index -= NUM_PORTS;
+      if (!pick_found && serve_eligible[index]) begin
+        pick_found = 1'b1;
+        pick_port  = PORT_W'(index);
+      end
+    end
+  end
+
+  // Work queued behind a job that still waits for its own walk is split at the job's list frame.
+  // The job then starts on a wheel that holds nothing of later frames.
+  always_comb begin
+    logic [FRAME_W-1:0] span_to_job;
+
+    take_first = list_frame_q[serve_port_q] - FRAME_W'(work_count_q[serve_port_q]) + FRAME_W'(1);
+    span_to_job = job_frame_q[serve_port_q] - list_frame_q[serve_port_q] +
+        FRAME_W'(work_count_q[serve_port_q]);
+    take_partial = job_outstanding_q[serve_port_q] && !job_walked_q[serve_port_q] &&
+        (span_to_job < FRAME_W'(work_count_q[serve_port_q]));
+    take_count = take_partial ? CATCHUP_W'(span_to_job) : work_count_q[serve_port_q];
+    take_last = take_partial ? job_frame_q[serve_port_q] : list_frame_q[serve_port_q];
+  end
+
+  assign commit_finished =
+      ((serve_state_q == SERVE_COMMIT) && tick.commit_ready && tick.commit_done) ||
+      ((serve_state_q == SERVE_COMMIT_WAIT) && tick.commit_done);
+  assign walk_finished = ((serve_state_q == SERVE_WALK) && walk.ready && walk.done) ||
+      ((serve_state_q == SERVE_WALK_WAIT) && walk.done);
+  assign catchup_finished = ((serve_state_q == SERVE_CATCHUP) && walk.ready && walk.done) ||
+      ((serve_state_q == SERVE_CATCHUP_WAIT) && walk.done);
+  assign serve_finished = walk_finished || (commit_finished && (serve_count_q == '0));
+
+  always_comb begin
+    serve_state_d = serve_state_q;
+    unique case (serve_state_q)
+      SERVE_IDLE: if (pick_found) serve_state_d = SERVE_PREPARE;
+      // Skipped frames are walked ahead of the commit, so nothing it places fires early
+      SERVE_PREPARE: serve_state_d = (take_count > CATCHUP_W'(1)) ? SERVE_CATCHUP : SERVE_COMMIT;
+      SERVE_CATCHUP, SERVE_CATCHUP_WAIT: begin
+        if (catchup_finished) serve_state_d = SERVE_COMMIT;
+        else if (walk.ready) serve_state_d = SERVE_CATCHUP_WAIT;
+      end
+      SERVE_COMMIT, SERVE_COMMIT_WAIT: begin
+        if (commit_finished) serve_state_d = (serve_count_q == '0) ? SERVE_IDLE : SERVE_WALK;
+        else if (tick.commit_ready) serve_state_d = SERVE_COMMIT_WAIT;
+      end
+      SERVE_WALK, SERVE_WALK_WAIT: begin
+        if (walk_finished) serve_state_d = SERVE_IDLE;
+        else if (walk.ready) serve_state_d = SERVE_WALK_WAIT;
+      end
+      default: serve_state_d = SERVE_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      serve_state_q   <= SERVE_IDLE;
+      serve_port_q    <= '0;
+      serve_pointer_q <= '0;
+      serve_first_q   <= '0;
+      serve_last_q    <= '0;
+      serve_count_q   <= '0;
+      taken_q         <= 1'b0;
+    end else begin
+      taken_q <= serve_state_q == SERVE_PREPARE;
+      serve_state_q <= serve_state_d;
+      if ((serve_state_q == SERVE_IDLE) && pick_found) begin
+        serve_port_q    <= pick_port;
+        serve_pointer_q <= (int'(pick_port) == NUM_PORTS - 1) ? '0 : pick_port + PORT_W'(1);
+      end
+      if (serve_state_q == SERVE_PREPARE) begin
+        serve_first_q <= take_first;
+        serve_last_q  <= take_last;
+        serve_count_q <= take_count;
+      end
+    end
+  end
+
+  // JOB QUEUE
+  // Cutoffs of one cycle enter in ascending port order behind the jobs already queued.
+  logic                                 launch;
+  logic [       PORT_W-1:0]             head_port;
+  logic [    NUM_PORTS-1:0][PORT_W-1:0] queue_port_d;
+  logic [QUEUE_COUNT_W-1:0]             queue_count_d;
+
+  assign head_port = queue_port_q[0];
+  assign launch = (queue_count_q != '0) && !active_q && job_walked_q[head_port];
+
+  always_comb begin
+    int unsigned slot;
+
+    for (int index = 0; index < NUM_PORTS; index++) begin
+      if (launch) queue_port_d[index] = (index == NUM_PORTS - 1) ? '0 : queue_port_q[index+1];
+      else queue_port_d[index] = queue_port_q[index];
+    end
+
+    slot = int'(queue_count_q) - int'(launch);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (queue_now[p]) begin
+        if (slot < NUM_PORTS) queue_port_d[slot] = PORT_W'(p);
+        slot++;
+      end
+    end
+    queue_count_d = QUEUE_COUNT_W'(slot);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_port_q  <= '0;
+      queue_count_q <= '0;
+    end else begin
+      queue_port_q  <= queue_port_d;
+      queue_count_q <= queue_count_d;
+    end
+  end
+
+  // RUNNING JOB
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_q     <= 1'b0;
+      active_q    <= 1'b0;
+      run_port_q  <= '0;
+      run_frame_q <= '0;
+    end else begin
+      start_q <= launch;
+      if (launch) begin
+        active_q    <= 1'b1;
+        run_port_q  <= head_port;
+        run_frame_q <= job_frame_q[head_port];
+      end else if (job.sealed) begin
+        active_q <= 1'b0;
+      end
+    end
+  end
+
+  // CUTOFFS
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic outstanding;
+      logic finished_here;
+
+      outstanding = job_outstanding_q[p] && !seal_now[p];
+      queue_now[p] = cutoff_event[p] && !outstanding && job.buffer_free[p];
+
+      // With no work left the walk has passed the job, even after a tick number restart.
+      finished_here = serve_finished && (serve_port_q == PORT_W'(p));
+      walked_now[p] = (!work_pending_q[p] &&
+                       !((serve_state_q != SERVE_IDLE) && (serve_port_q == PORT_W'(p)))) ||
+          (finished_here &&
+           (!work_pending_q[p] || frame_at_or_before(list_frame_q[p], serve_last_q)));
+      job_covered[p] = finished_here &&
+          (!work_pending_q[p] || frame_at_or_before(job_frame_q[p], serve_last_q));
+
+      spacing_violation[p] = 1'b0;
+      for (int other = 0; other < NUM_PORTS; other++) begin
+        if ((other != p) && cfg.port_cfg[other].enable) begin
+          if (cutoff_seen_q[other] && (cutoff_gap_q[other] < GAP_LIMIT))
+            spacing_violation[p] = 1'b1;
+          if (cutoff_event[other] && (other < p)) spacing_violation[p] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // WORK LEFT AFTER THE SERVICE TOOK ITS SHARE
+  // The share is taken the cycle after it was sized. A tick merged meanwhile only adds newer
+  // frames at the end, so removing the served count from the front stays right.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic               taken_here;
+      logic [CATCHUP_W:0] sum;
+
+      taken_here = taken_q && (serve_port_q == PORT_W'(p));
+      if (!taken_here) remaining_count[p] = work_count_q[p];
+      else if (work_count_q[p] > serve_count_q)
+        remaining_count[p] = work_count_q[p] - serve_count_q;
+      else remaining_count[p] = '0;
+      remaining_valid[p] = work_pending_q[p] && !(taken_here && (remaining_count[p] == '0));
+      sum = {1'b0, remaining_count[p]} + {1'b0, tick_count[p]};
+      merged_count[p] = (sum > CATCHUP_LIMIT) ? CATCHUP_W'(WHEEL_SLOTS) : CATCHUP_W'(sum);
+      outstanding_after[p] = (job_outstanding_q[p] && !seal_now[p]) || queue_now[p];
+    end
+  end
+
+  // PER-PORT STATE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ticked_q          <= '0;
+      list_frame_q      <= '0;
+      tick_age_q        <= '0;
+      cutoff_armed_q    <= '0;
+      deadline_armed_q  <= '0;
+      list_overdue_q    <= '0;
+      work_pending_q    <= '0;
+      work_count_q      <= '0;
+      job_outstanding_q <= '0;
+      job_walked_q      <= '0;
+      job_overdue_q     <= '0;
+      job_frame_q       <= '0;
+      job_age_q         <= '0;
+      job_cycles_q      <= '0;
+      cutoff_seen_q     <= '0;
+      cutoff_gap_q      <= '0;
+      err_q             <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        // Tick
+        if (tick_taken[p]) begin
+          ticked_q[p]         <= 1'b1;
+          list_frame_q[p]     <= tick_frame_q[p] + FRAME_W'(1);
+          tick_age_q[p]       <= CYCLE_W'(2);
+          cutoff_armed_q[p]   <= 1'b1;
+          deadline_armed_q[p] <= 1'b1;
+          list_overdue_q[p]   <= 1'b0;
+          work_pending_q[p]   <= 1'b1;
+          work_count_q[p]     <= remaining_valid[p] ? merged_count[p] : tick_count[p];
+        end else begin
+          if (cutoff_event[p]) cutoff_armed_q[p] <= 1'b0;
+          if (deadline_event[p]) begin
+            deadline_armed_q[p] <= 1'b0;
+            list_overdue_q[p]   <= 1'b1;
+          end
+          if ((cutoff_armed_q[p] || deadline_armed_q[p]) && (tick_age_q[p] != CYCLE_MAX)) begin
+            tick_age_q[p] <= tick_age_q[p] + CYCLE_W'(1);
+          end
+          work_pending_q[p] <= remaining_valid[p];
+          work_count_q[p]   <= remaining_count[p];
+        end
+
+        // Job
+        if (seal_now[p]) job_cycles_q[p] <= job_age_q[p];
+        if (queue_now[p]) begin
+          job_outstanding_q[p] <= 1'b1;
+          job_frame_q[p]       <= list_frame_q[p];
+          job_walked_q[p]      <= walked_now[p];
+          job_overdue_q[p]     <= list_overdue_q[p] || deadline_event[p] || tick_taken[p];
+          job_age_q[p]         <= CYCLE_W'(1);
+        end else if (seal_now[p]) begin
+          job_outstanding_q[p] <= 1'b0;
+        end else if (job_outstanding_q[p]) begin
+          // A job still outstanding at its port's next tick is late, because its frame has begun.
+          if (deadline_event[p] || tick_taken[p]) job_overdue_q[p] <= 1'b1;
+          if (job_covered[p]) job_walked_q[p] <= 1'b1;
+          if (job_age_q[p] != CYCLE_MAX) job_age_q[p] <= job_age_q[p] + CYCLE_W'(1);
+        end
+
+        // Spacing
+        if (cutoff_event[p]) begin
+          cutoff_seen_q[p] <= 1'b1;
+          cutoff_gap_q[p]  <= GAP_W'(1);
+        end else if (cutoff_gap_q[p] < GAP_LIMIT) begin
+          cutoff_gap_q[p] <= cutoff_gap_q[p] + GAP_W'(1);
+        end
+
+        // Errors
+        err_q[p] <= '0;
+        err_q[p][ERR_TICK] <= tick_taken[p] && tick_jump[p];
+        err_q[p][ERR_OVERRUN] <= tick_taken[p] && (outstanding_after[p] || remaining_valid[p]);
+        err_q[p][ERR_LATE] <= seal_now[p] && job.late;
+        err_q[p][ERR_SPACING] <= cutoff_event[p] && spacing_violation[p];
+        err_q[p][ERR_SKIP] <= (cutoff_event[p] && !queue_now[p]) ||
+            (tick_taken[p] && cutoff_armed_q[p] && !cutoff_event[p]);
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign tick.commit_valid = (serve_state_q == SERVE_COMMIT);
+  assign tick.commit_port = serve_port_q;
+  assign tick.commit_list_frame = serve_last_q;
+  assign tick.ticked = ticked_q;
+  assign tick.list_frame = list_frame_q;
+  assign tick.job_cycles = job_cycles_q;
+
+  assign walk.valid = (serve_state_q == SERVE_CATCHUP) || (serve_state_q == SERVE_WALK);
+  assign walk.port = serve_port_q;
+  assign walk.first_frame = (serve_state_q == SERVE_CATCHUP) ? serve_first_q : serve_last_q;
+  assign walk.count = (serve_state_q == SERVE_CATCHUP) ? serve_count_q - CATCHUP_W'(1) : CATCHUP_W'(1);
+
+  assign job.start = start_q;
+  assign job.active = active_q;
+  assign job.port = run_port_q;
+  assign job.list_frame = run_frame_q;
+  assign job.late = active_q && job_overdue_q[run_port_q];
+
+  assign err.pulse = err_q;
+
+endmodule

@@ -1,0 +1,391 @@
+// Per-Alloc-ID statistics behind one ordered event queue, with the error registers and irq.
+module sgn_stat
+  import sgn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    sgn_stat_if.sink regs_port,
+    sgn_stat_if.sink cal_port,
+    sgn_stat_if.sink grant_port,
+
+    sgn_err_if.sink regs_err,
+    sgn_err_if.sink seq_err,
+    sgn_err_if.sink cal_err,
+
+    sgn_csr_if.slave csr,
+
+    output logic irq,
+    output logic init_done
+);
+
+  localparam int unsigned NUM_SOURCES = 3;
+  localparam int unsigned SOURCE_W = 2;
+  localparam int unsigned SOURCE_REGS = 0;
+  localparam int unsigned SOURCE_CAL = 1;
+  localparam int unsigned SOURCE_GRANT = 2;
+  localparam int unsigned QUEUE_ADDR_W = $clog2(STAT_QUEUE_DEPTH);
+  localparam int unsigned QUEUE_COUNT_W = $clog2(STAT_QUEUE_DEPTH + 1);
+  localparam int unsigned STAGED_DEPTH = 2;
+  localparam int unsigned STAGED_COUNT_W = 2;
+
+  // Forwarding distance: the result of the event issued this many cycles earlier.
+  typedef enum logic [1:0] {
+    FORWARD_NONE  = 2'd0,
+    FORWARD_ONE   = 2'd1,
+    FORWARD_TWO   = 2'd2,
+    FORWARD_THREE = 2'd3
+  } forward_e;
+
+  typedef struct packed {
+    logic [SOURCE_W-1:0] source;
+    stat_kind_e          kind;
+    logic [PORT_W-1:0]   port;
+    logic [LOCAL_W-1:0]  local_index;
+    logic [BYTES_W-1:0]  bytes;
+    logic [BYTES_W-1:0]  idle_bytes;
+  } stat_event_t;
+
+  typedef struct packed {
+    logic        read;
+    forward_e    forward;
+    stat_event_t entry;
+  } stage_t;
+
+  typedef struct packed {
+    logic               write;
+    logic [PORT_W-1:0]  port;
+    logic [LOCAL_W-1:0] local_index;
+    stat_word_t         word;
+  } result_t;
+
+  localparam int unsigned EVENT_W = $bits(stat_event_t);
+
+  logic stat_clk;
+  logic gate_enable;
+  logic init_done_q;
+
+  // SOURCES
+  logic [NUM_SOURCES-1:0] source_valid;
+  stat_event_t [NUM_SOURCES-1:0] source_event;
+  logic [NUM_SOURCES-1:0] source_grant;
+  logic [SOURCE_W-1:0] push_source;
+  logic [SOURCE_W-1:0] last_source_q;
+  logic accepting;
+  logic push;
+  stat_event_t push_event;
+
+  assign source_valid = {grant_port.valid, cal_port.valid, regs_port.valid};
+
+  assign source_event[SOURCE_REGS] = '{
+          source: SOURCE_W'(SOURCE_REGS),
+          kind: regs_port.kind,
+          port: regs_port.port,
+          local_index: regs_port.local_index,
+          bytes: regs_port.bytes,
+          idle_bytes: regs_port.idle_bytes
+      };
+  assign source_event[SOURCE_CAL] = '{
+          source: SOURCE_W'(SOURCE_CAL),
+          kind: cal_port.kind,
+          port: cal_port.port,
+          local_index: cal_port.local_index,
+          bytes: cal_port.bytes,
+          idle_bytes: cal_port.idle_bytes
+      };
+  assign source_event[SOURCE_GRANT] = '{
+          source: SOURCE_W'(SOURCE_GRANT),
+          kind: grant_port.kind,
+          port: grant_port.port,
+          local_index: grant_port.local_index,
+          bytes: grant_port.bytes,
+          idle_bytes: grant_port.idle_bytes
+      };
+
+  // ARBITER
+  // Round robin over the sources, one event per cycle, so each source keeps its own order.
+  logic [QUEUE_COUNT_W-1:0] queue_count_q;
+
+  assign accepting = rst_n && init_done_q && (queue_count_q != QUEUE_COUNT_W'(STAT_QUEUE_DEPTH));
+
+  always_comb begin
+    logic found;
+
+    found = 1'b0;
+    push_source = last_source_q;
+    for (int offset = 1; offset <= NUM_SOURCES; offset++) begin
+      int unsigned index;
+      index = int'(last_source_q) + offset;
+      if (index >= NUM_SOURCES) index -= NUM_SOURCES;
+      if (!found && source_valid[index]) begin
+        found = 1'b1;
+        push_source = SOURCE_W'(index);
+      end
+    end
+
+    push = accepting && found;
+    source_grant = '0;
+    source_grant[push_source] = push;
+    push_event = source_event[push_source];
+  end
+
+  assign regs_port.ready  = source_grant[SOURCE_REGS];
+  assign cal_port.ready   = source_grant[SOURCE_CAL];
+  assign grant_port.ready = source_grant[SOURCE_GRANT];
+
+  // EVENT QUEUE
+  logic [QUEUE_ADDR_W-1:0] write_pointer_q;
+  logic [QUEUE_ADDR_W-1:0] read_pointer_q;
+  logic [EVENT_W-1:0] fetched_data;
+  logic fetch;
+  logic fetch_q;
+  stat_event_t [STAGED_DEPTH-1:0] staged_q;
+  stat_event_t [STAGED_DEPTH-1:0] staged_d;
+  logic [STAGED_COUNT_W-1:0] staged_count_q;
+  logic [STAGED_COUNT_W-1:0] staged_count_d;
+  logic issue;
+
+  sgn_ram_1r1w #(
+      .DEPTH(STAT_QUEUE_DEPTH),
+      .WIDTH(EVENT_W)
+  ) u_queue_ram (
+      .clk         (stat_clk),
+      .read_enable (fetch),
+      .read_addr   (read_pointer_q),
+      .read_data   (fetched_data),
+      .write_enable(push),
+      .write_addr  (write_pointer_q),
+      .write_data  (push_event)
+  );
+
+  // Two staged entries cover the read latency, so the head can issue every cycle.
+  assign fetch = (queue_count_q != '0) &&
+      ((int'(staged_count_q) + int'(fetch_q) - int'(issue)) < STAGED_DEPTH);
+
+  always_comb begin
+    int unsigned fill;
+
+    staged_d = staged_q;
+    fill = int'(staged_count_q);
+    if (issue) begin
+      staged_d[0] = staged_q[1];
+      fill--;
+    end
+    if (fetch_q && (fill < STAGED_DEPTH)) begin
+      staged_d[fill] = stat_event_t'(fetched_data);
+      fill++;
+    end
+    staged_count_d = STAGED_COUNT_W'(fill);
+  end
+
+  always_ff @(posedge stat_clk) begin
+    if (!rst_n) begin
+      last_source_q   <= '0;
+      write_pointer_q <= '0;
+      read_pointer_q  <= '0;
+      queue_count_q   <= '0;
+      fetch_q         <= 1'b0;
+      staged_count_q  <= '0;
+    end else begin
+      if (push) begin
+        last_source_q <= push_source;
+        write_pointer_q <= (int'(write_pointer_q) == STAT_QUEUE_DEPTH - 1) ? '0 :
+            write_pointer_q + QUEUE_ADDR_W'(1);
+      end
+      if (fetch) begin
+        read_pointer_q <= (int'(read_pointer_q) == STAT_QUEUE_DEPTH - 1) ? '0 :
+            read_pointer_q + QUEUE_ADDR_W'(1);
+      end
+      queue_count_q  <= queue_count_q + QUEUE_COUNT_W'(push) - QUEUE_COUNT_W'(fetch);
+      fetch_q        <= fetch;
+      staged_count_q <= staged_count_d;
+    end
+  end
+
+  always_ff @(posedge stat_clk) begin
+    staged_q <= staged_d;
+  end
+
+  // ISSUE
+  // A bank does one access per cycle. An event reads its word unless an event issued in the last
+  // three cycles touched the same word, in which case it takes that result at the merge stage.
+  // Writes go out three cycles after issue and win the bank, so a read that meets one waits.
+  stat_event_t head;
+  logic s1_valid_q;
+  logic s2_valid_q;
+  logic s3_valid_q;
+  logic s4_valid_q;
+  stage_t s1_q;
+  forward_e s2_forward_q;
+  stat_event_t s2_entry_q;
+  result_t s3_q;
+  stat_word_t s4_word_q;
+  stat_word_t s5_word_q;
+  stat_word_t s2_word_q;
+  forward_e head_forward;
+  logic head_read;
+  logic bank_busy;
+
+  assign head = staged_q[0];
+
+  always_comb begin
+    logic match_one;
+    logic match_two;
+    logic match_three;
+
+    match_one = s1_valid_q && (s1_q.entry.port == head.port) &&
+        (s1_q.entry.local_index == head.local_index);
+    match_two = s2_valid_q && (s2_entry_q.port == head.port) &&
+        (s2_entry_q.local_index == head.local_index);
+    match_three = s3_valid_q && (s3_q.port == head.port) && (s3_q.local_index == head.local_index);
+
+    if (match_one) head_forward = FORWARD_ONE;
+    else if (match_two) head_forward = FORWARD_TWO;
+    else if (match_three) head_forward = FORWARD_THREE;
+    else head_forward = FORWARD_NONE;
+
+    head_read = (head_forward == FORWARD_NONE) && (head.kind != STAT_ZERO);
+    bank_busy = s3_valid_q && s3_q.write && (s3_q.port == head.port);
+    issue = (staged_count_q != '0) && !(head_read && bank_busy);
+  end
+
+  // BANKS
+  logic [NUM_PORTS-1:0][STAT_W-1:0] bank_rdata;
+  logic [LOCAL_W-1:0] sweep_addr_q;
+
+  for (genvar bank = 0; bank < NUM_PORTS; bank++) begin : g_bank
+    logic write_here;
+    logic read_here;
+    logic [LOCAL_W-1:0] addr;
+
+    assign write_here = s3_valid_q && s3_q.write && (s3_q.port == PORT_W'(bank));
+    assign read_here = issue && head_read && (head.port == PORT_W'(bank));
+    assign addr = !init_done_q ? sweep_addr_q : write_here ? s3_q.local_index : head.local_index;
+
+    sgn_ram_sp #(
+        .DEPTH(ALLOCS_PER_PORT),
+        .WIDTH(STAT_W)
+    ) u_ram (
+        .clk   (stat_clk),
+        .enable(!init_done_q || write_here || read_here),
+        .write (!init_done_q || write_here),
+        .addr  (addr),
+        .wdata (init_done_q ? s3_q.word : '0),
+        .rdata (bank_rdata[bank])
+    );
+  end
+
+  // PIPELINE
+  stat_word_t merge_base;
+  stat_word_t merge_result;
+  logic merge_write;
+
+  always_comb begin
+    unique case (s2_forward_q)
+      FORWARD_ONE: merge_base = s3_q.word;
+      FORWARD_TWO: merge_base = s4_word_q;
+      FORWARD_THREE: merge_base = s5_word_q;
+      default: merge_base = s2_word_q;
+    endcase
+
+    merge_result = merge_base;
+    merge_write  = 1'b1;
+    unique case (s2_entry_q.kind)
+      STAT_GRANT: merge_result.granted = merge_base.granted + COUNTER_W'(s2_entry_q.bytes);
+      STAT_USAGE: begin
+        merge_result.used = merge_base.used + COUNTER_W'(s2_entry_q.bytes);
+        merge_result.idle = merge_base.idle + COUNTER_W'(s2_entry_q.idle_bytes);
+      end
+      STAT_MISS: begin
+        if (merge_base.misses != '1) merge_result.misses = merge_base.misses + MISS_W'(1);
+      end
+      STAT_ZERO: merge_result = '0;
+      default: merge_write = 1'b0;
+    endcase
+  end
+
+  logic [NUM_SOURCES-1:0] rsp_valid_q;
+  stat_word_t rsp_data_q;
+
+  always_ff @(posedge stat_clk) begin
+    if (!rst_n) begin
+      s1_valid_q  <= 1'b0;
+      s2_valid_q  <= 1'b0;
+      s3_valid_q  <= 1'b0;
+      s4_valid_q  <= 1'b0;
+      rsp_valid_q <= '0;
+    end else begin
+      s1_valid_q <= issue;
+      s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
+      s4_valid_q <= s3_valid_q;
+      for (int source = 0; source < NUM_SOURCES; source++) begin
+        rsp_valid_q[source] <= s2_valid_q && (s2_entry_q.kind == STAT_READ) &&
+            (s2_entry_q.source == SOURCE_W'(source));
+      end
+    end
+  end
+
+  always_ff @(posedge stat_clk) begin
+    if (issue) s1_q <= '{read: head_read, forward: head_forward, entry: head};
+    if (s1_valid_q) begin
+      s2_forward_q <= s1_q.forward;
+      s2_entry_q   <= s1_q.entry;
+      if (s1_q.read) s2_word_q <= bank_rdata[s1_q.entry.port];
+    end
+    if (s2_valid_q) begin
+      s3_q <= '{
+          write: merge_write,
+          port: s2_entry_q.port,
+          local_index: s2_entry_q.local_index,
+          word: merge_result
+      };
+      if (s2_entry_q.kind == STAT_READ) rsp_data_q <= merge_base;
+    end
+    if (s3_valid_q) s4_word_q <= s3_q.word;
+    if (s4_valid_q) s5_word_q <= s4_word_q;
+  end
+
+  assign regs_port.rsp_valid = rsp_valid_q[SOURCE_REGS];
+  assign regs_port.rsp_data = rsp_data_q;
+  assign cal_port.rsp_valid = rsp_valid_q[SOURCE_CAL];
+  assign cal_port.rsp_data = rsp_data_q;
+  assign grant_port.rsp_valid = rsp_valid_q[SOURCE_GRANT];
+  assign grant_port.rsp_data = rsp_data_q;
+
+  // INIT SWEEP
+  always_ff @(posedge stat_clk) begin
+    if (!rst_n) sweep_addr_q <= '0;
+    else if (!init_done_q) sweep_addr_q <= sweep_addr_q + LOCAL_W'(1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) init_done_q <= 1'b0;
+    else if (int'(sweep_addr_q) == ALLOCS_PER_PORT - 1) init_done_q <= 1'b1;
+  end
+
+  assign init_done = init_done_q;
+
+  // CLOCK GATE
+  assign gate_enable = !rst_n || !init_done_q || push || (queue_count_q != '0) ||
+      (staged_count_q != '0) || fetch_q || s1_valid_q || s2_valid_q || s3_valid_q ||
+      s4_valid_q || (rsp_valid_q != '0);
+
+  sgn_clock_gate u_clock_gate (
+      .clk      (clk),
+      .enable   (gate_enable),
+      .gated_clk(stat_clk)
+  );
+
+  // ERROR REGISTERS
+  sgn_stat_err u_err (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .regs_err(regs_err),
+      .seq_err (seq_err),
+      .cal_err (cal_err),
+      .csr     (csr),
+      .irq     (irq)
+  );
+
+endmodule
