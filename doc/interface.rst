@@ -380,7 +380,10 @@ Special cases of the timeline
 
 **Tick errors.** After the port has ticked once, a tick whose number is not the last one plus 1
 flags ``ERR_TICK``. Its walk then covers count = min((*L* - last *L*) mod 2^16, ``WHEEL_SLOTS``)
-frames, from *L* - count + 1 to *L*, one slot after another, before the port's next job. A tick
+frames, from *L* - count + 1 to *L*, one slot after another, before the port's next job. The
+skipped frames *L* - count + 1 to *L* - 1 are walked before the commit and frame *L* after it, so
+an event that the commit places in a skipped slot waits for its own frame instead of firing early.
+A tick
 that repeats the last number gives count 0 and walks nothing, because slot *L* may already hold an
 event booked ``WHEEL_SLOTS`` frames ahead. The first tick after reset walks one slot and is no
 error.

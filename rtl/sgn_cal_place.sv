@@ -155,9 +155,8 @@ module sgn_cal_place
         frame_at_or_before(rsp.node.deadline, s1_op.list_frame);
 
     // A service after the deadline, as after a skipped job or a tick jump, still counts its miss
-    late_miss = (s1_op.kind == PLACE_SERVED) && apply && !rsp.node.missed &&
-        frame_at_or_before(rsp.node.deadline, s1_op.list_frame) &&
-        (rsp.node.deadline != s1_op.list_frame);
+    late_miss = (s1_op.kind == PLACE_SERVED) && apply && !rsp.node.missed && frame_at_or_before(
+        rsp.node.deadline, s1_op.list_frame) && (rsp.node.deadline != s1_op.list_frame);
   end
 
   always_ff @(posedge clk) begin
