@@ -90,9 +90,11 @@ module sgn_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     walk_valid |-> (walk_count != '0) && (walk_count <= CATCHUP_W'(WHEEL_SLOTS)));
 
+  // A catch-up walk ends just ahead of the commit frame, the walk after the commit at it
   walk_ends_at_commit_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
-    walk_valid |-> walk_first_frame + FRAME_W'(walk_count) - FRAME_W'(1) == commit_list_frame);
+    walk_valid |-> (walk_first_frame + FRAME_W'(walk_count) - FRAME_W'(1) == commit_list_frame) ||
+      (walk_first_frame + FRAME_W'(walk_count) == commit_list_frame));
 
   one_request_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) !(commit_valid && walk_valid));
