@@ -157,8 +157,8 @@ A data record occupies ``size`` bytes from ``start``, followed by ``REPORT_BYTES
 records is sent as one ``REC_EMPTY`` beat, with every TDATA field 0 and ``gnt_tlast`` high.
 
 Each port has two list buffers. Lists stream in the order they were sealed, and a sealed list
-waits until the list ahead of it has been sent. A buffer becomes free in the cycle its
-``gnt_tlast`` beat is taken. A port whose framer stops taking beats never holds up another port or
+waits until the list ahead of it has been sent. A buffer becomes free in the cycle after its
+``gnt_tlast`` beat is taken, so a cutoff in the cycle of that beat still finds it busy. A port whose framer stops taking beats never holds up another port or
 the engines.
 
 Ticks, reports and usage
@@ -240,8 +240,9 @@ hexadecimal unless written with a thousands separator.
 Registers with a number range repeat every 4 bytes. Offsets 0x4C, 0x58, 0x5C and 0x8C to 0xFF of a
 port block are not in the map, and neither are the blocks of ports at or above ``NUM_PORTS``.
 
-``TICKED`` is set by the first tick taken after reset and is cleared only by reset. ``FRAME``
-changes in the cycle a tick is taken. Both halves of ``JOB_CYCLES`` saturate at 0xFFFF. A write of
+``TICKED`` is set by the first tick taken after reset and is cleared only by reset. The tick
+inputs are registered, so ``FRAME`` and ``TICKED`` change two cycles after the cycle in which
+``tick_valid`` is high. Both halves of ``JOB_CYCLES`` saturate at 0xFFFF. A write of
 ``ERR_STATUS`` clears each bit whose data bit and byte strobe are both 1. Any write of an
 ``ERR_COUNT`` register (WC) clears the whole counter, whatever its data and strobes.
 
@@ -456,8 +457,9 @@ A command is rejected with SLVERR when any of the following holds. Nothing is st
 
 The last-staged check applies only while the FIFO holds entries. A port that has not staged for
 more than 2^15 frames therefore still accepts commands, although its last staged target then
-compares as being in the future. Because ``FRAME`` moves in the cycle the tick is taken, a command
-accepted after a tick always has a target after that tick's list frame.
+compares as being in the future. A command whose write completes in the two cycles before
+``FRAME`` moves is checked against the old list frame. Its entry still commits at the tick that
+moves ``FRAME``, so the outcome is the same as for a command written just before that tick.
 
 At each tick the port's FIFO commits, in staging order, every entry at its head whose target is at
 or before *L*. The targets in one FIFO never decrease, so an entry never waits behind a later one.
@@ -799,11 +801,12 @@ bit and increments the counter by one. No error stops the block.
                              non-reporting Alloc-ID, or framed
                              before its activation
    9     ``ERR_WINDOW``      window deferred for a whole period     window stays due
-   10    ``ERR_QUEUE``       insert or statistics event waits for   event waits, nothing lost
-                             room in a full queue
+   10    ``ERR_QUEUE``       calendar insert waits for room in a    insert waits, nothing lost
+                             full insert queue
    ===== =================== ====================================== ================================
 
-``ERR_QUEUE`` is flagged once per waiting event, on the event's port. ``IRQ_STATUS`` bit *p* is the
+``ERR_QUEUE`` is flagged once per waiting insert, on the insert's port. The statistics queue only
+holds its sources back when it is full, which flags nothing. ``IRQ_STATUS`` bit *p* is the
 OR of ``ERR_STATUS[p]`` AND ``ERR_ENABLE[p]``, and ``irq`` is the OR of ``IRQ_STATUS`` AND
 ``IRQ_ENABLE``. An error pulse in the same cycle as a write that clears its status bit leaves the
 bit set, and in the same cycle as a write that clears its counter leaves the counter at 1.

@@ -215,9 +215,9 @@ package sgn_cal_pkg;
   function automatic map_mask_t due_map(input logic carry, input logic fixed_like);
     map_mask_t mask;
     mask = '0;
-    if (carry) mask[MAP_DUE_CARRY] = 1'b1;
-    else if (fixed_like) mask[MAP_DUE_FIXED] = 1'b1;
-    else mask[MAP_DUE_OTHER] = 1'b1;
+    if (!fixed_like) mask[MAP_DUE_OTHER] = 1'b1;
+    else if (carry) mask[MAP_DUE_CARRY] = 1'b1;
+    else mask[MAP_DUE_FIXED] = 1'b1;
     return mask;
   endfunction
 

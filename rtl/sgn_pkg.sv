@@ -197,7 +197,7 @@ package sgn_pkg;
     ERR_MALFORMED = 4'd7,  // report or usage record for another port or out of range
     ERR_DROPPED = 4'd8,  // report or usage record dropped
     ERR_WINDOW = 4'd9,  // quiet window deferred past its period
-    ERR_QUEUE = 4'd10  // insert or statistics queue overflow
+    ERR_QUEUE = 4'd10  // calendar insert waited on a full insert queue
   } err_cause_e;
 
   localparam int unsigned NUM_ERRS = 11;
@@ -299,6 +299,9 @@ package sgn_pkg;
     logic [BYTES_W:0] sum;
     mask = (BYTES_W + 1)'((1 << granule_log) - 1);
     sum  = {1'b0, bytes} + mask;
+
+    // Saturate rather than wrap to a small size, so an oversized request is refused
+    if (sum[BYTES_W]) return ~BYTES_W'(mask);
     return BYTES_W'(sum & ~mask);
   endfunction
 

@@ -406,7 +406,8 @@ module sgn_seq
         // Errors
         err_q[p] <= '0;
         err_q[p][ERR_TICK] <= tick_taken[p] && tick_jump[p];
-        err_q[p][ERR_OVERRUN] <= tick_taken[p] && (outstanding_after[p] || remaining_valid[p]);
+        err_q[p][ERR_OVERRUN] <= tick_taken[p] && (outstanding_after[p] || remaining_valid[p] ||
+            ((serve_state_q != SERVE_IDLE) && (serve_port_q == PORT_W'(p))));
         err_q[p][ERR_LATE] <= seal_now[p] && job.late;
         err_q[p][ERR_SPACING] <= cutoff_event[p] && spacing_violation[p];
         err_q[p][ERR_SKIP] <= (cutoff_event[p] && !queue_now[p]) ||
@@ -432,7 +433,7 @@ module sgn_seq
   assign job.active = active_q;
   assign job.port = run_port_q;
   assign job.list_frame = run_frame_q;
-  assign job.late = active_q && job_overdue_q[run_port_q];
+  assign job.late = active_q && (job_overdue_q[run_port_q] || deadline_event[run_port_q]);
 
   assign err.pulse = err_q;
 

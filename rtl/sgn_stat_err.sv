@@ -132,6 +132,6 @@ module sgn_stat_err
   end
 
   assign csr.rdata = rdata_q;
-  assign irq = irq_q;
+  assign irq = irq_q && rst_n;
 
 endmodule

@@ -447,7 +447,7 @@ module tb_stat;
       end
       register_reads_checked++;
     end
-    if (irq !== model_irq) fail($sformatf("irq is %b, expected %b", irq, model_irq));
+    if (irq !== (model_irq && rst_n)) fail($sformatf("irq is %b, expected %b", irq, model_irq && rst_n));
 
     // Reset ends the cycle with every model cleared
     if (!rst_n) begin
