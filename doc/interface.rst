@@ -595,6 +595,11 @@ posts a served event and a refusal posts a carry event. The base grant of an All
 below ``MIN_GRANT``, and booking reserves it with its overhead and report field, so admitted fixed
 load fits as booked. The fixed pass writes no request word.
 
+Placement serves an Alloc-ID about every ``OFFSET`` frames, not every ``SI_MAX`` frames, so
+software admits guaranteed load by the sum over the port's guaranteed Alloc-IDs of the booking
+amount *k* divided by ``OFFSET``. The SImax guarantee holds with no miss while that sum stays at or
+below 90% of ``CAPACITY`` and each single booking amount fits ``GTD_BUDGET``.
+
 Quiet windows
 ~~~~~~~~~~~~~
 
