@@ -3,6 +3,7 @@
 SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
+MUTANT_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -53,7 +54,10 @@ elab:
 
 # MUTANTS
 mutants:
-	scripts/mutants.sh run $(BUILD)
+	scripts/mutants.sh run $(BUILD) $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)
+
+# SYNTHESIS AND LAYOUT (outside the per-landing checks)
+include syn/flow.mk

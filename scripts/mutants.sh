@@ -60,62 +60,65 @@ draw() {
   [ "$added" -eq "$count" ] || { echo "draw: only $added of $count lines found for $unit"; exit 1; }
 }
 
+run_row() {
+  local root=$1 id=$2 unit=$3 file=$4 line=$5 old=$7 new=$8 test=$9 waiver=${10:-}
+  local copy=$root/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r rtl dv Makefile scripts "$copy"/
+  if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
+    echo "$id $unit: BROKEN, line $file:$line no longer holds the drawn text"
+    return
+  fi
+  MUTANT_NEW=$new awk -v n="$line" 'NR == n { print ENVIRON["MUTANT_NEW"]; next } { print }' "$copy/$file" > "$copy/$file.new"
+  mv "$copy/$file.new" "$copy/$file"
+  local target
+  case "$test" in
+    tb_*) target=build/unit_${test#tb_}/Vtb ;;
+    *) target=build/tb/Vtb_top ;;
+  esac
+  if ! make -C "$copy" -s BUILD=build "$target" > "$copy/build.log" 2>&1; then
+    echo "$id $unit: BROKEN, does not build"
+    return
+  fi
+  timeout 900 "$copy/$target" +TEST="$test" +SEED=1 +verilator+rand+reset+2 +verilator+seed+1 > "$copy/run.log" 2>&1
+  local status=$?
+  if [ $status -eq 124 ]; then
+    # A wall-clock time-out is no kill, only the testbench's own cycle watchdog is.
+    echo "$id $unit: SURVIVED, timed out"
+  elif [ $status -eq 0 ] && grep -q "^TEST PASSED: $test\b" "$copy/run.log"; then
+    if [ -n "$waiver" ]; then
+      echo "$id $unit: WAIVED, $waiver"
+    else
+      echo "$id $unit: SURVIVED $file:$line"
+    fi
+  else
+    echo "$id $unit: killed by $test"
+    rm -rf "$copy"
+  fi
+}
+export -f run_row
+
 run() {
-  local build=$1
+  local build=$1 jobs=$2
   local root=$build/mutants
   mkdir -p "$root"
-  local killed=0 survived=0 broken=0 waived=0
-  while IFS=$'\t' read -r id unit file line kind old new test waiver; do
-    [[ "$id" == \#* || -z "$id" ]] && continue
-    grep -q -x "$unit" "$units_in_ci" || continue
-    local copy=$root/$id
-    rm -rf "$copy"
-    mkdir -p "$copy"
-    cp -r rtl dv Makefile scripts "$copy"/
-    if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
-      echo "$id $unit: line $file:$line no longer holds the drawn text"
-      broken=$((broken + 1))
-      continue
-    fi
-    MUTANT_NEW=$new awk -v n="$line" 'NR == n { print ENVIRON["MUTANT_NEW"]; next } { print }' "$copy/$file" > "$copy/$file.new"
-    mv "$copy/$file.new" "$copy/$file"
-    local target binary
-    case "$test" in
-      tb_*) target=build/unit_${test#tb_}/Vtb; binary=unit_${test#tb_} ;;
-      *) target=build/tb/Vtb_top; binary=tb ;;
-    esac
-    if ! make -C "$copy" -s BUILD=build "$target" > "$copy/build.log" 2>&1; then
-      echo "$id $unit: does not build"
-      broken=$((broken + 1))
-      continue
-    fi
-    local exe=$copy/$target
-    timeout 900 "$exe" +TEST="$test" +SEED=1 +verilator+rand+reset+2 +verilator+seed+1 > "$copy/run.log" 2>&1
-    local status=$?
-    if [ $status -eq 124 ]; then
-      # A wall-clock time-out is no kill, only the testbench's own cycle watchdog is.
-      echo "$id $unit: TIMED OUT, not a kill"
-      survived=$((survived + 1))
-    elif [ $status -eq 0 ] && grep -q "^TEST PASSED: $test\b" "$copy/run.log"; then
-      if [ -n "${waiver:-}" ]; then
-        echo "$id $unit: survived, waived ($waiver)"
-        waived=$((waived + 1))
-      else
-        echo "$id $unit: SURVIVED $file:$line"
-        survived=$((survived + 1))
-      fi
-    else
-      echo "$id $unit: killed by $test"
-      killed=$((killed + 1))
-      rm -rf "$copy"
-    fi
-  done < "$table"
+  local results
+  results=$(grep -v '^#' "$table" | while IFS=$'\t' read -r id unit rest; do
+    grep -q -x "$unit" "$units_in_ci" && printf '%s\t%s\t%s\n' "$id" "$unit" "$rest"
+  done | tr '\n' '\0' | xargs -0 -P "$jobs" -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r -a row <<< "$1"; run_row "$0" "${row[@]}"' "$root" {})
+  echo "$results" | sort
+  local killed survived waived broken
+  killed=$(grep -c ': killed' <<< "$results")
+  survived=$(grep -c ': SURVIVED' <<< "$results")
+  waived=$(grep -c ': WAIVED' <<< "$results")
+  broken=$(grep -c ': BROKEN' <<< "$results")
   echo "mutants: $killed killed, $survived survived, $waived waived, $broken broken"
   [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$waived" -le 2 ]
 }
 
 case "${1:-}" in
   draw) draw "$2" "$3" "$4" "$5" ;;
-  run) run "${2:-build}" ;;
-  *) echo "usage: $0 draw UNIT COUNT control|data TEST | run [BUILD]"; exit 2 ;;
+  run) run "${2:-build}" "${3:-2}" ;;
+  *) echo "usage: $0 draw UNIT COUNT control|data TEST | run [BUILD] [JOBS]"; exit 2 ;;
 esac

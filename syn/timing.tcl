@@ -1,0 +1,85 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set design $::env(DESIGN_NAME)
+set stage $::env(SGN_STAGE)
+set units {u_regs u_ctx u_seq u_cal u_rpt u_gtd u_grant u_stat}
+
+# DESIGN
+if {$stage eq "synth"} {
+  load_design 1_synth.odb 1_synth.sdc
+  # rst_n drives every flop on one unbuffered net until placement buffers it. Its paths are timed after
+  # layout, so they would only hide the data paths here.
+  set_false_path -from [get_ports rst_n]
+} else {
+  load_design 6_final.odb 6_final.sdc
+  set_propagated_clock [all_clocks]
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+}
+
+# CELL COUNTS
+set cells 0
+set macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if {[$master getType] eq "BLOCK"} {
+    incr macros
+  } elseif {![is_physical_only_master $master] && ![$master isFiller]} {
+    incr cells
+  }
+}
+
+# PATH SUMMARY
+# Depth counts the cells that a path passes through after its launch point.
+proc path_line {path_end} {
+  set points [get_property $path_end points]
+  set launch [get_property [lindex $points 0] pin]
+  set launch_cell ""
+  if {![$launch is_top_level_port]} {
+    set launch_cell [get_full_name [$launch instance]]
+  }
+  set depth 0
+  foreach point $points {
+    set pin [get_property $point pin]
+    if {![$pin is_top_level_port] && [get_property $pin direction] eq "output"
+        && [get_full_name [$pin instance]] ne $launch_cell} {
+      incr depth
+    }
+  }
+  return [format "%9.1f  %5d  %s -> %s" [get_property $path_end slack] $depth \
+    [get_full_name [get_property $path_end startpoint]] [get_full_name [get_property $path_end endpoint]]]
+}
+
+set report [open $::env(WORK_HOME)/${design}_${stage}.txt w]
+puts $report "design $design, stage $stage, clock period [format %.0f [get_property [get_clocks clk] period]] ps"
+puts $report "standard cells $cells, macros $macros"
+puts $report ""
+puts $report "corner  setup slack (ps)  hold slack (ps)"
+foreach corner $::env(CORNERS) {
+  puts $report [format "%-6s  %16.1f  %15.1f" $corner \
+    [worst_slack -max -corner $corner] [worst_slack -min -corner $corner]]
+}
+
+# WORST PATHS
+foreach corner $::env(CORNERS) {
+  foreach check {max min} {
+    puts $report "\nworst $check paths at $corner: slack (ps), depth, start -> end"
+    if {$stage eq "synth" && $design eq "sgn_top"} {
+      foreach unit $units {
+        set ends [get_cells -quiet $unit.*]
+        if {[llength $ends] == 0} {
+          continue
+        }
+        foreach path_end [find_timing_paths -path_delay $check -corner $corner -to $ends] {
+          puts $report "$unit [path_line $path_end]"
+        }
+      }
+    }
+    foreach path_end [find_timing_paths -path_delay $check -corner $corner -group_path_count 5] {
+      puts $report "all [path_line $path_end]"
+    }
+  }
+}
+close $report
+
+report_checks -path_delay max -corner WC -fields {slew cap fanout} -format full_clock_expanded
+report_checks -path_delay min -corner BC -fields {slew cap fanout} -format full_clock_expanded
