@@ -1,0 +1,175 @@
+// Assertions on the bitmap writes and the find-first-set scans of sgn_rpt.
+module sgn_rpt_chk
+  import sgn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // BIT WRITES
+    input logic                    cal_valid,
+    input logic                    cal_set,
+    input logic      [ PORT_W-1:0] cal_port,
+    input logic      [LOCAL_W-1:0] cal_local,
+    input map_mask_t               cal_maps,
+    input logic                    engine_valid,
+    input logic                    engine_set,
+    input logic      [ PORT_W-1:0] engine_port,
+    input logic      [LOCAL_W-1:0] engine_local,
+    input map_mask_t               engine_maps,
+
+    // SCANS
+    input logic                    start_valid,
+    input logic                    start_ready,
+    input logic      [ PORT_W-1:0] port,
+    input map_mask_t               maps,
+    input logic      [LOCAL_W-1:0] from_index,
+    input logic                    hit_valid,
+    input logic                    hit_ready,
+    input logic                    hit_found,
+    input logic                    hit_last,
+    input logic      [LOCAL_W-1:0] hit_local,
+    input map_mask_t               hit_maps,
+
+    input logic clock_enable
+);
+
+  // A scan with hit_ready held high ends within this many cycles of its start.
+  localparam int unsigned SCAN_LIMIT = ALLOCS_PER_PORT + 8;
+  localparam int unsigned SCAN_COUNT_W = $clog2(SCAN_LIMIT + 2);
+
+  typedef logic [ALLOCS_PER_PORT-1:0] row_t;
+
+  // SHADOW BITMAPS
+  row_t shadow[NUM_PORTS][NUM_MAPS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < int'(NUM_PORTS); p++) begin
+        for (int m = 0; m < int'(NUM_MAPS); m++) shadow[p][m] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < int'(NUM_PORTS); p++) begin
+        for (int m = 0; m < int'(NUM_MAPS); m++) begin
+          row_t set_bits;
+          row_t clear_bits;
+          set_bits   = '0;
+          clear_bits = '0;
+          if (cal_valid && cal_port == PORT_W'(p) && cal_maps[m]) begin
+            if (cal_set) set_bits[cal_local] = 1'b1;
+            else clear_bits[cal_local] = 1'b1;
+          end
+          if (engine_valid && engine_port == PORT_W'(p) && engine_maps[m]) begin
+            if (engine_set) set_bits[engine_local] = 1'b1;
+            else clear_bits[engine_local] = 1'b1;
+          end
+          shadow[p][m] <= (shadow[p][m] | set_bits) & ~clear_bits;
+        end
+      end
+    end
+  end
+
+  // SCAN TRACKING
+  logic start_accept;
+  logic hit_accept;
+  logic [LOCAL_W+NUM_MAPS+1:0] hit_beat;
+  logic [LOCAL_W+NUM_MAPS+1:0] hit_beat_held;
+  logic hit_waiting;
+  logic in_scan;
+  logic seen_hit;
+  logic [LOCAL_W-1:0] last_local;
+  logic [LOCAL_W-1:0] scan_from;
+  logic [SCAN_COUNT_W-1:0] scan_cycles;
+  row_t snapshot[NUM_MAPS];
+  row_t snapshot_any;
+  row_t skipped_bits;
+  row_t left_bits;
+  map_mask_t expected_maps;
+
+  assign start_accept = start_valid && start_ready;
+  assign hit_accept   = hit_valid && hit_ready;
+  assign hit_beat     = {hit_found, hit_last, hit_local, hit_maps};
+
+  always_ff @(posedge clk) begin
+    hit_waiting   <= rst_n && hit_valid && !hit_ready;
+    hit_beat_held <= hit_beat;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_scan <= 1'b0;
+      seen_hit <= 1'b0;
+      scan_cycles <= '0;
+    end else begin
+      if (start_accept) begin
+        in_scan <= 1'b1;
+        seen_hit <= 1'b0;
+        scan_cycles <= '0;
+        scan_from <= from_index;
+        for (int m = 0; m < int'(NUM_MAPS); m++) snapshot[m] <= maps[m] ? shadow[port][m] : '0;
+      end else if (in_scan) begin
+        if (hit_ready && scan_cycles != SCAN_COUNT_W'(SCAN_LIMIT + 1))
+          scan_cycles <= scan_cycles + 1'b1;
+        if (hit_accept && hit_found) begin
+          seen_hit   <= 1'b1;
+          last_local <= hit_local;
+        end
+        if (hit_accept && hit_last) in_scan <= 1'b0;
+      end
+    end
+  end
+
+  // Bits of the snapshot between the previous hit (or from_index) and the current index
+  always_comb begin
+    snapshot_any = '0;
+    for (int m = 0; m < int'(NUM_MAPS); m++) snapshot_any = snapshot_any | snapshot[m];
+    skipped_bits = '0;
+    left_bits = '0;
+    for (int i = 0; i < int'(ALLOCS_PER_PORT); i++) begin
+      logic above_previous;
+      above_previous = seen_hit ? (LOCAL_W'(i) > last_local) : (LOCAL_W'(i) >= scan_from);
+      skipped_bits[i] = snapshot_any[i] && above_previous && (LOCAL_W'(i) < hit_local);
+      left_bits[i] = snapshot_any[i] && above_previous;
+    end
+    for (int m = 0; m < int'(NUM_MAPS); m++) expected_maps[m] = snapshot[m][hit_local];
+  end
+
+  // HANDSHAKES
+  ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !start_ready);
+
+  start_only_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start_ready |-> !in_scan);
+
+  hit_only_in_scan :
+  assert property (@(posedge clk) disable iff (!rst_n) hit_valid |-> in_scan);
+
+  hit_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hit_waiting |-> hit_valid && hit_beat == hit_beat_held);
+
+  // SCAN ORDER
+  final_beat_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hit_valid && (hit_last || !hit_found) |-> hit_last && !hit_found);
+
+  hit_from_snapshot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hit_valid && hit_found |-> snapshot_any[hit_local] && hit_maps == expected_maps);
+
+  hit_ascending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hit_valid && hit_found |->
+      (seen_hit ? hit_local > last_local : hit_local >= scan_from) && skipped_bits == '0);
+
+  scan_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) hit_valid && hit_last |-> left_bits == '0);
+
+  scan_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_scan |-> scan_cycles <= SCAN_COUNT_W'(SCAN_LIMIT));
+
+  // CLOCK GATE
+  writes_clocked :
+  assert property (@(posedge clk) cal_valid || engine_valid || in_scan || !rst_n |-> clock_enable);
+
+endmodule

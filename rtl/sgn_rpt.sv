@@ -1,0 +1,315 @@
+// Scheduling bitmaps of every port in gated flops, with a find-first-set scanner.
+module sgn_rpt
+  import sgn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    sgn_bitmap_if.sink cal_bits,
+    sgn_bitmap_if.sink engine_bits,
+    sgn_ffs_if.server ffs
+);
+
+  // GEOMETRY
+  localparam int unsigned WORD_W = (ALLOCS_PER_PORT < 64) ? ALLOCS_PER_PORT : 64;
+  localparam int unsigned NUM_WORDS = ALLOCS_PER_PORT / WORD_W;
+  localparam int unsigned BIT_W = $clog2(WORD_W);
+  localparam int unsigned WORD_INDEX_W = (NUM_WORDS > 1) ? $clog2(NUM_WORDS) : 1;
+  localparam int unsigned NUM_SOURCES = 2;
+
+  typedef logic [WORD_W-1:0] word_t;
+  typedef logic [NUM_WORDS-1:0] summary_t;
+  typedef logic [BIT_W-1:0] bit_index_t;
+  typedef logic [WORD_INDEX_W-1:0] word_index_t;
+
+  typedef struct packed {
+    word_index_t word;
+    bit_index_t  bit_index;
+  } position_t;
+
+  typedef enum logic [1:0] {
+    SCAN_IDLE,
+    SCAN_SUMMARY,
+    SCAN_DRAIN,
+    SCAN_LAST
+  } scan_state_e;
+
+  // HELPERS
+  // Bit i of the result is the OR of bits 0 to i-1, built as a prefix tree.
+  function automatic word_t word_lower_or(input word_t bits);
+    word_t acc;
+    acc = bits << 1;
+    for (int step = 1; step < int'(WORD_W); step = step * 2) acc = acc | (acc << step);
+    return acc;
+  endfunction
+
+  function automatic summary_t summary_lower_or(input summary_t bits);
+    summary_t acc;
+    logic running;
+    running = 1'b0;
+    for (int word = 0; word < int'(NUM_WORDS); word++) begin
+      acc[word] = running;
+      running   = running | bits[word];
+    end
+    return acc;
+  endfunction
+
+  function automatic position_t position_of(input logic [LOCAL_W-1:0] local_index);
+    return position_t'($bits(position_t)'(local_index));
+  endfunction
+
+  function automatic bit_index_t bit_index_of(input word_t onehot);
+    bit_index_t index;
+    index = '0;
+    for (int i = 0; i < int'(WORD_W); i++) begin
+      if (onehot[i]) index = index | bit_index_t'(i);
+    end
+    return index;
+  endfunction
+
+  function automatic word_index_t word_index_of(input summary_t onehot);
+    word_index_t index;
+    index = '0;
+    for (int i = 0; i < int'(NUM_WORDS); i++) begin
+      if (onehot[i]) index = index | word_index_t'(i);
+    end
+    return index;
+  endfunction
+
+  // CLOCK GATE
+  scan_state_e scan_state;
+  logic gate_enable;
+  logic gated_clk;
+
+  assign gate_enable = !rst_n || cal_bits.valid || engine_bits.valid || ffs.start_valid ||
+      (scan_state != SCAN_IDLE);
+
+  sgn_clock_gate u_clock_gate (
+      .clk      (clk),
+      .enable   (gate_enable),
+      .gated_clk(gated_clk)
+  );
+
+  // SET AND CLEAR DECODE
+  logic [NUM_SOURCES-1:0] op_valid;
+  logic [NUM_SOURCES-1:0] op_set;
+  logic [NUM_SOURCES-1:0][PORT_W-1:0] op_port;
+  logic [NUM_SOURCES-1:0][LOCAL_W-1:0] op_local;
+  map_mask_t [NUM_SOURCES-1:0] op_maps;
+  word_index_t [NUM_SOURCES-1:0] op_word;
+  word_t [NUM_SOURCES-1:0] op_set_bits;
+  word_t [NUM_SOURCES-1:0] op_clear_bits;
+
+  assign op_valid = {engine_bits.valid, cal_bits.valid};
+  assign op_set   = {engine_bits.set, cal_bits.set};
+  assign op_port  = {engine_bits.port, cal_bits.port};
+  assign op_local = {engine_bits.local_index, cal_bits.local_index};
+  assign op_maps  = {engine_bits.maps, cal_bits.maps};
+
+  always_comb begin
+    for (int source = 0; source < int'(NUM_SOURCES); source++) begin
+      position_t position;
+      word_t onehot;
+      position = position_of(op_local[source]);
+      onehot = word_t'(1) << position.bit_index;
+      op_word[source] = position.word;
+      op_set_bits[source] = op_set[source] ? onehot : '0;
+      op_clear_bits[source] = op_set[source] ? '0 : onehot;
+    end
+  end
+
+  // BITMAP WORDS
+  // Each word sees at most one operation per source. A clear is applied after the sets, so a clear
+  // wins when both sources hit one bit in the same cycle.
+  word_t [NUM_PORTS-1:0][NUM_MAPS-1:0][NUM_WORDS-1:0] bitmap;  // packed, so synthesis keeps it in flops
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    for (genvar map = 0; map < NUM_MAPS; map++) begin : g_map
+      for (genvar word = 0; word < NUM_WORDS; word++) begin : g_word
+        logic [NUM_SOURCES-1:0] word_hit;
+        word_t set_bits;
+        word_t clear_bits;
+
+        always_comb begin
+          set_bits   = '0;
+          clear_bits = '0;
+          for (int source = 0; source < int'(NUM_SOURCES); source++) begin
+            word_hit[source] = op_valid[source] && (op_port[source] == PORT_W'(port)) &&
+                op_maps[source][map] && (op_word[source] == word_index_t'(word));
+            if (word_hit[source]) begin
+              set_bits   = set_bits | op_set_bits[source];
+              clear_bits = clear_bits | op_clear_bits[source];
+            end
+          end
+        end
+
+        always_ff @(posedge gated_clk) begin
+          if (!rst_n) begin
+            bitmap[port][map][word] <= '0;
+          end else if (|word_hit) begin
+            bitmap[port][map][word] <= (bitmap[port][map][word] | set_bits) & ~clear_bits;
+          end
+        end
+      end
+    end
+  end
+
+  // SNAPSHOT
+  logic start_accept;
+  word_t [NUM_WORDS-1:0] from_mask;
+  word_t [NUM_MAPS-1:0][NUM_WORDS-1:0] snapshot;
+  word_t [NUM_WORDS-1:0] snapshot_any;
+  summary_t snapshot_summary;
+
+  assign ffs.start_ready = rst_n && (scan_state == SCAN_IDLE);
+  assign start_accept = ffs.start_valid && ffs.start_ready;
+
+  always_comb begin
+    position_t from_position;
+    from_position = position_of(ffs.from_index);
+    for (int word = 0; word < int'(NUM_WORDS); word++) begin
+      if (word_index_t'(word) > from_position.word) from_mask[word] = '1;
+      else if (word_index_t'(word) == from_position.word)
+        from_mask[word] = word_t'('1) << from_position.bit_index;
+      else from_mask[word] = '0;
+    end
+  end
+
+  always_ff @(posedge gated_clk) begin
+    if (start_accept) begin
+      for (int map = 0; map < int'(NUM_MAPS); map++) begin
+        for (int word = 0; word < int'(NUM_WORDS); word++) begin
+          snapshot[map][word] <= bitmap[ffs.port][map][word] & from_mask[word] &
+              {WORD_W{ffs.maps[map]}};
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int word = 0; word < int'(NUM_WORDS); word++) begin
+      snapshot_any[word] = '0;
+      for (int map = 0; map < int'(NUM_MAPS); map++) begin
+        snapshot_any[word] = snapshot_any[word] | snapshot[map][word];
+      end
+      snapshot_summary[word] = |snapshot_any[word];
+    end
+  end
+
+  // WORD DRAIN
+  // The word being drained loses its lowest bit every cycle. The next non-empty word is picked from
+  // the summary in the same cycle, so the sustained rate stays one index per cycle across words.
+  // The per-map copy of the word keeps the wide snapshot mux out of the hit path.
+  logic current_valid;
+  word_t current_bits;
+  word_t current_maps[NUM_MAPS];  // current word of each selected map
+  word_index_t current_word;
+  summary_t pending_words;
+
+  word_t below_current;
+  word_t lowest_bit;
+  word_t remaining_bits;
+  logic word_done;
+  summary_t first_word_onehot;
+  summary_t next_word_onehot;
+  word_index_t first_word;
+  word_index_t next_word;
+  logic has_next;
+  logic out_valid;
+  logic advance;
+
+  assign below_current = word_lower_or(current_bits);
+  assign lowest_bit = current_bits & ~below_current;
+  assign remaining_bits = current_bits & below_current;
+  assign word_done = ~|remaining_bits;
+
+  assign first_word_onehot = snapshot_summary & ~summary_lower_or(snapshot_summary);
+  assign first_word = word_index_of(first_word_onehot);
+  assign next_word_onehot = pending_words & ~summary_lower_or(pending_words);
+  assign next_word = word_index_of(next_word_onehot);
+  assign has_next = |pending_words;
+
+  assign advance = !out_valid || ffs.hit_ready;
+
+  // SCAN CONTROL
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scan_state <= SCAN_IDLE;
+      current_valid <= 1'b0;
+      out_valid <= 1'b0;
+    end else begin
+      case (scan_state)
+        SCAN_IDLE: begin
+          if (start_accept) scan_state <= SCAN_SUMMARY;
+        end
+        SCAN_SUMMARY: begin
+          current_valid <= |snapshot_summary;
+          scan_state <= SCAN_DRAIN;
+        end
+        SCAN_DRAIN: begin
+          if (advance) begin
+            out_valid <= 1'b1;
+            if (!current_valid) scan_state <= SCAN_LAST;
+            else if (word_done && !has_next) current_valid <= 1'b0;
+          end
+        end
+        SCAN_LAST: begin
+          if (ffs.hit_ready) begin
+            out_valid  <= 1'b0;
+            scan_state <= SCAN_IDLE;
+          end
+        end
+        default: scan_state <= SCAN_IDLE;
+      endcase
+    end
+  end
+
+  // SCAN DATAPATH
+  logic out_found;
+  logic out_last;
+  logic [LOCAL_W-1:0] out_local;
+  map_mask_t out_maps;
+
+  always_ff @(posedge gated_clk) begin
+    if (scan_state == SCAN_SUMMARY) begin
+      current_bits  <= snapshot_any[first_word];
+      current_word  <= first_word;
+      pending_words <= snapshot_summary & ~first_word_onehot;
+      for (int map = 0; map < int'(NUM_MAPS); map++) current_maps[map] <= snapshot[map][first_word];
+    end
+
+    if (scan_state == SCAN_DRAIN && advance) begin
+      if (current_valid) begin
+        out_found <= 1'b1;
+        out_last  <= 1'b0;
+        out_local <= LOCAL_W'({current_word, bit_index_of(lowest_bit)});
+        for (int map = 0; map < int'(NUM_MAPS); map++) begin
+          out_maps[map] <= |(current_maps[map] & lowest_bit);
+        end
+
+        if (!word_done) begin
+          current_bits <= remaining_bits;
+        end else if (has_next) begin
+          current_bits  <= snapshot_any[next_word];
+          current_word  <= next_word;
+          pending_words <= pending_words & ~next_word_onehot;
+          for (int map = 0; map < int'(NUM_MAPS); map++) begin
+            current_maps[map] <= snapshot[map][next_word];
+          end
+        end
+      end else begin
+        out_found <= 1'b0;
+        out_last  <= 1'b1;
+        out_local <= '0;
+        out_maps  <= '0;
+      end
+    end
+  end
+
+  // HIT PORT
+  assign ffs.hit_valid = out_valid;
+  assign ffs.hit_found = out_found;
+  assign ffs.hit_last  = out_last;
+  assign ffs.hit_local = out_local;
+  assign ffs.hit_maps  = out_maps;
+
+endmodule
