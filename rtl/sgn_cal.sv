@@ -81,6 +81,7 @@ module sgn_cal
   logic place_retire;
   logic [PORT_W-1:0] place_retire_port;
   logic place_miss;
+  logic place_miss_pending;
   logic [PORT_W-1:0] place_miss_port;
   logic [LOCAL_W-1:0] place_miss_local;
 
@@ -93,6 +94,7 @@ module sgn_cal
   logic miss_push;
   logic miss_pop;
   logic miss_room;
+  logic drain_room;
   logic [PORT_W-1:0] miss_push_port;
   logic [LOCAL_W-1:0] miss_push_local;
 
@@ -106,7 +108,7 @@ module sgn_cal
   assign preempt = commit_eligible || walk_eligible;
   assign drain_stop = preempt_q || (queue_count == '0);
   assign drain_issue = (mode == MODE_DRAIN) && !drain_stop && queue_head_valid && place_ready
-      && miss_room;
+      && drain_room;
 
   assign walk.ready = walk_start;
   assign commit.ready = commit_start;
@@ -220,20 +222,21 @@ module sgn_cal
   end
 
   sgn_cal_place u_place (
-      .clk        (engine_clk),
-      .rst_n      (rst_n),
-      .budget     (budget),
-      .op_valid   (place_valid),
-      .op_ready   (place_ready),
-      .op         (place_op),
-      .req        (place_req),
-      .rsp        (rsp),
-      .retire     (place_retire),
-      .retire_port(place_retire_port),
-      .miss       (place_miss),
-      .miss_port  (place_miss_port),
-      .miss_local (place_miss_local),
-      .busy       (place_busy)
+      .clk         (engine_clk),
+      .rst_n       (rst_n),
+      .budget      (budget),
+      .op_valid    (place_valid),
+      .op_ready    (place_ready),
+      .op          (place_op),
+      .req         (place_req),
+      .rsp         (rsp),
+      .retire      (place_retire),
+      .retire_port (place_retire_port),
+      .miss        (place_miss),
+      .miss_pending(place_miss_pending),
+      .miss_port   (place_miss_port),
+      .miss_local  (place_miss_local),
+      .busy        (place_busy)
   );
 
   // WALKER
@@ -293,6 +296,7 @@ module sgn_cal
         .PORT(port)
     ) u_bank (
         .clk        (clk),
+        .rst_n      (rst_n),
         .sweep      (sweep),
         .sweep_index(sweep_index),
         .req        (req),
@@ -300,7 +304,8 @@ module sgn_cal
     );
   end
 
-  // Read data comes from the bank that each RAM kind read last.
+  // READ DATA
+  // Read data comes back two cycles after the request, from the bank that each RAM kind read.
   logic [PORT_W-1:0] head_port;
   logic [PORT_W-1:0] max_next_port;
   logic [PORT_W-1:0] max_prev_port;
@@ -308,16 +313,30 @@ module sgn_cal
   logic [PORT_W-1:0] node_port;
   logic [PORT_W-1:0] min_node_port;
   logic [BOOK_BANKS-1:0][PORT_W-1:0] book_port;
+  logic [PORT_W-1:0] head_port_q;
+  logic [PORT_W-1:0] max_next_port_q;
+  logic [PORT_W-1:0] max_prev_port_q;
+  logic [PORT_W-1:0] min_next_port_q;
+  logic [PORT_W-1:0] node_port_q;
+  logic [PORT_W-1:0] min_node_port_q;
+  logic [BOOK_BANKS-1:0][PORT_W-1:0] book_port_q;
 
   always_ff @(posedge clk) begin
-    if (req.head.read) head_port <= req.head.read_port;
-    if (req.max_next.enable && !req.max_next.write) max_next_port <= req.max_next.port;
-    if (req.max_prev.enable && !req.max_prev.write) max_prev_port <= req.max_prev.port;
-    if (req.min_next.read) min_next_port <= req.min_next.read_port;
-    if (req.node.enable && !req.node.write) node_port <= req.node.port;
-    if (req.min_node.enable && !req.min_node.write) min_node_port <= req.min_node.port;
+    head_port_q <= req.head.read_port;
+    max_next_port_q <= req.max_next.port;
+    max_prev_port_q <= req.max_prev.port;
+    min_next_port_q <= req.min_next.read_port;
+    node_port_q <= req.node.port;
+    min_node_port_q <= req.min_node.port;
+    head_port <= head_port_q;
+    max_next_port <= max_next_port_q;
+    max_prev_port <= max_prev_port_q;
+    min_next_port <= min_next_port_q;
+    node_port <= node_port_q;
+    min_node_port <= min_node_port_q;
     for (int unsigned bank = 0; bank < BOOK_BANKS; bank++) begin
-      if (req.book[bank].enable && !req.book[bank].write) book_port[bank] <= req.book[bank].port;
+      book_port_q[bank] <= req.book[bank].port;
+      book_port[bank]   <= book_port_q[bank];
     end
   end
 
@@ -360,6 +379,9 @@ module sgn_cal
 
   // MISS EVENTS
   assign miss_room = miss_count < MISS_COUNT_W'(MISS_DEPTH);
+  // An insert leaves the queue only with room for its own miss and that of the one ahead of it,
+  // which reports its miss after the next insert has been issued.
+  assign drain_room = 32'(miss_count) + 32'(place_miss_pending) < MISS_DEPTH;
   assign miss_push = place_miss || (commit_miss_valid && miss_room);
   assign miss_push_port = place_miss ? place_miss_port : commit_port;
   assign miss_push_local = place_miss ? place_miss_local : commit_local;

@@ -43,8 +43,11 @@ module sgn_cal_commit
   typedef enum logic [3:0] {
     COMMIT_IDLE,
     COMMIT_READ,
+    COMMIT_READ_WAIT,
     COMMIT_LOOK,
     COMMIT_FETCH,
+    COMMIT_FETCH_WAIT,
+    COMMIT_TAKE,
     COMMIT_UNLINK,
     COMMIT_APPLY,
     COMMIT_PLACE,
@@ -66,6 +69,8 @@ module sgn_cal_commit
   min_node_t min_node;
   logic [LOCAL_W-1:0] prev;
   logic [LOCAL_W-1:0] next;
+  head_t slot_head;  // head and booking word of the linked slot
+  book_word_t slot_word;
 
   logic linked;
   logic changed;
@@ -98,9 +103,12 @@ module sgn_cal_commit
     end else begin
       case (state)
         COMMIT_IDLE: if (start) state <= COMMIT_READ;
-        COMMIT_READ: state <= COMMIT_LOOK;
+        COMMIT_READ: state <= COMMIT_READ_WAIT;
+        COMMIT_READ_WAIT: state <= COMMIT_LOOK;
         COMMIT_LOOK: state <= COMMIT_FETCH;
-        COMMIT_FETCH: state <= remove ? COMMIT_UNLINK : COMMIT_APPLY;
+        COMMIT_FETCH: state <= remove ? COMMIT_FETCH_WAIT : COMMIT_APPLY;
+        COMMIT_FETCH_WAIT: state <= COMMIT_TAKE;
+        COMMIT_TAKE: state <= COMMIT_UNLINK;
         COMMIT_UNLINK: state <= COMMIT_APPLY;
         COMMIT_APPLY: state <= place ? COMMIT_PLACE : COMMIT_MISS;
         COMMIT_PLACE: if (place_ready) state <= COMMIT_WAIT;
@@ -133,6 +141,10 @@ module sgn_cal_commit
       min_node <= rsp.min_node;
       prev     <= rsp.max_prev;
       next     <= rsp.max_next;
+    end
+    if (state == COMMIT_TAKE) begin
+      slot_head <= rsp.head;
+      slot_word <= rsp.book[bank_of(node_word)];
     end
   end
 
@@ -174,7 +186,7 @@ module sgn_cal_commit
   logic [BOOK_W-1:0] lane_value;
 
   always_comb begin
-    head = rsp.head;
+    head = slot_head;
     is_head = head.max_valid && (head.max_head == local_index);
     is_tail = head.max_valid && (head.max_tail == local_index);
     if (is_head && is_tail) begin
@@ -185,8 +197,8 @@ module sgn_cal_commit
       head.max_tail = prev;
     end
 
-    lane_value = rsp.book[bank_of(node_word)][lane_of(node.slot)];
-    released = rsp.book[bank_of(node_word)];
+    lane_value = slot_word[lane_of(node.slot)];
+    released = slot_word;
     released[lane_of(node.slot)] = (lane_value > BOOK_W'(node.booked)) ?
         lane_value - BOOK_W'(node.booked) : '0;
   end

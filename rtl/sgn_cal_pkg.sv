@@ -21,7 +21,7 @@ package sgn_cal_pkg;
   // QUEUE
   localparam int unsigned QUEUE_ADDR_W = $clog2(INSERT_QUEUE_DEPTH);
   localparam int unsigned QUEUE_COUNT_W = QUEUE_ADDR_W + 1;
-  localparam int unsigned MISS_DEPTH = 2;
+  localparam int unsigned MISS_DEPTH = 3;
 
   typedef struct packed {
     insert_kind_e kind;

@@ -24,6 +24,7 @@ module sgn_cal_place
     output logic               retire,
     output logic [ PORT_W-1:0] retire_port,
     output logic               miss,
+    output logic               miss_pending,
     output logic [ PORT_W-1:0] miss_port,
     output logic [LOCAL_W-1:0] miss_local,
     output logic               busy
@@ -31,74 +32,177 @@ module sgn_cal_place
 
   localparam int unsigned PAIRS = CANDIDATES * (CANDIDATES - 1) / 2;
 
-  // An operation enters every third cycle. Each stage then reads a RAM only after the previous
-  // operation has written it, and the head of the last slot linked stays in the head cache, so a
-  // run of inserts into one slot reads and writes that head once.
-  logic                                     issue;
-  logic                                     book_read;
+  // An operation enters every third cycle, and never in the cycle in which the one ahead writes
+  // its node and booking word. An operation that enters while the one ahead is in the compare
+  // stage reads those words a cycle before they are written, so it takes them from the write
+  // record instead. The head of the last slot linked stays in the head cache, so a run of inserts
+  // into one slot reads and writes that head once.
+  logic                                           issue;
+  logic                                           book_read;
 
-  logic                                     s1_valid;
-  place_op_t                                s1_op;
-  logic                                     s1_book;  // placement reads the booking words
-  logic                                     s1_over_budget;
-  logic        [   BYTES_W-1:0]             s1_limit;
+  // Request in the bank registers
+  logic                                           read_valid;
+  place_op_t                                      read_op;
+  logic                                           read_book;
+  logic                                           read_over_budget;
+  logic        [    BYTES_W-1:0]                  read_limit;
+  logic        [ BOOK_BANKS-1:0][BANK_ADDR_W-1:0] read_addr;
 
-  logic                                     s2_valid;
-  place_kind_e                              s2_kind;
-  logic        [    PORT_W-1:0]             s2_port;
-  logic        [   LOCAL_W-1:0]             s2_local;
-  logic        [   FRAME_W-1:0]             s2_base;
-  node_t                                    s2_template;
-  logic                                     s2_apply;
-  logic                                     s2_min_update;
-  logic                                     s2_miss;
-  node_t                                    s2_node;
-  logic        [CANDIDATES-1:0]             s2_fit;
-  logic        [CANDIDATES-1:0]             s2_in_window;
-  logic        [     PAIRS-1:0]             s2_not_above;
-  logic        [CANDIDATES-1:0][BOOK_W-1:0] s2_sum;
-  logic        [CANDIDATES-1:0][SLOT_W-1:0] s2_slots;
-  logic        [CANDIDATES-1:0]             s2_hits;
-  book_word_t  [BOOK_BANKS-1:0]             s2_words;
+  // Read data arriving
+  logic                                           take_valid;
+  place_op_t                                      take_op;
+  logic                                           take_book;
+  logic                                           take_over_budget;
+  logic        [    BYTES_W-1:0]                  take_limit;
+  logic        [ BOOK_BANKS-1:0][BANK_ADDR_W-1:0] take_addr;
 
-  logic                                     s3_valid;
-  place_kind_e                              s3_kind;
-  logic        [    PORT_W-1:0]             s3_port;
-  logic        [   LOCAL_W-1:0]             s3_local;
-  logic                                     s3_link;
-  logic                                     s3_hit;
-  logic        [    SLOT_W-1:0]             s3_slot;
+  logic                                           s1_valid;
+  place_op_t                                      s1_op;
+  logic                                           s1_book;  // placement reads the booking words
+  logic                                           s1_over_budget;
+  logic        [    BYTES_W-1:0]                  s1_limit;
+  node_t                                          s1_node;
+  logic                                           s1_min_linked;
+  book_word_t  [ BOOK_BANKS-1:0]                  s1_words;
 
-  logic                                     cache_valid;
-  logic        [    PORT_W-1:0]             cache_port;
-  logic        [    SLOT_W-1:0]             cache_slot;
-  head_t                                    cache_head;
+  logic                                           s2_valid;
+  place_kind_e                                    s2_kind;
+  logic        [     PORT_W-1:0]                  s2_port;
+  logic        [    LOCAL_W-1:0]                  s2_local;
+  logic        [    FRAME_W-1:0]                  s2_base;
+  node_t                                          s2_template;
+  logic                                           s2_apply;
+  logic                                           s2_min_update;
+  logic                                           s2_miss;
+  node_t                                          s2_node;
+  logic        [ CANDIDATES-1:0]                  s2_fit;
+  logic        [ CANDIDATES-1:0]                  s2_in_window;
+  logic        [      PAIRS-1:0]                  s2_not_above;
+  logic        [ CANDIDATES-1:0][     BOOK_W-1:0] s2_sum;
+  logic        [ CANDIDATES-1:0][     SLOT_W-1:0] s2_slots;
+  logic        [ CANDIDATES-1:0]                  s2_hits;
+  book_word_t  [ BOOK_BANKS-1:0]                  s2_words;
 
-  assign op_ready = !s1_valid && !s2_valid;
+  logic                                           s3_valid;
+  logic                                           s3_wait;  // head read data is on its way
+  place_kind_e                                    s3_kind;
+  logic        [     PORT_W-1:0]                  s3_port;
+  logic        [    LOCAL_W-1:0]                  s3_local;
+  logic                                           s3_link;
+  logic                                           s3_hit;
+  logic        [     SLOT_W-1:0]                  s3_slot;
+
+  logic                                           s4_valid;
+  place_kind_e                                    s4_kind;
+  logic        [     PORT_W-1:0]                  s4_port;
+  logic        [    LOCAL_W-1:0]                  s4_local;
+  logic                                           s4_link;
+  logic                                           s4_max_valid;  // head before the link
+  logic        [    LOCAL_W-1:0]                  s4_max_tail;
+  logic                                           s4_min_valid;
+  logic        [    LOCAL_W-1:0]                  s4_min_head;
+
+  logic                                           cache_valid;
+  logic        [     PORT_W-1:0]                  cache_port;
+  logic        [     SLOT_W-1:0]                  cache_slot;
+  head_t                                          cache_head;
+
+  // Writes of the choose stage in the last cycle
+  logic                                           written_node;
+  logic                                           written_min_node;
+  logic        [     PORT_W-1:0]                  written_port;
+  logic        [    LOCAL_W-1:0]                  written_local;
+  node_t                                          written_node_data;
+  logic        [ BOOK_BANKS-1:0]                  written_book;
+  logic        [BANK_ADDR_W-1:0]                  written_book_addr;
+  book_word_t                                     written_book_data;
+
+  logic                                           stages_busy;
+
+  assign op_ready = !read_valid && !take_valid && !s2_valid;
   assign issue = op_valid && op_ready;
-  assign busy = issue || s1_valid || s2_valid || s3_valid || cache_valid;
+  assign stages_busy = issue || read_valid || take_valid || s1_valid || s2_valid || s3_wait
+      || s3_valid || s4_valid;
+  assign busy = stages_busy || cache_valid;
+  assign miss_pending = read_valid || take_valid || s1_valid;
 
   // STAGE 0: READ NODE AND BOOKING WORDS
   logic [WORD_W-1:0] base_word;
   logic [WORD_W-1:0] next_word;
+  logic [BOOK_BANKS-1:0][BANK_ADDR_W-1:0] book_addr;
 
   assign book_read = (op.kind == PLACE_SERVED) || (op.kind == PLACE_COMMIT);
   assign base_word = word_of(slot_of(op.base));
   assign next_word = base_word + 1'b1;
 
+  always_comb begin
+    for (int unsigned bank = 0; bank < BOOK_BANKS; bank++) begin
+      book_addr[bank] = bank_addr_of((bank_of(base_word) == bank[0]) ? base_word : next_word);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s1_valid <= 1'b0;
+      read_valid <= 1'b0;
+      take_valid <= 1'b0;
     end else begin
-      s1_valid <= issue;
+      read_valid <= issue;
+      take_valid <= read_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      s1_op <= op;
-      s1_book <= book_read;
-      {s1_over_budget, s1_limit} <= {1'b0, budget[op.port]} - {1'b0, op.booking};
+      read_op <= op;
+      read_book <= book_read;
+      read_addr <= book_addr;
+      {read_over_budget, read_limit} <= {1'b0, budget[op.port]} - {1'b0, op.booking};
+    end
+    if (read_valid) begin
+      take_op <= read_op;
+      take_book <= read_book;
+      take_addr <= read_addr;
+      take_over_budget <= read_over_budget;
+      take_limit <= read_limit;
+    end
+  end
+
+  // CAPTURE READ DATA
+  logic forward_node;
+  logic forward_min_node;
+  logic [BOOK_BANKS-1:0] forward_book;
+
+  assign forward_node = written_node && (written_port == take_op.port)
+      && (written_local == take_op.local_index);
+  assign forward_min_node = written_min_node && (written_port == take_op.port)
+      && (written_local == take_op.local_index);
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < BOOK_BANKS; bank++) begin
+      forward_book[bank] = written_book[bank] && (written_port == take_op.port)
+          && (written_book_addr == take_addr[bank]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= take_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_valid) begin
+      s1_op <= take_op;
+      s1_book <= take_book;
+      s1_over_budget <= take_over_budget;
+      s1_limit <= take_limit;
+      s1_node <= forward_node ? written_node_data : rsp.node;
+      s1_min_linked <= forward_min_node || rsp.min_node.linked;
+      for (int unsigned bank = 0; bank < BOOK_BANKS; bank++) begin
+        s1_words[bank] <= forward_book[bank] ? written_book_data : rsp.book[bank];
+      end
     end
   end
 
@@ -114,16 +218,23 @@ module sgn_cal_place
   logic min_update;
   logic carry_miss;
   logic late_miss;
+  logic tag_valid;
+  logic [PORT_W-1:0] tag_port;
+  logic [SLOT_W-1:0] tag_slot;
 
-  // The head cache does not change between this stage and the next, so the hit of every
-  // candidate is found here, off the path of the choice.
+  // The head cache takes the slot of the operation ahead at the end of this cycle, so the hit of
+  // every candidate is found against that slot, off the path of the choice.
+  assign tag_valid = (s3_valid && s3_link) || cache_valid;
+  assign tag_port  = (s3_valid && s3_link) ? s3_port : cache_port;
+  assign tag_slot  = (s3_valid && s3_link) ? s3_slot : cache_slot;
+
   always_comb begin
     for (int unsigned cand = 0; cand < CANDIDATES; cand++) begin
       logic [WORD_W-1:0] cand_word;
       cand_slot[cand] = slot_of(s1_op.base) + SLOT_W'(cand);
       cand_word = word_of(cand_slot[cand]);
-      cand_hit[cand] = cache_valid && (cache_port == s1_op.port) && (cache_slot == cand_slot[cand]);
-      value[cand] = rsp.book[bank_of(cand_word)][lane_of(cand_slot[cand])];
+      cand_hit[cand] = tag_valid && (tag_port == s1_op.port) && (tag_slot == cand_slot[cand]);
+      value[cand] = s1_words[bank_of(cand_word)][lane_of(cand_slot[cand])];
       in_window[cand] = cand <= 32'(s1_op.window);
       fit[cand] = in_window[cand] && s1_book && !s1_over_budget
           && (value[cand] <= BOOK_W'(s1_limit));
@@ -146,17 +257,17 @@ module sgn_cal_place
 
   always_comb begin
     case (s1_op.kind)
-      PLACE_SERVED, PLACE_CARRY: apply = rsp.node.state == NODE_DUE;
-      PLACE_SI_MIN: apply = rsp.node.state != NODE_IDLE;
+      PLACE_SERVED, PLACE_CARRY: apply = s1_node.state == NODE_DUE;
+      PLACE_SI_MIN: apply = s1_node.state != NODE_IDLE;
       default: apply = 1'b1;
     endcase
-    min_update = (s1_op.kind == PLACE_SI_MIN) && rsp.min_node.linked;
-    carry_miss = (s1_op.kind == PLACE_CARRY) && apply && !rsp.node.missed &&
-        frame_at_or_before(rsp.node.deadline, s1_op.list_frame);
+    min_update = (s1_op.kind == PLACE_SI_MIN) && s1_min_linked;
+    carry_miss = (s1_op.kind == PLACE_CARRY) && apply && !s1_node.missed &&
+        frame_at_or_before(s1_node.deadline, s1_op.list_frame);
 
     // A service after the deadline, as after a skipped job or a tick jump, still counts its miss
-    late_miss = (s1_op.kind == PLACE_SERVED) && apply && !rsp.node.missed && frame_at_or_before(
-        rsp.node.deadline, s1_op.list_frame) && (rsp.node.deadline != s1_op.list_frame);
+    late_miss = (s1_op.kind == PLACE_SERVED) && apply && !s1_node.missed && frame_at_or_before(
+        s1_node.deadline, s1_op.list_frame) && (s1_node.deadline != s1_op.list_frame);
   end
 
   always_ff @(posedge clk) begin
@@ -177,14 +288,14 @@ module sgn_cal_place
       s2_apply      <= apply;
       s2_min_update <= min_update;
       s2_miss       <= carry_miss || late_miss;
-      s2_node       <= rsp.node;
+      s2_node       <= s1_node;
       s2_fit        <= fit;
       s2_in_window  <= in_window;
       s2_not_above  <= not_above;
       s2_sum        <= sum;
       s2_slots      <= cand_slot;
       s2_hits       <= cand_hit;
-      s2_words      <= rsp.book;
+      s2_words      <= s1_words;
     end
   end
 
@@ -197,6 +308,9 @@ module sgn_cal_place
   node_t node_new;
   logic link;
   logic hit;
+  logic node_write;
+  logic min_node_write;
+  logic book_write;
 
   // First candidate that fits the budget, else the least booked, the first one on ties.
   always_comb begin
@@ -249,16 +363,47 @@ module sgn_cal_place
 
   assign link = s2_valid && s2_apply && !s2_min_update;
   assign hit = s2_hits[pick];
+  assign node_write = s2_valid && s2_apply && (s2_kind != PLACE_SI_MIN);
+  assign min_node_write = s2_valid && s2_apply && (s2_kind == PLACE_SI_MIN);
+  assign book_write = s2_valid && s2_apply
+      && ((s2_kind == PLACE_SERVED) || (s2_kind == PLACE_COMMIT));
 
   assign miss = s2_valid && s2_miss;
   assign miss_port = s2_port;
   assign miss_local = s2_local;
 
+  // WRITE RECORD
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written_node     <= 1'b0;
+      written_min_node <= 1'b0;
+      written_book     <= '0;
+    end else begin
+      written_node     <= node_write;
+      written_min_node <= min_node_write;
+      for (int unsigned bank = 0; bank < BOOK_BANKS; bank++) begin
+        written_book[bank] <= book_write && (bank_of(chosen_word) == bank[0]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid) begin
+      written_port      <= s2_port;
+      written_local     <= s2_local;
+      written_node_data <= node_new;
+      written_book_addr <= bank_addr_of(chosen_word);
+      written_book_data <= booked_word;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s3_valid <= 1'b0;
+      s3_wait  <= 1'b0;
     end else begin
-      s3_valid <= s2_valid;
+      s3_wait  <= s2_valid;
+      s3_valid <= s3_wait;
     end
   end
 
@@ -273,7 +418,7 @@ module sgn_cal_place
     end
   end
 
-  // STAGE 3: LINK
+  // STAGE 3: NEW HEAD
   head_t old_head;
   head_t new_head;
 
@@ -291,13 +436,35 @@ module sgn_cal_place
     end
   end
 
-  assign retire = s3_valid && (s3_kind != PLACE_COMMIT);
-  assign retire_port = s3_port;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s4_valid <= 1'b0;
+    end else begin
+      s4_valid <= s3_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_valid) begin
+      s4_kind      <= s3_kind;
+      s4_port      <= s3_port;
+      s4_local     <= s3_local;
+      s4_link      <= s3_link;
+      s4_max_valid <= old_head.max_valid;
+      s4_max_tail  <= old_head.max_tail;
+      s4_min_valid <= old_head.min_valid;
+      s4_min_head  <= old_head.min_head;
+    end
+  end
+
+  // STAGE 4: LINK
+  assign retire = s4_valid && (s4_kind != PLACE_COMMIT);
+  assign retire_port = s4_port;
 
   // HEAD CACHE
   logic flush;
 
-  assign flush = cache_valid && !issue && !s1_valid && !s2_valid && !s3_valid;
+  assign flush = cache_valid && !stages_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -331,21 +498,21 @@ module sgn_cal_place
     for (int unsigned bank = 0; bank < BOOK_BANKS; bank++) begin
       req.book[bank].enable = issue && book_read;
       req.book[bank].port   = op.port;
-      req.book[bank].addr   = bank_addr_of((bank_of(base_word) == bank[0]) ? base_word : next_word);
+      req.book[bank].addr   = book_addr[bank];
     end
 
     // Stage 2 writes
-    if (s2_valid && s2_apply && (s2_kind != PLACE_SI_MIN)) begin
+    if (node_write) begin
       req.node.enable = 1'b1;
       req.node.write  = 1'b1;
       req.node.data   = node_new;
     end
-    if (s2_valid && s2_apply && (s2_kind == PLACE_SI_MIN)) begin
+    if (min_node_write) begin
       req.min_node.enable = 1'b1;
       req.min_node.write  = 1'b1;
       req.min_node.data   = '{linked: 1'b1, live: 1'b1, target: s2_base};
     end
-    if (s2_valid && s2_apply && ((s2_kind == PLACE_SERVED) || (s2_kind == PLACE_COMMIT))) begin
+    if (book_write) begin
       req.book[bank_of(chosen_word)].enable = 1'b1;
       req.book[bank_of(chosen_word)].write  = 1'b1;
       req.book[bank_of(chosen_word)].port   = s2_port;
@@ -362,21 +529,21 @@ module sgn_cal_place
     req.head.write_slot = cache_slot;
     req.head.write_data = cache_head;
 
-    // Stage 3 link writes
-    req.max_prev.port = s3_port;
-    req.max_prev.addr = s3_local;
-    req.max_prev.data = old_head.max_tail;
-    req.max_prev.enable = s3_valid && s3_link && (s3_kind != PLACE_SI_MIN) && old_head.max_valid;
+    // Stage 4 link writes
+    req.max_prev.port = s4_port;
+    req.max_prev.addr = s4_local;
+    req.max_prev.data = s4_max_tail;
+    req.max_prev.enable = s4_valid && s4_link && (s4_kind != PLACE_SI_MIN) && s4_max_valid;
     req.max_prev.write = 1'b1;
-    req.max_next.port = s3_port;
-    req.max_next.addr = old_head.max_tail;
-    req.max_next.data = s3_local;
-    req.max_next.enable = s3_valid && s3_link && (s3_kind != PLACE_SI_MIN) && old_head.max_valid;
+    req.max_next.port = s4_port;
+    req.max_next.addr = s4_max_tail;
+    req.max_next.data = s4_local;
+    req.max_next.enable = s4_valid && s4_link && (s4_kind != PLACE_SI_MIN) && s4_max_valid;
     req.max_next.write = 1'b1;
-    req.min_next.write = s3_valid && s3_link && (s3_kind == PLACE_SI_MIN);
-    req.min_next.write_port = s3_port;
-    req.min_next.write_addr = s3_local;
-    req.min_next.write_data = '{valid: old_head.min_valid, index: old_head.min_head};
+    req.min_next.write = s4_valid && s4_link && (s4_kind == PLACE_SI_MIN);
+    req.min_next.write_port = s4_port;
+    req.min_next.write_addr = s4_local;
+    req.min_next.write_data = '{valid: s4_min_valid, index: s4_min_head};
   end
 
 endmodule

@@ -28,9 +28,10 @@ module sgn_cal_walk
     output logic [PORT_W-1:0] port
 );
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     WALK_IDLE,
     WALK_HEAD,
+    WALK_FETCH,
     WALK_CLEAR,
     WALK_CHASE
   } walk_state_e;
@@ -42,22 +43,41 @@ module sgn_cal_walk
   logic [CATCHUP_W-1:0] remaining;
 
   // The two lists are walked side by side: the SImax list reads in even cycles of the chase and
-  // the SImin list in odd ones, so each list makes one dependent read every two cycles and the
-  // bitmap port takes at most one bit per cycle.
+  // the SImin list in odd ones. Read data comes back two cycles after the request, so each list
+  // requests its next node in the cycle its answer arrives, from the link just read, and makes
+  // one dependent read every two cycles. The clear cycle of the slot is the first even cycle, or
+  // the first odd one when the slot has no SImax list.
   logic phase;
   logic max_active;
   logic max_wait;
+  logic max_last;
   logic [LOCAL_W-1:0] max_node;
   logic [LOCAL_W-1:0] max_tail;
+  logic max_write;
+  logic [LOCAL_W-1:0] max_write_node;
+  node_t max_write_data;
   logic min_active;
   logic min_wait;
   logic [LOCAL_W-1:0] min_node;
+  logic min_check;
+  logic [LOCAL_W-1:0] min_check_node;
+  logic min_check_live;
+  logic [FRAME_W-1:0] min_check_target;
+  logic relink_wait;
   logic relink;
   logic [LOCAL_W-1:0] relink_node;
   logic [SLOT_W-1:0] relink_slot;
+  logic last_relink_valid;
+  logic [SLOT_W-1:0] last_relink_slot;
+  head_t last_relink_head;
+  head_t relink_old_head;
+  head_t relink_new_head;
 
   logic chase_end;
+  logic finishing;  // last slot ended, its last bitmap operation is still registered
   logic slot_end;
+  logic max_start;
+  logic min_start;
   logic max_issue;
   logic min_issue;
   logic max_answer;
@@ -68,67 +88,84 @@ module sgn_cal_walk
 
   assign slot = slot_of(frame);
 
-  assign max_issue = (state == WALK_CHASE) && !phase && max_active && !max_wait;
-  assign min_issue = (state == WALK_CHASE) && phase && min_active && !min_wait;
-  assign max_answer = (state == WALK_CHASE) && phase && max_wait;
-  assign min_answer = (state == WALK_CHASE) && !phase && min_wait;
+  // First reads of a slot, taken from the head as it arrives in the clear cycle
+  assign max_start = (state == WALK_CLEAR) && rsp.head.max_valid;
+  assign min_start = (state == WALK_CLEAR) && rsp.head.min_valid && !rsp.head.max_valid;
+
+  assign max_answer = (state == WALK_CHASE) && !phase && max_wait;
+  assign min_answer = (state == WALK_CHASE) && phase && min_wait;
+  assign max_last = max_node == max_tail;
+  assign max_issue = max_start || (max_answer && !max_last)
+      || ((state == WALK_CHASE) && !phase && max_active && !max_wait);
+  assign min_issue = min_start || (min_answer && rsp.min_next.valid)
+      || ((state == WALK_CHASE) && phase && min_active && !min_wait);
 
   // A live SImin event whose target lies past the request is linked again at its target, which
   // is never a slot of this request. Otherwise it fires.
-  assign min_later = !frame_at_or_before(rsp.min_node.target, last_frame);
-  assign min_move = min_answer && rsp.min_node.live && min_later;
-  assign min_fire = min_answer && rsp.min_node.live && !min_move;
+  assign min_later = !frame_at_or_before(min_check_target, last_frame);
+  assign min_move = min_check && min_check_live && min_later;
+  assign min_fire = min_check && min_check_live && !min_move;
 
-  assign chase_end = !max_active && !max_wait && !min_active && !min_wait && !relink;
+  assign chase_end = !max_active && !max_wait && !min_active && !min_wait && !min_move
+      && !relink_wait;
   assign slot_end = ((state == WALK_CLEAR) && !rsp.head.max_valid && !rsp.head.min_valid)
       || ((state == WALK_CHASE) && chase_end);
 
   // CONTROL
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state      <= WALK_IDLE;
-      done       <= 1'b0;
-      phase      <= 1'b0;
-      max_active <= 1'b0;
-      max_wait   <= 1'b0;
-      min_active <= 1'b0;
-      min_wait   <= 1'b0;
-      relink     <= 1'b0;
+      state       <= WALK_IDLE;
+      done        <= 1'b0;
+      finishing   <= 1'b0;
+      phase       <= 1'b0;
+      max_active  <= 1'b0;
+      max_wait    <= 1'b0;
+      max_write   <= 1'b0;
+      min_active  <= 1'b0;
+      min_wait    <= 1'b0;
+      min_check   <= 1'b0;
+      relink_wait <= 1'b0;
+      relink      <= 1'b0;
     end else begin
-      done <= 1'b0;
+      finishing   <= 1'b0;
+      done        <= finishing;
+      max_write   <= max_answer;
+      min_check   <= min_answer;
+      relink_wait <= min_move;
+      relink      <= relink_wait;
       case (state)
         WALK_IDLE: begin
           if (start) state <= WALK_HEAD;
         end
         WALK_HEAD: begin
+          state <= WALK_FETCH;
+        end
+        WALK_FETCH: begin
           state <= WALK_CLEAR;
         end
         WALK_CLEAR: begin
-          phase      <= 1'b0;
+          phase      <= rsp.head.max_valid;
           max_active <= rsp.head.max_valid;
+          max_wait   <= max_start;
           min_active <= rsp.head.min_valid;
+          min_wait   <= min_start;
           state      <= WALK_CHASE;
         end
         default: begin
           phase <= !phase;
           if (max_issue) max_wait <= 1'b1;
-          if (max_answer) begin
-            max_wait <= 1'b0;
-            if (max_node == max_tail) max_active <= 1'b0;
-          end
+          else if (max_answer) max_wait <= 1'b0;
+          if (max_answer && max_last) max_active <= 1'b0;
           if (min_issue) min_wait <= 1'b1;
-          if (min_answer) begin
-            min_wait <= 1'b0;
-            if (!rsp.min_next.valid) min_active <= 1'b0;
-          end
-          relink <= min_move;
+          else if (min_answer) min_wait <= 1'b0;
+          if (min_answer && !rsp.min_next.valid) min_active <= 1'b0;
         end
       endcase
 
       if (slot_end) begin
         if (remaining == CATCHUP_W'(1)) begin
-          state <= WALK_IDLE;
-          done  <= 1'b1;
+          state     <= WALK_IDLE;
+          finishing <= 1'b1;
         end else begin
           state <= WALK_HEAD;
         end
@@ -152,24 +189,63 @@ module sgn_cal_walk
       max_tail <= rsp.head.max_tail;
       min_node <= rsp.head.min_head;
     end
-    if (max_answer && (max_node != max_tail)) max_node <= rsp.max_next;
+    if (max_answer && !max_last) max_node <= rsp.max_next;
     if (min_answer && rsp.min_next.valid) min_node <= rsp.min_next.index;
+    if (max_answer) begin
+      max_write_node <= max_node;
+      max_write_data <= rsp.node;
+      max_write_data.state <= NODE_DUE;
+    end
+    if (min_answer) begin
+      min_check_node   <= min_node;
+      min_check_live   <= rsp.min_node.live;
+      min_check_target <= rsp.min_node.target;
+    end
     if (min_move) begin
-      relink_node <= min_node;
-      relink_slot <= slot_of(rsp.min_node.target);
+      relink_node <= min_check_node;
+      relink_slot <= slot_of(min_check_target);
+    end
+  end
+
+  // RELINK
+  // A relink reads its head in the cycle the relink ahead writes one, so the last head written
+  // is used when the slot is the same. Only relinks write these slots during a walk.
+  assign relink_old_head = (last_relink_valid && (last_relink_slot == relink_slot)) ?
+      last_relink_head : rsp.head;
+
+  always_comb begin
+    relink_new_head = relink_old_head;
+    relink_new_head.min_valid = 1'b1;
+    relink_new_head.min_head = relink_node;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_relink_valid <= 1'b0;
+    end else if (start && (state == WALK_IDLE)) begin
+      last_relink_valid <= 1'b0;
+    end else if (relink) begin
+      last_relink_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (relink) begin
+      last_relink_slot <= relink_slot;
+      last_relink_head <= relink_new_head;
     end
   end
 
   // BITMAPS
   always_comb begin
     bits_valid = 1'b0;
-    bits_local = max_node;
-    bits_maps  = due_map(rsp.node.carry, rsp.node.fixed_like);
-    if (max_answer) begin
+    bits_local = max_write_node;
+    bits_maps  = due_map(max_write_data.carry, max_write_data.fixed_like);
+    if (max_write) begin
       bits_valid = 1'b1;
     end else if (min_fire) begin
       bits_valid = 1'b1;
-      bits_local = min_node;
+      bits_local = min_check_node;
       bits_maps  = eligible_map();
     end
   end
@@ -200,40 +276,41 @@ module sgn_cal_walk
     // SImax list
     req.max_next.enable = max_issue;
     req.max_next.port = port;
-    req.max_next.addr = max_node;
-    req.node.enable = max_issue || max_answer;
-    req.node.write = max_answer;
+    req.max_next.addr = max_start ? rsp.head.max_head : (max_answer ? rsp.max_next : max_node);
+    req.node.enable = max_issue || max_write;
+    req.node.write = max_write;
     req.node.port = port;
-    req.node.addr = max_node;
-    req.node.data = rsp.node;
-    req.node.data.state = NODE_DUE;
+    req.node.addr = max_write ? max_write_node : req.max_next.addr;
+    req.node.data = max_write_data;
 
     // SImin list
     req.min_next.read = min_issue;
     req.min_next.read_port = port;
-    req.min_next.read_addr = min_node;
-    req.min_node.enable = min_issue || (min_answer && !min_move);
-    req.min_node.write = min_answer;
+    req.min_next.read_addr = min_start ? rsp.head.min_head
+        : (min_answer ? rsp.min_next.index : min_node);
+    req.min_node.enable = min_issue || (min_check && !min_move);
+    req.min_node.write = min_check;
     req.min_node.port = port;
-    req.min_node.addr = min_node;
-    req.min_node.data = '{linked: 1'b0, live: 1'b0, target: rsp.min_node.target};
+    req.min_node.addr = min_check ? min_check_node : req.min_next.read_addr;
+    req.min_node.data = '{linked: 1'b0, live: 1'b0, target: min_check_target};
 
-    // Relink at the target slot: read its head now, write it and the link a cycle later
+    // Relink at the target slot: read its head now, write it and the link two cycles later
     if (min_move) begin
       req.head.read = 1'b1;
-      req.head.read_slot = slot_of(rsp.min_node.target);
+      req.head.read_slot = slot_of(min_check_target);
     end
     if (relink) begin
       req.head.write = 1'b1;
       req.head.write_slot = relink_slot;
-      req.head.write_data = rsp.head;
-      req.head.write_data.min_valid = 1'b1;
-      req.head.write_data.min_head = relink_node;
+      req.head.write_data = relink_new_head;
     end
     req.min_next.write = relink;
     req.min_next.write_port = port;
     req.min_next.write_addr = relink_node;
-    req.min_next.write_data = '{valid: rsp.head.min_valid, index: rsp.head.min_head};
+    req.min_next.write_data = '{
+        valid: relink_old_head.min_valid,
+        index: relink_old_head.min_head
+    };
   end
 
 endmodule

@@ -55,7 +55,10 @@ module sgn_cal_chk
     input ram_req_t                     req
 );
 
-  localparam int unsigned WALK_LIMIT = 4 * WHEEL_SLOTS + 4 * ALLOCS_PER_PORT + 16;
+  // A slot costs three cycles to read and clear its head. Behind it an SImax event costs three
+  // and an SImin event five, the last two for a relink, because read data returns two cycles
+  // after the request.
+  localparam int unsigned WALK_LIMIT = 3 * WHEEL_SLOTS + 8 * ALLOCS_PER_PORT + 16;
   localparam int unsigned COMMIT_LIMIT = 32;
   localparam int unsigned WAIT_W = $clog2(WALK_LIMIT + 2);
 
@@ -151,6 +154,9 @@ module sgn_cal_chk
 
   walk_port_drained :
   assert property (@(posedge clk) disable iff (!rst_n) walk_accept |-> !inserts_pending[walk_port]);
+
+  bits_before_walk_done :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_done |-> !bits_valid);
 
   walk_progress :
   assert property (@(posedge clk) disable iff (!rst_n) walk_cycles < WAIT_W'(WALK_LIMIT));
