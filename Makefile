@@ -53,8 +53,15 @@ elab:
 	BUILD=$(BUILD) $(YOSYS) -q -l $(BUILD)/elab.log -c syn/elab.tcl
 
 # MUTANTS
+# The equivalence proofs of waived rows run beside the simulated rows.
 mutants:
-	scripts/mutants.sh run $(BUILD) $(MUTANT_JOBS)
+	@mkdir -p $(BUILD)
+	scripts/mutants.sh equiv $(BUILD) > $(BUILD)/mutants_equiv.log 2>&1 & \
+	  equiv=$$!; \
+	  scripts/mutants.sh run $(BUILD) $(MUTANT_JOBS); run=$$?; \
+	  wait $$equiv; proof=$$?; \
+	  cat $(BUILD)/mutants_equiv.log; \
+	  test $$run -eq 0 -a $$proof -eq 0
 
 clean:
 	rm -rf $(BUILD)

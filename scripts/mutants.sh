@@ -117,8 +117,60 @@ run() {
   [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$waived" -le 2 ]
 }
 
+# Rows waived as equivalent are proved so with eqy on the module that holds the line. The module
+# goes into one partition, which proves far faster than one partition per net.
+equiv() {
+  local build=$1
+  local root=$build/mutants_equiv
+  mkdir -p "$root"
+  local proved=0 failed=0
+  while IFS=$'\t' read -r id unit file line kind old new test waiver; do
+    [[ "$id" == \#* || -z "$id" ]] && continue
+    [[ "${waiver:-}" == equivalent* ]] || continue
+    local dir=$root/$id module
+    module=$(basename "$file" .sv)
+    rm -rf "$dir"
+    mkdir -p "$dir"
+    MUTANT_NEW=$new awk -v n="$line" 'NR == n { print ENVIRON["MUTANT_NEW"]; next } { print }' "$file" > "$dir/$module.sv"
+    local gold gate
+    gold=$(sed "s|^|$PWD/|" rtl/sgn.f | tr '\n' ' ')
+    gate=$(sed "s|^|$PWD/|; s|^$PWD/$file\$|$PWD/$dir/$module.sv|" rtl/sgn.f | tr '\n' ' ')
+    cat > "$dir/proof.eqy" <<END
+[gold]
+read_verilog -lib $PWD/syn/asap7_bb.v
+read_slang --allow-toplevel-iface-ports --top $module $gold
+prep -top $module
+memory_map
+opt_clean
+
+[gate]
+read_verilog -lib $PWD/syn/asap7_bb.v
+read_slang --allow-toplevel-iface-ports --top $module $gate
+prep -top $module
+memory_map
+opt_clean
+
+[collect *]
+group *
+
+[strategy sat]
+use sat
+END
+    if (cd "$dir" && timeout 1800 eqy -j "$(nproc)" -f proof.eqy > eqy.log 2>&1) && grep -q "Successfully proved designs equivalent" "$dir/proof/logfile.txt" 2>/dev/null; then
+      echo "$id $unit: equivalent, proved by eqy"
+      proved=$((proved + 1))
+    else
+      echo "$id $unit: NOT PROVED equivalent (see $dir/eqy.log)"
+      failed=$((failed + 1))
+    fi
+  done < "$table"
+  echo "equivalence: $proved proved, $failed not proved"
+  [ "$failed" -eq 0 ]
+}
+
 case "${1:-}" in
   draw) draw "$2" "$3" "$4" "$5" ;;
   run) run "${2:-build}" "${3:-2}" ;;
-  *) echo "usage: $0 draw UNIT COUNT control|data TEST | run [BUILD] [JOBS]"; exit 2 ;;
+  equiv) equiv "${2:-build}" ;;
+  *) echo "usage: $0 draw UNIT COUNT control|data TEST | run [BUILD] [JOBS] | equiv [BUILD]"; exit 2 ;;
 esac
