@@ -74,7 +74,13 @@ class sgn_env;
   task reset_dut(int unsigned cycles = 8);
     ctrl.rst_n <= 1'b0;
     foreach (framer[p]) framer[p].reset();
-    repeat (cycles) @(ctrl.cb);
+    @(ctrl.cb);
+
+    // The first edge in reset still samples the beat offered before it, so the framers forget the cut list
+    // again once that edge has been stepped.
+    #1;
+    foreach (framer[p]) framer[p].reset();
+    repeat (cycles - 1) @(ctrl.cb);
     model.reset();
     scoreboard.reset();
     enabled = '0;

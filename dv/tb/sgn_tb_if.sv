@@ -12,9 +12,10 @@ interface sgn_ctrl_if (
   logic irq;
   longint unsigned cycle;  // rising edges since time zero
 
+  // Inputs only: rst_n is driven with nonblocking assignments, because Verilator 5.052 loses clocking block
+  // drives that are rewritten between two edges or mixed with plain drives of the same signal.
   clocking cb @(posedge clk);
-    default input #1step output #200;
-    output rst_n;
+    default input #1step;
     input irq, cycle;
   endclocking
 endinterface
@@ -45,9 +46,9 @@ interface sgn_axil_if (
   logic [           1:0] rresp;
   longint unsigned       cycle;
 
+  // Inputs only, for the same reason: the manager channels are driven with nonblocking assignments.
   clocking cb @(posedge clk);
-    default input #1step output #200;
-    output awvalid, awaddr, awprot, wvalid, wdata, wstrb, bready, arvalid, araddr, arprot, rready;
+    default input #1step;
     input awready, wready, bvalid, bresp, arready, rvalid, rdata, rresp, cycle;
   endclocking
 endinterface

@@ -16,6 +16,14 @@ typedef struct {
   bit [FRAME_W-1:0] deadline;
 } cal_node_t;
 
+// COUNTED MISS
+typedef struct {
+  int unsigned local_index;
+  bit [FRAME_W-1:0] frame;
+  bit [FRAME_W-1:0] activation_frame;
+  context_t ctx;
+} miss_event_t;
+
 // PORT EVENTS
 typedef enum {
   EVENT_TICK,
@@ -166,6 +174,7 @@ class sgn_ref_model;
   stage_entry_t shadow[NUM_PORTS][$];
   bit [FRAME_W-1:0] last_target[NUM_PORTS];
   sgn_port_event events[NUM_PORTS][$];
+  bit merge_next[NUM_PORTS];  // set by a test whose next tick finds the last commit still waiting
   longint unsigned cutoff_cycles[NUM_PORTS][$];
 
   // ENGINE STATE
@@ -181,6 +190,7 @@ class sgn_ref_model;
 
   // RESULTS
   int unsigned err_count[NUM_PORTS][NUM_ERRS];
+  miss_event_t miss_log[NUM_PORTS][$];
   bit [FRAME_W-1:0] skipped[NUM_PORTS][$];
   int unsigned lists_expected[NUM_PORTS];
   int unsigned carries[NUM_PORTS];
@@ -201,6 +211,8 @@ class sgn_ref_model;
       shadow[p].delete();
       last_target[p] = '0;
       events[p].delete();
+      merge_next[p] = 0;
+      miss_log[p].delete();
       cutoff_cycles[p].delete();
       skipped[p].delete();
       lists_expected[p] = 0;
@@ -265,6 +277,7 @@ class sgn_ref_model;
   // TICKS
   function bit tick(int unsigned port, bit [FRAME_W-1:0] frame, longint unsigned cycle);
     sgn_port_event event_item;
+    sgn_port_event pending;
     bit [FRAME_W-1:0] next_list;
     int unsigned distance;
     if (!port_enabled[port]) return 0;
@@ -286,6 +299,26 @@ class sgn_ref_model;
     // Commit batch of this tick
     while (shadow[port].size() > 0 && frame_at_or_before(shadow[port][0].target, next_list))
       event_item.commits.push_back(shadow[port].pop_front());
+
+    // A list not sealed by the next tick is late
+    pending = null;
+    for (int i = events[port].size() - 1; i >= 0; i--) begin
+      if (events[port][i].kind == EVENT_TICK) begin
+        pending = events[port][i];
+        break;
+      end
+    end
+    if (pending != null && pending.deadline_cycle > cycle) pending.deadline_cycle = cycle;
+
+    // A commit that has not started merges into this tick's commit and walk
+    if (merge_next[port] && pending != null) begin
+      event_item.walk_count += pending.walk_count;
+      if (event_item.walk_count > WHEEL_SLOTS) event_item.walk_count = WHEEL_SLOTS;
+      for (int i = pending.commits.size() - 1; i >= 0; i--) event_item.commits.push_front(pending.commits[i]);
+      pending.commits.delete();
+      pending.walk_count = 0;
+    end
+    merge_next[port] = 0;
 
     ticked[port] = 1;
     last_tick_frame[port] = frame;
@@ -334,10 +367,13 @@ class sgn_ref_model;
     link(port, local_index, chosen, amount);
   endfunction
 
-  function void count_miss(int unsigned port, int unsigned local_index);
+  function void count_miss(int unsigned port, int unsigned local_index, bit [FRAME_W-1:0] frame);
     if (misses[port][local_index] < (1 << MISS_W) - 1) misses[port][local_index]++;
     err_count[port][ERR_MISS]++;
     node[port][local_index].missed = 1;
+    miss_log[port].push_back('{local_index: local_index, frame: frame,
+                              activation_frame: request[port][local_index].activation_frame,
+                              ctx: ctx[port][local_index]});
   endfunction
 
   function void clear_maps(int unsigned port, int unsigned local_index);
@@ -394,7 +430,7 @@ class sgn_ref_model;
         link(port, local_index, slot_of(moved), booking_amount(value, cfg[port]));
         node[port][local_index].deadline = node[port][local_index].prev_service + value.si_max;
         if (frame_before(node[port][local_index].deadline, frame) && !node[port][local_index].missed)
-          count_miss(port, local_index);
+          count_miss(port, local_index, frame);
       end
       NODE_DUE: node[port][local_index].deadline = node[port][local_index].prev_service + value.si_max;
       default: ;
@@ -438,7 +474,7 @@ class sgn_ref_model;
     if (ledger.request(local_index, value.onu_id, value.profile, fixed_request_bytes(value, cfg[port]),
                        value.reporting, 1, bytes)) begin
       if (frame_before(node[port][local_index].deadline, frame) && !node[port][local_index].missed)
-        count_miss(port, local_index);
+        count_miss(port, local_index, frame);
       node[port][local_index].prev_service = frame;
       node[port][local_index].deadline = frame + value.si_max;
       node[port][local_index].missed = 0;
@@ -449,7 +485,7 @@ class sgn_ref_model;
       node[port][local_index].carry = 1;
       link(port, local_index, slot_of(frame + 1'b1), 0);
       if (frame_at_or_before(node[port][local_index].deadline, frame) && !node[port][local_index].missed)
-        count_miss(port, local_index);
+        count_miss(port, local_index, frame);
     end
   endfunction
 

@@ -868,3 +868,416 @@ class sgn_test_overrun extends sgn_fixed_test;
              regime_from, regime_last);
   endtask
 endclass
+
+// FIXED_GUARANTEE
+// Admission uses the specification's rule for fixed-like load: the booking amount k over OFFSET, summed over
+// the port's Alloc-IDs, stays at or below 90% of CAPACITY, and every k fits GTD_BUDGET. Here k is taken with
+// the Alloc-ID's own profile overhead and report field, as the calendar books it.
+class sgn_test_fixed_guarantee extends sgn_fixed_test;
+  int unsigned frames = 2_000;
+  int unsigned port;
+  port_cfg_t cfg;
+  sgn_provisioner plan;
+  sgn_alloc_spec live[$];
+  sgn_alloc_spec parked[$];
+  real load;
+  real load_peak;
+  real load_limit;
+  int unsigned churn_count[string];
+  bit churning;
+
+  function new(sgn_env env);
+    super.new("fixed_guarantee", env);
+    period = 3_200;
+    cycle_limit = 8_000_000;
+  endfunction
+
+  function real cost_of(context_t ctx);
+    return real'(booking_amount(ctx, cfg)) / real'(ctx.offset);
+  endfunction
+
+  function int delta_in_order(int wanted);
+    int pending;
+    if (env.model.shadow[port].size() == 0) return wanted;
+    pending = int'(FRAME_W'(env.model.last_target[port] - env.model.list_frame[port]));
+    return (pending > wanted) ? pending : wanted;
+  endfunction
+
+  function void add_load(real amount);
+    load += amount;
+    if (load > load_peak) load_peak = load;
+  endfunction
+
+  // Fresh timing, ABmin, profile and sometimes ONU, drawn until the port stays within its limit. A modify
+  // keeps the SImax floor, because a shorter SImax can put the deadline behind the list frame, which the
+  // specification counts as a miss. Returns 0 and keeps the old context when no draw fits.
+  function bit redraw(sgn_alloc_spec spec, bit keep_si_max_floor);
+    context_t old;
+    real old_cost;
+    old = spec.ctx;
+    old_cost = cost_of(old);
+    repeat (8) begin
+      int unsigned si_max;
+      si_max = plan.pick_si_max();
+      if (keep_si_max_floor && si_max < old.si_max) si_max = $urandom_range(WHEEL_SLOTS, old.si_max);
+      plan.fill_timing(spec, si_max);
+      spec.ctx.ab_min = BYTES_W'($urandom_range(plan.max_ab_min, 1));
+      if ($urandom_range(3) == 0) spec.ctx.profile = PROFILE_W'($urandom_range(NUM_PROFILES - 1));
+      if ($urandom_range(4) == 0) spec.ctx.onu_id = ONU_W'(plan.onus[$urandom_range(plan.onus.size() - 1)].onu_id);
+      if (load - old_cost + cost_of(spec.ctx) <= load_limit) begin
+        add_load(cost_of(spec.ctx) - old_cost);
+        return 1;
+      end
+    end
+    spec.ctx = old;
+    return 0;
+  endfunction
+
+  task churn_once();
+    int unsigned draw;
+    int unsigned index;
+    sgn_alloc_spec spec;
+    draw = $urandom_range(99);
+    if (draw < 15 && live.size() > 8) begin
+      index = $urandom_range(live.size() - 1);
+      spec = live[index];
+      live.delete(index);
+      parked.push_back(spec);
+      load -= cost_of(spec.ctx);
+      env.deactivate(spec.alloc_id(), delta_in_order($urandom_range(2, 1)));
+      churn_count["deactivate"]++;
+    end else if (draw < 30 && parked.size() > 0) begin
+      index = $urandom_range(parked.size() - 1);
+      spec = parked[index];
+
+      // Counted as live while redrawn, so the redraw replaces its old cost
+      load += cost_of(spec.ctx);
+      if (redraw(spec, 0)) begin
+        parked.delete(index);
+        live.push_back(spec);
+        env.activate(spec, delta_in_order($urandom_range(2, 1)));
+        churn_count["reactivate"]++;
+      end else begin
+        load -= cost_of(spec.ctx);
+      end
+    end else if (draw < 40) begin
+      // Activation of an active Alloc-ID starts a new instance, so its SImax may shrink
+      spec = live[$urandom_range(live.size() - 1)];
+      if (redraw(spec, 0)) begin
+        env.activate(spec, delta_in_order($urandom_range(2, 1)));
+        churn_count["reactivate in place"]++;
+      end
+    end else if (draw < 80) begin
+      spec = live[$urandom_range(live.size() - 1)];
+      if (redraw(spec, 1)) begin
+        env.modify(spec, delta_in_order($urandom_range(2, 1)));
+        churn_count["modify"]++;
+      end
+    end
+  endtask
+
+  task churn();
+    while (churning) begin
+      wait_after_tick(port, env.tick_guard_after + $urandom_range(period - env.tick_guard_after - 400));
+      if (churning) churn_once();
+    end
+  endtask
+
+  function void report_misses();
+    int unsigned first_service;
+    first_service = 0;
+    foreach (env.model.miss_log[port][i]) begin
+      miss_event_t miss;
+      miss = env.model.miss_log[port][i];
+      if (miss.frame == miss.activation_frame) first_service++;
+      if (i < 8)
+        fail($sformatf("port %0d frame %0d alloc 0x%03h: SImax miss, activated at %0d, SImax %0d offset %0d range %0d booking %0d",
+                       port, miss.frame, alloc_id_of(PORT_W'(port), LOCAL_W'(miss.local_index)), miss.activation_frame,
+                       miss.ctx.si_max, miss.ctx.offset, miss.ctx.range, booking_amount(miss.ctx, cfg)));
+    end
+    $display("INFO: %0d of %0d misses on the first service in the activation frame", first_service,
+             env.model.miss_log[port].size());
+  endfunction
+
+  virtual task run();
+    sgn_alloc_spec specs[NUM_PORTS][$];
+    bit [FRAME_W-1:0] first[NUM_PORTS];
+    bit [AXI_DATA_W-1:0] job_cycles;
+    int unsigned ticks_at_start;
+    longint unsigned started_at;
+    int unsigned misses;
+
+    env.start();
+    port = $urandom_range(NUM_PORTS - 1);
+    cfg = random_cfg(1_300, 3_000);
+    cfg.capacity = BYTES_W'($urandom_range(MAX_CAPACITY, 60_000));
+    cfg.gtd_budget = BYTES_W'(cfg.capacity * 9 / 10);
+    env.write_port_cfg(port, cfg, 1);
+    load_limit = 0.9 * real'(cfg.capacity);
+
+    // Short SImax and high rates, so the limit rather than the Alloc-ID count stops admission
+    plan = new(port, cfg);
+    plan.admission = ADMIT_AVERAGE;
+    plan.load_limit = load_limit;
+    plan.max_allocs = 480;
+    plan.max_ab_min = 6_000;
+    plan.max_rate = 1_500.0;
+    plan.si_weight = '{10, 45, 27, 10, 8};
+    plan.reporting_percent = 25;
+    plan.other_class_percent = 25;
+    plan.mixed_profile_percent = 15;
+    plan.build();
+    specs[port] = plan.allocs;
+    foreach (plan.allocs[i]) begin
+      live.push_back(plan.allocs[i]);
+      add_load(cost_of(plan.allocs[i].ctx));
+    end
+    report_provisioning(port, plan);
+    env.scoreboard.miss_target_zero[port] = 1;
+    env.scoreboard.max_failures = 100;
+    env.framer[port].ready_percent = $urandom_range(100, 30);
+    first = '{default: 0};
+    first[port] = FRAME_W'($urandom);
+
+    started_at = env.now();
+    start_ports(NUM_PORTS'(1) << port, 0, first);
+    provision_ports(NUM_PORTS'(1) << port, specs);
+    ticks_at_start = env.framer[port].ticks_sent;
+    $display("INFO: port %0d provisioned by list %0d, load %0.0f bytes per frame (%0.1f%% of capacity %0d), granule %0d, minimum grant %0d, ready %0d%%",
+             port, env.model.list_frame[port], load, 100.0 * load / real'(cfg.capacity), cfg.capacity,
+             1 << cfg.granule_log, cfg.min_grant, env.framer[port].ready_percent);
+
+    churning = 1;
+    fork
+      churn();
+    join_none
+    while (env.framer[port].ticks_sent < ticks_at_start + frames - 4) @(env.framer[port].tick_sent);
+    churning = 0;
+    wait_ticks(port, 4);
+    env.finish(64);
+
+    env.read_reg(port_reg(port, PREG_JOB_CYCLES), job_cycles);
+    misses = env.model.err_count[port][ERR_MISS];
+    if (misses != 0) report_misses();
+    if (env.scoreboard.lists[port] < frames)
+      fail($sformatf("port %0d: %0d lists checked, fewer than %0d frames", port, env.scoreboard.lists[port], frames));
+    foreach (churn_count[kind]) $display("INFO: churn %s %0d", kind, churn_count[kind]);
+    $display("RESULT: fixed_guarantee port %0d frames %0d lists %0d records %0d misses %0d (window check %0d) worst JOB_CYCLES %0d late %0d carried %0d load %0.1f%% peak %0.1f%% of capacity, %0d cycles",
+             port, env.framer[port].ticks_sent - ticks_at_start, env.scoreboard.lists[port],
+             env.scoreboard.records[port], misses, env.scoreboard.window_misses[port], job_cycles[31:16],
+             env.scoreboard.late_lists[port], env.scoreboard.carried[port], 100.0 * load / real'(cfg.capacity),
+             100.0 * load_peak / real'(cfg.capacity), env.now() - started_at);
+  endtask
+endclass
+
+// TICK_MERGE
+class sgn_test_tick_merge extends sgn_fixed_test;
+  localparam int unsigned LOAD_ALLOCS = 480;
+  localparam int unsigned CUTOFF = 1_500;
+  localparam int unsigned DEADLINE = 11_000;
+
+  port_cfg_t cfg;
+  sgn_alloc_spec specs[NUM_PORTS][$];
+  int unsigned job_cycles;
+  bit [FRAME_W-1:0] expected_skips[$];
+
+  // Alloc-IDs watched through the three cases, each on an ONU of its own
+  sgn_alloc_spec due_deactivated;
+  sgn_alloc_spec strict_two;
+  sgn_alloc_spec walk_activated;
+  sgn_alloc_spec merge_activated;
+  sgn_alloc_spec merge_deactivated;
+  sgn_alloc_spec merge_target;
+
+  function new(sgn_env env);
+    super.new("tick_merge", env);
+    period = 12_000;
+    cycle_limit = 1_200_000;
+  endfunction
+
+  task stage_at(bit [1:0] op, sgn_alloc_spec spec, bit [FRAME_W-1:0] target);
+    bit accepted;
+    env.stage(op, spec.alloc_id(), spec.ctx, 0, accepted, 1, target, 4'hF, op != COMMIT_DEACTIVATE);
+    if (!accepted) fail($sformatf("alloc 0x%03h: staging op %0d for frame %0d refused", spec.alloc_id(), op, target));
+  endtask
+
+  // The port's next tick, gap cycles after its last one
+  task tick_after(longint unsigned gap);
+    env.framer[0].next_tick_cycle = env.framer[0].last_tick_cycle + gap;
+    wait_ticks(0, 1);
+  endtask
+
+  task set_cutoff(int unsigned cutoff, int unsigned deadline);
+    cfg.cutoff = CYCLE_W'(cutoff);
+    cfg.deadline = CYCLE_W'(deadline);
+    env.write_port_cfg(0, cfg, 0);
+  endtask
+
+  task expect_activation_frame(sgn_alloc_spec spec, bit [FRAME_W-1:0] frame, string what);
+    bit [IND_WORDS*AXI_DATA_W-1:0] value;
+    request_t word;
+    env.read_indirect(IND_REQUEST, spec.alloc_id(), (REQUEST_W + 31) / 32, value);
+    word = request_t'(value[REQUEST_W-1:0]);
+    if (word.activation_frame != frame)
+      fail($sformatf("%s: port 0 alloc 0x%03h activation frame expected %0d, seen %0d", what, spec.alloc_id(),
+                     frame, word.activation_frame));
+  endtask
+
+  task expect_misses(sgn_alloc_spec spec, int unsigned count, string what);
+    bit [IND_WORDS*AXI_DATA_W-1:0] value;
+    stat_word_t word;
+    env.read_indirect(IND_STATISTICS, spec.alloc_id(), (STAT_W + 31) / 32, value);
+    word = stat_word_t'(value[STAT_W-1:0]);
+    if (word.misses != count)
+      fail($sformatf("%s: port 0 alloc 0x%03h expected %0d misses, seen %0d", what, spec.alloc_id(), count,
+                     word.misses));
+  endtask
+
+  function void plan_load();
+    int unsigned onu;
+    int unsigned next_local;
+    onu = 0;
+    next_local = 0;
+    while (next_local < LOAD_ALLOCS) begin
+      int unsigned profile;
+      int unsigned count;
+      profile = $urandom_range(NUM_PROFILES - 1);
+      count = $urandom_range(8, 1);
+      for (int unsigned i = 0; i < count && next_local < LOAD_ALLOCS; i++) begin
+        specs[0].push_back(sgn_alloc_spec::fixed(0, next_local, onu, profile, $urandom_range(120, 16), 1, 1, 0,
+                                                 $urandom_range(3) == 0));
+        next_local++;
+      end
+      onu++;
+    end
+    due_deactivated = sgn_alloc_spec::fixed(0, 500, 1000, 0, 100, 1, 1, 0);
+    strict_two = sgn_alloc_spec::fixed(0, 501, 1001, 1, 100, 2, 2, 0);
+    walk_activated = sgn_alloc_spec::fixed(0, 502, 1002, 2, 100, 4, 4, 0);
+    merge_activated = sgn_alloc_spec::fixed(0, 503, 1003, 3, 100, 3, 3, 0);
+    merge_deactivated = sgn_alloc_spec::fixed(0, 504, 1004, 0, 100, 1, 1, 0);
+    merge_target = sgn_alloc_spec::fixed(0, 505, 1005, 1, 100, 2, 1, 1);
+    specs[0].push_back(due_deactivated);
+    specs[0].push_back(strict_two);
+    specs[0].push_back(merge_deactivated);
+    specs[0].shuffle();
+  endfunction
+
+  // Waits until the job of the last tick has surely sealed.
+  task settle();
+    env.wait_until(env.framer[0].last_tick_cycle + CUTOFF + 2 * job_cycles + 1_000);
+  endtask
+
+  virtual task run();
+    bit [FRAME_W-1:0] first[NUM_PORTS];
+    bit [AXI_DATA_W-1:0] data;
+    bit [FRAME_W-1:0] dropped_from;
+    bit [FRAME_W-1:0] walk_list;
+    bit [FRAME_W-1:0] merge_first;
+    longint unsigned merge_tick;
+    longint unsigned base;
+
+    env.start();
+    cfg = random_cfg(CUTOFF, DEADLINE);
+    env.write_port_cfg(0, cfg, 1);
+    env.scoreboard.keep_history = 1;
+    env.scoreboard.allow_skip[0] = 1;
+    env.framer[0].ready_percent = $urandom_range(100, 50);
+    plan_load();
+
+    first = '{default: 0};
+    first[0] = FRAME_W'($urandom);
+    start_ports(8'h01, 0, first);
+    provision_ports(8'h01, specs);
+    wait_ticks(0, 2);
+    env.wait_until(env.framer[0].last_tick_cycle + CUTOFF + 4_000);
+    env.read_reg(port_reg(0, PREG_JOB_CYCLES), data);
+    job_cycles = data[15:0];
+    $display("INFO: %0d records a list, JOB_CYCLES %0d", specs[0].size(), job_cycles);
+    if (job_cycles < 400 || job_cycles > 2 * CUTOFF - 400) begin
+      fail($sformatf("test setup: JOB_CYCLES %0d leaves no room for the merge timing", job_cycles));
+      return;
+    end
+
+    // CUTOFFS DROPPED BY THE NEXT TICK
+    // Three ticks come before their cutoffs, with no job or commit pending. The Alloc-ID deactivated in
+    // between is due from the first of them and must not be granted once jobs run again.
+    dropped_from = env.model.list_frame[0] + 1'b1;
+    stage_at(COMMIT_DEACTIVATE, due_deactivated, dropped_from + 1'b1);
+    set_cutoff(period + 500, period + 800);
+    wait_ticks(0, 3);
+    env.wait_until(env.framer[0].last_tick_cycle + 1_000);
+    set_cutoff(CUTOFF, DEADLINE);
+    for (int unsigned i = 0; i < 3; i++) expected_skips.push_back(dropped_from + FRAME_W'(i));
+    wait_ticks(0, 1);
+    $display("INFO: cutoffs of lists %0d to %0d dropped", dropped_from, dropped_from + 2'd2);
+    settle();
+
+    // TICK DURING THE WALK
+    // The walk of 480 due events is still running 300 cycles after the tick, so the next tick overruns and
+    // drops the cutoff. Its commit and walk follow that walk, at its own list frame.
+    walk_list = env.model.list_frame[0] + 2'd2;
+    stage_at(COMMIT_ACTIVATE, walk_activated, walk_list);
+    wait_ticks(0, 1);
+    tick_after(300);
+    expected_skips.push_back(walk_list - 1'b1);
+    $display("INFO: tick of list %0d 300 cycles after the tick of list %0d", walk_list, walk_list - 1'b1);
+    settle();
+
+    // TICK DURING A PENDING COMMIT
+    // The first extra tick finds the job running and its commit waits. The second comes while that commit
+    // has not started, so both merge into one commit at the newer list frame and one walk of two slots.
+    merge_first = env.model.list_frame[0] + 1'b1;
+    stage_at(COMMIT_ACTIVATE, merge_activated, merge_first + 1'b1);
+    stage_at(COMMIT_DEACTIVATE, merge_deactivated, merge_first + 1'b1);
+    stage_at(COMMIT_ACTIVATE, merge_target, merge_first + 2'd2);
+    wait_ticks(0, 1);
+    base = env.framer[0].last_tick_cycle;
+    tick_after(CUTOFF + job_cycles / 4);
+    env.model.merge_next[0] = 1;
+    env.framer[0].next_tick_cycle = base + CUTOFF + job_cycles / 2;
+    wait_ticks(0, 1);
+    merge_tick = env.framer[0].last_tick_cycle;
+    expected_skips.push_back(merge_first + 1'b1);
+    $display("INFO: ticks of lists %0d and %0d during the job of list %0d", merge_first + 1'b1, merge_first + 2'd2,
+             merge_first);
+    wait_ticks(0, 3);
+
+    env.overrun_expected[0] = 3;
+    env.finish(64);
+
+    // Timeline outcomes
+    if (env.scoreboard.skipped_frames[0] != expected_skips)
+      fail($sformatf("port 0: lists skipped %p, expected %p", env.scoreboard.skipped_frames[0], expected_skips));
+    if (env.model.err_count[0][ERR_SKIP] != expected_skips.size())
+      fail($sformatf("port 0: %0d skips counted, %0d expected", env.model.err_count[0][ERR_SKIP],
+                     expected_skips.size()));
+    foreach (env.scoreboard.history[0][frame]) begin
+      bit late;
+      late = env.scoreboard.history[0][frame].late;
+      if (frame == merge_first && !late) fail($sformatf("port 0 frame %0d: not sealed by the next tick but not late", frame));
+      if (frame != merge_first && late) fail($sformatf("port 0 frame %0d: late flag set", frame));
+    end
+    if (list_of(0, merge_first) != null && list_of(0, merge_first).first_valid_cycle <= merge_tick + 8)
+      fail($sformatf("test setup: list %0d offered at cycle %0d, before the merging tick at %0d", merge_first,
+                     list_of(0, merge_first).first_valid_cycle, merge_tick));
+
+    // Alloc-ID outcomes
+    expect_grant(0, dropped_from + 2'd3, due_deactivated, -1, "deactivated while due");
+    expect_grant(0, dropped_from + 2'd3, strict_two, fixed_request_bytes(strict_two.ctx, cfg),
+                 "due through the dropped cutoffs");
+    expect_grant(0, walk_list, walk_activated, fixed_request_bytes(walk_activated.ctx, cfg),
+                 "activated at the tick after the overrun");
+    expect_activation_frame(walk_activated, walk_list, "commit after the pending walk");
+    expect_grant(0, merge_first + 2'd2, merge_activated, fixed_request_bytes(merge_activated.ctx, cfg),
+                 "activation merged into the newer commit");
+    expect_activation_frame(merge_activated, merge_first + 2'd2, "merged commit");
+    expect_misses(merge_activated, 0, "strict activation at the merged list frame");
+    expect_grant(0, merge_first + 2'd2, merge_deactivated, -1, "deactivation merged into the newer commit");
+    expect_grant(0, merge_first + 2'd2, merge_target, fixed_request_bytes(merge_target.ctx, cfg),
+                 "activation for the newer list frame");
+    expect_activation_frame(merge_target, merge_first + 2'd2, "merged commit");
+    for (int unsigned local_index = 500; local_index <= 505; local_index++) env.check_alloc_state(0, local_index);
+    $display("RESULT: tick_merge %0d lists skipped, %0d overruns, %0d SImax misses, late list %0d", expected_skips.size(),
+             env.overrun_expected[0], env.model.err_count[0][ERR_MISS], merge_first);
+  endtask
+endclass

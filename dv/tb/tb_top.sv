@@ -199,6 +199,14 @@ module tb_top;
         sgn_test_reset_traffic chosen = new(env);
         return chosen;
       end
+      "fixed_guarantee": begin
+        sgn_test_fixed_guarantee chosen = new(env);
+        return chosen;
+      end
+      "tick_merge": begin
+        sgn_test_tick_merge chosen = new(env);
+        return chosen;
+      end
       default: return null;
     endcase
   endfunction
