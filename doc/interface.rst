@@ -597,8 +597,11 @@ load fits as booked. The fixed pass writes no request word.
 
 Placement serves an Alloc-ID about every ``OFFSET`` frames, not every ``SI_MAX`` frames, so
 software admits guaranteed load by the sum over the port's guaranteed Alloc-IDs of the booking
-amount *k* divided by ``OFFSET``. The SImax guarantee holds with no miss while that sum stays at or
-below 90% of ``CAPACITY`` and each single booking amount fits ``GTD_BUDGET``.
+amount *k* divided by ``OFFSET``, kept at or below 90% of ``CAPACITY``. Note that a slot can be
+booked above ``GTD_BUDGET``. A placement with ``RANGE`` = 0 has one candidate and takes it whatever
+its booking, so it can land on a slot that flexible placements have already filled. When the
+fixed pass then runs out of capacity it refuses the highest local indexes of the slot, and an
+Alloc-ID whose deadline is that list counts a miss.
 
 Quiet windows
 ~~~~~~~~~~~~~

@@ -41,6 +41,8 @@ module sgn_seq
   logic [NUM_PORTS-1:0] ticked_q;
   logic [NUM_PORTS-1:0][FRAME_W-1:0] list_frame_q;
   logic [NUM_PORTS-1:0][CYCLE_W-1:0] tick_age_q;  // cycles since the last tick at the input
+  logic [NUM_PORTS-1:0][CYCLE_W-1:0] cutoff_q;  // CUTOFF taken at the tick
+  logic [NUM_PORTS-1:0][CYCLE_W-1:0] deadline_q;  // DEADLINE taken at the tick
   logic [NUM_PORTS-1:0] cutoff_armed_q;
   logic [NUM_PORTS-1:0] deadline_armed_q;
   logic [NUM_PORTS-1:0] list_overdue_q;
@@ -119,8 +121,8 @@ module sgn_seq
       else if (span > FRAME_W'(WHEEL_SLOTS)) tick_count[p] = CATCHUP_W'(WHEEL_SLOTS);
       else tick_count[p] = CATCHUP_W'(span);
 
-      cutoff_event[p] = cutoff_armed_q[p] && (tick_age_q[p] >= cfg.port_cfg[p].cutoff);
-      deadline_event[p] = deadline_armed_q[p] && (tick_age_q[p] >= cfg.port_cfg[p].deadline);
+      cutoff_event[p] = cutoff_armed_q[p] && (tick_age_q[p] >= cutoff_q[p]);
+      deadline_event[p] = deadline_armed_q[p] && (tick_age_q[p] >= deadline_q[p]);
       seal_now[p] = job.sealed && active_q && (run_port_q == PORT_W'(p));
     end
   end
@@ -339,6 +341,8 @@ module sgn_seq
       ticked_q          <= '0;
       list_frame_q      <= '0;
       tick_age_q        <= '0;
+      cutoff_q          <= '0;
+      deadline_q        <= '0;
       cutoff_armed_q    <= '0;
       deadline_armed_q  <= '0;
       list_overdue_q    <= '0;
@@ -360,6 +364,8 @@ module sgn_seq
           ticked_q[p]         <= 1'b1;
           list_frame_q[p]     <= tick_frame_q[p] + FRAME_W'(1);
           tick_age_q[p]       <= CYCLE_W'(2);
+          cutoff_q[p]         <= cfg.port_cfg[p].cutoff;
+          deadline_q[p]       <= cfg.port_cfg[p].deadline;
           cutoff_armed_q[p]   <= 1'b1;
           deadline_armed_q[p] <= 1'b1;
           list_overdue_q[p]   <= 1'b0;
