@@ -22,6 +22,7 @@ package sgn_tb_pkg;
   `include "sgn_tb_test_base.svh"
   `include "sgn_tb_tests.svh"
   `include "sgn_tb_regs_tests.svh"
+  `include "sgn_tb_extra_tests.svh"
 endpackage
 // verilator lint_on UNDRIVEN
 // verilator lint_on UNUSEDSIGNAL

@@ -207,6 +207,18 @@ module tb_top;
         sgn_test_tick_merge chosen = new(env);
         return chosen;
       end
+      "stat_readback": begin
+        sgn_test_stat_readback chosen = new(env);
+        return chosen;
+      end
+      "axi_overlap": begin
+        sgn_test_axi_overlap chosen = new(env);
+        return chosen;
+      end
+      "job_queue": begin
+        sgn_test_job_queue chosen = new(env);
+        return chosen;
+      end
       default: return null;
     endcase
   endfunction

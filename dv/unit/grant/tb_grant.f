@@ -1,0 +1,16 @@
++incdir+dv/unit/grant
+rtl/sgn_pkg.sv
+rtl/if/sgn_cfg_if.sv
+rtl/if/sgn_alloc_if.sv
+rtl/if/sgn_job_if.sv
+rtl/if/sgn_stat_if.sv
+rtl/sgn_ram_sp.sv
+rtl/sgn_ram_1r1w.sv
+rtl/sgn_clock_gate.sv
+rtl/sgn_grant_ledger.sv
+rtl/sgn_grant_seal.sv
+rtl/sgn_grant_stream.sv
+rtl/sgn_grant.sv
+dv/checkers/sgn_grant_chk.sv
+dv/checkers/sgn_grant_bind.sv
+dv/unit/grant/tb_grant.sv

@@ -1,0 +1,870 @@
+// Loop indices, cycle counts and byte sums are plain ints whose upper bits go unused.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off DECLFILENAME */  // the expected list class lives with the testbench
+module tb_grant;
+  import sgn_pkg::*;
+
+  `include "sgn_grant_model.sv"
+
+  localparam int unsigned HALF_PERIOD = 5;
+  localparam longint WATCHDOG_CYCLES = 2_000_000;
+  localparam int unsigned WAIT_LIMIT = 40_000;  // cycles any single wait may take
+  localparam int unsigned SEAL_BUDGET = 560;  // seal share of the job budget at 512 records
+
+  typedef sgn_grant_model::request_t request_t;
+
+  typedef struct {
+    bit granted;
+    int unsigned bytes;
+  } answer_t;
+
+  class expected_list;
+    int unsigned port;
+    bit [FRAME_W-1:0] frame;
+    bit late;
+    grant_record_t records[$];
+  endclass
+
+  // DESIGN
+  logic clk;
+  logic rst_n;
+
+  sgn_cfg_if cfg ();
+  sgn_job_if job ();
+  sgn_alloc_if alloc ();
+  sgn_stat_if stat ();
+
+  logic [NUM_PORTS-1:0] gnt_tvalid;
+  logic [NUM_PORTS-1:0] gnt_tready;
+  logic [NUM_PORTS-1:0][GRANT_TDATA_W-1:0] gnt_tdata;
+  logic [NUM_PORTS-1:0] gnt_tlast;
+  logic [NUM_PORTS-1:0][GRANT_TUSER_W-1:0] gnt_tuser;
+
+  sgn_grant u_dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg.user),
+      .job       (job.builder),
+      .alloc     (alloc.ledger),
+      .stat      (stat.source),
+      .gnt_tvalid(gnt_tvalid),
+      .gnt_tready(gnt_tready),
+      .gnt_tdata (gnt_tdata),
+      .gnt_tlast (gnt_tlast),
+      .gnt_tuser (gnt_tuser)
+  );
+
+  port_cfg_t port_cfg[NUM_PORTS];
+  assign cfg.port_cfg = port_cfg;
+  assign cfg.init_done = 1'b1;
+  assign stat.rsp_valid = 1'b0;
+  assign stat.rsp_data = '0;
+
+  // Interface signals that sgn_grant leaves unread
+  logic unused_signals;
+  assign unused_signals = &{1'b0, cfg.init_done, stat.rsp_valid, stat.rsp_data, stat.idle_bytes};
+
+  initial begin
+    clk = 1'b0;
+    forever #HALF_PERIOD clk = ~clk;
+  end
+
+  // TEST STATE
+  sgn_grant_model model;
+  longint cycle;
+  int unsigned seed;
+  int unsigned reset_epoch;  // bumped by every reset, ends the job in flight
+  bit [FRAME_W-1:0] next_frame;
+
+  // Backpressure knobs
+  int unsigned ready_percent[NUM_PORTS];
+  bit stalled[NUM_PORTS];
+  int unsigned stat_percent;
+
+  // Expectations
+  answer_t answers[$];
+  answer_t seen_answers[$];  // kept for the hand-computed jobs
+  expected_list sealing;  // list of the running job, handed to its stream at the seal
+  expected_list lists[NUM_PORTS][$];
+  int unsigned beat_index[NUM_PORTS];
+  int unsigned held[NUM_PORTS];  // sealed lists not yet streamed out
+  int unsigned events_due[longint];  // grant events of the running seal, by {local, bytes}
+  int unsigned events_left;
+  bit running;
+  int unsigned running_port;
+  logic beat_waiting[NUM_PORTS];
+  logic [GRANT_TDATA_W-1:0] waiting_data[NUM_PORTS];
+  logic waiting_last[NUM_PORTS];
+  logic [GRANT_TUSER_W-1:0] waiting_user[NUM_PORTS];
+
+  // Results
+  longint jobs_run;
+  longint requests_sent;
+  longint granted_count;
+  longint partial_count;
+  longint poll_count;
+  longint beats_checked;
+  longint lists_checked;
+  longint events_checked;
+  longint request_stalls;
+  int unsigned most_records;
+  int unsigned seal_of_512;
+  int unsigned granule_jobs[MAX_GRANULE_LOG+1];
+
+  function automatic void fail(string reason);
+    $display("TEST FAILED: tb_grant: %s", reason);
+    $fatal(1);
+  endfunction
+
+  function automatic string record_text(grant_record_t record);
+    return $sformatf("kind %0d alloc 0x%03h onu %0d start %0d size %0d profile %0d report %0b spare %0b",
+                     record.kind, record.alloc_id, record.onu_id, record.start, record.size, record.profile,
+                     record.report, record.spare);
+  endfunction
+
+  function automatic longint event_key(int unsigned local_index, int unsigned bytes);
+    return (longint'(local_index) << BYTES_W) | longint'(bytes);
+  endfunction
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) fail($sformatf("watchdog expired at cycle %0d", cycle));
+  end
+
+  // BACKPRESSURE
+  always @(posedge clk) begin
+    for (int port = 0; port < NUM_PORTS; port++)
+      gnt_tready[port] <= !stalled[port] && ($urandom_range(99) < ready_percent[port]);
+    stat.ready <= $urandom_range(99) < stat_percent;
+  end
+
+  // MONITOR
+  // Every check reads the values that the rising edge samples, before any flop of the edge updates.
+  initial forever begin
+    @(posedge clk);
+    check_edge();
+  end
+
+  task automatic check_edge();
+    if (rst_n !== 1'b1) begin
+      if (gnt_tvalid !== '0) fail($sformatf("gnt_tvalid 0x%02h in reset", gnt_tvalid));
+      if (alloc.req_ready !== 1'b0) fail("req_ready high in reset");
+      answers.delete();
+      events_due.delete();
+      events_left = 0;
+      running = 0;
+      sealing = null;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        lists[port].delete();
+        beat_index[port] = 0;
+        held[port] = 0;
+        beat_waiting[port] = 0;
+      end
+    end else begin
+      // Ledger answers
+      if (alloc.rsp_valid === 1'b1) begin
+        answer_t expected;
+        if (answers.size() == 0) fail("ledger answer with no request outstanding");
+        expected = answers.pop_front();
+        seen_answers.push_back('{alloc.rsp_granted, int'(alloc.rsp_bytes)});
+        if (alloc.rsp_granted !== expected.granted || int'(alloc.rsp_bytes) != expected.bytes)
+          fail($sformatf("ledger answered granted %b bytes %0d, expected granted %0b bytes %0d",
+                         alloc.rsp_granted, alloc.rsp_bytes, expected.granted, expected.bytes));
+      end
+      if (alloc.req_valid && !alloc.req_ready && running && sealing == null) request_stalls++;
+
+      // Grant events
+      if (stat.valid === 1'b1 && stat.ready) begin
+        longint key;
+        key = event_key(int'(stat.local_index), int'(stat.bytes));
+        if (sealing == null || !events_due.exists(key) || events_due[key] == 0)
+          fail($sformatf("grant event port %0d alloc %0d bytes %0d not in the sealed list", stat.port,
+                         stat.local_index, stat.bytes));
+        if (stat.kind != STAT_GRANT || int'(stat.port) != running_port)
+          fail($sformatf("grant event of kind %0d on port %0d during the seal of port %0d", stat.kind,
+                         stat.port, running_port));
+        events_due[key]--;
+        events_left--;
+        events_checked++;
+      end
+
+      // Buffers free when fewer than two lists are held
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (running && running_port == port) continue;
+        if (job.buffer_free[port] !== (held[port] < 2))
+          fail($sformatf("port %0d: buffer_free %b with %0d lists held", port, job.buffer_free[port],
+                         held[port]));
+      end
+
+      // Seal
+      if (job.sealed === 1'b1) begin
+        if (!running || sealing == null) fail("sealed with no seal asked for");
+        if (events_left != 0) fail($sformatf("sealed with %0d grant events still to come", events_left));
+        sealing.late = job.late;
+        lists[running_port].push_back(sealing);
+        held[running_port]++;
+        sealing = null;
+        running = 0;
+      end
+
+      // Streams
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        grant_record_t seen;
+        grant_record_t expected;
+        expected_list list;
+        bit last;
+        if (beat_waiting[port] && (gnt_tvalid[port] !== 1'b1 || gnt_tdata[port] !== waiting_data[port] ||
+                                   gnt_tlast[port] !== waiting_last[port] || gnt_tuser[port] !== waiting_user[port]))
+          fail($sformatf("port %0d: beat changed or withdrawn before it was taken", port));
+        beat_waiting[port] = gnt_tvalid[port] && !gnt_tready[port];
+        waiting_data[port] = gnt_tdata[port];
+        waiting_last[port] = gnt_tlast[port];
+        waiting_user[port] = gnt_tuser[port];
+        if (gnt_tvalid[port] !== 1'b1) continue;
+        if (lists[port].size() == 0) fail($sformatf("port %0d: beat offered with no list sealed", port));
+        if (!gnt_tready[port]) continue;
+
+        list = lists[port][0];
+        seen = grant_record_t'(gnt_tdata[port]);
+        if (list.records.size() == 0) begin
+          expected = '0;
+          expected.kind = REC_EMPTY;
+          last = 1;
+        end else begin
+          expected = list.records[beat_index[port]];
+          last = beat_index[port] == list.records.size() - 1;
+        end
+        if (seen !== expected)
+          fail($sformatf("port %0d frame %0d beat %0d: seen %s, expected %s", port, list.frame, beat_index[port],
+                         record_text(seen), record_text(expected)));
+        if (gnt_tlast[port] !== last)
+          fail($sformatf("port %0d frame %0d beat %0d: tlast %b, expected %0b", port, list.frame,
+                         beat_index[port], gnt_tlast[port], last));
+        if (gnt_tuser[port] !== {list.late, list.frame})
+          fail($sformatf("port %0d frame %0d: tuser 0x%05h, expected late %0b frame %0d", port, list.frame,
+                         gnt_tuser[port], list.late, list.frame));
+        beats_checked++;
+        if (last) begin
+          void'(lists[port].pop_front());
+          beat_index[port] = 0;
+          held[port]--;
+          lists_checked++;
+        end else begin
+          beat_index[port]++;
+        end
+      end
+    end
+  endtask
+
+  // DRIVERS
+  task automatic idle_request();
+    alloc.req_valid <= 1'b0;
+    alloc.kind <= record_kind_e'($urandom_range(3));
+    alloc.local_index <= LOCAL_W'($urandom);
+    alloc.onu_id <= ONU_W'($urandom);
+    alloc.profile <= PROFILE_W'($urandom);
+    alloc.bytes <= BYTES_W'($urandom);
+    alloc.report <= 1'($urandom);
+    alloc.whole <= 1'($urandom);
+  endtask
+
+  task automatic idle_job();
+    job.start <= 1'b0;
+    job.active <= 1'b0;
+    job.passes_done <= 1'b0;
+    job.late <= 1'($urandom);
+    job.port <= PORT_W'($urandom);
+    job.list_frame <= FRAME_W'($urandom);
+  endtask
+
+  function automatic bit aborted(int unsigned epoch);
+    return epoch != reset_epoch;
+  endfunction
+
+  // One request offered until taken. Returns 0 when a reset ended the job.
+  task automatic issue(request_t item, int unsigned gap_percent, int unsigned epoch, output bit taken);
+    int unsigned waited;
+    answer_t expected;
+    taken = 0;
+    while ($urandom_range(99) < gap_percent) begin
+      idle_request();
+      @(posedge clk);
+      if (aborted(epoch)) return;
+    end
+    alloc.req_valid <= 1'b1;
+    alloc.kind <= REC_DATA;
+    alloc.local_index <= LOCAL_W'(item.local_index);
+    alloc.onu_id <= ONU_W'(item.onu);
+    alloc.profile <= PROFILE_W'(item.profile);
+    alloc.bytes <= BYTES_W'(item.bytes);
+    alloc.report <= item.report;
+    alloc.whole <= item.whole;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      if (aborted(epoch)) return;
+      if (++waited > WAIT_LIMIT) fail("request never taken");
+    end while (alloc.req_ready !== 1'b1);
+    expected.granted = model.request(item, expected.bytes);
+    answers.push_back(expected);
+    requests_sent++;
+    granted_count += expected.granted;
+    partial_count += !item.whole;
+    poll_count += (item.bytes == 0);
+    taken = 1;
+  endtask
+
+  task automatic wait_edges(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_buffer(int unsigned port, int unsigned epoch);
+    int unsigned waited;
+    waited = 0;
+    while (job.buffer_free[port] !== 1'b1 && !aborted(epoch)) begin
+      @(posedge clk);
+      if (++waited > WAIT_LIMIT) fail($sformatf("port %0d never frees a list buffer", port));
+    end
+  endtask
+
+  // A whole job: start, requests, passes done, seal. The expected list goes to the stream at the seal.
+  // The late level changes during the seal when late_flip is set, and the seal takes the level it sees.
+  task automatic run_job(int unsigned port, request_t items[$], int unsigned gap_percent, bit late, bit late_flip,
+                         output int unsigned seal_cycles, input bit wait_free = 1);
+    int unsigned epoch;
+    int unsigned waited;
+    int unsigned flip_at;
+    int unsigned end_byte;
+    bit taken;
+    expected_list list;
+
+    epoch = reset_epoch;
+    seal_cycles = 0;
+    if (wait_free) wait_buffer(port, epoch);
+    if (aborted(epoch)) return;
+
+    // Start
+    model.start(port, port_cfg[port]);
+    seen_answers.delete();
+    job.start <= 1'b1;
+    job.active <= 1'b1;
+    job.port <= PORT_W'(port);
+    job.list_frame <= next_frame;
+    job.late <= late;
+    @(posedge clk);
+    if (aborted(epoch)) return;
+    running = 1;
+    running_port = port;
+    job.start <= 1'b0;
+
+    // Requests
+    foreach (items[i]) begin
+      issue(items[i], gap_percent, epoch, taken);
+      if (!taken) return;
+    end
+    idle_request();
+    waited = 0;
+    while (answers.size() != 0) begin
+      @(posedge clk);
+      if (aborted(epoch)) return;
+      if (++waited > WAIT_LIMIT) fail("ledger answers missing");
+    end
+
+    // Expected list and its grant events
+    list = new();
+    list.port = port;
+    list.frame = next_frame;
+    end_byte = model.seal(list.records);
+    if (end_byte != model.used) fail($sformatf("model: seal ends at %0d, ledger used %0d", end_byte, model.used));
+    if (model.used > model.capacity) fail($sformatf("model: %0d bytes used of %0d", model.used, model.capacity));
+    events_due.delete();
+    events_left = list.records.size();
+    foreach (list.records[i]) begin
+      longint key;
+      key = event_key(int'(list.records[i].alloc_id[LOCAL_W-1:0]), int'(list.records[i].size));
+      if (events_due.exists(key)) events_due[key]++;
+      else events_due[key] = 1;
+    end
+    if (list.records.size() > most_records) most_records = list.records.size();
+    if ($test$plusargs("verbose"))
+      $display("tb_grant: job %0d port %0d: %0d requests, %0d records, %0d of %0d bytes used, granule %0d", jobs_run,
+               port, items.size(), list.records.size(), model.used, model.capacity, 1 << model.granule_log);
+    granule_jobs[model.granule_log]++;
+
+    // Passes done, then the seal
+    wait_edges($urandom_range(3));
+    if (aborted(epoch)) return;
+    sealing = list;
+    job.passes_done <= 1'b1;
+    @(posedge clk);
+    if (aborted(epoch)) return;
+    job.passes_done <= 1'b0;
+    flip_at = late_flip ? $urandom_range(2 * list.records.size() + 4) : 0;
+    waited = 0;
+    while (job.sealed !== 1'b1) begin
+      if (late_flip && waited == flip_at) job.late <= !late;
+      @(posedge clk);
+      if (aborted(epoch)) return;
+      seal_cycles++;
+      if (++waited > WAIT_LIMIT) fail($sformatf("port %0d: seal never ends", port));
+    end
+    job.active <= 1'b0;
+    job.late <= 1'($urandom);
+    jobs_run++;
+    next_frame++;
+    @(posedge clk);
+  endtask
+
+  // Waits until every sealed list has streamed out and every port has both buffers free.
+  task automatic drain(string what);
+    int unsigned waited;
+    foreach (stalled[port]) stalled[port] = 0;
+    waited = 0;
+    forever begin
+      int unsigned pending;
+      pending = 0;
+      foreach (lists[port]) pending += lists[port].size();
+      if (pending == 0 && job.buffer_free == '1) break;
+      @(posedge clk);
+      if (++waited > WAIT_LIMIT) fail($sformatf("%s: %0d lists never streamed out", what, pending));
+    end
+  endtask
+
+  task automatic reset_design(int unsigned cycles);
+    rst_n <= 1'b0;
+    idle_job();
+    idle_request();
+    reset_epoch++;
+    wait_edges(cycles);
+    rst_n <= 1'b1;
+  endtask
+
+  // SETTINGS
+  function automatic port_cfg_t make_cfg(int unsigned capacity, int unsigned min_grant, int unsigned granule_log,
+                                         int unsigned report_bytes, int unsigned overhead0, int unsigned overhead1,
+                                         int unsigned overhead2, int unsigned overhead3);
+    port_cfg_t value;
+    value = '0;
+    value.enable = 1'b1;
+    value.capacity = BYTES_W'(capacity);
+    value.min_grant = BYTES_W'(min_grant);
+    value.granule_log = GRANULE_LOG_W'(granule_log);
+    value.report_bytes = REPORT_BYTES_W'(report_bytes);
+    value.overhead[0] = OVERHEAD_W'(overhead0);
+    value.overhead[1] = OVERHEAD_W'(overhead1);
+    value.overhead[2] = OVERHEAD_W'(overhead2);
+    value.overhead[3] = OVERHEAD_W'(overhead3);
+    value.cutoff = CYCLE_W'($urandom);
+    value.deadline = CYCLE_W'($urandom);
+    value.gtd_budget = BYTES_W'($urandom);
+    return value;
+  endfunction
+
+  function automatic port_cfg_t random_cfg(int unsigned granule_log);
+    int unsigned capacity;
+    int unsigned overhead[NUM_PROFILES];
+    case ($urandom_range(5))
+      0: capacity = $urandom_range(600);
+      1, 2: capacity = $urandom_range(20_000, 600);
+      default: capacity = $urandom_range(MAX_CAPACITY, 20_000);
+    endcase
+    foreach (overhead[i]) overhead[i] = ($urandom_range(5) == 0) ? $urandom_range(4095) : $urandom_range(320);
+    return make_cfg(capacity, ($urandom_range(7) == 0) ? 0 : $urandom_range(128, 1), granule_log,
+                    $urandom_range(15), overhead[0], overhead[1], overhead[2], overhead[3]);
+  endfunction
+
+  // Profile of an Alloc-ID in the directed jobs, so that one ONU can mix profiles.
+  function automatic int unsigned profile_of(int unsigned local_index);
+    return (local_index * 5 / 3) % NUM_PROFILES;
+  endfunction
+
+  function automatic request_t make_request(int unsigned local_index, int unsigned onu, int unsigned profile,
+                                            int unsigned bytes, bit report, bit whole);
+    request_t item;
+    item.local_index = local_index;
+    item.onu = onu;
+    item.profile = profile;
+    item.bytes = bytes;
+    item.report = report;
+    item.whole = whole;
+    return item;
+  endfunction
+
+  // A job's Alloc-IDs spread over ONUs, requests drawn from every shape with repeats.
+  function automatic void random_requests(ref request_t items[$], input int unsigned count,
+                                          input int unsigned onus, input int unsigned per_onu,
+                                          input int unsigned capacity, input int unsigned big_percent);
+    int unsigned locals[$];
+    int unsigned onu_of[ALLOCS_PER_PORT];
+    int unsigned profile_by_local[ALLOCS_PER_PORT];
+    int unsigned pool[$];
+    int unsigned onu_pool[$];
+    int unsigned scale;
+    items.delete();
+    for (int unsigned i = 0; i < ALLOCS_PER_PORT; i++) pool.push_back(i);
+    for (int unsigned i = 0; i < NUM_ONUS; i++) onu_pool.push_back(i);
+    pool.shuffle();
+    onu_pool.shuffle();
+    for (int unsigned o = 0; o < onus && pool.size() > 0; o++) begin
+      int unsigned onu;
+      int unsigned profile;
+      bit mixed;
+      onu = onu_pool.pop_front();
+      profile = $urandom_range(NUM_PROFILES - 1);
+      mixed = $urandom_range(3) == 0;
+      for (int unsigned k = 0; k < per_onu && pool.size() > 0; k++) begin
+        int unsigned local_index;
+        local_index = pool.pop_front();
+        locals.push_back(local_index);
+        onu_of[local_index] = onu;
+        profile_by_local[local_index] = mixed ? $urandom_range(NUM_PROFILES - 1) : profile;
+      end
+    end
+    scale = (capacity > 0 && count > 0) ? 5 * capacity / (4 * count) + 1 : 64;
+    for (int unsigned i = 0; i < count; i++) begin
+      int unsigned local_index;
+      int unsigned bytes;
+      int unsigned shape;
+      if (i > 0 && $urandom_range(99) < 20) local_index = items[i-1].local_index;
+      else if (i > 2 && $urandom_range(99) < 10) local_index = items[i-3].local_index;
+      else local_index = locals[$urandom_range(locals.size() - 1)];
+      shape = $urandom_range(99);
+      if (shape < big_percent)
+        bytes = ($urandom_range(1) == 1) ? $urandom_range(capacity + 64) : $urandom_range((1 << BYTES_W) - 1);
+      else if (shape < big_percent + 12) bytes = 0;
+      else if (shape < big_percent + 30) bytes = $urandom_range(160, 1);
+      else bytes = $urandom_range(scale, 1);
+      items.push_back(make_request(local_index, onu_of[local_index], profile_by_local[local_index], bytes,
+                                   $urandom_range(99) < 35, $urandom_range(1) == 1));
+    end
+  endfunction
+
+  // Runs a job with hand-worked answers and layout, then checks the answers seen against them.
+  task automatic hand_job(string what, int unsigned port, request_t items[$], answer_t hand[$],
+                          grant_record_t layout[$]);
+    int unsigned seal_cycles;
+    grant_record_t modelled[$];
+    run_job(port, items, 0, 0, 0, seal_cycles);
+    if (seen_answers.size() != hand.size())
+      fail($sformatf("%s: %0d answers, %0d worked by hand", what, seen_answers.size(), hand.size()));
+    foreach (hand[i])
+      if (seen_answers[i].granted != hand[i].granted || seen_answers[i].bytes != hand[i].bytes)
+        fail($sformatf("%s: answer %0d granted %0b bytes %0d, by hand %0b %0d", what, i, seen_answers[i].granted,
+                       seen_answers[i].bytes, hand[i].granted, hand[i].bytes));
+    void'(model.seal(modelled));
+    if (modelled.size() != layout.size()) fail($sformatf("%s: %0d records, %0d by hand", what, modelled.size(),
+                                                         layout.size()));
+    foreach (layout[i]) begin
+      layout[i].kind = REC_DATA;
+      layout[i].alloc_id = alloc_id_of(PORT_W'(port), LOCAL_W'(layout[i].alloc_id));
+      if (modelled[i] != layout[i])
+        fail($sformatf("%s: record %0d %s, by hand %s", what, i, record_text(modelled[i]), record_text(layout[i])));
+    end
+  endtask
+
+  function automatic grant_record_t laid(int unsigned local_index, int unsigned onu, int unsigned start,
+                                         int unsigned size, int unsigned profile, bit report);
+    grant_record_t record;
+    record = '0;
+    record.alloc_id = ALLOC_W'(local_index);
+    record.onu_id = ONU_W'(onu);
+    record.start = BYTES_W'(start);
+    record.size = BYTES_W'(size);
+    record.profile = PROFILE_W'(profile);
+    record.report = report;
+    return record;
+  endfunction
+
+  // PHASES
+  task automatic phase_hand();
+    request_t items[$];
+
+    // Bursts, merges, report fields and a full ledger with granule 4
+    port_cfg[0] = make_cfg(1000, 16, 2, 4, 100, 40, 8, 0);
+    items = '{
+        make_request(5, 10, 0, 200, 1, 1),
+        make_request(6, 10, 0, 50, 0, 1),
+        make_request(5, 10, 0, 30, 1, 0),
+        make_request(7, 11, 1, 0, 1, 1),
+        make_request(8, 12, 2, 10, 0, 1),
+        make_request(8, 12, 2, 600, 0, 0),
+        make_request(9, 13, 3, 0, 0, 1),
+        make_request(6, 10, 0, 1, 0, 0),
+        make_request(6, 10, 0, 0, 0, 1),
+        make_request(10, 12, 2, 0, 1, 1)
+    };
+    hand_job("bursts and merges", 0, items,
+             '{'{1, 200}, '{1, 50}, '{1, 28}, '{1, 0}, '{0, 0}, '{1, 564}, '{0, 0}, '{0, 0}, '{1, 0}, '{0, 0}},
+             '{laid(5, 10, 100, 228, 0, 1), laid(6, 10, 332, 50, 0, 0), laid(7, 11, 422, 0, 1, 1),
+               laid(8, 12, 434, 564, 2, 0)});
+
+    // A new burst with exactly overhead, report field and minimum grant left
+    port_cfg[2] = make_cfg(1000, 16, 0, 4, 100, 20, 0, 0);
+    items = '{
+        make_request(0, 1, 0, 760, 0, 1),
+        make_request(1, 2, 0, 0, 1, 1),
+        make_request(2, 3, 1, 20, 0, 0),
+        make_request(0, 1, 0, 0, 0, 1),
+        make_request(3, 1, 0, 16, 0, 1),
+        make_request(3, 1, 0, 0, 0, 1),
+        make_request(4, 1, 0, 0, 1, 1)
+    };
+    hand_job("minimum-grant edge", 2, items, '{'{1, 760}, '{1, 0}, '{1, 16}, '{1, 0}, '{0, 0}, '{1, 0}, '{0, 0}},
+             '{laid(0, 1, 100, 760, 0, 0), laid(3, 1, 860, 0, 0, 0), laid(1, 2, 960, 0, 0, 1),
+               laid(2, 3, 984, 16, 1, 0)});
+
+    // One byte short of a new burst, and a whole request one byte over
+    port_cfg[2] = make_cfg(119, 16, 0, 4, 100, 20, 0, 0);
+    items = '{make_request(1, 2, 0, 0, 1, 1), make_request(4, 5, 1, 96, 1, 1), make_request(4, 5, 1, 95, 1, 1)};
+    hand_job("one byte short", 2, items, '{'{0, 0}, '{0, 0}, '{1, 95}}, '{laid(4, 5, 20, 95, 1, 1)});
+
+    // Minimum grant 0 and no capacity: polls, and a part of nothing is still a grant
+    port_cfg[3] = make_cfg(0, 0, 0, 2, 0, 5, 0, 0);
+    items = '{
+        make_request(1, 7, 0, 0, 0, 1),
+        make_request(2, 7, 0, 10, 0, 0),
+        make_request(3, 8, 1, 0, 0, 1),
+        make_request(1, 7, 0, 0, 1, 1),
+        make_request(2, 7, 0, 5, 0, 1)
+    };
+    hand_job("no capacity", 3, items, '{'{1, 0}, '{1, 0}, '{0, 0}, '{0, 0}, '{0, 0}},
+             '{laid(1, 7, 0, 0, 0, 0), laid(2, 7, 0, 0, 0, 0)});
+
+    // Granule 8 with a minimum grant of 20: parts round down, whole requests do not
+    port_cfg[4] = make_cfg(1000, 20, 3, 0, 10, 10, 10, 10);
+    items = '{
+        make_request(1, 1, 0, 50, 0, 0),
+        make_request(2, 2, 0, 21, 0, 0),
+        make_request(2, 2, 0, 24, 0, 0),
+        make_request(3, 2, 0, 21, 0, 1),
+        make_request(4, 3, 0, 2000, 0, 0),
+        make_request(1, 1, 0, 100, 0, 0),
+        make_request(5, 4, 0, 0, 0, 1)
+    };
+    hand_job("granule 8", 4, items, '{'{1, 48}, '{0, 0}, '{1, 24}, '{1, 21}, '{1, 872}, '{0, 0}, '{0, 0}},
+             '{laid(1, 1, 10, 48, 0, 0), laid(2, 2, 68, 24, 0, 0), laid(3, 2, 92, 21, 0, 0),
+               laid(4, 3, 123, 872, 0, 0)});
+
+    // The first grant of an ONU fixes its profile, a refused one does not
+    port_cfg[5] = make_cfg(500, 8, 0, 3, 50, 200, 7, 1);
+    items = '{
+        make_request(1, 9, 1, 301, 0, 1),
+        make_request(2, 9, 2, 100, 1, 1),
+        make_request(1, 9, 1, 301, 0, 1),
+        make_request(3, 10, 3, 1000, 1, 0)
+    };
+    hand_job("burst profile", 5, items, '{'{0, 0}, '{1, 100}, '{1, 301}, '{1, 85}},
+             '{laid(2, 9, 7, 100, 2, 1), laid(1, 9, 110, 301, 2, 0), laid(3, 10, 412, 85, 3, 1)});
+
+    // Every request refused gives the empty-list marker
+    port_cfg[6] = make_cfg(30, 16, 0, 4, 20, 20, 20, 20);
+    items = '{make_request(0, 0, 0, 0, 0, 1), make_request(1, 1, 1, 16, 1, 0)};
+    hand_job("all refused", 6, items, '{'{0, 0}, '{0, 0}}, '{});
+    items.delete();
+    hand_job("no requests", 6, items, '{}, '{});
+    drain("hand-worked jobs");
+  endtask
+
+  // Granule rounding at every granule, with the room ending on and off a granule boundary.
+  task automatic phase_granules();
+    request_t items[$];
+    int unsigned seal_cycles;
+    for (int unsigned granule_log = 0; granule_log <= MAX_GRANULE_LOG; granule_log++) begin
+      repeat (4) begin
+        int unsigned port;
+        port_cfg_t value;
+        port = $urandom_range(NUM_PORTS - 1);
+        value = make_cfg($urandom_range(6_000, 200), $urandom_range(40), granule_log, $urandom_range(15),
+                         $urandom_range(60), $urandom_range(60), $urandom_range(60), $urandom_range(60));
+        port_cfg[port] = value;
+        items.delete();
+        for (int unsigned i = 0; i < 60; i++) begin
+          int unsigned local_index;
+          local_index = $urandom_range(23);
+          items.push_back(make_request(local_index, local_index % 6, profile_of(local_index),
+                                       $urandom_range(value.capacity / 6 + 40), $urandom_range(1) == 1,
+                                       $urandom_range(3) == 0));
+        end
+        run_job(port, items, 10, 0, 0, seal_cycles);
+      end
+    end
+    drain("granule jobs");
+  endtask
+
+  // 512 records: one per ONU, timed, then over 64 ONUs with the ledger filled by parts.
+  task automatic phase_full();
+    request_t items[$];
+    int unsigned seal_cycles;
+    int unsigned onus[$];
+
+    for (int unsigned i = 0; i < NUM_ONUS; i++) onus.push_back(i);
+    onus.shuffle();
+    stat_percent = 100;
+    port_cfg[1] = make_cfg(MAX_CAPACITY, 16, 0, 4, 64, 32, 16, 0);
+    items.delete();
+    for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++)
+      items.push_back(make_request(a, onus[a], a % NUM_PROFILES, 100 + a % 37, a % 2 == 1, 1));
+    run_job(1, items, 0, 0, 0, seal_of_512);
+    if (model.records != MAX_RECORDS) fail($sformatf("512-record job has %0d records in the model", model.records));
+    $display("tb_grant: seal of %0d records on %0d ONUs took %0d cycles, budget %0d", MAX_RECORDS, MAX_RECORDS,
+             seal_of_512, SEAL_BUDGET);
+    if (seal_of_512 > SEAL_BUDGET) fail($sformatf("seal of 512 records took %0d cycles", seal_of_512));
+
+    port_cfg[4] = make_cfg(60_000, 32, 3, 8, 200, 100, 50, 25);
+    items.delete();
+    for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++)
+      items.push_back(make_request(a, 100 + a % 64, profile_of(a), 200 + a, a % 3 == 0, 0));
+    for (int unsigned a = 0; a < 24; a++)
+      items.push_back(make_request(a * 7, 100 + (a * 7) % 64, profile_of(a * 7), 5_000, 0, 0));
+    for (int unsigned a = 0; a < 8; a++)
+      items.push_back(make_request(a * 13, 100 + (a * 13) % 64, profile_of(a * 13), 0, 1, 1));
+    run_job(4, items, 0, 0, 0, seal_cycles);
+    $display("tb_grant: seal of %0d records on 64 ONUs took %0d cycles, %0d of %0d bytes left", model.records,
+             seal_cycles, model.capacity - model.used, model.capacity);
+    if (model.capacity - model.used >= 32) fail("the full-ledger job left room for another grant");
+
+    // One Alloc-ID asked back to back in every shape
+    port_cfg[5] = make_cfg(5000, 16, 4, 15, 300, 0, 0, 0);
+    items.delete();
+    for (int unsigned i = 0; i < 64; i++)
+      items.push_back(make_request(77, 9, 0, $urandom_range(400), $urandom_range(1) == 1, $urandom_range(1) == 1));
+    run_job(5, items, 0, 1, 0, seal_cycles);
+    drain("full lists");
+  endtask
+
+  // Random jobs on random ports under stream and statistics backpressure, with one port stalled a while.
+  task automatic phase_random(int unsigned jobs);
+    request_t items[$];
+    int unsigned seal_cycles;
+    int unsigned stalled_port;
+    int unsigned full_while_stalled;
+    int unsigned jobs_while_stalled;
+    stalled_port = $urandom_range(NUM_PORTS - 1);
+    full_while_stalled = 0;
+    jobs_while_stalled = 0;
+    foreach (ready_percent[port]) ready_percent[port] = $urandom_range(100, 15);
+    for (int unsigned j = 0; j < jobs; j++) begin
+      int unsigned port;
+      int unsigned free_ports[$];
+      port_cfg_t value;
+      if (j % 8 == 0) stat_percent = $urandom_range(100, 10);
+      if (j == jobs / 4) stalled[stalled_port] = 1;
+      if (j == jobs / 2) stalled[stalled_port] = 0;
+
+      // A port with a free buffer, the stalled one first until it is full
+      forever begin
+        free_ports.delete();
+        for (int unsigned p = 0; p < NUM_PORTS; p++) if (job.buffer_free[p] === 1'b1) free_ports.push_back(p);
+        if (free_ports.size() > 0) break;
+        @(posedge clk);
+      end
+      port = free_ports[$urandom_range(free_ports.size() - 1)];
+      if (stalled[stalled_port] && job.buffer_free[stalled_port] === 1'b1) port = stalled_port;
+      if (stalled[stalled_port] && held[stalled_port] == 2) full_while_stalled++;
+      if (stalled[stalled_port] && port != stalled_port) jobs_while_stalled++;
+
+      value = random_cfg($urandom_range(MAX_GRANULE_LOG));
+      port_cfg[port] = value;
+      random_requests(items, $urandom_range(600), $urandom_range(120, 1), $urandom_range(6, 1), int'(value.capacity),
+                      ($urandom_range(1) == 0) ? 0 : $urandom_range(8, 1));
+      run_job(port, items, $urandom_range(40), $urandom_range(1) == 1, $urandom_range(3) == 0, seal_cycles);
+    end
+    if (full_while_stalled == 0 || jobs_while_stalled == 0)
+      fail($sformatf("stalled port %0d was full before %0d jobs, other ports ran %0d jobs meanwhile", stalled_port,
+                     full_while_stalled, jobs_while_stalled));
+    $display("tb_grant: port %0d stalled with both lists held through %0d jobs of other ports", stalled_port,
+             full_while_stalled);
+    stat_percent = 100;
+    drain("random jobs");
+  endtask
+
+  // Reset with lists queued and streaming, during requests and during a seal.
+  task automatic phase_reset();
+    request_t items[$];
+    int unsigned seal_cycles;
+    for (int unsigned round = 0; round < 6; round++) begin
+      foreach (ready_percent[port]) ready_percent[port] = 30;
+      port_cfg[round % NUM_PORTS] = make_cfg(MAX_CAPACITY, 16, 0, 4, 64, 32, 16, 0);
+      items.delete();
+      for (int unsigned i = 0; i < 200; i++) items.push_back(make_request(i, i, 0, 100, 0, 1));
+      run_job(round % NUM_PORTS, items, 0, 0, 0, seal_cycles);
+      fork
+        run_job(round % NUM_PORTS, items, 5, 0, 0, seal_cycles);
+        begin
+          // Reset in the middle of requests, in the seal, or while both lists stream
+          case (round % 3)
+            0: wait_edges($urandom_range(120, 10));
+            1: begin
+              while (sealing == null) @(posedge clk);
+              wait_edges($urandom_range(150, 1));
+            end
+            default: wait_edges($urandom_range(900, 500));
+          endcase
+          reset_design($urandom_range(4, 1));
+        end
+      join
+
+      // A job that starts in the first cycle after reset
+      foreach (ready_percent[port]) ready_percent[port] = 100;
+      items = '{make_request(1, 1, 0, 100, 1, 1), make_request(2, 1, 0, 50, 0, 1), make_request(2, 1, 0, 7, 1, 0)};
+      run_job(round % NUM_PORTS, items, 0, 0, 0, seal_cycles, 0);
+      drain("after reset");
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle = 0;
+    reset_epoch = 0;
+    next_frame = FRAME_W'($urandom);
+    model = new();
+    model.clear();
+    jobs_run = 0;
+    requests_sent = 0;
+    granted_count = 0;
+    partial_count = 0;
+    poll_count = 0;
+    beats_checked = 0;
+    lists_checked = 0;
+    events_checked = 0;
+    request_stalls = 0;
+    most_records = 0;
+    seal_of_512 = 0;
+    foreach (granule_jobs[g]) granule_jobs[g] = 0;
+    foreach (port_cfg[port]) port_cfg[port] = make_cfg(MAX_CAPACITY, 16, 0, 4, 0, 0, 0, 0);
+    foreach (ready_percent[port]) begin
+      ready_percent[port] = 100;
+      stalled[port] = 0;
+    end
+    stat_percent = 100;
+    running = 0;
+    sealing = null;
+
+    // Reset from random state
+    rst_n = 1'b0;
+    idle_job();
+    idle_request();
+    wait_edges(5);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    phase_hand();
+    phase_granules();
+    phase_full();
+    phase_random(1000);
+    phase_reset();
+
+    foreach (granule_jobs[g]) if (granule_jobs[g] == 0) fail($sformatf("no job ran with granule log %0d", g));
+    if (most_records != MAX_RECORDS) fail($sformatf("largest list had %0d records", most_records));
+    $display("tb_grant: %0d jobs, %0d requests (%0d granted, %0d partial, %0d polls), %0d stall cycles", jobs_run,
+             requests_sent, granted_count, partial_count, poll_count, request_stalls);
+    $display("tb_grant: %0d lists and %0d beats streamed, %0d grant events, %0d cycles", lists_checked,
+             beats_checked, events_checked, cycle);
+    $display("TEST PASSED: tb_grant");
+    $finish;
+  end
+
+endmodule
