@@ -65,7 +65,7 @@ run_row() {
   local copy=$root/$id
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r rtl dv Makefile scripts "$copy"/
+  cp -r rtl dv syn Makefile scripts "$copy"/
   if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
     echo "$id $unit: BROKEN, line $file:$line no longer holds the drawn text"
     return
