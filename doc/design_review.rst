@@ -124,9 +124,10 @@ that is not built yet and is named as it will be added.
      - Booking counted ABmin only, so a slot admitted more fixed load than fits once overheads are
        paid, and admitted fixed Alloc-IDs starved.
      - high
-     - The booking amount includes the burst overhead and the report field, and carried-over fixed
-       Alloc-IDs are served before newly due ones.
-     - overhead_booking
+     - The booking amount includes the burst overhead and the report field. Fixed Alloc-IDs whose
+       deadline is the current list, carried or missed ones included, are served before those that
+       can still wait, because a range-0 placement can still overbook a slot.
+     - overhead_booking, fixed_guarantee
    * - S5
      - One lost tick left a wheel slot unwalked, so its events waited 1,024 frames.
      - high

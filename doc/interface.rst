@@ -527,9 +527,11 @@ stays eligible. A deactivation leaves a linked SImin event in place. When it fir
 eligible bit, which grants nothing without a nonzero request.
 
 **Walk.** Walking frame *f* empties slot *f* mod ``WHEEL_SLOTS``. Each SImax event found there
-becomes due. A fixed-like Alloc-ID sets its bit in ``MAP_DUE_CARRY`` when the carry flag is set and
-in ``MAP_DUE_FIXED`` otherwise. Any other Alloc-ID sets its bit in ``MAP_DUE_OTHER``, carried or not,
-because the demand pass serves it from its report. Each SImin
+becomes due. A fixed-like Alloc-ID is urgent when its missed flag is set or its deadline modulo
+``WHEEL_SLOTS`` equals the slot, that is, when this list is its last chance or has already passed
+it. An urgent one sets its bit in ``MAP_DUE_CARRY`` and the rest set it in ``MAP_DUE_FIXED``,
+carried or not. Any other Alloc-ID sets its bit in ``MAP_DUE_OTHER``, because the demand pass serves
+it from its report. Each SImin
 event found there sets the Alloc-ID's bit in both ``MAP_ELIGIBLE_NA`` and ``MAP_ELIGIBLE_BE``. Only
 the map of its own tier has an effect, because its nonzero bit is never set in the other tier.
 
@@ -588,8 +590,8 @@ A window request carries only a size *x*. It is granted when *x* ≤ ``CAPACITY`
 Fixed pass
 ~~~~~~~~~~
 
-The fixed pass scans ``MAP_DUE_CARRY`` and then ``MAP_DUE_FIXED``, so carried-over Alloc-IDs are
-served before newly due ones. For each bit it clears the bit and reads the context. An active
+The fixed pass scans ``MAP_DUE_CARRY`` and then ``MAP_DUE_FIXED``, so Alloc-IDs that must be
+served in this list go before those that can still wait. For each bit it clears the bit and reads the context. An active
 Alloc-ID is asked for its base grant, whole, with the report flag equal to ``REPORTING``. A grant
 posts a served event and a refusal posts a carry event. The base grant of an Alloc-ID never falls
 below ``MIN_GRANT``, and booking reserves it with its overhead and report field, so admitted fixed
@@ -598,10 +600,9 @@ load fits as booked. The fixed pass writes no request word.
 Placement serves an Alloc-ID about every ``OFFSET`` frames, not every ``SI_MAX`` frames, so
 software admits guaranteed load by the sum over the port's guaranteed Alloc-IDs of the booking
 amount *k* divided by ``OFFSET``, kept at or below 90% of ``CAPACITY``. Note that a slot can be
-booked above ``GTD_BUDGET``. A placement with ``RANGE`` = 0 has one candidate and takes it whatever
-its booking, so it can land on a slot that flexible placements have already filled. When the
-fixed pass then runs out of capacity it refuses the highest local indexes of the slot, and an
-Alloc-ID whose deadline is that list counts a miss.
+booked above ``GTD_BUDGET``, because a placement with ``RANGE`` = 0 has one candidate and takes it
+whatever its booking. When such a slot runs out of capacity, the refusals fall on Alloc-IDs whose
+window reaches past this list, and their carried events are still served within SImax.
 
 Quiet windows
 ~~~~~~~~~~~~~

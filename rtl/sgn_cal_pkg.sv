@@ -211,12 +211,15 @@ package sgn_cal_pkg;
     return frame + FRAME_W'(frames);
   endfunction
 
-  // Bitmap of a due SImax event.
-  function automatic map_mask_t due_map(input logic carry, input logic fixed_like);
+  // Bitmap of a due SImax event. An event that must be served in this list, or has already missed,
+  // goes to the map scanned first, so a short list refuses events that can still wait a frame.
+  function automatic map_mask_t due_map(input node_t node);
     map_mask_t mask;
-    mask = '0;
-    if (!fixed_like) mask[MAP_DUE_OTHER] = 1'b1;
-    else if (carry) mask[MAP_DUE_CARRY] = 1'b1;
+    logic urgent;
+    urgent = node.missed || (node.deadline[SLOT_W-1:0] == node.slot);
+    mask   = '0;
+    if (!node.fixed_like) mask[MAP_DUE_OTHER] = 1'b1;
+    else if (urgent) mask[MAP_DUE_CARRY] = 1'b1;
     else mask[MAP_DUE_FIXED] = 1'b1;
     return mask;
   endfunction

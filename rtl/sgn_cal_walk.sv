@@ -240,7 +240,7 @@ module sgn_cal_walk
   always_comb begin
     bits_valid = 1'b0;
     bits_local = max_write_node;
-    bits_maps  = due_map(max_write_data.carry, max_write_data.fixed_like);
+    bits_maps  = due_map(max_write_data);
     if (max_write) begin
       bits_valid = 1'b1;
     end else if (min_fire) begin

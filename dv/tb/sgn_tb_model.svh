@@ -459,7 +459,8 @@ class sgn_ref_model;
       if (node[port][a].state == NODE_LINKED && walked[node[port][a].slot]) begin
         node[port][a].state = NODE_DUE;
         if (!node[port][a].fixed_like) maps[port][MAP_DUE_OTHER][a] = 1;
-        else if (node[port][a].carry) maps[port][MAP_DUE_CARRY][a] = 1;
+        else if (node[port][a].missed || (int'(node[port][a].deadline) % WHEEL_SLOTS == node[port][a].slot))
+          maps[port][MAP_DUE_CARRY][a] = 1;
         else maps[port][MAP_DUE_FIXED][a] = 1;
       end
     end

@@ -67,11 +67,11 @@ class sgn_cal_model;
     return frame % WHEEL_SLOTS;
   endfunction
 
-  static function map_mask_t due_maps(bit carry, bit fixed_like);
+  static function map_mask_t due_maps(bit urgent, bit fixed_like);
     map_mask_t maps;
     maps = '0;
     if (!fixed_like) maps[MAP_DUE_OTHER] = 1'b1;
-    else if (carry) maps[MAP_DUE_CARRY] = 1'b1;
+    else if (urgent) maps[MAP_DUE_CARRY] = 1'b1;
     else maps[MAP_DUE_FIXED] = 1'b1;
     return maps;
   endfunction
@@ -246,7 +246,10 @@ class sgn_cal_model;
           end
           allocs[port][index].state = EVENT_DUE;
           fires.push_back('{index,
-                          due_maps(allocs[port][index].carry, allocs[port][index].fixed_like)});
+                          due_maps(allocs[port][index].missed ||
+                                   (slot_of(allocs[port][index].deadline) == slot_of(
+                                       allocs[port][index].frame
+                                   )), allocs[port][index].fixed_like)});
         end
         if (allocs[port][index].min_linked && (slot_of(
                 allocs[port][index].min_frame

@@ -82,7 +82,7 @@ routes in reasonable time. Neither runs in continuous integration.
   deactivation), with every staging check of the specification, and indirect reads of context,
   request and statistics words.
 - Calendar wheels of 1,024 slots per port with flexible-interval placement, booking that includes
-  burst overhead and the report field, carried-over service ahead of newly due service, SImax-miss
+  burst overhead and the report field, service in deadline order within a list, SImax-miss
   counting, and the catch-up walk after a tick whose number jumps.
 - The burst builder: one burst overhead per ONU, report-field bytes, the minimum-grant and
   512-record rules, start times, two list buffers per port, the empty-list marker and the late flag.
@@ -104,7 +104,7 @@ figures.
 | 512 due fixed Alloc-IDs on one port, cutoff to seal | 1,057 cycles | 3,750 cycles | `make test`, `fixed_512` |
 | seal of 512 records on 512 ONUs | 521 cycles | 560 cycles (plan budget) | `make test`, `tb_grant` |
 | wheel walk of 512 SImax and 512 SImin events in one slot | 1,031 cycles | about 1,150 cycles (plan budget) | `make test`, `tb_cal` |
-| SImax misses, one port, 2,000 frames, 90% admitted fixed load | 3 | 0 | `make test`, `fixed_guarantee` |
+| SImax misses, one port, 2,000 frames, 90% admitted fixed load | 0 | 0 | `make test`, `fixed_guarantee` |
 | SImax misses, 512 fixed Alloc-IDs, overhead 300, SImax 2 | 0 | 0 | `make test`, `overhead_booking` |
 | engine clock enables off, eight ports of fixed traffic | 88.8% (`u_cal`) to 97.4% (`u_ctx`) | 85% with 5% reporting | `make test`, `fixed_eight_ports` |
 
@@ -124,14 +124,13 @@ target needs report ingest.
 
 ## Known issues
 
-- `fixed_guarantee` fails with 3 SImax misses in 2,000 frames, because a placement with range 0 or SImax 1 can land on a slot that flexible placements already booked up to `GTD_BUDGET`.
 - Report and usage ingest, the demand pass, colorless grants, quiet windows and the surplus phase are not built, so `rpt_ready` and `usg_ready` stay low and the fairness and saturation targets cannot be measured.
 - The SRAM activity target is not measured, because it is defined with 5% of Alloc-IDs reporting and needs report ingest.
 - Activation does not set the eligible bitmaps of non-assured and best-effort Alloc-IDs, and an SImin event sets both eligible maps, because the commit and insert channels carry no service tier yet (surplus needs both).
 - Timing is signed off only before placement: `make synth` meets setup at both corners, hold at the fast corner is 2.8 ps short on flop-to-output paths timed with ideal clocks, and `make pnr` has not been run.
 - `sgn_rpt` keeps 28,672 bitmap flops and is too large to lay out on its own at full size.
 - The coverage and formal targets are not in continuous integration yet, because they start once every unit runs at the top level.
-- Continuous integration takes about 20 minutes against the 10-minute aim, mostly full testbench builds of the mutant copies.
+- Continuous integration takes about 15 minutes on 8 cores against the 10-minute aim, mostly full testbench builds of the mutant copies.
 - Mutants M07 and M15 are waived as equivalent, and `make mutants` proves both with eqy on every run.
 - The 48-bit wrap of the statistics counters is not exercised.
 - No power figure is recorded yet from the saturation test, which needs the surplus phase.
