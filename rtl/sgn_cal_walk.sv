@@ -240,7 +240,12 @@ module sgn_cal_walk
   always_comb begin
     bits_valid = 1'b0;
     bits_local = max_write_node;
-    bits_maps  = due_map(max_write_data);
+    bits_maps = due_map(
+      max_write_data.missed,
+      max_write_data.deadline[SLOT_W-1:0],
+      max_write_data.slot,
+      max_write_data.fixed_like
+    );
     if (max_write) begin
       bits_valid = 1'b1;
     end else if (min_fire) begin
