@@ -112,7 +112,7 @@ Synthesis of the full design (`make synth`, before placement, ideal clocks, 2,08
 
 | quantity | value |
 | --- | --- |
-| standard cells | 257,205 |
+| standard cells | 258,348 |
 | RAM macros | 599 (404 fakeram7_256x32, 195 fakeregfile_128x64) |
 | worst setup slack, slow corner (WC) | +233 ps, `sgn_grant` seal to list buffer |
 | worst setup slack, fast corner (BC) | +1,237 ps |
