@@ -1,4 +1,4 @@
-// Sizes, records, register map and shared helpers of Seginus-DBA.
+// Sizes, records, register map and common functions of Seginus-DBA.
 package sgn_pkg;
 
   // Every unit imports the whole package and uses a part of it.
