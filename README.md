@@ -130,7 +130,7 @@ target needs report ingest.
 - Timing is checked only before placement: `make synth` meets setup at both corners, hold at the fast corner is 2.8 ps short on flop-to-output paths timed with ideal clocks, and `make pnr` has not been run.
 - `sgn_rpt` keeps 28,672 bitmap flops and is too large to lay out on its own at full size.
 - The coverage and formal targets are not in continuous integration yet, because they start once every unit runs at the top level.
-- Continuous integration takes about 15 minutes on 8 cores against the 10-minute aim, mostly full testbench builds of the mutant copies.
+- Continuous integration takes about 14 minutes on 8 cores against the 10-minute aim, mostly full testbench builds of the mutant copies.
 - Mutants M07 and M15 are waived as equivalent, and `make mutants` proves both with eqy on every run.
 - The 48-bit wrap of the statistics counters is not exercised.
 - No power figure is recorded yet from the saturation test, which needs the surplus phase.
