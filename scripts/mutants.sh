@@ -60,6 +60,13 @@ draw() {
   [ "$added" -eq "$count" ] || { echo "draw: only $added of $count lines found for $unit"; exit 1; }
 }
 
+# Writes SOURCE with line LINE replaced by TEXT to TARGET.
+mutate() {
+  local source=$1 line=$2 text=$3 target=$4
+  MUTANT_NEW=$text awk -v n="$line" 'NR == n { print ENVIRON["MUTANT_NEW"]; next } { print }' "$source" > "$target"
+}
+export -f mutate
+
 run_row() {
   local root=$1 id=$2 unit=$3 file=$4 line=$5 old=$7 new=$8 test=$9 waiver=${10:-}
   local copy=$root/$id
@@ -70,7 +77,7 @@ run_row() {
     echo "$id $unit: BROKEN, line $file:$line no longer holds the drawn text"
     return
   fi
-  MUTANT_NEW=$new awk -v n="$line" 'NR == n { print ENVIRON["MUTANT_NEW"]; next } { print }' "$copy/$file" > "$copy/$file.new"
+  mutate "$copy/$file" "$line" "$new" "$copy/$file.new"
   mv "$copy/$file.new" "$copy/$file"
   local target
   case "$test" in
@@ -131,7 +138,7 @@ equiv() {
     module=$(basename "$file" .sv)
     rm -rf "$dir"
     mkdir -p "$dir"
-    MUTANT_NEW=$new awk -v n="$line" 'NR == n { print ENVIRON["MUTANT_NEW"]; next } { print }' "$file" > "$dir/$module.sv"
+    mutate "$file" "$line" "$new" "$dir/$module.sv"
     local gold gate
     gold=$(sed "s|^|$PWD/|" rtl/sgn.f | tr '\n' ' ')
     gate=$(sed "s|^|$PWD/|; s|^$PWD/$file\$|$PWD/$dir/$module.sv|" rtl/sgn.f | tr '\n' ' ')
