@@ -177,7 +177,8 @@ records of a frame before the reports carried in the same frame.
 Each port's reports and usage records enter one input FIFO. When both streams offer a record in the
 same cycle, the usage record is taken first. Records are applied in the order taken. Records of a
 port whose job is running stay in the FIFO until the list is sealed, so a job sees a frozen request
-table for its own port. ``rpt_ready`` and ``usg_ready`` are low while the FIFO is full, during
+table for its own port. In the same way, records stay in the FIFO while the port's commit is being
+applied, and a commit or job starts only once every record taken before it has been applied. ``rpt_ready`` and ``usg_ready`` are low while the FIFO is full, during
 reset and during initialisation.
 
 Register map
@@ -891,19 +892,23 @@ usage record is taken.
 Activity accounting
 -------------------
 
-An SRAM access is one enabled port cycle of an ``sgn_ram_*`` wrapper instance, so a 1R1W cycle
-with both ports enabled counts two. Every RAM of the block is counted and reported. The target (4
-per due or reporting Alloc-ID plus 64 per port per frame) covers the scheduling-state RAMs, which
-are every RAM wrapper inside ``sgn_ctx`` and ``sgn_cal``, because those hold the state a timer scan
-would otherwise sweep. The list buffers, the statistics RAM and the engines' working RAMs grow with
-records and usage rather than with provisioned Alloc-IDs, and their counts are reported beside the
-figure. An Alloc-ID is due or reporting in a frame when its SImax event was walked or carried for
-that list or an accepted report of it arrived in that frame.
+An SRAM access is one enabled port cycle of an ``sgn_ram_*`` wrapper instance, so a read-modify-write
+counts two and a 1R1W cycle with both ports enabled counts two. Every RAM wrapper instance of the
+block counts: contexts, requests, wheel heads, links, booking, the insert queue, the contender list,
+the ledger tables, the list buffers, the statistics banks and their queue, and any other. An earlier
+version of this section counted only the RAMs of ``sgn_ctx`` and ``sgn_cal``, which narrowed the
+requirement, and it is withdrawn.
+
+The figure is measured at the top level with 5% of the Alloc-IDs reporting and the rest provisioned
+with their SImax events running. Its total over every port and frame of the measurement is compared
+with the sum, over the same ports and frames, of 4 per due or reporting Alloc-ID plus 64. The count
+of each RAM is reported beside the total. An Alloc-ID is due or reporting in a frame when its SImax
+event was walked or carried for that list or an accepted report of it arrived in that frame.
 
 The scheduling bitmaps are flops, so walks, reports and jobs set and clear single bits without a
-RAM access, and each visit of an Alloc-ID reads its context in one wide word. Each engine runs
-behind one ``sgn_clock_gate`` instance named ``u_clock_gate``, and the testbench counts the cycles
-in which its enable is on.
+RAM access, and each visit of an Alloc-ID reads its context and request word in one access of each
+RAM. Each engine runs behind one ``sgn_clock_gate`` instance named ``u_clock_gate``, and the
+testbench counts the cycles in which its enable is on.
 
 Implementation status
 ---------------------

@@ -13,9 +13,17 @@ rtl/if/sgn_job_if.sv
 rtl/if/sgn_stat_if.sv
 rtl/if/sgn_err_if.sv
 rtl/if/sgn_csr_if.sv
+rtl/if/sgn_ingest_if.sv
+rtl/if/sgn_visit_if.sv
+rtl/if/sgn_note_if.sv
+rtl/if/sgn_ledger_if.sv
 rtl/sgn_ram_sp.sv
 rtl/sgn_ram_1r1w.sv
 rtl/sgn_clock_gate.sv
+rtl/sgn_alloc_mux.sv
+rtl/sgn_ctx_mux.sv
+rtl/sgn_insert_mux.sv
+rtl/sgn_bitmap_mux.sv
 rtl/sgn_regs_shadow.sv
 rtl/sgn_regs_indirect.sv
 rtl/sgn_regs.sv

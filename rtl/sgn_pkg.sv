@@ -15,6 +15,7 @@ package sgn_pkg;
   localparam int unsigned SHADOW_DEPTH = 4;
   localparam int unsigned INSERT_QUEUE_DEPTH = 16;
   localparam int unsigned STAT_QUEUE_DEPTH = 16;
+  localparam int unsigned INGEST_DEPTH = 4;
 `else
   localparam int unsigned NUM_PORTS = 8;
   localparam int unsigned ALLOCS_PER_PORT = 512;
@@ -24,6 +25,7 @@ package sgn_pkg;
   localparam int unsigned SHADOW_DEPTH = 16;
   localparam int unsigned INSERT_QUEUE_DEPTH = 1024;
   localparam int unsigned STAT_QUEUE_DEPTH = 512;
+  localparam int unsigned INGEST_DEPTH = 16;
 `endif
 
   localparam int unsigned NUM_ALLOCS = NUM_PORTS * ALLOCS_PER_PORT;
@@ -107,7 +109,8 @@ package sgn_pkg;
     CTX_WRITE = 3'd1,  // full-word write without a read, nothing returned
     CTX_SWAP = 3'd2,  // full-word write, old word returned
     CTX_MERGE = 3'd3,  // write the bits set in the mask, old word returned
-    CTX_SUB_REQUEST = 3'd4  // request field minus operand, floored at zero, new word returned
+    CTX_SUB_REQUEST = 3'd4,  // request field minus operand, floored at zero, new word returned
+    CTX_READ_BOTH = 3'd5  // context in rsp_rdata and request word in rsp_request, one op
   } ctx_op_e;
 
   typedef enum logic {
@@ -116,6 +119,30 @@ package sgn_pkg;
   } ctx_ram_e;
 
   localparam int unsigned CTX_RSP_LATENCY = 4;  // cycles from accepted request to response
+
+  // DEMAND PASS HAND-OVER
+  // One entry per Alloc-ID visited by the demand pass, in visit order, for surplus and write-back.
+  typedef struct packed {
+    logic [LOCAL_W-1:0] local_index;
+    service_e service;
+    logic reporting;
+    logic contender;  // eligible in its own tier with demand at or above the minimum grant
+    logic [BYTES_W-1:0] demand;  // round_down(min(ab_sur, left)), 0 unless contender
+    logic [WEIGHT_W-1:0] weight;
+    logic [ONU_W-1:0] onu_id;
+    logic [PROFILE_W-1:0] profile;
+    logic [SI_W-1:0] si_min;
+    request_t request;  // word as read, with the request field already lowered to left
+  } visit_t;
+
+  // One entry per predictive reporting Alloc-ID noted by the demand pass, in visit order.
+  typedef struct packed {
+    logic [LOCAL_W-1:0] local_index;
+    logic [LOCAL_W-1:0] companion;
+    logic [ONU_W-1:0] onu_id;
+    logic [BYTES_W-1:0] pred_cap;
+    logic [FRAME_W-1:0] last_report_frame;
+  } note_t;
 
   // BITMAPS
   typedef enum logic [2:0] {

@@ -14,17 +14,18 @@ interface sgn_ctx_if;
   // Response CTX_RSP_LATENCY cycles after the accepted request, for every op but CTX_WRITE.
   logic rsp_valid;
   logic [CTX_DATA_W-1:0] rsp_rdata;
+  logic [REQUEST_W-1:0] rsp_request;  // CTX_READ_BOTH only
 
   modport client(
       output req_valid, req_op, req_ram, req_port, req_local, req_wdata, req_mask,
-      input req_ready, rsp_valid, rsp_rdata
+      input req_ready, rsp_valid, rsp_rdata, rsp_request
   );
   modport server(
       input req_valid, req_op, req_ram, req_port, req_local, req_wdata, req_mask,
-      output req_ready, rsp_valid, rsp_rdata
+      output req_ready, rsp_valid, rsp_rdata, rsp_request
   );
   modport monitor(
       input req_valid, req_op, req_ram, req_port, req_local, req_wdata, req_mask,
-      input req_ready, rsp_valid, rsp_rdata
+      input req_ready, rsp_valid, rsp_rdata, rsp_request
   );
 endinterface
