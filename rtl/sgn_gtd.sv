@@ -146,6 +146,7 @@ module sgn_gtd
   assign ffs.start_valid = scan_start;
   assign ffs.port = job_port;
   assign ffs.maps = (pass_state == PASS_FIXED) ? FIXED_MAPS : CARRY_MAPS;
+  assign ffs.demand = 1'b0;
   assign ffs.from_index = '0;
   assign ffs.hit_ready = rst_n && (hit_count != HIT_COUNT_W'(HIT_DEPTH));
 
@@ -375,6 +376,7 @@ module sgn_gtd
   assign insert.kind = post_granted[post_read_index] ? INSERT_SERVED : INSERT_CARRY;
   assign insert.port = job_port;
   assign insert.local_index = post_queue[post_read_index].service.local_index;
+  assign insert.service = SVC_FIXED;
   assign insert.list_frame = job_frame;
   assign insert.si_max = post_queue[post_read_index].service.si_max;
   assign insert.si_min = post_queue[post_read_index].service.si_min;

@@ -314,6 +314,7 @@ module sgn_regs_shadow
   assign commit.offset = entry.context_word.offset;
   assign commit.range = entry.context_word.range;
   assign commit.booking = booking;
+  assign commit.service = entry.context_word.service;
 
   // STATISTICS AND ERRORS
   assign zero_valid = (state == COMMIT_STAT_ZERO);

@@ -7,6 +7,7 @@ interface sgn_commit_if;
   commit_op_e op;
   logic [PORT_W-1:0] port;
   logic [LOCAL_W-1:0] local_index;
+  service_e service;  // the eligible bitmap of its own tier only
   logic [FRAME_W-1:0] list_frame;
   logic fixed_like;  // fixed or non-reporting: due events go to MAP_DUE_FIXED
   logic [SI_W-1:0] si_max;
@@ -17,15 +18,15 @@ interface sgn_commit_if;
   logic done;  // one pulse per accepted commit, in order
 
   modport source(
-      output valid, op, port, local_index, list_frame, fixed_like, si_max, offset, range, booking,
+      output valid, op, port, local_index, service, list_frame, fixed_like, si_max, offset, range, booking,
       input ready, done
   );
   modport sink(
-      input valid, op, port, local_index, list_frame, fixed_like, si_max, offset, range, booking,
+      input valid, op, port, local_index, service, list_frame, fixed_like, si_max, offset, range, booking,
       output ready, done
   );
   modport monitor(
-      input valid, op, port, local_index, list_frame, fixed_like, si_max, offset, range, booking,
+      input valid, op, port, local_index, service, list_frame, fixed_like, si_max, offset, range, booking,
       input ready, done
   );
 endinterface

@@ -7,6 +7,7 @@ interface sgn_insert_if;
   insert_kind_e kind;
   logic [PORT_W-1:0] port;
   logic [LOCAL_W-1:0] local_index;
+  service_e service;  // the eligible bitmap of its own tier only
   logic [FRAME_W-1:0] list_frame;  // the job's list frame, which is the service frame
   logic [SI_W-1:0] si_max;
   logic [SI_W-1:0] si_min;
@@ -15,15 +16,15 @@ interface sgn_insert_if;
   logic [BYTES_W-1:0] booking;
 
   modport source(
-      output valid, kind, port, local_index, list_frame, si_max, si_min, offset, range, booking,
+      output valid, kind, port, local_index, service, list_frame, si_max, si_min, offset, range, booking,
       input ready
   );
   modport sink(
-      input valid, kind, port, local_index, list_frame, si_max, si_min, offset, range, booking,
+      input valid, kind, port, local_index, service, list_frame, si_max, si_min, offset, range, booking,
       output ready
   );
   modport monitor(
-      input valid, kind, port, local_index, list_frame, si_max, si_min, offset, range, booking,
+      input valid, kind, port, local_index, service, list_frame, si_max, si_min, offset, range, booking,
       input ready
   );
 endinterface
