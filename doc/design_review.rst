@@ -135,8 +135,11 @@ that is not built yet and is named as it will be added.
        job.
      - tick_jump
    * - S6
-     - The activity target could not be met as planned, and the count left out most RAMs.
-     - medium
-     - Every RAM is counted and reported, bitmaps are flops, and each visit reads one wide word.
-       The target covers the scheduling-state RAMs.
+     - At 5% reporting the allowance is 168 accesses per port and frame, while the plan's own table
+       gave about 7 per due or reporting Alloc-ID in the context and calendar RAMs alone, and the
+       count left out statistics, list buffers and queues.
+     - high
+     - Every RAM wrapper instance is counted and the total is compared with the requirement's
+       figure, with the count of each RAM beside it. Bitmaps are flops, and each visit reads the
+       context and request word in one access of each RAM.
      - planned: activity (sgn_rpt ingest)
