@@ -2,8 +2,8 @@
 module sgn_insert_mux
   import sgn_pkg::*;
 (
-    sgn_insert_if.sink guaranteed,
-    sgn_insert_if.sink surplus,
+    sgn_insert_if.sink   guaranteed,
+    sgn_insert_if.sink   surplus,
     sgn_insert_if.source calendar
 );
 
@@ -12,6 +12,7 @@ module sgn_insert_mux
   assign calendar.kind = guaranteed.valid ? guaranteed.kind : surplus.kind;
   assign calendar.port = guaranteed.valid ? guaranteed.port : surplus.port;
   assign calendar.local_index = guaranteed.valid ? guaranteed.local_index : surplus.local_index;
+  assign calendar.service = guaranteed.valid ? guaranteed.service : surplus.service;
   assign calendar.list_frame = guaranteed.valid ? guaranteed.list_frame : surplus.list_frame;
   assign calendar.si_max = guaranteed.valid ? guaranteed.si_max : surplus.si_max;
   assign calendar.si_min = guaranteed.valid ? guaranteed.si_min : surplus.si_min;
