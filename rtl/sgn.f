@@ -44,5 +44,9 @@ rtl/sgn_grant_stream.sv
 rtl/sgn_grant.sv
 rtl/sgn_stat_err.sv
 rtl/sgn_stat.sv
+rtl/sgn_sur_pkg.sv
+rtl/sgn_sur_fill.sv
+rtl/sgn_sur_pass.sv
+rtl/sgn_sur_write.sv
 rtl/sgn_sur.sv
 rtl/sgn_top.sv

@@ -1,0 +1,369 @@
+// Bitmap clears and request write-back of the Alloc-IDs visited by the demand pass.
+module sgn_sur_write
+  import sgn_pkg::*;
+  import sgn_sur_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // JOB
+    input  logic [   PORT_W-1:0]              port,
+    input  logic                              bits_busy,
+    input  logic [  FRAME_W-1:0]              list_frame,
+    input  logic                              clear_start,
+    input  logic                              write_start,
+    input  logic [  COUNT_W-1:0]              visits,
+    input  logic [NUM_TIERS-1:0]              tier_served,
+    input  logic [NUM_TIERS-1:0][COUNT_W-1:0] tier_contenders,
+    output logic                              clear_busy,
+    output logic                              write_busy,
+    output logic                              write_done,
+
+    // VISIT RECORDS
+    output logic                  record_read,
+    output logic    [LOCAL_W-1:0] record_addr,
+    input  record_t               record_data,
+
+    // RECEIVED READS
+    output logic                             received_read,
+    output logic           [LINE_ADDR_W-1:0] received_addr,
+    input  received_line_t                   received_data,
+
+    // BITMAPS
+    output logic                    bits_valid,
+    output logic                    bits_set,
+    output logic      [LOCAL_W-1:0] bits_local,
+    output map_mask_t               bits_maps,
+
+    // OUTPUTS
+    sgn_ctx_if.client    ctx,
+    sgn_insert_if.source insert
+);
+
+  localparam int unsigned BUFFER_DEPTH = 3;
+  localparam int unsigned BUFFER_INDEX_W = $clog2(BUFFER_DEPTH);
+  localparam int unsigned BUFFER_COUNT_W = $clog2(BUFFER_DEPTH + 1);
+
+  // OTHER TIER CLEARS
+  // These bits do not depend on the surplus, so they are cleared while the tiers are settled and
+  // the write-back needs a single bitmap operation per Alloc-ID. The clears yield the channel to
+  // the eligible clears of the passes and wait in a small queue meanwhile.
+  localparam int unsigned CLEAR_DEPTH = 4;
+  localparam int unsigned CLEAR_INDEX_W = $clog2(CLEAR_DEPTH);
+  localparam int unsigned CLEAR_COUNT_W = CLEAR_INDEX_W + 1;
+
+  logic clearing;
+  logic [COUNT_W-1:0] clear_index;
+  logic clear_read;
+  logic clear_landed;
+  logic clear_issue;
+  logic [CLEAR_INDEX_W-1:0] clear_write_index;
+  logic [CLEAR_INDEX_W-1:0] clear_read_index;
+  logic [CLEAR_COUNT_W-1:0] clear_count;
+  logic [LOCAL_W-1:0] clear_local[CLEAR_DEPTH];
+  map_mask_t clear_maps[CLEAR_DEPTH];
+  map_mask_t other_maps;
+
+  assign clear_read = clearing && clear_index != visits &&
+      (clear_count + CLEAR_COUNT_W'(clear_landed)) < CLEAR_COUNT_W'(CLEAR_DEPTH);
+  assign clear_issue = clear_count != '0 && !bits_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clearing <= 1'b0;
+      clear_index <= '0;
+      clear_landed <= 1'b0;
+      clear_write_index <= '0;
+      clear_read_index <= '0;
+      clear_count <= '0;
+    end else begin
+      if (clear_start) begin
+        clearing <= 1'b1;
+        clear_index <= '0;
+      end else if (clear_read) begin
+        clear_index <= clear_index + 1'b1;
+      end else if (clear_index == visits && !clear_landed && clear_count == '0) begin
+        clearing <= 1'b0;
+      end
+      clear_landed <= clear_read;
+      if (clear_landed) clear_write_index <= clear_write_index + 1'b1;
+      if (clear_issue) clear_read_index <= clear_read_index + 1'b1;
+      clear_count <= clear_count + CLEAR_COUNT_W'(clear_landed) - CLEAR_COUNT_W'(clear_issue);
+    end
+  end
+
+  always_comb begin
+    case (record_data.service)
+      SVC_NON_ASSURED:
+      other_maps = map_mask_t'(1) << MAP_NONZERO_BE | map_mask_t'(1) << MAP_ELIGIBLE_BE;
+      SVC_BEST_EFFORT:
+      other_maps = map_mask_t'(1) << MAP_NONZERO_NA | map_mask_t'(1) << MAP_ELIGIBLE_NA;
+      default: begin
+        other_maps = map_mask_t'(1) << MAP_NONZERO_NA | map_mask_t'(1) << MAP_ELIGIBLE_NA |
+            map_mask_t'(1) << MAP_NONZERO_BE | map_mask_t'(1) << MAP_ELIGIBLE_BE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear_landed) begin
+      clear_local[clear_write_index] <= record_data.local_index;
+      clear_maps[clear_write_index]  <= other_maps;
+    end
+  end
+
+  assign clear_busy = clearing;
+
+  // RECORD READS
+  logic writing;
+  logic [COUNT_W-1:0] read_index;
+  logic [COUNT_W-1:0] moved_count;
+  logic record_landed;
+  logic [BUFFER_COUNT_W-1:0] buffer_count;
+  logic write_read;
+  logic head_move;
+
+  assign write_read = writing && read_index != visits &&
+      (BUFFER_COUNT_W'(buffer_count) + BUFFER_COUNT_W'(record_landed)) < BUFFER_COUNT_W'(BUFFER_DEPTH);
+
+  assign record_read = clear_read || write_read;
+  assign record_addr = LOCAL_W'(clearing ? clear_index : read_index);
+
+  // RECORD BUFFER
+  // Three entries keep one read per cycle going while a record lands and another moves on.
+  function automatic logic [BUFFER_INDEX_W-1:0] next_slot(input logic [BUFFER_INDEX_W-1:0] slot);
+    return (slot == BUFFER_INDEX_W'(BUFFER_DEPTH - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
+  record_t buffer[BUFFER_DEPTH];
+  logic [BUFFER_INDEX_W-1:0] buffer_write_index;
+  logic [BUFFER_INDEX_W-1:0] buffer_read_index;
+  record_t head;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_landed <= 1'b0;
+      buffer_write_index <= '0;
+      buffer_read_index <= '0;
+      buffer_count <= '0;
+    end else begin
+      record_landed <= write_read;
+      if (record_landed) buffer_write_index <= next_slot(buffer_write_index);
+      if (head_move) buffer_read_index <= next_slot(buffer_read_index);
+      buffer_count <= buffer_count + BUFFER_COUNT_W'(record_landed) - BUFFER_COUNT_W'(head_move);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (record_landed) buffer[buffer_write_index] <= record_data;
+  end
+
+  assign head = buffer[buffer_read_index];
+
+  // RECEIVED LINES
+  // Two lines per tier: the one being written back and the next, fetched ahead.
+  logic [NUM_TIERS-1:0][LOCAL_W-1:0] position;
+  logic [NUM_TIERS-1:0][LINE_COUNT_W-1:0] fetched;
+  logic [NUM_TIERS-1:0][LINE_COUNT_W-1:0] loaded;
+  logic [NUM_TIERS-1:0][LINE_COUNT_W-1:0] tier_lines;
+  logic [NUM_TIERS-1:0] fetch_wanted;
+  received_line_t [NUM_TIERS-1:0][1:0] held;
+  logic fetch_tier;
+  logic fetch_landed;
+  logic landed_tier;
+  logic landed_slot;
+
+  for (genvar tier = 0; tier < NUM_TIERS; tier++) begin : g_fetch
+    logic [LINE_COUNT_W:0] current_line;
+
+    assign tier_lines[tier] = LINE_COUNT_W'((ROUND_W'(tier_contenders[tier]) + ROUND_W'(LANES - 1)) >> LANE_W);
+    assign current_line = (LINE_COUNT_W + 1)'(ROUND_W'(position[tier]) >> LANE_W);
+    assign fetch_wanted[tier] = writing && tier_served[tier] && fetched[tier] != tier_lines[tier] &&
+        (LINE_COUNT_W + 1)'(fetched[tier]) < current_line + (LINE_COUNT_W + 1)'(2);
+  end
+
+  assign fetch_tier = !fetch_wanted[TIER_NA];
+  assign received_read = |fetch_wanted;
+  assign received_addr = {fetch_tier, LINE_W'(fetched[fetch_tier])};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetched <= '0;
+      loaded <= '0;
+      fetch_landed <= 1'b0;
+    end else begin
+      if (write_start) begin
+        fetched <= '0;
+        loaded  <= '0;
+      end else begin
+        if (received_read) fetched[fetch_tier] <= fetched[fetch_tier] + 1'b1;
+        if (fetch_landed) loaded[landed_tier] <= loaded[landed_tier] + 1'b1;
+      end
+      fetch_landed <= received_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    landed_tier <= fetch_tier;
+    landed_slot <= fetched[fetch_tier][0];
+    if (fetch_landed) held[landed_tier][landed_slot] <= received_data;
+  end
+
+  // HEAD
+  tier_e head_tier;
+  logic [LOCAL_W-1:0] head_position;
+  logic [LINE_COUNT_W-1:0] head_line;
+  logic [LANE_W-1:0] head_lane;
+  logic head_counted;
+  logic head_ready;
+  logic [BYTES_W-1:0] received;
+  logic [REPORT_W-1:0] remaining;
+  logic surplus_min;
+  request_t word;
+  logic stage_free;
+
+  assign head_tier = tier_of(head.service);
+  assign head_position = position[head_tier];
+  assign head_line = LINE_COUNT_W'(ROUND_W'(head_position) >> LANE_W);
+  assign head_lane = LANE_W'(head_position);
+  assign head_counted = head.contender && tier_served[head_tier];
+  assign head_ready = buffer_count != '0 && (!head_counted || loaded[head_tier] > head_line);
+  assign head_move = head_ready && stage_free;
+
+  assign received = head_counted ? held[head_tier][head_line[0]][head_lane] : '0;
+  assign remaining = (head.request.request > REPORT_W'(received)) ?
+      head.request.request - REPORT_W'(received) : '0;
+  assign surplus_min = received != '0 && head.si_min > SI_W'(1);
+
+  always_comb begin
+    word = head.request;
+    word.request = remaining;
+    if (surplus_min) word.eligible = 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      position <= '0;
+    end else if (write_start) begin
+      position <= '0;
+    end else if (head_move && head.contender) begin
+      position[head_tier] <= position[head_tier] + 1'b1;
+    end
+  end
+
+  // WRITE STAGE
+  logic stage_valid;
+  logic stage_insert;
+  logic ctx_sent;
+  logic insert_sent;
+  logic ctx_accept;
+  logic insert_accept;
+  logic stage_done;
+  logic [LOCAL_W-1:0] stage_local;
+  service_e stage_service;
+  logic [SI_W-1:0] stage_si_min;
+  request_t stage_word;
+  logic own_valid;
+  logic own_set;
+  map_mask_t own_maps;
+
+  assign ctx_accept = ctx.req_valid && ctx.req_ready;
+  assign insert_accept = insert.valid && insert.ready;
+  assign stage_done = stage_valid && (ctx_sent || ctx_accept) &&
+      (!stage_insert || insert_sent || insert_accept);
+  assign stage_free = !stage_valid || stage_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+      ctx_sent <= 1'b0;
+      insert_sent <= 1'b0;
+      own_valid <= 1'b0;
+    end else begin
+      if (head_move) stage_valid <= 1'b1;
+      else if (stage_done) stage_valid <= 1'b0;
+
+      if (head_move || stage_done) begin
+        ctx_sent <= 1'b0;
+        insert_sent <= 1'b0;
+      end else begin
+        if (ctx_accept) ctx_sent <= 1'b1;
+        if (insert_accept) insert_sent <= 1'b1;
+      end
+
+      own_valid <= head_move && head.service inside {SVC_NON_ASSURED, SVC_BEST_EFFORT};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_move) begin
+      stage_local <= head.local_index;
+      stage_service <= head.service;
+      stage_si_min <= head.si_min;
+      stage_word <= word;
+      stage_insert <= surplus_min;
+      own_set <= remaining != '0;
+      own_maps <= map_mask_t'(1) << nonzero_map(head_tier);
+    end
+  end
+
+  // Valids are masked by the reset because the state is unknown until its first edge.
+  assign ctx.req_valid = stage_valid && !ctx_sent && rst_n;
+  assign ctx.req_op = CTX_WRITE;
+  assign ctx.req_ram = CTX_RAM_REQUEST;
+  assign ctx.req_port = port;
+  assign ctx.req_local = stage_local;
+  assign ctx.req_wdata = CTX_DATA_W'(stage_word);
+  assign ctx.req_mask = '0;
+
+  assign insert.valid = stage_valid && stage_insert && !insert_sent && rst_n;
+  assign insert.kind = INSERT_SI_MIN;
+  assign insert.port = port;
+  assign insert.local_index = stage_local;
+  assign insert.service = stage_service;
+  assign insert.list_frame = list_frame;
+  assign insert.si_max = '0;
+  assign insert.si_min = stage_si_min;
+  assign insert.offset = '0;
+  assign insert.range = '0;
+  assign insert.booking = '0;
+
+  // WRITE-BACK CONTROL
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writing <= 1'b0;
+      read_index <= '0;
+      moved_count <= '0;
+      write_done <= 1'b0;
+    end else begin
+      write_done <= 1'b0;
+      if (write_start) begin
+        writing <= 1'b1;
+        read_index <= '0;
+        moved_count <= '0;
+      end else if (writing) begin
+        if (write_read) read_index <= read_index + 1'b1;
+        if (head_move) moved_count <= moved_count + 1'b1;
+        if (moved_count == visits && !stage_valid && !own_valid) begin
+          writing <= 1'b0;
+          write_done <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign write_busy = writing;
+
+  // BITMAP OPERATIONS
+  assign bits_valid = clear_issue || own_valid;
+  assign bits_set   = own_valid && own_set;
+  assign bits_local = own_valid ? stage_local : clear_local[clear_read_index];
+  assign bits_maps  = own_valid ? own_maps : clear_maps[clear_read_index];
+
+  // Context responses never come for writes.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{ctx.rsp_valid, ctx.rsp_rdata, ctx.rsp_request};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
