@@ -326,14 +326,18 @@ module sgn_sur_pass
 
   // ANSWERS
   // Answers carry no tag, so they wait here in order until their lane reaches the tracker head.
+  // The ledger channel also carries the answers of the earlier passes, which are not taken.
   logic [BYTES_W-1:0] answer_queue[TRACK_DEPTH];
+  logic answer_push;
   logic [TRACK_INDEX_W-1:0] answer_write_index;
   logic [TRACK_INDEX_W-1:0] answer_read_index;
   logic [TRACK_COUNT_W-1:0] answer_count;
   logic answer_pop;
 
+  assign answer_push = alloc.rsp_valid && active;
+
   always_ff @(posedge clk) begin
-    if (alloc.rsp_valid) begin
+    if (answer_push) begin
       answer_queue[answer_write_index] <= alloc.rsp_granted ? alloc.rsp_bytes : '0;
     end
   end
@@ -344,9 +348,9 @@ module sgn_sur_pass
       answer_read_index <= '0;
       answer_count <= '0;
     end else begin
-      if (alloc.rsp_valid) answer_write_index <= answer_write_index + 1'b1;
+      if (answer_push) answer_write_index <= answer_write_index + 1'b1;
       if (answer_pop) answer_read_index <= answer_read_index + 1'b1;
-      answer_count <= answer_count + TRACK_COUNT_W'(alloc.rsp_valid) - TRACK_COUNT_W'(answer_pop);
+      answer_count <= answer_count + TRACK_COUNT_W'(answer_push) - TRACK_COUNT_W'(answer_pop);
     end
   end
 
