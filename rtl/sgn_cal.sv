@@ -88,15 +88,18 @@ module sgn_cal
   logic [NUM_PORTS-1:0][BYTES_W-1:0] budget;
 
   // MISSES
-  logic [MISS_DEPTH-1:0][PORT_W-1:0] miss_port;
-  logic [MISS_DEPTH-1:0][LOCAL_W-1:0] miss_local;
+  typedef struct packed {
+    logic [PORT_W-1:0]  port;
+    logic [LOCAL_W-1:0] local_index;
+  } miss_t;
+
+  miss_t miss_push_entry;
+  miss_t miss_head;
   logic [MISS_COUNT_W-1:0] miss_count;
   logic miss_push;
   logic miss_pop;
   logic miss_room;
   logic drain_room;
-  logic [PORT_W-1:0] miss_push_port;
-  logic [LOCAL_W-1:0] miss_push_local;
 
   // MODE
   assign walk_eligible = walk.valid && !pending[walk.port];
@@ -378,40 +381,32 @@ module sgn_cal
   end
 
   // MISS EVENTS
-  assign miss_room = miss_count < MISS_COUNT_W'(MISS_DEPTH);
   // An insert leaves the queue only with room for its own miss and that of the one ahead of it,
   // which reports its miss after the next insert has been issued.
   assign drain_room = 32'(miss_count) + 32'(place_miss_pending) < MISS_DEPTH;
   assign miss_push = place_miss || (commit_miss_valid && miss_room);
-  assign miss_push_port = place_miss ? place_miss_port : commit_port;
-  assign miss_push_local = place_miss ? place_miss_local : commit_local;
+  assign miss_push_entry.port = place_miss ? place_miss_port : commit_port;
+  assign miss_push_entry.local_index = place_miss ? place_miss_local : commit_local;
   assign miss_pop = stat.valid && stat.ready;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      miss_count <= '0;
-    end else begin
-      miss_count <= miss_count + MISS_COUNT_W'(miss_push) - MISS_COUNT_W'(miss_pop);
-    end
-  end
+  sgn_fifo #(
+      .DEPTH(MISS_DEPTH),
+      .WIDTH($bits(miss_t))
+  ) u_misses (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(miss_push),
+      .push_ready(miss_room),
+      .push_data (miss_push_entry),
+      .pop_valid (stat.valid),
+      .pop_ready (stat.ready),
+      .pop_data  (miss_head),
+      .count     (miss_count)
+  );
 
-  always_ff @(posedge clk) begin
-    for (int unsigned entry = 0; entry < MISS_DEPTH; entry++) begin
-      if (miss_pop && (entry + 1 < MISS_DEPTH)) begin
-        miss_port[entry]  <= miss_port[entry+1];
-        miss_local[entry] <= miss_local[entry+1];
-      end
-      if (miss_push && (32'(miss_count) - 32'(miss_pop) == entry)) begin
-        miss_port[entry]  <= miss_push_port;
-        miss_local[entry] <= miss_push_local;
-      end
-    end
-  end
-
-  assign stat.valid = miss_count != '0;
   assign stat.kind = STAT_MISS;
-  assign stat.port = miss_port[0];
-  assign stat.local_index = miss_local[0];
+  assign stat.port = miss_head.port;
+  assign stat.local_index = miss_head.local_index;
   assign stat.bytes = '0;
   assign stat.idle_bytes = '0;
 

@@ -10,6 +10,7 @@ rtl/if/sgn_err_if.sv
 rtl/sgn_ram_sp.sv
 rtl/sgn_ram_1r1w.sv
 rtl/sgn_clock_gate.sv
+rtl/sgn_fifo.sv
 rtl/sgn_cal_pkg.sv
 rtl/sgn_cal_bank.sv
 rtl/sgn_cal_queue.sv
@@ -19,4 +20,6 @@ rtl/sgn_cal_commit.sv
 rtl/sgn_cal.sv
 dv/checkers/sgn_cal_chk.sv
 dv/checkers/sgn_cal_bind.sv
+dv/checkers/sgn_fifo_chk.sv
+dv/checkers/sgn_fifo_bind.sv
 dv/unit/cal/tb_cal.sv
