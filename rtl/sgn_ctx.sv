@@ -7,17 +7,20 @@ module sgn_ctx
 
     sgn_ctx_if.server commit_port,
     sgn_ctx_if.server engine_port,
+    sgn_ctx_if.server ingest_port,
     sgn_ctx_if.server indirect_port,
 
     output logic init_done
 );
 
   // CLIENTS
-  localparam int unsigned NUM_CLIENTS = 3;
+  // Numbered in rank order.
+  localparam int unsigned NUM_CLIENTS = 4;
   localparam int unsigned CLIENT_W = $clog2(NUM_CLIENTS);
   localparam logic [CLIENT_W-1:0] CLIENT_COMMIT = CLIENT_W'(0);
   localparam logic [CLIENT_W-1:0] CLIENT_ENGINE = CLIENT_W'(1);
-  localparam logic [CLIENT_W-1:0] CLIENT_INDIRECT = CLIENT_W'(2);
+  localparam logic [CLIENT_W-1:0] CLIENT_INGEST = CLIENT_W'(2);
+  localparam logic [CLIENT_W-1:0] CLIENT_INDIRECT = CLIENT_W'(3);
 
   // An indirect request that has waited this many cycles outranks the other clients at its bank,
   // and is then taken within three more cycles.
@@ -34,6 +37,7 @@ module sgn_ctx
   logic     [NUM_CLIENTS-1:0][CTX_DATA_W-1:0] req_mask;
   logic     [NUM_CLIENTS-1:0]                 rsp_valid;
   logic     [NUM_CLIENTS-1:0][CTX_DATA_W-1:0] rsp_rdata;
+  logic     [NUM_CLIENTS-1:0][ REQUEST_W-1:0] rsp_request;
 
   assign req_valid[CLIENT_COMMIT] = commit_port.req_valid;
   assign req_op[CLIENT_COMMIT] = commit_port.req_op;
@@ -45,6 +49,7 @@ module sgn_ctx
   assign commit_port.req_ready = req_ready[CLIENT_COMMIT];
   assign commit_port.rsp_valid = rsp_valid[CLIENT_COMMIT];
   assign commit_port.rsp_rdata = rsp_rdata[CLIENT_COMMIT];
+  assign commit_port.rsp_request = rsp_request[CLIENT_COMMIT];
 
   assign req_valid[CLIENT_ENGINE] = engine_port.req_valid;
   assign req_op[CLIENT_ENGINE] = engine_port.req_op;
@@ -56,6 +61,19 @@ module sgn_ctx
   assign engine_port.req_ready = req_ready[CLIENT_ENGINE];
   assign engine_port.rsp_valid = rsp_valid[CLIENT_ENGINE];
   assign engine_port.rsp_rdata = rsp_rdata[CLIENT_ENGINE];
+  assign engine_port.rsp_request = rsp_request[CLIENT_ENGINE];
+
+  assign req_valid[CLIENT_INGEST] = ingest_port.req_valid;
+  assign req_op[CLIENT_INGEST] = ingest_port.req_op;
+  assign req_ram[CLIENT_INGEST] = ingest_port.req_ram;
+  assign req_port[CLIENT_INGEST] = ingest_port.req_port;
+  assign req_local[CLIENT_INGEST] = ingest_port.req_local;
+  assign req_wdata[CLIENT_INGEST] = ingest_port.req_wdata;
+  assign req_mask[CLIENT_INGEST] = ingest_port.req_mask;
+  assign ingest_port.req_ready = req_ready[CLIENT_INGEST];
+  assign ingest_port.rsp_valid = rsp_valid[CLIENT_INGEST];
+  assign ingest_port.rsp_rdata = rsp_rdata[CLIENT_INGEST];
+  assign ingest_port.rsp_request = rsp_request[CLIENT_INGEST];
 
   assign req_valid[CLIENT_INDIRECT] = indirect_port.req_valid;
   assign req_op[CLIENT_INDIRECT] = indirect_port.req_op;
@@ -67,6 +85,7 @@ module sgn_ctx
   assign indirect_port.req_ready = req_ready[CLIENT_INDIRECT];
   assign indirect_port.rsp_valid = rsp_valid[CLIENT_INDIRECT];
   assign indirect_port.rsp_rdata = rsp_rdata[CLIENT_INDIRECT];
+  assign indirect_port.rsp_request = rsp_request[CLIENT_INDIRECT];
 
   // INIT SWEEP
   logic sweeping;
@@ -108,6 +127,10 @@ module sgn_ctx
   // keeps the bank idle rather than letting a lower client pass, so no client starves behind
   // write-only traffic. Ready is combinational from the request fields through a few gate levels,
   // and every other input of the decision is a flop, so clients must drive requests from flops.
+  //
+  // Ingest ranks below commits and jobs, which have a frame deadline, while a record can wait in
+  // its input FIFO. It ranks above indirect reads, which have no deadline and are kept from
+  // starving by the urgency rule.
   logic [NUM_PORTS-1:0][NUM_CLIENTS-1:0] bank_grant;
   logic [NUM_PORTS-1:0][CLIENT_W-1:0] bank_choice;
   logic [NUM_PORTS-1:0] bank_valid;
@@ -130,13 +153,17 @@ module sgn_ctx
         choice = CLIENT_COMMIT;
       end else if (hit[CLIENT_ENGINE]) begin
         choice = CLIENT_ENGINE;
+      end else if (hit[CLIENT_INGEST]) begin
+        choice = CLIENT_INGEST;
       end else begin
         choice = CLIENT_INDIRECT;
       end
     end
 
     always_comb begin
-      if (req_ram[choice] == CTX_RAM_CONTEXT) begin
+      if (req_op[choice] == CTX_READ_BOTH) begin
+        blocked = context_read_blocked[bank] || request_read_blocked[bank];
+      end else if (req_ram[choice] == CTX_RAM_CONTEXT) begin
         blocked = (req_op[choice] != CTX_WRITE) && context_read_blocked[bank];
       end else begin
         blocked = (req_op[choice] != CTX_WRITE) && request_read_blocked[bank];
@@ -184,6 +211,7 @@ module sgn_ctx
   logic [NUM_PORTS-1:0][REQUEST_W-1:0] request_rdata;
   logic [NUM_PORTS-1:0][NUM_CLIENTS-1:0] bank_rsp_client;
   logic [NUM_PORTS-1:0][CTX_DATA_W-1:0] bank_rsp_data;
+  logic [NUM_PORTS-1:0][REQUEST_W-1:0] bank_rsp_request;
 
   for (genvar bank = 0; bank < NUM_PORTS; bank++) begin : g_bank
     sgn_ctx_bank #(
@@ -213,7 +241,8 @@ module sgn_ctx
         .request_wdata       (request_wdata[bank]),
         .request_rdata       (request_rdata[bank]),
         .rsp_client          (bank_rsp_client[bank]),
-        .rsp_data            (bank_rsp_data[bank])
+        .rsp_data            (bank_rsp_data[bank]),
+        .rsp_request         (bank_rsp_request[bank])
     );
 
     // The sweep owns both RAMs until it ends, and no op is taken meanwhile.
@@ -246,11 +275,13 @@ module sgn_ctx
   // A client has at most one op per accept cycle, so at most one bank answers it at a time.
   always_comb begin
     for (int unsigned client = 0; client < NUM_CLIENTS; client++) begin
-      rsp_valid[client] = 1'b0;
-      rsp_rdata[client] = '0;
+      rsp_valid[client]   = 1'b0;
+      rsp_rdata[client]   = '0;
+      rsp_request[client] = '0;
       for (int unsigned bank = 0; bank < NUM_PORTS; bank++) begin
         rsp_valid[client] |= bank_rsp_client[bank][client];
         rsp_rdata[client] |= bank_rsp_data[bank] & {CTX_DATA_W{bank_rsp_client[bank][client]}};
+        rsp_request[client] |= bank_rsp_request[bank] & {REQUEST_W{bank_rsp_client[bank][client]}};
       end
       rsp_valid[client] &= rst_n;
     end

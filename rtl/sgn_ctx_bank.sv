@@ -36,7 +36,8 @@ module sgn_ctx_bank
 
     // RESPONSE
     output logic [NUM_CLIENTS-1:0] rsp_client,
-    output logic [ CTX_DATA_W-1:0] rsp_data
+    output logic [ CTX_DATA_W-1:0] rsp_data,
+    output logic [  REQUEST_W-1:0] rsp_request
 );
 
   typedef struct packed {
@@ -52,6 +53,15 @@ module sgn_ctx_bank
 
   function automatic logic op_writes(input ctx_op_e op);
     return op inside {CTX_WRITE, CTX_SWAP, CTX_MERGE, CTX_SUB_REQUEST};
+  endfunction
+
+  // CTX_READ_BOTH travels as a context op and reads the request RAM beside it.
+  function automatic logic op_reads_context(input ctx_op_e op, input ctx_ram_e ram);
+    return op_reads(op) && ((ram == CTX_RAM_CONTEXT) || (op == CTX_READ_BOTH));
+  endfunction
+
+  function automatic logic op_reads_request(input ctx_op_e op, input ctx_ram_e ram);
+    return op_reads(op) && ((ram == CTX_RAM_REQUEST) || (op == CTX_READ_BOTH));
   endfunction
 
   // STAGE VALIDS
@@ -95,14 +105,27 @@ module sgn_ctx_bank
   logic s2_near;  // the op one ahead writes this word
   logic s2_far;  // the op two ahead writes this word
   logic s3_near;
+  logic [REQUEST_W-1:0] s3_request_old;  // request word beside a CTX_READ_BOTH
+  logic [REQUEST_W-1:0] s4_request;
+  logic s2_request_near;
+  logic s2_request_far;
+  logic s3_request_near;
 
   logic near_hit;
   logic far_hit;
+  logic request_near_hit;
+  logic request_far_hit;
   logic [CTX_DATA_W-1:0] read_word;
   logic [CTX_DATA_W-1:0] new_word;
   logic [CTX_DATA_W-1:0] rsp_word;
+  logic [REQUEST_W-1:0] request_word;
 
-  assign op_tag = '{client: op_client, op: op_code, ram: op_ram, local_index: op_local};
+  assign op_tag = '{
+          client: op_client,
+          op: op_code,
+          ram: (op_code == CTX_READ_BOTH) ? CTX_RAM_CONTEXT : op_ram,
+          local_index: op_local
+      };
 
   always_ff @(posedge gated_clk) begin
     if (op_valid) begin
@@ -112,25 +135,30 @@ module sgn_ctx_bank
     end
 
     if (s1_valid) begin
-      s2_tag   <= s1_tag;
+      s2_tag <= s1_tag;
       s2_wdata <= s1_wdata;
-      s2_mask  <= s1_mask;
-      s2_near  <= near_hit;
-      s2_far   <= far_hit;
+      s2_mask <= s1_mask;
+      s2_near <= near_hit;
+      s2_far <= far_hit;
+      s2_request_near <= request_near_hit;
+      s2_request_far <= request_far_hit;
     end
 
     if (s2_valid) begin
-      s3_tag   <= s2_tag;
+      s3_tag <= s2_tag;
       s3_wdata <= s2_wdata;
-      s3_mask  <= s2_mask;
-      s3_near  <= s2_near;
-      s3_old   <= s2_far ? s4_new : read_word;
+      s3_mask <= s2_mask;
+      s3_near <= s2_near;
+      s3_old <= s2_far ? s4_new : read_word;
+      s3_request_near <= s2_request_near;
+      s3_request_old <= s2_request_far ? s4_new[REQUEST_W-1:0] : request_rdata;
     end
 
     if (s3_valid) begin
       s4_tag <= s3_tag;
       s4_new <= new_word;
       s4_rsp <= rsp_word;
+      s4_request <= request_word;
     end
   end
 
@@ -145,6 +173,15 @@ module sgn_ctx_bank
   assign far_word  = (s1_tag.ram == s3_tag.ram) && (s1_tag.local_index == s3_tag.local_index);
   assign near_hit  = s2_valid && op_writes(s2_tag.op) && near_word;
   assign far_hit   = s3_valid && op_writes(s3_tag.op) && far_word;
+
+  // The request word of a CTX_READ_BOTH takes the same two forwards from writes of the request RAM.
+  logic near_request;
+  logic far_request;
+
+  assign near_request = (s2_tag.ram == CTX_RAM_REQUEST) && (s1_tag.local_index == s2_tag.local_index);
+  assign far_request = (s3_tag.ram == CTX_RAM_REQUEST) && (s1_tag.local_index == s3_tag.local_index);
+  assign request_near_hit = s2_valid && op_writes(s2_tag.op) && near_request;
+  assign request_far_hit = s3_valid && op_writes(s3_tag.op) && far_request;
 
   always_comb begin
     read_word = '0;
@@ -186,18 +223,19 @@ module sgn_ctx_bank
     end
 
     rsp_word = (s3_tag.op == CTX_SUB_REQUEST) ? new_word : old_word;
+    request_word = s3_request_near ? s4_new[REQUEST_W-1:0] : s3_request_old;
   end
 
   // RAM PORTS
   // Reads go out from stage 1 and writes from stage 4. The arbiter holds back a read that would
   // meet a write on the same RAM, which leaves a stream of read-modify-writes to one RAM at
   // three accepts in every six cycles.
-  assign context_read = s1_valid && op_reads(s1_tag.op) && (s1_tag.ram == CTX_RAM_CONTEXT);
+  assign context_read = s1_valid && op_reads_context(s1_tag.op, s1_tag.ram);
   assign context_write = s4_valid && op_writes(s4_tag.op) && (s4_tag.ram == CTX_RAM_CONTEXT);
   assign context_addr = context_write ? s4_tag.local_index : s1_tag.local_index;
   assign context_wdata = s4_new[CONTEXT_W-1:0];
 
-  assign request_read = s1_valid && op_reads(s1_tag.op) && (s1_tag.ram == CTX_RAM_REQUEST);
+  assign request_read = s1_valid && op_reads_request(s1_tag.op, s1_tag.ram);
   assign request_write = s4_valid && op_writes(s4_tag.op) && (s4_tag.ram == CTX_RAM_REQUEST);
   assign request_addr = request_write ? s4_tag.local_index : s1_tag.local_index;
   assign request_wdata = s4_new[REQUEST_W-1:0];
@@ -208,5 +246,6 @@ module sgn_ctx_bank
   // RESPONSE
   assign rsp_client = (s4_valid && (s4_tag.op != CTX_WRITE)) ? s4_tag.client : '0;
   assign rsp_data = s4_rsp;
+  assign rsp_request = s4_request;
 
 endmodule

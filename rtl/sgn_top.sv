@@ -64,6 +64,7 @@ module sgn_top
   sgn_ctx_if ctx_commit ();
   sgn_ctx_if ctx_indirect ();
   sgn_ctx_if ctx_engine ();
+  sgn_ctx_if ctx_ingest ();
   sgn_commit_if commit ();
   sgn_walk_if walk ();
   sgn_insert_if insert ();
@@ -89,6 +90,16 @@ module sgn_top
   // No ingest yet, so neither stream is accepted
   assign rpt_ready = '0;
   assign usg_ready = '0;
+
+  // INGEST CHANNELS
+  // Report ingest does not use its context channel in this release, so the channel is held idle.
+  assign ctx_ingest.req_valid = 1'b0;
+  assign ctx_ingest.req_op = CTX_READ;
+  assign ctx_ingest.req_ram = CTX_RAM_CONTEXT;
+  assign ctx_ingest.req_port = '0;
+  assign ctx_ingest.req_local = '0;
+  assign ctx_ingest.req_wdata = '0;
+  assign ctx_ingest.req_mask = '0;
 
   // REGISTERS
   sgn_regs u_regs (
@@ -129,6 +140,7 @@ module sgn_top
       .rst_n        (rst_n),
       .commit_port  (ctx_commit.server),
       .engine_port  (ctx_engine.server),
+      .ingest_port  (ctx_ingest.server),
       .indirect_port(ctx_indirect.server),
       .init_done    (ctx_init_done)
   );

@@ -1,8 +1,8 @@
 module sgn_ctx_chk
   import sgn_pkg::*;
 #(
-    parameter int unsigned NUM_CLIENTS = 3,
-    parameter int unsigned INDIRECT = 2,
+    parameter int unsigned NUM_CLIENTS = 4,
+    parameter int unsigned INDIRECT = 3,
     parameter int unsigned WAIT_LIMIT = 16
 ) (
     input logic clk,
@@ -77,7 +77,7 @@ module sgn_ctx_chk
     op_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
       req_valid[client] |-> req_op[client] inside {
-        CTX_READ, CTX_WRITE, CTX_SWAP, CTX_MERGE, CTX_SUB_REQUEST});
+        CTX_READ, CTX_WRITE, CTX_SWAP, CTX_MERGE, CTX_SUB_REQUEST, CTX_READ_BOTH});
 
     accept_after_init :
     assert property (@(posedge clk) accepted |-> rst_n && init_done);
@@ -124,6 +124,12 @@ module sgn_ctx_chk
   assert property (@(posedge clk) disable iff (!rst_n) sweeping |-> clock_enable);
 
   // BANK PIPELINES
+  logic [NUM_CLIENTS-1:0] both_ops;
+
+  for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_both
+    assign both_ops[client] = req_op[client] == CTX_READ_BOTH;
+  end
+
   for (genvar bank = 0; bank < NUM_PORTS; bank++) begin : g_bank
     one_accept_per_bank :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_grant[bank]));
@@ -140,6 +146,10 @@ module sgn_ctx_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       sweeping |-> !(context_read[bank] || context_write[bank]
                      || request_read[bank] || request_write[bank]));
+
+    read_both_in_one_cycle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (bank_grant[bank] & both_ops) != '0 |=> context_read[bank] && request_read[bank]);
 
     access_clocked :
     assert property (@(posedge clk) disable iff (!rst_n)

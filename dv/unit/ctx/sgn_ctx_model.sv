@@ -52,16 +52,24 @@ class sgn_ctx_model;
     return result;
   endfunction
 
-  // Applies one accepted op and returns whether it answers, with the answer in response.
+  // Applies one accepted op and returns whether it answers, with the answer in response. The
+  // request word of CTX_READ_BOTH comes back in request_response.
   function bit apply(ctx_op_e op, ctx_ram_e ram, int bank, int local_index, word_t wdata,
-                     word_t mask, output word_t response);
+                     word_t mask, output word_t response, output request_t request_response);
     word_t current;
     word_t next;
     word_t keep;
     keep = width_mask(ram);
     current = peek(ram, bank, local_index);
     response = '0;
+    request_response = '0;
     case (op)
+      CTX_READ_BOTH: begin
+        response = peek(CTX_RAM_CONTEXT, bank, local_index);
+        next = peek(CTX_RAM_REQUEST, bank, local_index);
+        request_response = request_t'(next[REQUEST_W-1:0]);
+        return 1'b1;
+      end
       CTX_READ: begin
         response = current;
         return 1'b1;

@@ -9,10 +9,13 @@ package tb_ctx_pkg;
 
   typedef logic [CTX_DATA_W-1:0] ctx_word_t;
 
-  localparam int NUM_CLIENTS = 3;
+  // Clients in rank order, the urgent indirect read aside
+  localparam int NUM_CLIENTS = 4;
   localparam int CLIENT_COMMIT = 0;
   localparam int CLIENT_ENGINE = 1;
-  localparam int CLIENT_INDIRECT = 2;
+  localparam int CLIENT_INGEST = 2;
+  localparam int CLIENT_INDIRECT = 3;
+  localparam int NUM_OPS = 6;
   localparam int INDIRECT_WAIT_LIMIT = 16;  // cycles before a waiting indirect request outranks
   localparam int HISTORY = 5;
 
@@ -25,6 +28,7 @@ package tb_ctx_pkg;
     case (client)
       CLIENT_COMMIT: return "commit";
       CLIENT_ENGINE: return "engine";
+      CLIENT_INGEST: return "ingest";
       default: return "indirect";
     endcase
   endfunction
@@ -59,6 +63,10 @@ package tb_ctx_pkg;
     fields.request = bytes;
     word[REQUEST_W-1:0] = fields;
     return word;
+  endfunction
+
+  function automatic bit op_writes(ctx_op_e op);
+    return op inside {CTX_WRITE, CTX_SWAP, CTX_MERGE, CTX_SUB_REQUEST};
   endfunction
 
   function automatic ctx_word_t random_mask();
@@ -165,13 +173,14 @@ package tb_ctx_pkg;
 
     function ctx_op_e random_op();
       int pick;
-      pick = $urandom_range(19, 0);
+      pick = $urandom_range(23, 0);
       case (pick)
         0, 1, 2, 3, 4: return CTX_READ;
         5, 6, 7: return CTX_WRITE;
         8, 9, 10: return CTX_SWAP;
         11, 12, 13, 14: return CTX_MERGE;
-        default: return CTX_SUB_REQUEST;
+        15, 16, 17, 18: return CTX_SUB_REQUEST;
+        default: return CTX_READ_BOTH;
       endcase
     endfunction
 
@@ -261,7 +270,7 @@ package tb_ctx_pkg;
     function ctx_item noise();
       ctx_item item;
       item = new();
-      item.op = ctx_op_e'($urandom_range(4, 0));
+      item.op = ctx_op_e'($urandom_range(NUM_OPS - 1, 0));
       item.ram = ctx_ram_e'($urandom_range(1, 0));
       item.bank = $urandom_range(NUM_PORTS - 1, 0);
       item.local_index = $urandom_range(ALLOCS_PER_PORT - 1, 0);
@@ -277,15 +286,17 @@ package tb_ctx_pkg;
     bit ready;
     bit rsp_valid;
     ctx_word_t rsp_rdata;
+    request_t rsp_request;
     ctx_item request;
 
     function void observe(bit req_valid, bit req_ready, ctx_op_e req_op, ctx_ram_e req_ram,
                           int req_port, int req_local, ctx_word_t req_wdata, ctx_word_t req_mask,
-                          bit response_valid, ctx_word_t response_data);
+                          bit response_valid, ctx_word_t response_data, request_t response_request);
       valid = req_valid;
       ready = req_ready;
       rsp_valid = response_valid;
       rsp_rdata = response_data;
+      rsp_request = response_request;
       request = new();
       request.op = req_op;
       request.ram = req_ram;
@@ -300,6 +311,8 @@ package tb_ctx_pkg;
   class ctx_expect;
     longint due;
     ctx_word_t data;
+    bit both;  // CTX_READ_BOTH, which also answers the request word
+    request_t request;
     string what;
   endclass
 
@@ -330,10 +343,14 @@ package tb_ctx_pkg;
     int max_indirect_stall;
 
     // Coverage
-    int op_count[NUM_CLIENTS][5];
+    int op_count[NUM_CLIENTS][NUM_OPS];
     int near_forward[2];
     int far_forward[2];
     int after_write[2];
+    int both_near[2];  // CTX_READ_BOTH behind a write, by the RAM written
+    int both_far[2];
+    int both_after[2];
+    int both_mixed;  // CTX_READ_BOTH behind writes to both RAMs
     int blocked_winners;
     int urgent_accepts;
     int multi_bank_cycles;
@@ -356,13 +373,17 @@ package tb_ctx_pkg;
       for (int client = 0; client < NUM_CLIENTS; client++) begin
         accepted[client] = 1'b0;
         accept_count[client] = 0;
-        for (int op = 0; op < 5; op++) op_count[client][op] = 0;
+        for (int op = 0; op < NUM_OPS; op++) op_count[client][op] = 0;
       end
       for (int ram = 0; ram < 2; ram++) begin
         near_forward[ram] = 0;
-        far_forward[ram]  = 0;
-        after_write[ram]  = 0;
+        far_forward[ram] = 0;
+        after_write[ram] = 0;
+        both_near[ram] = 0;
+        both_far[ram] = 0;
+        both_after[ram] = 0;
       end
+      both_mixed = 0;
       blocked_winners = 0;
       urgent_accepts = 0;
       multi_bank_cycles = 0;
@@ -452,6 +473,14 @@ package tb_ctx_pkg;
                 client, $sformatf(
                 "%s answered %h, expected %h", head.what, monitors[client].rsp_rdata, head.data));
           end
+          if (head.both && (monitors[client].rsp_request !== head.request)) begin
+            fail_client(client, $sformatf(
+                        "%s answered request %h, expected %h",
+                        head.what,
+                        monitors[client].rsp_request,
+                        head.request
+                        ));
+          end
           void'(expected[client].pop_front());
           responses_checked++;
         end else if ((head != null) && (head.due == cycle)) begin
@@ -474,11 +503,13 @@ package tb_ctx_pkg;
           end
         end
         if (winner >= 0) begin
-          reads = monitors[winner].request.op != CTX_WRITE;
+          ctx_item request;
+          request = monitors[winner].request;
+          reads   = request.op != CTX_WRITE;
           if (!init_done) begin
             expect_accept[winner] = 1'b0;
           end else if (reads && history[bank][2].valid && history[bank][2].writes
-            && (history[bank][2].ram == monitors[winner].request.ram)) begin
+            && ((history[bank][2].ram == request.ram) || (request.op == CTX_READ_BOTH))) begin
             blocked_winners++;
           end else begin
             expect_accept[winner] = 1'b1;
@@ -505,6 +536,7 @@ package tb_ctx_pkg;
       for (int client = 0; client < NUM_CLIENTS; client++) begin
         ctx_item   request;
         ctx_word_t answer;
+        request_t  answer_request;
         bit        answers;
         accepted[client] = monitors[client].valid && monitors[client].ready;
         if (!accepted[client]) continue;
@@ -515,7 +547,23 @@ package tb_ctx_pkg;
           fail($sformatf("bank %0d took two ops in cycle %0d", request.bank, cycle));
         end
 
-        if (request.op != CTX_WRITE) begin
+        if (request.op == CTX_READ_BOTH) begin
+          bit seen[2];
+          seen[0] = 1'b0;
+          seen[1] = 1'b0;
+          for (int age = 1; age < HISTORY; age++) begin
+            accept_record_t earlier;
+            earlier = history[request.bank][age];
+            if (earlier.valid && earlier.writes && (earlier.local_index == request.local_index)
+              && !seen[earlier.ram]) begin
+              seen[earlier.ram] = 1'b1;
+              if (age == 1) both_near[earlier.ram]++;
+              else if (age == 2) both_far[earlier.ram]++;
+              else both_after[earlier.ram]++;
+            end
+          end
+          if (seen[0] && seen[1]) both_mixed++;
+        end else if (request.op != CTX_WRITE) begin
           for (int age = 1; age < HISTORY; age++) begin
             accept_record_t earlier;
             earlier = history[request.bank][age];
@@ -545,19 +593,22 @@ package tb_ctx_pkg;
             request.local_index,
             request.wdata,
             request.mask,
-            answer
+            answer,
+            answer_request
         );
         if (answers) begin
           ctx_expect entry;
           entry = new();
           entry.due = cycle + longint'(CTX_RSP_LATENCY);
           entry.data = answer;
+          entry.both = request.op == CTX_READ_BOTH;
+          entry.request = answer_request;
           entry.what = $sformatf("%s accepted in cycle %0d", request.describe(), cycle);
           expected[client].push_back(entry);
         end
 
         history[request.bank][0].valid = 1'b1;
-        history[request.bank][0].writes = request.op != CTX_READ;
+        history[request.bank][0].writes = op_writes(request.op);
         history[request.bank][0].ram = request.ram;
         history[request.bank][0].local_index = request.local_index;
 
@@ -608,6 +659,7 @@ module tb_ctx;
       .rst_n        (rst_n),
       .commit_port  (channel[CLIENT_COMMIT]),
       .engine_port  (channel[CLIENT_ENGINE]),
+      .ingest_port  (channel[CLIENT_INGEST]),
       .indirect_port(channel[CLIENT_INDIRECT]),
       .init_done    (init_done)
   );
@@ -659,7 +711,8 @@ module tb_ctx;
             channel[client].req_valid, channel[client].req_ready, channel[client].req_op,
             channel[client].req_ram, int'(channel[client].req_port),
             int'(channel[client].req_local), channel[client].req_wdata, channel[client].req_mask,
-            channel[client].rsp_valid, channel[client].rsp_rdata);
+            channel[client].rsp_valid, channel[client].rsp_rdata,
+            request_t'(channel[client].rsp_request));
       end
     end
   end
@@ -741,7 +794,7 @@ module tb_ctx;
     end
   endtask
 
-  // Commit and engine keep one bank busy while indirect requests queue behind them.
+  // Commit, engine and ingest keep one bank busy while indirect requests queue behind them.
   task automatic measure_indirect_wait(ctx_op_e stream_op);
     int bank;
     drain();
@@ -749,6 +802,7 @@ module tb_ctx;
     bank = $urandom_range(NUM_PORTS - 1, 0);
     generators[CLIENT_COMMIT].set_stream(bank, stream_op, CTX_RAM_CONTEXT, 1'b0, 2000);
     generators[CLIENT_ENGINE].set_stream(bank, stream_op, CTX_RAM_CONTEXT, 1'b0, 2000);
+    generators[CLIENT_INGEST].set_stream(bank, stream_op, CTX_RAM_REQUEST, 1'b0, 2000);
     generators[CLIENT_INDIRECT].set_hot(bank, $urandom_range(ALLOCS_PER_PORT - 1, 0), 100);
     wait_cycles(1500);
     drain();
@@ -772,13 +826,18 @@ module tb_ctx;
         "tb_ctx: forwarded near %0d/%0d, far %0d/%0d, after the write %0d/%0d (context/request)",
         scoreboard.near_forward[0], scoreboard.near_forward[1], scoreboard.far_forward[0],
         scoreboard.far_forward[1], scoreboard.after_write[0], scoreboard.after_write[1]);
+    $display(
+        "tb_ctx: read-both forwarded near %0d/%0d, far %0d/%0d, after the write %0d/%0d, %0d from both RAMs",
+        scoreboard.both_near[0], scoreboard.both_near[1], scoreboard.both_far[0],
+        scoreboard.both_far[1], scoreboard.both_after[0], scoreboard.both_after[1],
+        scoreboard.both_mixed);
     $display("tb_ctx: %0d held-back reads, %0d urgent indirect accepts, %0d multi-bank cycles",
              scoreboard.blocked_winners, scoreboard.urgent_accepts, scoreboard.multi_bank_cycles);
     $display("tb_ctx: %0d floored and %0d plain subtractions, %0d requests just after reset",
              scoreboard.floor_subtracts, scoreboard.plain_subtracts,
              scoreboard.first_cycle_requests);
     for (int client = 0; client < NUM_CLIENTS; client++) begin
-      for (int op = 0; op < 5; op++) begin
+      for (int op = 0; op < NUM_OPS; op++) begin
         if (scoreboard.op_count[client][op] < 20) begin
           fail_client(client, $sformatf(
                       "only %0d ops of kind %0d", scoreboard.op_count[client][op], op));
@@ -796,7 +855,18 @@ module tb_ctx;
              scoreboard.after_write[ram]
              ));
       end
+      if ((scoreboard.both_near[ram] < 10) || (scoreboard.both_far[ram] < 10)
+          || (scoreboard.both_after[ram] < 10)) begin
+        fail($sformatf(
+             "read-both forwarding from RAM %0d: %0d near, %0d far, %0d after the write",
+             ram,
+             scoreboard.both_near[ram],
+             scoreboard.both_far[ram],
+             scoreboard.both_after[ram]
+             ));
+      end
     end
+    if (scoreboard.both_mixed < 5) fail("too few read-both ops behind writes to both RAMs");
     if (scoreboard.blocked_winners < 20) fail("too few held-back reads");
     if (scoreboard.urgent_accepts < 5) fail("too few urgent indirect accepts");
     if (scoreboard.multi_bank_cycles < 100) fail("too few cycles with several banks taking ops");
@@ -841,6 +911,7 @@ module tb_ctx;
     measure_stream("read-modify-write stream, RAMs alternating", CTX_SUB_REQUEST, CTX_RAM_CONTEXT,
                    1'b1, STREAM_LENGTH);
     measure_stream("read stream", CTX_READ, CTX_RAM_REQUEST, 1'b0, STREAM_LENGTH);
+    measure_stream("read-both stream", CTX_READ_BOTH, CTX_RAM_CONTEXT, 1'b0, STREAM_LENGTH);
     measure_stream("write stream", CTX_WRITE, CTX_RAM_CONTEXT, 1'b0, STREAM_LENGTH);
     measure_indirect_wait(CTX_READ);
     measure_indirect_wait(CTX_MERGE);
