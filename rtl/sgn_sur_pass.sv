@@ -46,14 +46,12 @@ module sgn_sur_pass
 );
 
   localparam int unsigned QUEUE_DEPTH = 4;
-  localparam int unsigned QUEUE_INDEX_W = $clog2(QUEUE_DEPTH);
-  localparam int unsigned QUEUE_COUNT_W = QUEUE_INDEX_W + 1;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
   // The tracker holds every lane from its request to its answer, so the ledger round trip and the
   // answer queue are covered at one lane per cycle.
   localparam int unsigned TRACK_DEPTH = 8;
-  localparam int unsigned TRACK_INDEX_W = $clog2(TRACK_DEPTH);
-  localparam int unsigned TRACK_COUNT_W = TRACK_INDEX_W + 1;
+  localparam int unsigned TRACK_COUNT_W = $clog2(TRACK_DEPTH + 1);
   localparam int unsigned VISIT_COUNT_W = LINE_COUNT_W + 1;
 
   typedef struct packed {
@@ -211,11 +209,12 @@ module sgn_sur_pass
   end
 
   // LINE QUEUE
-  pass_line_t line_queue[QUEUE_DEPTH];
+  // Reads are only issued with a slot reserved, so a pushed line always finds room.
   pass_line_t push_line;
+  pass_line_t head_line;
   logic line_push;
-  logic [QUEUE_INDEX_W-1:0] queue_write_index;
-  logic [QUEUE_INDEX_W-1:0] queue_read_index;
+  logic line_ready;
+  logic line_room;
   logic [QUEUE_COUNT_W-1:0] queue_count;
 
   assign line_push = leftover ? capture_valid : share_valid;
@@ -242,38 +241,41 @@ module sgn_sur_pass
     end
   end
 
+  sgn_fifo #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH($bits(pass_line_t))
+  ) u_line_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(line_push),
+      .push_ready(line_room),
+      .push_data (push_line),
+      .pop_valid (line_ready),
+      .pop_ready (line_pop),
+      .pop_data  (head_line),
+      .count     (queue_count)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      queue_write_index <= '0;
-      queue_read_index <= '0;
-      queue_count <= '0;
       reserved <= '0;
     end else begin
-      if (line_push) queue_write_index <= queue_write_index + 1'b1;
-      if (line_pop) queue_read_index <= queue_read_index + 1'b1;
-      queue_count <= queue_count + QUEUE_COUNT_W'(line_push) - QUEUE_COUNT_W'(line_pop);
       reserved <= reserved + QUEUE_COUNT_W'(line_issue || read_valid) - QUEUE_COUNT_W'(line_pop);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (line_push) line_queue[queue_write_index] <= push_line;
-  end
-
   // SERIALIZER
-  pass_line_t head_line;
+  // Every lane of a line takes one cycle, asked or not, so the tracker can rebuild whole lines.
+  track_entry_t lane_entry;
   logic [LANE_W-1:0] lane_index;
   logic [BYTES_W-1:0] lane_request;
-  logic [TRACK_COUNT_W-1:0] track_count;
   logic track_space;
   logic lane_step;
 
-  assign head_line = line_queue[queue_read_index];
   assign lane_request = head_line.request[lane_index];
-  assign track_space = track_count != TRACK_COUNT_W'(TRACK_DEPTH);
 
   // Valids are masked by the reset because the state is unknown until its first edge.
-  assign alloc.req_valid = queue_count != '0 && lane_request != '0 && track_space && rst_n;
+  assign alloc.req_valid = line_ready && lane_request != '0 && track_space && rst_n;
   assign alloc.kind = REC_DATA;
   assign alloc.local_index = head_line.tags[lane_index].local_index;
   assign alloc.onu_id = head_line.tags[lane_index].onu_id;
@@ -282,7 +284,7 @@ module sgn_sur_pass
   assign alloc.report = head_line.tags[lane_index].reporting;
   assign alloc.whole = 1'b0;
 
-  assign lane_step = queue_count != '0 && track_space && (lane_request == '0 || alloc.req_ready);
+  assign lane_step = line_ready && track_space && (lane_request == '0 || alloc.req_ready);
   assign line_pop = lane_step && lane_index == LANE_W'(LANES - 1);
 
   always_ff @(posedge clk) begin
@@ -290,16 +292,7 @@ module sgn_sur_pass
     else if (lane_step) lane_index <= lane_index + 1'b1;
   end
 
-  // TRACKER
-  track_entry_t track_queue[TRACK_DEPTH];
-  track_entry_t track_head;
-  logic [TRACK_INDEX_W-1:0] track_write_index;
-  logic [TRACK_INDEX_W-1:0] track_read_index;
-  logic consume;
-
-  always_ff @(posedge clk) begin
-    if (lane_step) begin
-      track_queue[track_write_index] <= '{
+  assign lane_entry = '{
           addr: head_line.addr,
           lane: lane_index,
           asked: lane_request != '0,
@@ -307,52 +300,55 @@ module sgn_sur_pass
           local_index: head_line.tags[lane_index].local_index,
           policed: head_line.tags[lane_index].policed
       };
-    end
-  end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      track_write_index <= '0;
-      track_read_index <= '0;
-      track_count <= '0;
-    end else begin
-      if (lane_step) track_write_index <= track_write_index + 1'b1;
-      if (consume) track_read_index <= track_read_index + 1'b1;
-      track_count <= track_count + TRACK_COUNT_W'(lane_step) - TRACK_COUNT_W'(consume);
-    end
-  end
+  // TRACKER
+  track_entry_t track_head;
+  logic track_valid;
+  logic consume;
+  logic [TRACK_COUNT_W-1:0] track_count;
 
-  assign track_head = track_queue[track_read_index];
+  sgn_fifo #(
+      .DEPTH(TRACK_DEPTH),
+      .WIDTH($bits(track_entry_t))
+  ) u_tracker (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(lane_step),
+      .push_ready(track_space),
+      .push_data (lane_entry),
+      .pop_valid (track_valid),
+      .pop_ready (consume),
+      .pop_data  (track_head),
+      .count     (track_count)
+  );
 
   // ANSWERS
   // Answers carry no tag, so they wait here in order until their lane reaches the tracker head.
   // The ledger channel also carries the answers of the earlier passes, which are not taken.
-  logic [BYTES_W-1:0] answer_queue[TRACK_DEPTH];
+  // Every answer belongs to a tracked lane, so the queue never overflows.
   logic answer_push;
-  logic [TRACK_INDEX_W-1:0] answer_write_index;
-  logic [TRACK_INDEX_W-1:0] answer_read_index;
-  logic [TRACK_COUNT_W-1:0] answer_count;
+  logic answer_room;
+  logic answer_valid;
   logic answer_pop;
+  logic [BYTES_W-1:0] answer_bytes;
+  logic [TRACK_COUNT_W-1:0] answer_count;
 
   assign answer_push = alloc.rsp_valid && active;
 
-  always_ff @(posedge clk) begin
-    if (answer_push) begin
-      answer_queue[answer_write_index] <= alloc.rsp_granted ? alloc.rsp_bytes : '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      answer_write_index <= '0;
-      answer_read_index <= '0;
-      answer_count <= '0;
-    end else begin
-      if (answer_push) answer_write_index <= answer_write_index + 1'b1;
-      if (answer_pop) answer_read_index <= answer_read_index + 1'b1;
-      answer_count <= answer_count + TRACK_COUNT_W'(answer_push) - TRACK_COUNT_W'(answer_pop);
-    end
-  end
+  sgn_fifo #(
+      .DEPTH(TRACK_DEPTH),
+      .WIDTH(BYTES_W)
+  ) u_answers (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(answer_push),
+      .push_ready(answer_room),
+      .push_data (alloc.rsp_granted ? alloc.rsp_bytes : '0),
+      .pop_valid (answer_valid),
+      .pop_ready (answer_pop),
+      .pop_data  (answer_bytes),
+      .count     (answer_count)
+  );
 
   // RECEIVED BYTES
   logic [BYTES_W-1:0] granted;
@@ -360,9 +356,9 @@ module sgn_sur_pass
   received_line_t received_line;
   received_line_t line_written;
 
-  assign consume = track_count != '0 && (!track_head.asked || answer_count != '0);
+  assign consume = track_valid && (!track_head.asked || answer_valid);
   assign answer_pop = consume && track_head.asked;
-  assign granted = answer_pop ? answer_queue[answer_read_index] : '0;
+  assign granted = answer_pop ? answer_bytes : '0;
   assign lane_received = track_head.received + granted;
 
   always_comb begin
@@ -408,7 +404,13 @@ module sgn_sur_pass
     end
   end
 
-  assign drained = reserved == '0 && track_count == '0 && answer_count == '0 &&
+  assign drained = reserved == '0 && !track_valid && !answer_valid &&
       !received_write && !read_pending && !capture_valid;
+
+  // The line reservation and the tracker leave room for every push, which the checker watches.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_levels;
+  assign unused_levels = ^{line_room, queue_count, answer_room, answer_count, track_count};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

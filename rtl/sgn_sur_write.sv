@@ -40,8 +40,8 @@ module sgn_sur_write
     sgn_insert_if.source insert
 );
 
+  // Three records keep one read per cycle going while a record lands and another moves on.
   localparam int unsigned BUFFER_DEPTH = 3;
-  localparam int unsigned BUFFER_INDEX_W = $clog2(BUFFER_DEPTH);
   localparam int unsigned BUFFER_COUNT_W = $clog2(BUFFER_DEPTH + 1);
 
   // OTHER TIER CLEARS
@@ -49,46 +49,44 @@ module sgn_sur_write
   // the write-back needs a single bitmap operation per Alloc-ID. The clears yield the channel to
   // the eligible clears of the passes and wait in a small queue meanwhile.
   localparam int unsigned CLEAR_DEPTH = 4;
-  localparam int unsigned CLEAR_INDEX_W = $clog2(CLEAR_DEPTH);
-  localparam int unsigned CLEAR_COUNT_W = CLEAR_INDEX_W + 1;
+  localparam int unsigned CLEAR_COUNT_W = $clog2(CLEAR_DEPTH + 1);
+
+  typedef struct packed {
+    logic [LOCAL_W-1:0] local_index;
+    map_mask_t maps;
+  } clear_t;
 
   logic clearing;
   logic [COUNT_W-1:0] clear_index;
   logic clear_read;
   logic clear_landed;
+  logic clear_room;
+  logic clear_waiting;
   logic clear_issue;
-  logic [CLEAR_INDEX_W-1:0] clear_write_index;
-  logic [CLEAR_INDEX_W-1:0] clear_read_index;
   logic [CLEAR_COUNT_W-1:0] clear_count;
-  logic [LOCAL_W-1:0] clear_local[CLEAR_DEPTH];
-  map_mask_t clear_maps[CLEAR_DEPTH];
+  clear_t clear_entry;
+  clear_t clear_head;
   map_mask_t other_maps;
 
   assign clear_read = clearing && clear_index != visits &&
       (clear_count + CLEAR_COUNT_W'(clear_landed)) < CLEAR_COUNT_W'(CLEAR_DEPTH);
-  assign clear_issue = clear_count != '0 && !bits_busy;
+  assign clear_issue = clear_waiting && !bits_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       clearing <= 1'b0;
       clear_index <= '0;
       clear_landed <= 1'b0;
-      clear_write_index <= '0;
-      clear_read_index <= '0;
-      clear_count <= '0;
     end else begin
       if (clear_start) begin
         clearing <= 1'b1;
         clear_index <= '0;
       end else if (clear_read) begin
         clear_index <= clear_index + 1'b1;
-      end else if (clear_index == visits && !clear_landed && clear_count == '0) begin
+      end else if (clear_index == visits && !clear_landed && !clear_waiting) begin
         clearing <= 1'b0;
       end
       clear_landed <= clear_read;
-      if (clear_landed) clear_write_index <= clear_write_index + 1'b1;
-      if (clear_issue) clear_read_index <= clear_read_index + 1'b1;
-      clear_count <= clear_count + CLEAR_COUNT_W'(clear_landed) - CLEAR_COUNT_W'(clear_issue);
     end
   end
 
@@ -105,12 +103,22 @@ module sgn_sur_write
     endcase
   end
 
-  always_ff @(posedge clk) begin
-    if (clear_landed) begin
-      clear_local[clear_write_index] <= record_data.local_index;
-      clear_maps[clear_write_index]  <= other_maps;
-    end
-  end
+  assign clear_entry = '{local_index: record_data.local_index, maps: other_maps};
+
+  sgn_fifo #(
+      .DEPTH(CLEAR_DEPTH),
+      .WIDTH($bits(clear_t))
+  ) u_clears (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(clear_landed),
+      .push_ready(clear_room),
+      .push_data (clear_entry),
+      .pop_valid (clear_waiting),
+      .pop_ready (clear_issue),
+      .pop_data  (clear_head),
+      .count     (clear_count)
+  );
 
   assign clear_busy = clearing;
 
@@ -119,46 +127,40 @@ module sgn_sur_write
   logic [COUNT_W-1:0] read_index;
   logic [COUNT_W-1:0] moved_count;
   logic record_landed;
+  logic record_room;
+  logic buffer_valid;
   logic [BUFFER_COUNT_W-1:0] buffer_count;
   logic write_read;
   logic head_move;
+  record_t head;
 
   assign write_read = writing && read_index != visits &&
-      (BUFFER_COUNT_W'(buffer_count) + BUFFER_COUNT_W'(record_landed)) < BUFFER_COUNT_W'(BUFFER_DEPTH);
+      (BUFFER_COUNT_W + 1)'(buffer_count) + (BUFFER_COUNT_W + 1)'(record_landed) <
+      (BUFFER_COUNT_W + 1)'(BUFFER_DEPTH);
 
   assign record_read = clear_read || write_read;
   assign record_addr = LOCAL_W'(clearing ? clear_index : read_index);
 
-  // RECORD BUFFER
-  // Three entries keep one read per cycle going while a record lands and another moves on.
-  function automatic logic [BUFFER_INDEX_W-1:0] next_slot(input logic [BUFFER_INDEX_W-1:0] slot);
-    return (slot == BUFFER_INDEX_W'(BUFFER_DEPTH - 1)) ? '0 : slot + 1'b1;
-  endfunction
-
-  record_t buffer[BUFFER_DEPTH];
-  logic [BUFFER_INDEX_W-1:0] buffer_write_index;
-  logic [BUFFER_INDEX_W-1:0] buffer_read_index;
-  record_t head;
-
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      record_landed <= 1'b0;
-      buffer_write_index <= '0;
-      buffer_read_index <= '0;
-      buffer_count <= '0;
-    end else begin
-      record_landed <= write_read;
-      if (record_landed) buffer_write_index <= next_slot(buffer_write_index);
-      if (head_move) buffer_read_index <= next_slot(buffer_read_index);
-      buffer_count <= buffer_count + BUFFER_COUNT_W'(record_landed) - BUFFER_COUNT_W'(head_move);
-    end
+    if (!rst_n) record_landed <= 1'b0;
+    else record_landed <= write_read;
   end
 
-  always_ff @(posedge clk) begin
-    if (record_landed) buffer[buffer_write_index] <= record_data;
-  end
+  sgn_fifo #(
+      .DEPTH(BUFFER_DEPTH),
+      .WIDTH(RECORD_W)
+  ) u_records (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(record_landed),
+      .push_ready(record_room),
+      .push_data (record_data),
+      .pop_valid (buffer_valid),
+      .pop_ready (head_move),
+      .pop_data  (head),
+      .count     (buffer_count)
+  );
 
-  assign head = buffer[buffer_read_index];
 
   // RECEIVED LINES
   // Two lines per tier: the one being written back and the next, fetched ahead.
@@ -227,7 +229,7 @@ module sgn_sur_write
   assign head_line = LINE_COUNT_W'(ROUND_W'(head_position) >> LANE_W);
   assign head_lane = LANE_W'(head_position);
   assign head_counted = head.contender && tier_served[head_tier];
-  assign head_ready = buffer_count != '0 && (!head_counted || loaded[head_tier] > head_line);
+  assign head_ready = buffer_valid && (!head_counted || loaded[head_tier] > head_line);
   assign head_move = head_ready && stage_free;
 
   assign received = head_counted ? held[head_tier][head_line[0]][head_lane] : '0;
@@ -357,13 +359,13 @@ module sgn_sur_write
   // BITMAP OPERATIONS
   assign bits_valid = clear_issue || own_valid;
   assign bits_set   = own_valid && own_set;
-  assign bits_local = own_valid ? stage_local : clear_local[clear_read_index];
-  assign bits_maps  = own_valid ? own_maps : clear_maps[clear_read_index];
+  assign bits_local = own_valid ? stage_local : clear_head.local_index;
+  assign bits_maps  = own_valid ? own_maps : clear_head.maps;
 
-  // Context responses never come for writes.
+  // Context responses never come for writes. The read reservations leave room for every push.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{ctx.rsp_valid, ctx.rsp_rdata, ctx.rsp_request};
+  assign unused_inputs = ^{ctx.rsp_valid, ctx.rsp_rdata, ctx.rsp_request, clear_room, record_room};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

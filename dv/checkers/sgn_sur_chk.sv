@@ -44,6 +44,10 @@ module sgn_sur_chk
     input logic         [LOCAL_W-1:0] insert_local,
     input service_e                   insert_service,
 
+    // QUEUES
+    input logic [3:0] queue_push,
+    input logic [3:0] queue_room,
+
     // BITMAPS
     input logic bits_valid,
     input logic pass_clears,
@@ -172,6 +176,11 @@ module sgn_sur_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     insert_valid |->
       insert_kind == INSERT_SI_MIN && insert_service inside {SVC_NON_ASSURED, SVC_BEST_EFFORT});
+
+  // QUEUES
+  // Reads and requests go out only with room reserved behind them, so no push ever waits.
+  pushes_find_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_push & ~queue_room) == '0);
 
   // BITMAPS
   bits_one_source :
