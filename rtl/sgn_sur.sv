@@ -165,6 +165,7 @@ module sgn_sur
   logic leftover_start;
   logic write_start;
   logic clear_start;
+  logic swept;
 
   logic fill_busy;
   logic search_done;
@@ -192,7 +193,10 @@ module sgn_sur
   assign share_start = phase == PHASE_SHARE_GO;
   assign leftover_start = (phase == PHASE_LEFTOVER_GO) && tier_open[tier];
   assign write_start = (phase == PHASE_WRITE_GO) && !clear_busy;
-  assign clear_start = phase == PHASE_FLUSH_NA;
+  // Large jobs clear the other tiers' bits during the search, so that the write-back takes one
+  // cycle per Alloc-ID. Small jobs skip that extra read of every visit record.
+  assign swept = visit_count > COUNT_W'(EARLY_CLEAR_VISITS);
+  assign clear_start = phase == PHASE_FLUSH_NA && swept;
 
   always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
@@ -492,6 +496,7 @@ module sgn_sur
       .bits_busy      (pass_clear_valid),
       .list_frame     (job_frame),
       .clear_start    (clear_start),
+      .swept          (swept),
       .write_start    (write_start),
       .visits         (visit_count),
       .tier_served    (tier_open),

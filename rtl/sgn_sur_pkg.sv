@@ -16,6 +16,7 @@ package sgn_sur_pkg;
   localparam int unsigned LIST_DEPTH = NUM_TIERS * (1 << LINE_W);
   localparam int unsigned COUNT_W = LOCAL_W + 1;  // contenders or visits of a job, 0 to 512
   localparam int unsigned ROUND_W = COUNT_W + LANE_W;  // a count rounded up to whole lines
+  localparam int unsigned EARLY_CLEAR_VISITS = ALLOCS_PER_PORT / 4;
 
   typedef enum logic {
     TIER_NA = 1'b0,
@@ -109,6 +110,19 @@ package sgn_sur_pkg;
 
   function automatic map_e eligible_map(input tier_e tier);
     return (tier == TIER_BE) ? MAP_ELIGIBLE_BE : MAP_ELIGIBLE_NA;
+  endfunction
+
+  // Nonzero and eligible bits of every tier that is not the Alloc-ID's own
+  function automatic map_mask_t other_maps_of(input service_e service);
+    map_mask_t non_assured;
+    map_mask_t best_effort;
+    non_assured = map_mask_t'(1) << MAP_NONZERO_NA | map_mask_t'(1) << MAP_ELIGIBLE_NA;
+    best_effort = map_mask_t'(1) << MAP_NONZERO_BE | map_mask_t'(1) << MAP_ELIGIBLE_BE;
+    case (service)
+      SVC_NON_ASSURED: return best_effort;
+      SVC_BEST_EFFORT: return non_assured;
+      default: return non_assured | best_effort;
+    endcase
   endfunction
 
   /* verilator lint_on UNUSEDPARAM */

@@ -11,6 +11,7 @@ module sgn_sur_write
     input  logic                              bits_busy,
     input  logic [  FRAME_W-1:0]              list_frame,
     input  logic                              clear_start,
+    input  logic                              swept,
     input  logic                              write_start,
     input  logic [  COUNT_W-1:0]              visits,
     input  logic [NUM_TIERS-1:0]              tier_served,
@@ -66,7 +67,6 @@ module sgn_sur_write
   logic [CLEAR_COUNT_W-1:0] clear_count;
   clear_t clear_entry;
   clear_t clear_head;
-  map_mask_t other_maps;
 
   assign clear_read = clearing && clear_index != visits &&
       (clear_count + CLEAR_COUNT_W'(clear_landed)) < CLEAR_COUNT_W'(CLEAR_DEPTH);
@@ -90,20 +90,10 @@ module sgn_sur_write
     end
   end
 
-  always_comb begin
-    case (record_data.service)
-      SVC_NON_ASSURED:
-      other_maps = map_mask_t'(1) << MAP_NONZERO_BE | map_mask_t'(1) << MAP_ELIGIBLE_BE;
-      SVC_BEST_EFFORT:
-      other_maps = map_mask_t'(1) << MAP_NONZERO_NA | map_mask_t'(1) << MAP_ELIGIBLE_NA;
-      default: begin
-        other_maps = map_mask_t'(1) << MAP_NONZERO_NA | map_mask_t'(1) << MAP_ELIGIBLE_NA |
-            map_mask_t'(1) << MAP_NONZERO_BE | map_mask_t'(1) << MAP_ELIGIBLE_BE;
-      end
-    endcase
-  end
-
-  assign clear_entry = '{local_index: record_data.local_index, maps: other_maps};
+  assign clear_entry = '{
+          local_index: record_data.local_index,
+          maps: other_maps_of(record_data.service)
+      };
 
   sgn_fifo #(
       .DEPTH(CLEAR_DEPTH),
@@ -254,6 +244,8 @@ module sgn_sur_write
   end
 
   // WRITE STAGE
+  // Without the early clears an Alloc-ID can need two bitmap operations, a set of its own nonzero
+  // bit and a clear of the other tier, which go out in two cycles. A clear of both is merged.
   logic stage_valid;
   logic stage_insert;
   logic ctx_sent;
@@ -265,14 +257,34 @@ module sgn_sur_write
   service_e stage_service;
   logic [SI_W-1:0] stage_si_min;
   request_t stage_word;
-  logic own_valid;
+  logic head_own;
+  logic head_other;
+  map_mask_t head_own_maps;
+  logic stage_own;
+  logic stage_other;
   logic own_set;
   map_mask_t own_maps;
+  map_mask_t stage_other_maps;
+  logic own_sent;
+  logic other_sent;
+  logic issue_own;
+  logic issue_other;
+
+  assign head_own = head.service inside {SVC_NON_ASSURED, SVC_BEST_EFFORT};
+  assign head_other = !swept && !(head_own && remaining == '0);
+  assign head_own_maps = map_mask_t'(1) << nonzero_map(
+      head_tier
+  ) | ((!swept && remaining == '0) ? other_maps_of(
+      head.service
+  ) : '0);
 
   assign ctx_accept = ctx.req_valid && ctx.req_ready;
   assign insert_accept = insert.valid && insert.ready;
+  assign issue_own = stage_valid && stage_own && !own_sent;
+  assign issue_other = stage_valid && stage_other && !other_sent && !issue_own;
   assign stage_done = stage_valid && (ctx_sent || ctx_accept) &&
-      (!stage_insert || insert_sent || insert_accept);
+      (!stage_insert || insert_sent || insert_accept) && (!stage_own || own_sent || issue_own) &&
+      (!stage_other || other_sent || issue_other);
   assign stage_free = !stage_valid || stage_done;
 
   always_ff @(posedge clk) begin
@@ -280,7 +292,8 @@ module sgn_sur_write
       stage_valid <= 1'b0;
       ctx_sent <= 1'b0;
       insert_sent <= 1'b0;
-      own_valid <= 1'b0;
+      own_sent <= 1'b0;
+      other_sent <= 1'b0;
     end else begin
       if (head_move) stage_valid <= 1'b1;
       else if (stage_done) stage_valid <= 1'b0;
@@ -288,12 +301,14 @@ module sgn_sur_write
       if (head_move || stage_done) begin
         ctx_sent <= 1'b0;
         insert_sent <= 1'b0;
+        own_sent <= 1'b0;
+        other_sent <= 1'b0;
       end else begin
         if (ctx_accept) ctx_sent <= 1'b1;
         if (insert_accept) insert_sent <= 1'b1;
+        if (issue_own) own_sent <= 1'b1;
+        if (issue_other) other_sent <= 1'b1;
       end
-
-      own_valid <= head_move && head.service inside {SVC_NON_ASSURED, SVC_BEST_EFFORT};
     end
   end
 
@@ -304,8 +319,11 @@ module sgn_sur_write
       stage_si_min <= head.si_min;
       stage_word <= word;
       stage_insert <= surplus_min;
+      stage_own <= head_own;
+      stage_other <= head_other;
       own_set <= remaining != '0;
-      own_maps <= map_mask_t'(1) << nonzero_map(head_tier);
+      own_maps <= head_own_maps;
+      stage_other_maps <= other_maps_of(head.service);
     end
   end
 
@@ -346,7 +364,7 @@ module sgn_sur_write
       end else if (writing) begin
         if (write_read) read_index <= read_index + 1'b1;
         if (head_move) moved_count <= moved_count + 1'b1;
-        if (moved_count == visits && !stage_valid && !own_valid) begin
+        if (moved_count == visits && !stage_valid) begin
           writing <= 1'b0;
           write_done <= 1'b1;
         end
@@ -357,10 +375,15 @@ module sgn_sur_write
   assign write_busy = writing;
 
   // BITMAP OPERATIONS
-  assign bits_valid = clear_issue || own_valid;
-  assign bits_set   = own_valid && own_set;
-  assign bits_local = own_valid ? stage_local : clear_head.local_index;
-  assign bits_maps  = own_valid ? own_maps : clear_head.maps;
+  assign bits_valid = clear_issue || issue_own || issue_other;
+  assign bits_set   = issue_own && own_set;
+  assign bits_local = clear_issue ? clear_head.local_index : stage_local;
+
+  always_comb begin
+    if (clear_issue) bits_maps = clear_head.maps;
+    else if (issue_own) bits_maps = own_maps;
+    else bits_maps = stage_other_maps;
+  end
 
   // Context responses never come for writes. The read reservations leave room for every push.
   /* verilator lint_off UNUSEDSIGNAL */

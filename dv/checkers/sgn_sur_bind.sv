@@ -35,7 +35,7 @@ bind sgn_sur sgn_sur_chk u_sur_chk (
     .queue_room({u_pass.line_room, u_pass.answer_room, u_write.clear_room, u_write.record_room}),
     .bits_valid(bits.valid),
     .pass_clears(pass_clear_valid),
-    .write_own(u_write.own_valid),
+    .write_ops(u_write.issue_own || u_write.issue_other || u_write.clear_issue),
     .tier(tier),
     .overloaded_na(overloaded_na),
     .search_done(search_done),

@@ -51,7 +51,7 @@ module sgn_sur_chk
     // BITMAPS
     input logic bits_valid,
     input logic pass_clears,
-    input logic write_own,
+    input logic write_ops,
 
     // TIERS
     input tier_e                                             tier,
@@ -184,7 +184,7 @@ module sgn_sur_chk
 
   // BITMAPS
   bits_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pass_clears && write_own));
+  assert property (@(posedge clk) disable iff (!rst_n) !(pass_clears && write_ops));
 
   // POINTERS
   pointer_in_range :
