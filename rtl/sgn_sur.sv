@@ -175,6 +175,8 @@ module sgn_sur
   logic pass_busy;
   logic pass_done;
   logic pointer_valid;
+  logic shortfall;
+  logic [NUM_TIERS-1:0] tier_short;
   logic [LOCAL_W-1:0] pointer;
   logic clear_busy;
   logic write_busy;
@@ -191,7 +193,7 @@ module sgn_sur
 
   assign search_start = (phase == PHASE_TIER) && tier_open[tier];
   assign share_start = phase == PHASE_SHARE_GO;
-  assign leftover_start = (phase == PHASE_LEFTOVER_GO) && tier_open[tier];
+  assign leftover_start = (phase == PHASE_LEFTOVER_GO) && tier_open[tier] && tier_short[tier];
   assign write_start = (phase == PHASE_WRITE_GO) && !clear_busy;
   // Large jobs clear the other tiers' bits during the search, so that the write-back takes one
   // cycle per Alloc-ID. Small jobs skip that extra read of every visit record.
@@ -203,6 +205,7 @@ module sgn_sur
       phase <= PHASE_IDLE;
       tier <= TIER_NA;
       overloaded_na <= 1'b0;
+      tier_short <= '0;
       passes_done <= 1'b0;
     end else begin
       passes_done <= 1'b0;
@@ -212,6 +215,7 @@ module sgn_sur
           if (job_accept) begin
             phase <= PHASE_COLLECT;
             overloaded_na <= 1'b0;
+            tier_short <= '0;
           end
         end
 
@@ -250,6 +254,7 @@ module sgn_sur
 
         PHASE_SHARE: begin
           if (pass_done) begin
+            tier_short[tier] <= shortfall;
             if (tier == TIER_NA) begin
               phase <= PHASE_TIER;
               tier  <= TIER_BE;
@@ -261,7 +266,7 @@ module sgn_sur
         end
 
         PHASE_LEFTOVER_GO: begin
-          if (tier_open[tier]) begin
+          if (leftover_start) begin
             phase <= PHASE_LEFTOVER;
           end else if (tier == TIER_NA) begin
             tier <= TIER_BE;
@@ -413,6 +418,7 @@ module sgn_sur
   logic [LINE_ADDR_W-1:0] share_addr;
   logic [LANES-1:0][BYTES_W-1:0] share_bytes;
   lane_tag_t [LANES-1:0] share_tags;
+  logic [LANES-1:0] share_full;
   logic line_space;
 
   sgn_sur_fill u_fill (
@@ -444,7 +450,8 @@ module sgn_sur
       .share_last   (share_last),
       .share_addr   (share_addr),
       .share_bytes  (share_bytes),
-      .share_tags   (share_tags)
+      .share_tags   (share_tags),
+      .share_full   (share_full)
   );
 
   // FINAL AND LEFTOVER PASSES
@@ -462,6 +469,7 @@ module sgn_sur
       .start_position(start_position[tier]),
       .busy          (pass_busy),
       .pass_done     (pass_done),
+      .shortfall     (shortfall),
       .pointer_valid (pointer_valid),
       .pointer       (pointer),
       .line_issue    (fill_read_share),
@@ -470,6 +478,7 @@ module sgn_sur
       .share_addr    (share_addr),
       .share_bytes   (share_bytes),
       .share_tags    (share_tags),
+      .share_full    (share_full),
       .read_valid    (pass_read),
       .read_addr     (pass_read_addr),
       .read_data     (list_rdata),

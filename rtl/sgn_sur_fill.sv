@@ -39,7 +39,8 @@ module sgn_sur_fill
     output logic                                     share_last,
     output logic      [LINE_ADDR_W-1:0]              share_addr,
     output logic      [      LANES-1:0][BYTES_W-1:0] share_bytes,
-    output lane_tag_t [      LANES-1:0]              share_tags
+    output lane_tag_t [      LANES-1:0]              share_tags,
+    output logic      [      LANES-1:0]              share_full
 );
 
   localparam int unsigned MULTIPLE_W = WEIGHT_W + STEP_BITS;
@@ -289,6 +290,7 @@ module sgn_sur_fill
   logic [LANES-1:0][COST_W-1:0] raw_cost;
   lane_tag_t [LANES-1:0] raw_tags;
   logic [LINE_ADDR_W-1:0] raw_addr;
+  logic [LANES-1:0] raw_whole;  // share at the ceiling is the whole demand
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < int'(LANES); lane++) begin
@@ -301,6 +303,7 @@ module sgn_sur_fill
           raw[lane][candidate] <= cap_demand[lane];
         end
       end
+      raw_whole[lane] <= !cap_mask[lane] || cap[lane][0] >= PRODUCT_W'(cap_demand[lane]);
     end
     raw_cost <= cap_cost;
     raw_tags <= cap_tags;
@@ -312,6 +315,7 @@ module sgn_sur_fill
   logic [LANES-1:0][COST_W-1:0] rounded_cost;
   lane_tag_t [LANES-1:0] rounded_tags;
   logic [LINE_ADDR_W-1:0] rounded_addr;
+  logic [LANES-1:0] rounded_whole;
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < int'(LANES); lane++) begin
@@ -319,9 +323,10 @@ module sgn_sur_fill
         rounded[lane][candidate] <= raw[lane][candidate] & ~granule_mask;
       end
     end
-    rounded_cost <= raw_cost;
-    rounded_tags <= raw_tags;
-    rounded_addr <= raw_addr;
+    rounded_whole <= raw_whole;
+    rounded_cost  <= raw_cost;
+    rounded_tags  <= raw_tags;
+    rounded_addr  <= raw_addr;
   end
 
   // MINIMUM GRANT
@@ -330,6 +335,7 @@ module sgn_sur_fill
   logic [LANES-1:0][COST_W-1:0] kept_cost;
   lane_tag_t [LANES-1:0] kept_tags;
   logic [LINE_ADDR_W-1:0] kept_addr;
+  logic [LANES-1:0] kept_whole;
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < int'(LANES); lane++) begin
@@ -339,13 +345,15 @@ module sgn_sur_fill
       end
     end
     kept <= rounded;
+    kept_whole <= rounded_whole;
     kept_cost <= rounded_cost;
     kept_tags <= rounded_tags;
     kept_addr <= rounded_addr;
   end
 
   // TERMS
-  // A dropped share drops the cost it carries.
+  // A dropped share drops the cost it carries. A lane is full when its request is its demand, or
+  // when there is nothing to ask for, so the leftover pass has nothing to offer it.
   logic [LANES-1:0][CANDIDATES-1:0][TERM_W-1:0] term;
 
   always_ff @(posedge clk) begin
@@ -355,6 +363,7 @@ module sgn_sur_fill
             TERM_W'(kept[lane][candidate]) + TERM_W'(kept_cost[lane]) : '0;
       end
       share_bytes[lane] <= keep[lane][0] ? kept[lane][0] : '0;
+      share_full[lane]  <= kept_whole[lane] && (keep[lane][0] || kept[lane][0] == '0);
     end
     share_tags <= kept_tags;
     share_addr <= kept_addr;

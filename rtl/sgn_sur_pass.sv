@@ -14,6 +14,7 @@ module sgn_sur_pass
     input  logic  [COUNT_W-1:0] start_position,
     output logic                busy,
     output logic                pass_done,
+    output logic                shortfall,
     output logic                pointer_valid,
     output logic  [LOCAL_W-1:0] pointer,
 
@@ -24,6 +25,7 @@ module sgn_sur_pass
     input  logic      [LINE_ADDR_W-1:0]              share_addr,
     input  logic      [      LANES-1:0][BYTES_W-1:0] share_bytes,
     input  lane_tag_t [      LANES-1:0]              share_tags,
+    input  logic      [      LANES-1:0]              share_full,
 
     // LIST READS
     output logic                             read_valid,
@@ -65,6 +67,7 @@ module sgn_sur_pass
     logic [LINE_ADDR_W-1:0] addr;
     logic [LANE_W-1:0] lane;
     logic asked;
+    logic [BYTES_W-1:0] requested;
     logic [BYTES_W-1:0] received;
     logic [LOCAL_W-1:0] local_index;
     logic policed;
@@ -296,6 +299,7 @@ module sgn_sur_pass
           addr: head_line.addr,
           lane: lane_index,
           asked: lane_request != '0,
+          requested: lane_request,
           received: head_line.received[lane_index],
           local_index: head_line.tags[lane_index].local_index,
           policed: head_line.tags[lane_index].policed
@@ -389,6 +393,20 @@ module sgn_sur_pass
   always_ff @(posedge clk) begin
     clear_local <= track_head.local_index;
     clear_maps  <= map_mask_t'(1) << eligible_map(tier);
+  end
+
+  // SHORTFALL
+  // A final pass that gave every contender its whole demand leaves the leftover pass of its tier
+  // nothing to ask for.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shortfall <= 1'b0;
+    end else if (!active) begin
+      if (final_start) shortfall <= 1'b0;
+    end else if (!leftover) begin
+      if (share_valid && !(&share_full)) shortfall <= 1'b1;
+      if (consume && track_head.asked && granted != track_head.requested) shortfall <= 1'b1;
+    end
   end
 
   // POINTER
