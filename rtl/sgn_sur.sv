@@ -16,9 +16,10 @@ module sgn_sur
 );
 
   // A job with 512 visits, all contenders of one overloaded tier, takes about 1,950 cycles from
-  // colorless_done to passes_done: up to six sweeps of 64 lines through a 12-cycle pipeline (five,
-  // or 380 cycles, for demands below 2^15), then 520 for the final pass, 530 for the leftover pass
-  // and 515 for the write-back. The bitmap clears run under the sweeps.
+  // colorless_done to passes_done when the search needs five sweeps: 380 for the sweeps of 64 lines
+  // through a 12-cycle pipeline, 520 for the final pass, 530 for the leftover pass and 515 for the
+  // write-back. The bitmap clears run under the sweeps. A sixth sweep, needed when a demand is 2^15
+  // or more against a weight of 1, adds 76 cycles.
 
   typedef enum logic [3:0] {
     PHASE_IDLE,
@@ -131,7 +132,7 @@ module sgn_sur
   assign push_sweeps = sweeps_for(push_entry.demand, push_entry.weight);
 
   always_ff @(posedge gated_clk) begin
-    if (job_accept) begin
+    if (!rst_n || job_accept) begin
       contenders <= '0;
       before_pointer <= '0;
       tier_sweeps <= '0;
@@ -195,6 +196,7 @@ module sgn_sur
   assign share_start = phase == PHASE_SHARE_GO;
   assign leftover_start = (phase == PHASE_LEFTOVER_GO) && tier_open[tier] && tier_short[tier];
   assign write_start = (phase == PHASE_WRITE_GO) && !clear_busy;
+
   // Large jobs clear the other tiers' bits during the search, so that the write-back takes one
   // cycle per Alloc-ID. Small jobs skip that extra read of every visit record.
   assign swept = visit_count > COUNT_W'(EARLY_CLEAR_VISITS);
