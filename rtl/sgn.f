@@ -1,5 +1,6 @@
 rtl/sgn_pkg.sv
 rtl/sgn_cal_pkg.sv
+rtl/sgn_gtd_pkg.sv
 rtl/if/sgn_cfg_if.sv
 rtl/if/sgn_tick_if.sv
 rtl/if/sgn_ctx_if.sv
@@ -38,6 +39,7 @@ rtl/sgn_cal_commit.sv
 rtl/sgn_cal_bank.sv
 rtl/sgn_cal.sv
 rtl/sgn_rpt.sv
+rtl/sgn_gtd_post.sv
 rtl/sgn_gtd.sv
 rtl/sgn_grant_ledger.sv
 rtl/sgn_grant_seal.sv

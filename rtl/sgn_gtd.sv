@@ -1,65 +1,76 @@
-// Fixed pass of the guaranteed phase, one due Alloc-ID per cycle.
+// Guaranteed phase with the fixed pass and the demand pass, one Alloc-ID per cycle.
 module sgn_gtd
   import sgn_pkg::*;
+  import sgn_gtd_pkg::*;
 (
     input logic clk,
     input logic rst_n,
     sgn_cfg_if.user cfg,
-    sgn_job_if.engine job,
+    sgn_job_if.guaranteed job,
     sgn_ffs_if.scanner ffs,
     sgn_bitmap_if.source bits,
     sgn_ctx_if.client ctx,
     sgn_alloc_if.client alloc,
-    sgn_insert_if.source insert
+    sgn_insert_if.source insert,
+    sgn_visit_if.source visit,
+    sgn_note_if.source note
 );
 
   // SIZES
   localparam int unsigned HIT_DEPTH = 4;
-  localparam int unsigned HIT_INDEX_W = $clog2(HIT_DEPTH);
-  localparam int unsigned HIT_COUNT_W = HIT_INDEX_W + 1;
+  localparam int unsigned HIT_COUNT_W = $clog2(HIT_DEPTH + 1);
 
-  // The post queue holds an Alloc-ID from its context read until its insert is taken. Its depth
-  // covers the context latency, the field stages and the ledger round trip at one entry per cycle.
-  localparam int unsigned POST_DEPTH = 32;
-  localparam int unsigned POST_INDEX_W = $clog2(POST_DEPTH);
-  localparam int unsigned POST_POINTER_W = POST_INDEX_W + 1;
-  localparam int unsigned POST_COUNT_W = POST_INDEX_W + 1;
-  localparam int unsigned EXTRA_W = OVERHEAD_W + 1;
+  // A context read is issued only with a post queue entry reserved for it, because neither the
+  // context response nor the stages behind it can stall. The depth covers the read latency and
+  // the six stages at one Alloc-ID per cycle.
+  localparam int unsigned POST_DEPTH = 16;
+  localparam int unsigned POST_COUNT_W = $clog2(POST_DEPTH + 1);
+  localparam int unsigned PENDING_DEPTH = 8;
+  localparam int unsigned PENDING_COUNT_W = $clog2(PENDING_DEPTH + 1);
 
   localparam map_mask_t CARRY_MAPS = map_mask_t'(1) << MAP_DUE_CARRY;
   localparam map_mask_t FIXED_MAPS = map_mask_t'(1) << MAP_DUE_FIXED;
+  localparam map_mask_t DUE_OTHER_MAPS = map_mask_t'(1) << MAP_DUE_OTHER;
+  localparam map_mask_t DEMAND_MAPS = DUE_OTHER_MAPS | (map_mask_t'(1) << MAP_NONZERO_NA) |
+      (map_mask_t'(1) << MAP_NONZERO_BE) | (map_mask_t'(1) << MAP_ELIGIBLE_NA) |
+      (map_mask_t'(1) << MAP_ELIGIBLE_BE);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PASS_IDLE,
     PASS_CARRY,
     PASS_FIXED,
-    PASS_DRAIN
+    PASS_FIXED_DRAIN,
+    PASS_WINDOWS,
+    PASS_DEMAND,
+    PASS_DEMAND_DRAIN
   } pass_state_e;
 
-  // Context fields that travel with an Alloc-ID to its insert
   typedef struct packed {
     logic [LOCAL_W-1:0] local_index;
-    logic [ONU_W-1:0] onu_id;
-    logic [PROFILE_W-1:0] profile;
-    logic reporting;
-    logic [SI_W-1:0] si_max;
-    logic [SI_W-1:0] si_min;
-    logic [SI_W-1:0] offset;
-    logic [RANGE_W-1:0] range;
-  } service_t;
+    map_mask_t maps;
+  } hit_t;
 
-  typedef struct packed {
-    service_t service;
-    logic [BYTES_W-1:0] bytes;
-    logic [BYTES_W-1:0] booking;
-  } post_entry_t;
+  // HELPERS
+  // An eligible Alloc-ID contends when its demand reaches the minimum grant.
+  function automatic standing_t standing(input logic eligible, input logic [BYTES_W-1:0] demand,
+                                         input logic [BYTES_W-1:0] floor);
+    standing_t result;
+    result.contender = eligible && (demand >= floor);
+    result.demand = result.contender ? demand : '0;
+    return result;
+  endfunction
 
   // CLOCK GATE
+  // The gate also runs through reset, so the synchronous resets of the gated flops take effect.
   pass_state_e pass_state;
+  logic job_accept;
+  logic working;
   logic gate_enable;
   logic gated_clk;
 
-  assign gate_enable = job.start || job.active || (pass_state != PASS_IDLE);
+  assign job_accept = job.start && (pass_state == PASS_IDLE);
+  assign working = (pass_state != PASS_IDLE) && (pass_state != PASS_WINDOWS);
+  assign gate_enable = !rst_n || job_accept || working;
 
   sgn_clock_gate u_clock_gate (
       .clk      (clk),
@@ -68,15 +79,12 @@ module sgn_gtd
   );
 
   // JOB PARAMETERS
-  logic job_accept;
   logic [PORT_W-1:0] job_port;
   logic [FRAME_W-1:0] job_frame;
   logic [GRANULE_LOG_W-1:0] granule_log;
   logic [BYTES_W-1:0] min_grant;
   logic [REPORT_BYTES_W-1:0] report_bytes;
   logic [NUM_PROFILES-1:0][OVERHEAD_W-1:0] overhead;
-
-  assign job_accept = job.start && (pass_state == PASS_IDLE);
 
   always_ff @(posedge gated_clk) begin
     if (job_accept) begin
@@ -93,24 +101,26 @@ module sgn_gtd
   logic scan_start;
   logic scan_accept;
   logic hit_accept;
-  logic hit_push;
   logic last_accept;
-  logic passes_done;
-  logic [HIT_COUNT_W-1:0] hit_count;
-  logic [POST_COUNT_W-1:0] reserved_count;
+  logic drained;
+  logic fixed_done;
+  logic demand_done;
+  logic demand_pass;
 
   assign scan_accept = ffs.start_valid && ffs.start_ready;
-  assign hit_accept = ffs.hit_valid && ffs.hit_ready;
-  assign hit_push = hit_accept && ffs.hit_found;
+  assign hit_accept  = ffs.hit_valid && ffs.hit_ready;
   assign last_accept = hit_accept && ffs.hit_last;
+  assign demand_pass = (pass_state == PASS_DEMAND) || (pass_state == PASS_DEMAND_DRAIN);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pass_state  <= PASS_IDLE;
       scan_start  <= 1'b0;
-      passes_done <= 1'b0;
+      fixed_done  <= 1'b0;
+      demand_done <= 1'b0;
     end else begin
-      passes_done <= 1'b0;
+      fixed_done  <= 1'b0;
+      demand_done <= 1'b0;
       if (scan_accept) scan_start <= 1'b0;
 
       case (pass_state)
@@ -127,11 +137,26 @@ module sgn_gtd
           end
         end
         PASS_FIXED: begin
-          if (last_accept) pass_state <= PASS_DRAIN;
+          if (last_accept) pass_state <= PASS_FIXED_DRAIN;
         end
-        PASS_DRAIN: begin
-          if (hit_count == '0 && reserved_count == '0) begin
-            passes_done <= 1'b1;
+        PASS_FIXED_DRAIN: begin
+          if (drained) begin
+            fixed_done <= 1'b1;
+            pass_state <= PASS_WINDOWS;
+          end
+        end
+        PASS_WINDOWS: begin
+          if (job.windows_done) begin
+            pass_state <= PASS_DEMAND;
+            scan_start <= 1'b1;
+          end
+        end
+        PASS_DEMAND: begin
+          if (last_accept) pass_state <= PASS_DEMAND_DRAIN;
+        end
+        PASS_DEMAND_DRAIN: begin
+          if (drained) begin
+            demand_done <= 1'b1;
             pass_state  <= PASS_IDLE;
           end
         end
@@ -140,249 +165,353 @@ module sgn_gtd
     end
   end
 
-  assign job.passes_done = passes_done;
+  assign job.fixed_done  = fixed_done;
+  assign job.demand_done = demand_done;
 
   // SCAN REQUESTS
+  // The demand scan takes its maps from the demand flag, and the five maps are named as well.
+  map_mask_t scan_maps;
+
+  always_comb begin
+    case (pass_state)
+      PASS_CARRY: scan_maps = CARRY_MAPS;
+      PASS_FIXED: scan_maps = FIXED_MAPS;
+      default:    scan_maps = DEMAND_MAPS;
+    endcase
+  end
+
   assign ffs.start_valid = scan_start;
   assign ffs.port = job_port;
-  assign ffs.maps = (pass_state == PASS_FIXED) ? FIXED_MAPS : CARRY_MAPS;
-  assign ffs.demand = 1'b0;
+  assign ffs.maps = scan_maps;
+  assign ffs.demand = pass_state == PASS_DEMAND;
   assign ffs.from_index = '0;
-  assign ffs.hit_ready = rst_n && (hit_count != HIT_COUNT_W'(HIT_DEPTH));
+
+  // HIT FIFO
+  // Decouples the scanner from context bank stalls, so hit_ready never depends on ctx.req_ready.
+  logic hit_ready;
+  logic hit_valid;
+  logic ctx_issue;
+  logic [$bits(hit_t)-1:0] hit_data;
+  logic [HIT_COUNT_W-1:0] hit_count;
+  hit_t hit_head;
+
+  sgn_fifo #(
+      .DEPTH(HIT_DEPTH),
+      .WIDTH($bits(hit_t))
+  ) u_hit_fifo (
+      .clk       (gated_clk),
+      .rst_n     (rst_n),
+      .push_valid(ffs.hit_valid && ffs.hit_found),
+      .push_ready(hit_ready),
+      .push_data ({ffs.hit_local, ffs.hit_maps}),
+      .pop_valid (hit_valid),
+      .pop_ready (ctx_issue),
+      .pop_data  (hit_data),
+      .count     (hit_count)
+  );
+
+  assign ffs.hit_ready = hit_ready;
+  assign hit_head = hit_t'(hit_data);
+
+  // CONTEXT READ
+  // The demand pass takes the context and the request word in one access.
+  logic [POST_COUNT_W-1:0] reserved_count;
+
+  assign ctx.req_valid = hit_valid && (reserved_count != POST_COUNT_W'(POST_DEPTH));
+  assign ctx.req_op = demand_pass ? CTX_READ_BOTH : CTX_READ;
+  assign ctx.req_ram = CTX_RAM_CONTEXT;
+  assign ctx.req_port = job_port;
+  assign ctx.req_local = hit_head.local_index;
+  assign ctx.req_wdata = '0;
+  assign ctx.req_mask = '0;
+  assign ctx_issue = ctx.req_valid && ctx.req_ready;
+
+  // Hit of every read in flight, aligned with its response
+  hit_t read_hit[CTX_RSP_LATENCY];
+
+  always_ff @(posedge gated_clk) begin
+    read_hit[0] <= hit_head;
+    for (int stage = 1; stage < int'(CTX_RSP_LATENCY); stage++) begin
+      read_hit[stage] <= read_hit[stage-1];
+    end
+  end
+
+  // RESPONSE STAGE
+  logic response_valid;
+  context_t response_context;
+  request_t response_request;
+  hit_t response_hit;
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) response_valid <= 1'b0;
+    else response_valid <= ctx.rsp_valid;
+  end
+
+  always_ff @(posedge gated_clk) begin
+    response_context <= context_t'(ctx.rsp_rdata[CONTEXT_W-1:0]);
+    response_request <= request_t'(ctx.rsp_request);
+    response_hit     <= read_hit[CTX_RSP_LATENCY-1];
+  end
+
+  // Inputs this unit has no use for. Whole requests are granted in full, so the granted byte
+  // count is among them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg.init_done, job.active, job.late, alloc.rsp_bytes, ctx.rsp_rdata};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Visit decode
+  logic active;
+  logic drop;
+  logic due;
+  logic sized;
+  logic tier_eligible;
+  map_mask_t clear_maps;
+  visited_t response_visited;
+
+  assign active = response_context.active;
+  assign drop = response_valid && !active;
+  assign due = !demand_pass || response_hit.maps[MAP_DUE_OTHER];
+
+  // A reporting assured or non-assured Alloc-ID asks for what it reported, within ABmin.
+  assign sized = demand_pass && due && response_context.reporting &&
+      (response_context.service inside {SVC_ASSURED, SVC_NON_ASSURED});
+
+  assign tier_eligible = demand_pass &&
+      (((response_context.service == SVC_NON_ASSURED) && response_hit.maps[MAP_ELIGIBLE_NA]) ||
+       ((response_context.service == SVC_BEST_EFFORT) && response_hit.maps[MAP_ELIGIBLE_BE]));
+
+  always_comb begin
+    if (!demand_pass) clear_maps = response_hit.maps;
+    else if (active) clear_maps = response_hit.maps & DUE_OTHER_MAPS;
+    else clear_maps = response_hit.maps & DEMAND_MAPS;
+  end
+
+  assign response_visited = '{
+          local_index: response_hit.local_index,
+          service: response_context.service,
+          reporting: response_context.reporting,
+          predictive: response_context.predictive,
+          onu_id: response_context.onu_id,
+          profile: response_context.profile,
+          weight: response_context.weight,
+          si_max: response_context.si_max,
+          si_min: response_context.si_min,
+          offset: response_context.offset,
+          range: response_context.range,
+          companion: response_context.companion,
+          pred_cap: response_context.pred_cap,
+          request: response_request
+      };
 
   // BIT CLEAR
   logic clear_valid;
   logic [LOCAL_W-1:0] clear_local;
-  map_mask_t clear_maps;
+  map_mask_t clear_mask;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (!rst_n) clear_valid <= 1'b0;
-    else clear_valid <= hit_push;
+    else clear_valid <= response_valid && (clear_maps != '0);
   end
 
   always_ff @(posedge gated_clk) begin
-    if (hit_push) begin
-      clear_local <= ffs.hit_local;
-      clear_maps  <= ffs.hit_maps;
-    end
+    clear_local <= response_hit.local_index;
+    clear_mask  <= clear_maps;
   end
 
   assign bits.valid = clear_valid;
   assign bits.set = 1'b0;
   assign bits.port = job_port;
   assign bits.local_index = clear_local;
-  assign bits.maps = clear_maps;
+  assign bits.maps = clear_mask;
 
-  // HIT FIFO
-  // Decouples the scanner from context bank stalls, so hit_ready never depends on ctx.req_ready.
-  logic [LOCAL_W-1:0] hit_fifo[HIT_DEPTH];
-  logic [HIT_INDEX_W-1:0] hit_write_index;
-  logic [HIT_INDEX_W-1:0] hit_read_index;
-  logic ctx_issue;
+  // CLIP STAGE
+  logic clip_valid;
+  visited_t clip_visited;
+  logic clip_due;
+  logic clip_poll;
+  logic clip_eligible;
+  logic [BYTES_W-1:0] clip_bytes;
+  logic [BYTES_W-1:0] clip_ab_min;
+  logic [BYTES_W-1:0] clip_ab_sur;
+  logic [BYTES_W-1:0] clip_surplus;  // min(ABsur, request), the surplus cap after a refusal
+  logic [EXTRA_W-1:0] clip_extra;
+  logic request_below_ab_min;
+  logic request_below_ab_sur;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      hit_write_index <= '0;
-      hit_read_index <= '0;
-      hit_count <= '0;
-    end else begin
-      if (hit_push) hit_write_index <= hit_write_index + 1'b1;
-      if (ctx_issue) hit_read_index <= hit_read_index + 1'b1;
-      hit_count <= hit_count + HIT_COUNT_W'(hit_push) - HIT_COUNT_W'(ctx_issue);
-    end
+  assign request_below_ab_min = response_request.request < REPORT_W'(response_context.ab_min);
+  assign request_below_ab_sur = response_request.request < REPORT_W'(response_context.ab_sur);
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) clip_valid <= 1'b0;
+    else clip_valid <= response_valid && active;
   end
 
   always_ff @(posedge gated_clk) begin
-    if (hit_push) hit_fifo[hit_write_index] <= ffs.hit_local;
+    clip_visited <= response_visited;
+    clip_due <= due;
+    clip_poll <= sized && (response_request.request == '0);
+    clip_eligible <= tier_eligible;
+    clip_bytes    <= (sized && request_below_ab_min) ? BYTES_W'(response_request.request) :
+        response_context.ab_min;
+    clip_ab_min <= response_context.ab_min;
+    clip_ab_sur <= response_context.ab_sur;
+    clip_surplus  <= request_below_ab_sur ? BYTES_W'(response_request.request) :
+        response_context.ab_sur;
+    clip_extra    <= EXTRA_W'(overhead[response_context.profile]) +
+        EXTRA_W'(response_context.reporting ? report_bytes : '0);
   end
-
-  // CONTEXT READ
-  // A read is issued only with a post queue entry reserved for it, because neither the context
-  // response nor the field stages behind it can stall.
-  assign ctx.req_valid = (hit_count != '0) && (reserved_count != POST_COUNT_W'(POST_DEPTH));
-  assign ctx.req_op = CTX_READ;
-  assign ctx.req_ram = CTX_RAM_CONTEXT;
-  assign ctx.req_port = job_port;
-  assign ctx.req_local = hit_fifo[hit_read_index];
-  assign ctx.req_wdata = '0;
-  assign ctx.req_mask = '0;
-  assign ctx_issue = ctx.req_valid && ctx.req_ready;
-
-  // Alloc-ID of every read in flight, aligned with its response
-  logic [LOCAL_W-1:0] read_local[CTX_RSP_LATENCY];
-
-  always_ff @(posedge gated_clk) begin
-    read_local[0] <= ctx.req_local;
-    for (int stage = 1; stage < int'(CTX_RSP_LATENCY); stage++) begin
-      read_local[stage] <= read_local[stage-1];
-    end
-  end
-
-  // RESPONSE CAPTURE
-  context_t rsp_context;
-  logic response_valid;
-  logic response_active;
-  logic response_reporting;
-  logic [LOCAL_W-1:0] response_local;
-  logic [ONU_W-1:0] response_onu;
-  logic [PROFILE_W-1:0] response_profile;
-  logic [BYTES_W-1:0] response_ab_min;
-  logic [SI_W-1:0] response_si_max;
-  logic [SI_W-1:0] response_si_min;
-  logic [SI_W-1:0] response_offset;
-  logic [RANGE_W-1:0] response_range;
-
-  assign rsp_context = context_t'(ctx.rsp_rdata[CONTEXT_W-1:0]);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) response_valid <= 1'b0;
-    else response_valid <= ctx.rsp_valid;
-  end
-
-  always_ff @(posedge gated_clk) begin
-    response_active    <= rsp_context.active;
-    response_reporting <= rsp_context.reporting;
-    response_local     <= read_local[CTX_RSP_LATENCY-1];
-    response_onu       <= rsp_context.onu_id;
-    response_profile   <= rsp_context.profile;
-    response_ab_min    <= rsp_context.ab_min;
-    response_si_max    <= rsp_context.si_max;
-    response_si_min    <= rsp_context.si_min;
-    response_offset    <= rsp_context.offset;
-    response_range     <= rsp_context.range;
-  end
-
-  // Inputs this pass has no use for. Whole requests are granted in full, so the granted byte
-  // count is among them.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_inputs;
-  assign unused_inputs = ^{
-    cfg.init_done,
-    job.late,
-    alloc.rsp_bytes,
-    rsp_context.service,
-    rsp_context.predictive,
-    rsp_context.ab_sur,
-    rsp_context.weight,
-    rsp_context.pred_cap,
-    rsp_context.companion
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // FLOOR STAGE
-  logic drop;
   logic floor_valid;
-  service_t floor_service;
+  visited_t floor_visited;
+  logic floor_due;
+  logic floor_poll;
+  logic floor_eligible;
   logic [BYTES_W-1:0] floor_bytes;
+  logic [BYTES_W-1:0] floor_base;
+  logic [BYTES_W-1:0] floor_ab_sur;
   logic [EXTRA_W-1:0] floor_extra;
+  standing_t floor_refused;
+  logic [BYTES_W-1:0] refused_demand;
 
-  assign drop = response_valid && !response_active;
+  assign refused_demand = round_down_granule(clip_surplus, granule_log);
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (!rst_n) floor_valid <= 1'b0;
-    else floor_valid <= response_valid && response_active;
+    else floor_valid <= clip_valid;
   end
 
   always_ff @(posedge gated_clk) begin
-    floor_service.local_index <= response_local;
-    floor_service.onu_id <= response_onu;
-    floor_service.profile <= response_profile;
-    floor_service.reporting <= response_reporting;
-    floor_service.si_max <= response_si_max;
-    floor_service.si_min <= response_si_min;
-    floor_service.offset <= response_offset;
-    floor_service.range <= response_range;
-    floor_bytes <= (response_ab_min > min_grant) ? response_ab_min : min_grant;
-    floor_extra <= EXTRA_W'(overhead[response_profile]) +
-        EXTRA_W'(response_reporting ? report_bytes : '0);
+    floor_visited  <= clip_visited;
+    floor_due      <= clip_due;
+    floor_poll     <= clip_poll;
+    floor_eligible <= clip_eligible;
+    floor_bytes    <= (clip_bytes > min_grant) ? clip_bytes : min_grant;
+    floor_base     <= (clip_ab_min > min_grant) ? clip_ab_min : min_grant;
+    floor_ab_sur   <= clip_ab_sur;
+    floor_extra    <= clip_extra;
+    floor_refused  <= standing(clip_eligible, refused_demand, min_grant);
   end
 
   // ROUND STAGE
   logic round_valid;
-  service_t round_service;
+  visited_t round_visited;
+  logic round_due;
+  logic round_eligible;
   logic [BYTES_W-1:0] round_bytes;
+  logic [BYTES_W-1:0] round_base;
+  logic [BYTES_W-1:0] round_ab_sur;
   logic [EXTRA_W-1:0] round_extra;
+  standing_t round_refused;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (!rst_n) round_valid <= 1'b0;
     else round_valid <= floor_valid;
   end
 
   always_ff @(posedge gated_clk) begin
-    round_service <= floor_service;
-    round_bytes   <= round_up_granule(floor_bytes, granule_log);
-    round_extra   <= floor_extra;
+    round_visited  <= floor_visited;
+    round_due      <= floor_due;
+    round_eligible <= floor_eligible;
+    round_bytes    <= floor_poll ? '0 : round_up_granule(floor_bytes, granule_log);
+    round_base     <= round_up_granule(floor_base, granule_log);
+    round_ab_sur   <= floor_ab_sur;
+    round_extra    <= floor_extra;
+    round_refused  <= floor_refused;
   end
 
-  // POST QUEUE
-  // One ring with four pointers: written, sent to the ledger, answered, and inserted.
-  post_entry_t post_queue[POST_DEPTH];
-  logic [POST_DEPTH-1:0] post_granted;
-  logic [POST_POINTER_W-1:0] post_write_pointer;
-  logic [POST_POINTER_W-1:0] post_request_pointer;
-  logic [POST_POINTER_W-1:0] post_response_pointer;
-  logic [POST_POINTER_W-1:0] post_read_pointer;
-  logic [POST_INDEX_W-1:0] post_write_index;
-  logic [POST_INDEX_W-1:0] post_request_index;
-  logic [POST_INDEX_W-1:0] post_response_index;
-  logic [POST_INDEX_W-1:0] post_read_index;
-  logic alloc_accept;
-  logic insert_accept;
+  // LEFT STAGE
+  logic left_valid;
+  visited_t left_visited;
+  logic left_due;
+  logic left_eligible;
+  logic [BYTES_W-1:0] left_bytes;
+  logic [BYTES_W-1:0] left_booking;
+  logic [BYTES_W-1:0] left_ab_sur;
+  logic [REPORT_W-1:0] left_granted;
+  standing_t left_refused;
+  logic [REPORT_W:0] left_difference;
 
-  assign post_write_index = post_write_pointer[POST_INDEX_W-1:0];
-  assign post_request_index = post_request_pointer[POST_INDEX_W-1:0];
-  assign post_response_index = post_response_pointer[POST_INDEX_W-1:0];
-  assign post_read_index = post_read_pointer[POST_INDEX_W-1:0];
+  assign left_difference = {1'b0, round_visited.request.request} - (REPORT_W + 1)'(round_bytes);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      post_write_pointer <= '0;
-      post_request_pointer <= '0;
-      post_response_pointer <= '0;
-      post_read_pointer <= '0;
-      reserved_count <= '0;
-    end else begin
-      if (round_valid) post_write_pointer <= post_write_pointer + 1'b1;
-      if (alloc_accept) post_request_pointer <= post_request_pointer + 1'b1;
-      if (alloc.rsp_valid) post_response_pointer <= post_response_pointer + 1'b1;
-      if (insert_accept) post_read_pointer <= post_read_pointer + 1'b1;
-      reserved_count <= reserved_count + POST_COUNT_W'(ctx_issue) - POST_COUNT_W'(drop) -
-          POST_COUNT_W'(insert_accept);
-    end
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) left_valid <= 1'b0;
+    else left_valid <= round_valid;
   end
 
   always_ff @(posedge gated_clk) begin
-    if (round_valid) begin
-      post_queue[post_write_index].service <= round_service;
-      post_queue[post_write_index].bytes   <= round_bytes;
-      post_queue[post_write_index].booking <= round_bytes + BYTES_W'(round_extra);
-    end
-    if (alloc.rsp_valid) post_granted[post_response_index] <= alloc.rsp_granted;
+    left_visited  <= round_visited;
+    left_due      <= round_due;
+    left_eligible <= round_eligible;
+    left_bytes    <= round_bytes;
+    left_booking  <= round_base + BYTES_W'(round_extra);
+    left_ab_sur   <= round_ab_sur;
+    left_granted  <= left_difference[REPORT_W] ? '0 : left_difference[REPORT_W-1:0];
+    left_refused  <= round_refused;
   end
 
-  // LEDGER REQUEST
-  assign alloc.req_valid = post_request_pointer != post_write_pointer;
-  assign alloc.kind = REC_DATA;
-  assign alloc.local_index = post_queue[post_request_index].service.local_index;
-  assign alloc.onu_id = post_queue[post_request_index].service.onu_id;
-  assign alloc.profile = post_queue[post_request_index].service.profile;
-  assign alloc.bytes = post_queue[post_request_index].bytes;
-  assign alloc.report = post_queue[post_request_index].service.reporting;
-  assign alloc.whole = 1'b1;
-  assign alloc_accept = alloc.req_valid && alloc.req_ready;
+  // SURPLUS STAGE
+  logic surplus_valid;
+  post_entry_t surplus_entry;
+  logic [BYTES_W-1:0] granted_cap;
+  logic [BYTES_W-1:0] granted_demand;
 
-  // CALENDAR INSERT
-  assign insert.valid = post_read_pointer != post_response_pointer;
-  assign insert.kind = post_granted[post_read_index] ? INSERT_SERVED : INSERT_CARRY;
-  assign insert.port = job_port;
-  assign insert.local_index = post_queue[post_read_index].service.local_index;
-  assign insert.service = SVC_FIXED;
-  assign insert.list_frame = job_frame;
-  assign insert.si_max = post_queue[post_read_index].service.si_max;
-  assign insert.si_min = post_queue[post_read_index].service.si_min;
-  assign insert.offset = post_queue[post_read_index].service.offset;
-  assign insert.range = post_queue[post_read_index].service.range;
-  assign insert.booking = post_queue[post_read_index].booking;
-  assign insert_accept = insert.valid && insert.ready;
+  assign granted_cap = (left_granted < REPORT_W'(left_ab_sur)) ? BYTES_W'(left_granted) : left_ab_sur;
+  assign granted_demand = round_down_granule(granted_cap, granule_log);
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) surplus_valid <= 1'b0;
+    else surplus_valid <= left_valid;
+  end
+
+  always_ff @(posedge gated_clk) begin
+    surplus_entry <= '{
+        visited: left_visited,
+        demand_pass: demand_pass,
+        due: left_due,
+        bytes: left_bytes,
+        booking: left_booking,
+        left_granted: left_granted,
+        granted: standing(left_eligible, granted_demand, min_grant),
+        refused: left_refused
+    };
+  end
+
+  // POST QUEUE AND OUTPUTS
+  logic post_pop;
+  logic [PENDING_COUNT_W-1:0] pending_count;
+
+  sgn_gtd_post #(
+      .POST_DEPTH   (POST_DEPTH),
+      .PENDING_DEPTH(PENDING_DEPTH)
+  ) u_post (
+      .clk          (gated_clk),
+      .rst_n        (rst_n),
+      .job_port     (job_port),
+      .job_frame    (job_frame),
+      .push_valid   (surplus_valid),
+      .push_entry   (surplus_entry),
+      .pop          (post_pop),
+      .pending_count(pending_count),
+      .alloc        (alloc),
+      .insert       (insert),
+      .visit        (visit),
+      .note         (note)
+  );
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      reserved_count <= '0;
+    end else begin
+      reserved_count <= reserved_count + POST_COUNT_W'(ctx_issue) - POST_COUNT_W'(drop) -
+          POST_COUNT_W'(post_pop);
+    end
+  end
+
+  // Every read is counted in reserved_count until it leaves the post queue, so together with
+  // the pending queue this covers everything from the hit to the last output.
+  assign drained = (hit_count == '0) && (reserved_count == '0) && (pending_count == '0) &&
+      !clear_valid;
 
 endmodule

@@ -71,6 +71,8 @@ module sgn_top
   sgn_bitmap_if engine_bits ();
   sgn_ffs_if ffs ();
   sgn_alloc_if alloc ();
+  sgn_visit_if visit ();
+  sgn_note_if note ();
   sgn_job_if job ();
   sgn_stat_if regs_stat ();
   sgn_stat_if cal_stat ();
@@ -174,13 +176,36 @@ module sgn_top
       .clk   (clk),
       .rst_n (rst_n),
       .cfg   (cfg.user),
-      .job   (job.engine),
+      .job   (job.guaranteed),
       .ffs   (ffs.scanner),
       .bits  (engine_bits.source),
       .ctx   (ctx_engine.client),
       .alloc (alloc.client),
-      .insert(insert.source)
+      .insert(insert.source),
+      .visit (visit.source),
+      .note  (note.source)
   );
+
+  // PASS STAND-INS
+  // Quiet windows, colorless grants and surplus are not on this branch yet. The window pass is
+  // taken as done a cycle after the fixed pass, visits and notes are taken as offered, and the
+  // job seals after the demand pass.
+  logic windows_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) windows_done <= 1'b0;
+    else windows_done <= job.fixed_done;
+  end
+
+  assign job.windows_done = windows_done;
+  assign job.passes_done = job.demand_done;
+  assign visit.ready = 1'b1;
+  assign note.ready = 1'b1;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_handover;
+  assign unused_handover = ^{visit.entry, note.entry};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // BURST BUILDER
   sgn_grant u_grant (

@@ -1,30 +1,37 @@
-// Assertions on the job, scan, context, ledger and insert channels of sgn_gtd.
+// Assertions on the job, scan, context, ledger, insert and hand-over channels of sgn_gtd.
 module sgn_gtd_chk
   import sgn_pkg::*;
 #(
     parameter int unsigned HIT_DEPTH = 4,
-    parameter int unsigned POST_DEPTH = 32,
-    localparam int unsigned HIT_COUNT_W = $clog2(HIT_DEPTH) + 1,
-    localparam int unsigned POST_COUNT_W = $clog2(POST_DEPTH) + 1
+    parameter int unsigned POST_DEPTH = 16,
+    localparam int unsigned HIT_COUNT_W = $clog2(HIT_DEPTH + 1),
+    localparam int unsigned POST_COUNT_W = $clog2(POST_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
     // JOB
     input logic job_start,
-    input logic job_active,
-    input logic passes_done,
+    input logic fixed_done,
+    input logic windows_done,
+    input logic demand_done,
 
     // SCAN AND BIT CLEAR
     input logic start_valid,
     input logic start_ready,
     input logic [PORT_W-1:0] scan_port,
     input map_mask_t scan_maps,
+    input logic scan_demand,
     input logic hit_valid,
     input logic hit_ready,
     input logic hit_found,
+    // The due maps of the fixed pass play no part in the demand check.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input map_mask_t hit_maps,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic bits_valid,
     input logic bits_set,
+    input map_mask_t bits_maps,
 
     // CONTEXT READS
     input logic ctx_req_valid,
@@ -38,8 +45,11 @@ module sgn_gtd_chk
     input logic alloc_req_ready,
     input logic [LOCAL_W-1:0] alloc_local,
     input logic [BYTES_W-1:0] alloc_bytes,
+    input logic alloc_report,
     input logic alloc_whole,
     input logic alloc_rsp_valid,
+    input logic alloc_rsp_granted,
+    input logic [BYTES_W-1:0] alloc_rsp_bytes,
 
     // INSERTS
     input logic insert_valid,
@@ -48,48 +58,108 @@ module sgn_gtd_chk
     input logic [LOCAL_W-1:0] insert_local,
     input logic [BYTES_W-1:0] insert_booking,
 
-    // QUEUES
+    // HAND-OVER
+    input logic   visit_valid,
+    input logic   visit_ready,
+    input visit_t visit_entry,
+    input logic   note_valid,
+    input logic   note_ready,
+    input note_t  note_entry,
+
+    // PIPELINE
+    input logic response_valid,
+    input logic response_active,
+    input logic response_due,
+    input logic [LOCAL_W-1:0] response_local,
+    input logic demand_pass,
     input logic [HIT_COUNT_W-1:0] hit_count,
     input logic [POST_COUNT_W-1:0] reserved_count,
+    input logic drained,
     input logic clock_enable
 );
 
-  localparam int unsigned OUTSTANDING_W = POST_COUNT_W + 1;
-  localparam logic [HIT_COUNT_W-1:0] HIT_FULL = HIT_COUNT_W'(HIT_DEPTH);
-  localparam logic [POST_COUNT_W-1:0] POST_FULL = POST_COUNT_W'(POST_DEPTH);
+  localparam map_mask_t FIXED_PASS_MAPS = (map_mask_t'(1) << MAP_DUE_CARRY) |
+      (map_mask_t'(1) << MAP_DUE_FIXED);
+  localparam map_mask_t DEMAND_MAPS = (map_mask_t'(1) << MAP_DUE_OTHER) |
+      (map_mask_t'(1) << MAP_NONZERO_NA) | (map_mask_t'(1) << MAP_NONZERO_BE) |
+      (map_mask_t'(1) << MAP_ELIGIBLE_NA) | (map_mask_t'(1) << MAP_ELIGIBLE_BE);
 
-  // JOB TRACKING
-  logic job_open;
+  logic hit_accept;
   logic ctx_issue;
   logic alloc_accept;
   logic insert_accept;
-  logic [OUTSTANDING_W-1:0] outstanding;  // sent to the ledger, not answered
-  logic [OUTSTANDING_W-1:0] answered;  // answered, insert not taken
-  logic [CTX_RSP_LATENCY-1:0] read_due;
+  logic visit_accept;
 
+  assign hit_accept = hit_valid && hit_ready;
   assign ctx_issue = ctx_req_valid && ctx_req_ready;
   assign alloc_accept = alloc_req_valid && alloc_req_ready;
   assign insert_accept = insert_valid && insert_ready;
+  assign visit_accept = visit_valid && visit_ready;
+
+  // PHASES
+  // A job opens at its start, the fixed pass ends at fixed_done, the window pass at windows_done
+  // and the job's share of this unit at demand_done.
+  logic job_open;
+  logic fixed_seen;
+  logic windows_seen;
+  logic [CTX_RSP_LATENCY-1:0] read_due;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_open <= 1'b0;
-      outstanding <= '0;
-      answered <= '0;
+      fixed_seen <= 1'b0;
+      windows_seen <= 1'b0;
       read_due <= '0;
     end else begin
-      if (job_start) job_open <= 1'b1;
-      else if (passes_done) job_open <= 1'b0;
-      outstanding <= outstanding + OUTSTANDING_W'(alloc_accept) - OUTSTANDING_W'(alloc_rsp_valid);
-      answered <= answered + OUTSTANDING_W'(alloc_rsp_valid) - OUTSTANDING_W'(insert_accept);
+      if (job_start) begin
+        job_open <= 1'b1;
+        fixed_seen <= 1'b0;
+        windows_seen <= 1'b0;
+      end else if (demand_done) begin
+        job_open <= 1'b0;
+      end
+      if (fixed_done) fixed_seen <= 1'b1;
+      if (windows_done) windows_seen <= 1'b1;
       read_due <= {read_due[CTX_RSP_LATENCY-2:0], ctx_issue};
     end
   end
 
+  start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !job_open);
+
+  fixed_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fixed_done |-> job_open && !job_start && !fixed_seen);
+
+  windows_after_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    windows_done |-> job_open && fixed_seen && !windows_seen);
+
+  demand_done_after_windows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    demand_done |-> job_open && fixed_seen && windows_seen && !windows_done);
+
+  done_after_everything :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fixed_done || demand_done |->
+      drained && hit_count == '0 && reserved_count == '0 && read_due == '0 && !ctx_req_valid &&
+      !alloc_req_valid && !insert_valid && !visit_valid && !note_valid && !bits_valid &&
+      !response_valid);
+
+  // Nothing leaves the unit outside its own passes, so nothing is pushed after demand_done.
+  work_inside_passes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start_valid || hit_accept || bits_valid || ctx_req_valid || alloc_req_valid || insert_valid ||
+      visit_valid || note_valid |-> job_open && (!fixed_seen || windows_seen));
+
+  handover_in_demand_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    visit_valid || note_valid |-> windows_seen && demand_pass);
+
   // WAITING TRANSFERS
   // A transfer that waits keeps its valid and its payload until it is taken.
-  localparam int unsigned NUM_CHANNELS = 4;
-  localparam int unsigned PAYLOAD_W = 64;
+  localparam int unsigned NUM_CHANNELS = 6;
+  localparam int unsigned PAYLOAD_W = $bits(visit_t);
 
   logic [NUM_CHANNELS-1:0] channel_valid;
   logic [NUM_CHANNELS-1:0] channel_ready;
@@ -97,12 +167,18 @@ module sgn_gtd_chk
   logic [NUM_CHANNELS-1:0][PAYLOAD_W-1:0] channel_payload;
   logic [NUM_CHANNELS-1:0][PAYLOAD_W-1:0] payload_held;
 
-  assign channel_valid = {start_valid, ctx_req_valid, alloc_req_valid, insert_valid};
-  assign channel_ready = {start_ready, ctx_req_ready, alloc_req_ready, insert_ready};
-  assign channel_payload[3] = PAYLOAD_W'({scan_port, scan_maps});
-  assign channel_payload[2] = PAYLOAD_W'(ctx_req_local);
-  assign channel_payload[1] = PAYLOAD_W'({alloc_local, alloc_bytes});
-  assign channel_payload[0] = PAYLOAD_W'({insert_kind, insert_local, insert_booking});
+  assign channel_valid = {
+    start_valid, ctx_req_valid, alloc_req_valid, insert_valid, visit_valid, note_valid
+  };
+  assign channel_ready = {
+    start_ready, ctx_req_ready, alloc_req_ready, insert_ready, visit_ready, note_ready
+  };
+  assign channel_payload[5] = PAYLOAD_W'({scan_port, scan_maps, scan_demand});
+  assign channel_payload[4] = PAYLOAD_W'({ctx_req_op, ctx_req_local});
+  assign channel_payload[3] = PAYLOAD_W'({alloc_local, alloc_bytes, alloc_report});
+  assign channel_payload[2] = PAYLOAD_W'({insert_kind, insert_local, insert_booking});
+  assign channel_payload[1] = PAYLOAD_W'(visit_entry);
+  assign channel_payload[0] = PAYLOAD_W'(note_entry);
 
   always_ff @(posedge clk) begin
     channel_waiting <= rst_n ? channel_valid & ~channel_ready : '0;
@@ -116,72 +192,117 @@ module sgn_gtd_chk
         channel_valid[channel] && channel_payload[channel] == payload_held[channel]);
   end
 
-  // JOB HANDSHAKE
-  start_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !job_open);
-
-  done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) passes_done |-> job_open && !job_start);
-
-  done_after_everything :
+  // SCAN AND BIT CLEAR
+  demand_hit_qualified :
   assert property (@(posedge clk) disable iff (!rst_n)
-    passes_done |->
-      outstanding == '0 && answered == '0 && read_due == '0 && hit_count == '0 &&
-      reserved_count == '0 && !alloc_req_valid && !insert_valid && !ctx_req_valid);
+    hit_accept && hit_found && demand_pass |->
+      hit_maps[MAP_DUE_OTHER] || hit_maps[MAP_NONZERO_NA] && hit_maps[MAP_ELIGIBLE_NA] ||
+      hit_maps[MAP_NONZERO_BE] && hit_maps[MAP_ELIGIBLE_BE]);
 
-  work_inside_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    start_valid || hit_ready && hit_valid || bits_valid || ctx_req_valid || alloc_req_valid ||
-      insert_valid |-> job_open && job_active);
-
-  // SCAN
   clear_only :
   assert property (@(posedge clk) disable iff (!rst_n) bits_valid |-> !bits_set);
 
+  clear_in_scanned_maps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bits_valid |-> bits_maps != '0 &&
+      (bits_maps & ~(demand_pass ? DEMAND_MAPS : FIXED_PASS_MAPS)) == '0);
+
   // CONTEXT
-  ctx_read_only :
-  assert property (@(posedge clk) disable iff (!rst_n) ctx_req_valid |-> ctx_req_op == CTX_READ);
+  ctx_op_of_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctx_req_valid |-> ctx_req_op == (demand_pass ? CTX_READ_BOTH : CTX_READ));
 
   ctx_response_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
     ctx_rsp_valid == read_due[CTX_RSP_LATENCY-1]);
 
   // LEDGER
+  // A whole request is granted exactly its bytes, which the unit relies on to work out both
+  // outcomes ahead of the answer.
+  logic [BYTES_W-1:0] requested[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      requested.delete();
+    end else begin
+      if (alloc_rsp_valid) begin
+        alloc_answered :
+        assert (requested.size() > 0 || alloc_accept)
+        else $error("sgn_gtd: ledger answer without a request");
+        if (requested.size() > 0) begin
+          whole_grant_exact :
+          assert (!alloc_rsp_granted || alloc_rsp_bytes == requested[0])
+          else $error("sgn_gtd: granted %0d bytes of %0d", alloc_rsp_bytes, requested[0]);
+          void'(requested.pop_front());
+        end
+      end
+      if (alloc_accept) requested.push_back(alloc_bytes);
+    end
+  end
+
   alloc_whole_only :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_req_valid |-> alloc_whole);
 
-  // A response may come in the cycle of its request.
-  alloc_answered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    alloc_rsp_valid |-> outstanding != '0 || alloc_accept);
+  // ORDER OF OUTPUTS
+  // Every active Alloc-ID read in the demand pass gives exactly one visit, and every due one
+  // exactly one insert, in the order of the reads.
+  logic [LOCAL_W-1:0] expected_visits [$];
+  logic [LOCAL_W-1:0] expected_inserts[$];
 
-  alloc_closed_at_start :
-  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> outstanding == '0);
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      expected_visits.delete();
+      expected_inserts.delete();
+    end else begin
+      if (visit_accept) begin
+        visit_in_order :
+        assert (expected_visits.size() > 0 && visit_entry.local_index == expected_visits[0])
+        else $error("sgn_gtd: visit of %0d out of order", visit_entry.local_index);
+        if (expected_visits.size() > 0) void'(expected_visits.pop_front());
+      end
+      if (insert_accept) begin
+        insert_in_order :
+        assert (expected_inserts.size() > 0 && insert_local == expected_inserts[0])
+        else $error("sgn_gtd: insert of %0d out of order", insert_local);
+        if (expected_inserts.size() > 0) void'(expected_inserts.pop_front());
+      end
+      if (response_valid && response_active && demand_pass)
+        expected_visits.push_back(response_local);
+      if (response_valid && response_active && response_due)
+        expected_inserts.push_back(response_local);
+      if (demand_done || fixed_done) begin
+        everything_handed_over :
+        assert (expected_visits.size() == 0 && expected_inserts.size() == 0)
+        else
+          $error(
+              "sgn_gtd: %0d visits and %0d inserts missing at the end of a pass",
+              expected_visits.size(),
+              expected_inserts.size()
+          );
+      end
+    end
+  end
 
   // INSERTS
-  insert_after_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) insert_valid |-> answered != '0);
-
   insert_kind_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
     insert_valid |-> insert_kind inside {INSERT_SERVED, INSERT_CARRY});
 
   // QUEUES
-  hit_fifo_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) hit_count <= HIT_FULL);
-
-  hit_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    hit_count == HIT_FULL |-> !(hit_valid && hit_ready && hit_found));
-
   post_queue_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) reserved_count <= POST_FULL);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(reserved_count) <= POST_DEPTH);
 
   post_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) reserved_count == POST_FULL |-> !ctx_issue);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(reserved_count) == POST_DEPTH |-> !ctx_issue);
+
+  hit_fifo_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(hit_count) <= HIT_DEPTH);
 
   // CLOCK GATE
   work_clocked :
-  assert property (@(posedge clk) disable iff (!rst_n) job_open || job_start |-> clock_enable);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_start || ctx_req_valid || response_valid || alloc_req_valid || insert_valid ||
+      visit_valid || note_valid || bits_valid || hit_valid |-> clock_enable);
 
 endmodule

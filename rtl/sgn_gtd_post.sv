@@ -1,0 +1,229 @@
+// Ledger requests of the guaranteed phase and the hand-over of each visit to its outputs.
+module sgn_gtd_post
+  import sgn_pkg::*;
+  import sgn_gtd_pkg::*;
+#(
+    parameter  int unsigned POST_DEPTH      = 16,
+    parameter  int unsigned PENDING_DEPTH   = 8,
+    localparam int unsigned POST_COUNT_W    = $clog2(POST_DEPTH + 1),
+    localparam int unsigned PENDING_COUNT_W = $clog2(PENDING_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // JOB
+    input logic [ PORT_W-1:0] job_port,
+    input logic [FRAME_W-1:0] job_frame,
+
+    // VISITS IN ORDER
+    input logic push_valid,
+    input post_entry_t push_entry,
+    output logic pop,  // leaves the post queue, frees its slot
+    output logic [PENDING_COUNT_W-1:0] pending_count,
+
+    // OUTPUTS
+    sgn_alloc_if.client  alloc,
+    sgn_insert_if.source insert,
+    sgn_visit_if.source  visit,
+    sgn_note_if.source   note
+);
+
+  // POST QUEUE
+  // The reservation made at the context read guarantees room, so push_ready is only checked.
+  logic push_ready;
+  logic post_valid;
+  logic post_ready;
+  logic [POST_COUNT_W-1:0] post_count;
+  logic [POST_ENTRY_W-1:0] post_data;
+
+  // The ledger takes a few fields of the head, and the entry moves on to the pending queue whole.
+  /* verilator lint_off UNUSEDSIGNAL */
+  post_entry_t post_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sgn_fifo #(
+      .DEPTH(POST_DEPTH),
+      .WIDTH(POST_ENTRY_W)
+  ) u_post_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push_valid),
+      .push_ready(push_ready),
+      .push_data (push_entry),
+      .pop_valid (post_valid),
+      .pop_ready (post_ready),
+      .pop_data  (post_data),
+      .count     (post_count)
+  );
+
+  assign post_head = post_entry_t'(post_data);
+
+  // LEDGER REQUEST
+  // A visit with a guaranteed request moves to the pending queue as its request is taken, and
+  // any other visit moves on its own.
+  logic pending_push_ready;
+  logic send;
+
+  assign alloc.req_valid = post_valid && post_head.due && pending_push_ready;
+  assign alloc.kind = REC_DATA;
+  assign alloc.local_index = post_head.visited.local_index;
+  assign alloc.onu_id = post_head.visited.onu_id;
+  assign alloc.profile = post_head.visited.profile;
+  assign alloc.bytes = post_head.bytes;
+  assign alloc.report = post_head.visited.reporting;
+  assign alloc.whole = 1'b1;
+
+  assign send = !post_head.due || alloc.req_ready;
+  assign post_ready = pending_push_ready && send;
+  assign pop = post_valid && post_ready;
+
+  // PENDING QUEUE
+  logic pending_valid;
+  logic finish;
+  logic [POST_ENTRY_W-1:0] pending_data;
+
+  // The request bytes have served their purpose once the request is taken.
+  /* verilator lint_off UNUSEDSIGNAL */
+  post_entry_t head;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sgn_fifo #(
+      .DEPTH(PENDING_DEPTH),
+      .WIDTH(POST_ENTRY_W)
+  ) u_pending_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(post_valid && send),
+      .push_ready(pending_push_ready),
+      .push_data (post_data),
+      .pop_valid (pending_valid),
+      .pop_ready (finish),
+      .pop_data  (pending_data),
+      .count     (pending_count)
+  );
+
+  assign head = post_entry_t'(pending_data);
+
+  // LEDGER ANSWERS
+  // Answers come back in request order and each belongs to a pending visit, so the queue never
+  // overflows.
+  logic answer_ready;
+  logic answer_valid;
+  logic answer_granted;
+  logic [PENDING_COUNT_W-1:0] answer_count;
+
+  sgn_fifo #(
+      .DEPTH(PENDING_DEPTH),
+      .WIDTH(1)
+  ) u_answer_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(alloc.rsp_valid),
+      .push_ready(answer_ready),
+      .push_data (alloc.rsp_granted),
+      .pop_valid (answer_valid),
+      .pop_ready (finish && head.due),
+      .pop_data  (answer_granted),
+      .count     (answer_count)
+  );
+
+  // OUTCOME
+  logic resolved;
+  logic granted;
+  logic refused;
+  standing_t outcome;
+  logic [REPORT_W-1:0] left;
+  request_t written;
+
+  assign resolved = pending_valid && (!head.due || answer_valid);
+  assign granted = head.due && answer_granted;
+  assign refused = head.due && !answer_granted;
+  assign outcome = granted ? head.granted : head.refused;
+  assign left = granted ? head.left_granted : head.visited.request.request;
+
+  always_comb begin
+    written = head.visited.request;
+    written.request = left;
+  end
+
+  // FORK
+  // Each output takes the visit in its own cycle. A flag marks the outputs already taken, and
+  // the visit leaves once every output it needs has taken it.
+  logic want_insert;
+  logic want_visit;
+  logic want_note;
+  logic insert_sent;
+  logic visit_sent;
+  logic note_sent;
+  logic insert_done;
+  logic visit_done;
+  logic note_done;
+
+  assign want_insert = head.due;
+  assign want_visit = head.demand_pass;
+  assign want_note = head.demand_pass && head.visited.predictive && head.visited.reporting &&
+      !refused;
+
+  assign insert.valid = resolved && want_insert && !insert_sent;
+  assign visit.valid = resolved && want_visit && !visit_sent;
+  assign note.valid = resolved && want_note && !note_sent;
+
+  assign insert_done = !want_insert || insert_sent || insert.ready;
+  assign visit_done = !want_visit || visit_sent || visit.ready;
+  assign note_done = !want_note || note_sent || note.ready;
+  assign finish = resolved && insert_done && visit_done && note_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || finish) begin
+      insert_sent <= 1'b0;
+      visit_sent  <= 1'b0;
+      note_sent   <= 1'b0;
+    end else begin
+      if (insert.valid && insert.ready) insert_sent <= 1'b1;
+      if (visit.valid && visit.ready) visit_sent <= 1'b1;
+      if (note.valid && note.ready) note_sent <= 1'b1;
+    end
+  end
+
+  // CALENDAR INSERT
+  assign insert.kind = granted ? INSERT_SERVED : INSERT_CARRY;
+  assign insert.port = job_port;
+  assign insert.local_index = head.visited.local_index;
+  assign insert.service = head.visited.service;
+  assign insert.list_frame = job_frame;
+  assign insert.si_max = head.visited.si_max;
+  assign insert.si_min = head.visited.si_min;
+  assign insert.offset = head.visited.offset;
+  assign insert.range = head.visited.range;
+  assign insert.booking = head.booking;
+
+  // VISIT
+  assign visit.entry = '{
+          local_index: head.visited.local_index,
+          service: head.visited.service,
+          reporting: head.visited.reporting,
+          contender: outcome.contender,
+          demand: outcome.demand,
+          weight: head.visited.weight,
+          onu_id: head.visited.onu_id,
+          profile: head.visited.profile,
+          si_min: head.visited.si_min,
+          request: written
+      };
+
+  // NOTE
+  assign note.entry = '{
+          local_index: head.visited.local_index,
+          companion: head.visited.companion,
+          onu_id: head.visited.onu_id,
+          pred_cap: head.visited.pred_cap,
+          last_report_frame: head.visited.request.last_report_frame
+      };
+
+  // Room flags and the answer level are read by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_levels;
+  assign unused_levels = ^{push_ready, post_count, answer_ready, answer_count};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
