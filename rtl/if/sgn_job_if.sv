@@ -19,7 +19,6 @@ interface sgn_job_if;
   logic [NUM_PORTS-1:0] buffer_free;  // port has a list buffer to seal into
 
   modport sequencer(output start, active, port, list_frame, late, input passes_done, sealed, buffer_free);
-  modport engine(input start, active, port, list_frame, late, output passes_done);
   modport guaranteed(input start, active, port, list_frame, late, windows_done, output fixed_done, demand_done);
   modport windows(input start, active, port, list_frame, fixed_done, output windows_done);
   modport colorless(input start, active, port, list_frame, demand_done, output colorless_done);
