@@ -8,10 +8,13 @@ module sgn_stat
     sgn_stat_if.sink regs_port,
     sgn_stat_if.sink cal_port,
     sgn_stat_if.sink grant_port,
+    sgn_stat_if.sink rpt_port,
 
     sgn_err_if.sink regs_err,
     sgn_err_if.sink seq_err,
     sgn_err_if.sink cal_err,
+    sgn_err_if.sink rpt_err,
+    sgn_err_if.sink act_err,
 
     sgn_csr_if.slave csr,
 
@@ -19,11 +22,12 @@ module sgn_stat
     output logic init_done
 );
 
-  localparam int unsigned NUM_SOURCES = 3;
+  localparam int unsigned NUM_SOURCES = 4;
   localparam int unsigned SOURCE_W = 2;
   localparam int unsigned SOURCE_REGS = 0;
   localparam int unsigned SOURCE_CAL = 1;
   localparam int unsigned SOURCE_GRANT = 2;
+  localparam int unsigned SOURCE_RPT = 3;
   localparam int unsigned QUEUE_ADDR_W = $clog2(STAT_QUEUE_DEPTH);
   localparam int unsigned QUEUE_COUNT_W = $clog2(STAT_QUEUE_DEPTH + 1);
   localparam int unsigned STAGED_DEPTH = 2;
@@ -75,7 +79,7 @@ module sgn_stat
   logic push;
   stat_event_t push_event;
 
-  assign source_valid = {grant_port.valid, cal_port.valid, regs_port.valid};
+  assign source_valid = {rpt_port.valid, grant_port.valid, cal_port.valid, regs_port.valid};
 
   assign source_event[SOURCE_REGS] = '{
           source: SOURCE_W'(SOURCE_REGS),
@@ -100,6 +104,14 @@ module sgn_stat
           local_index: grant_port.local_index,
           bytes: grant_port.bytes,
           idle_bytes: grant_port.idle_bytes
+      };
+  assign source_event[SOURCE_RPT] = '{
+          source: SOURCE_W'(SOURCE_RPT),
+          kind: rpt_port.kind,
+          port: rpt_port.port,
+          local_index: rpt_port.local_index,
+          bytes: rpt_port.bytes,
+          idle_bytes: rpt_port.idle_bytes
       };
 
   // ARBITER
@@ -132,6 +144,7 @@ module sgn_stat
   assign regs_port.ready  = source_grant[SOURCE_REGS];
   assign cal_port.ready   = source_grant[SOURCE_CAL];
   assign grant_port.ready = source_grant[SOURCE_GRANT];
+  assign rpt_port.ready   = source_grant[SOURCE_RPT];
 
   // EVENT QUEUE
   logic [QUEUE_ADDR_W-1:0] write_pointer_q;
@@ -352,6 +365,8 @@ module sgn_stat
   assign cal_port.rsp_data = rsp_data_q;
   assign grant_port.rsp_valid = rsp_valid_q[SOURCE_GRANT];
   assign grant_port.rsp_data = rsp_data_q;
+  assign rpt_port.rsp_valid = rsp_valid_q[SOURCE_RPT];
+  assign rpt_port.rsp_data = rsp_data_q;
 
   // INIT SWEEP
   always_ff @(posedge stat_clk) begin
@@ -384,6 +399,8 @@ module sgn_stat
       .regs_err(regs_err),
       .seq_err (seq_err),
       .cal_err (cal_err),
+      .rpt_err (rpt_err),
+      .act_err (act_err),
       .csr     (csr),
       .irq     (irq)
   );

@@ -8,6 +8,8 @@ module sgn_stat_err
     sgn_err_if.sink regs_err,
     sgn_err_if.sink seq_err,
     sgn_err_if.sink cal_err,
+    sgn_err_if.sink rpt_err,
+    sgn_err_if.sink act_err,
 
     sgn_csr_if.slave csr,
 
@@ -20,6 +22,8 @@ module sgn_stat_err
   localparam logic [AXI_ADDR_W:0] PORT_END = (AXI_ADDR_W + 1)'(REG_PORT_BASE) +
       (AXI_ADDR_W + 1)'(NUM_PORTS * PORT_STRIDE);
   localparam logic [ERR_COUNT_W-1:0] COUNT_MAX = '1;
+  localparam int unsigned NUM_SINKS = 5;
+  localparam int unsigned PULSES_W = $clog2(NUM_SINKS + 1);
 
   err_vec_t [NUM_PORTS-1:0] status_q;
   err_vec_t [NUM_PORTS-1:0] enable_q;
@@ -80,12 +84,13 @@ module sgn_stat_err
 
       here = csr_port == PORT_W'(p);
       for (int cause = 0; cause < NUM_ERRS; cause++) begin
-        logic [1:0] pulses;
+        logic [PULSES_W-1:0] pulses;
         logic [ERR_COUNT_W-1:0] base;
         logic [ERR_COUNT_W:0] sum;
 
-        pulses = 2'(regs_err.pulse[p][cause]) + 2'(seq_err.pulse[p][cause]) +
-            2'(cal_err.pulse[p][cause]);
+        pulses = PULSES_W'(regs_err.pulse[p][cause]) + PULSES_W'(seq_err.pulse[p][cause]) +
+            PULSES_W'(cal_err.pulse[p][cause]) + PULSES_W'(rpt_err.pulse[p][cause]) +
+            PULSES_W'(act_err.pulse[p][cause]);
         base = (write_access && hit_count && here && (csr_cause == CAUSE_W'(cause))) ?
             '0 : count_q[p][cause];
         sum = {1'b0, base} + (ERR_COUNT_W + 1)'(pulses);

@@ -76,10 +76,13 @@ module sgn_top
   sgn_stat_if regs_stat ();
   sgn_stat_if cal_stat ();
   sgn_stat_if grant_stat ();
+  sgn_stat_if rpt_stat ();
   sgn_csr_if stat_csr ();
   sgn_err_if regs_err ();
   sgn_err_if seq_err ();
   sgn_err_if cal_err ();
+  sgn_err_if rpt_err ();
+  sgn_err_if act_err ();
 
   logic ctx_init_done;
   logic cal_init_done;
@@ -92,7 +95,8 @@ module sgn_top
   assign usg_ready = '0;
 
   // INGEST CHANNELS
-  // Report ingest does not use its context channel in this release, so the channel is held idle.
+  // Report ingest and quiet windows do not use their context, statistics and error channels in
+  // this release, so the channels are held idle.
   assign ctx_ingest.req_valid = 1'b0;
   assign ctx_ingest.req_op = CTX_READ;
   assign ctx_ingest.req_ram = CTX_RAM_CONTEXT;
@@ -100,6 +104,16 @@ module sgn_top
   assign ctx_ingest.req_local = '0;
   assign ctx_ingest.req_wdata = '0;
   assign ctx_ingest.req_mask = '0;
+
+  assign rpt_stat.valid = 1'b0;
+  assign rpt_stat.kind = STAT_USAGE;
+  assign rpt_stat.port = '0;
+  assign rpt_stat.local_index = '0;
+  assign rpt_stat.bytes = '0;
+  assign rpt_stat.idle_bytes = '0;
+
+  assign rpt_err.pulse = '0;
+  assign act_err.pulse = '0;
 
   // REGISTERS
   sgn_regs u_regs (
@@ -216,9 +230,12 @@ module sgn_top
       .regs_port (regs_stat.sink),
       .cal_port  (cal_stat.sink),
       .grant_port(grant_stat.sink),
+      .rpt_port  (rpt_stat.sink),
       .regs_err  (regs_err.sink),
       .seq_err   (seq_err.sink),
       .cal_err   (cal_err.sink),
+      .rpt_err   (rpt_err.sink),
+      .act_err   (act_err.sink),
       .csr       (stat_csr.slave),
       .irq       (irq),
       .init_done (stat_init_done)

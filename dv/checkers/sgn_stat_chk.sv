@@ -2,7 +2,7 @@
 module sgn_stat_chk
   import sgn_pkg::*;
 #(
-    parameter int unsigned NUM_SOURCES = 3,
+    parameter int unsigned NUM_SOURCES = 4,
     parameter int unsigned QUEUE_COUNT_W = $clog2(STAT_QUEUE_DEPTH + 1),
     parameter int unsigned STAGED_COUNT_W = 2
 ) (

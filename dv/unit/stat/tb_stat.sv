@@ -3,10 +3,14 @@
 module tb_stat;
   import sgn_pkg::*;
 
-  localparam int unsigned NUM_SOURCES = 3;
+  localparam int unsigned NUM_SOURCES = 4;
   localparam int unsigned SOURCE_REGS = 0;
   localparam int unsigned SOURCE_CAL = 1;
   localparam int unsigned SOURCE_GRANT = 2;
+  localparam int unsigned SOURCE_RPT = 3;
+  localparam int unsigned NUM_ERR_SOURCES = 5;  // regs, cal, seq, rpt, act
+  localparam int unsigned ERR_SOURCE_SEQ = 2;
+  localparam int unsigned ERR_SOURCE_ACT = 4;
   localparam int unsigned HALF_PERIOD = 5;
   localparam longint WATCHDOG_CYCLES = 400_000;
   localparam int unsigned COUNT_MAX = (1 << ERR_COUNT_W) - 1;
@@ -23,9 +27,12 @@ module tb_stat;
   sgn_stat_if regs_stat ();
   sgn_stat_if cal_stat ();
   sgn_stat_if grant_stat ();
+  sgn_stat_if rpt_stat ();
   sgn_err_if regs_err ();
   sgn_err_if seq_err ();
   sgn_err_if cal_err ();
+  sgn_err_if rpt_err ();
+  sgn_err_if act_err ();
   sgn_csr_if csr ();
 
   sgn_stat u_dut (
@@ -34,9 +41,12 @@ module tb_stat;
       .regs_port (regs_stat.sink),
       .cal_port  (cal_stat.sink),
       .grant_port(grant_stat.sink),
+      .rpt_port  (rpt_stat.sink),
       .regs_err  (regs_err.sink),
       .seq_err   (seq_err.sink),
       .cal_err   (cal_err.sink),
+      .rpt_err   (rpt_err.sink),
+      .act_err   (act_err.sink),
       .csr       (csr.slave),
       .irq       (irq),
       .init_done (init_done)
@@ -53,10 +63,20 @@ module tb_stat;
   logic bus_rsp_valid[NUM_SOURCES];
   stat_word_t bus_rsp_data[NUM_SOURCES];
 
-  assign bus_valid = '{regs_stat.valid, cal_stat.valid, grant_stat.valid};
-  assign bus_ready = '{regs_stat.ready, cal_stat.ready, grant_stat.ready};
-  assign bus_rsp_valid = '{regs_stat.rsp_valid, cal_stat.rsp_valid, grant_stat.rsp_valid};
-  assign bus_rsp_data = '{regs_stat.rsp_data, cal_stat.rsp_data, grant_stat.rsp_data};
+  assign bus_valid = '{regs_stat.valid, cal_stat.valid, grant_stat.valid, rpt_stat.valid};
+  assign bus_ready = '{regs_stat.ready, cal_stat.ready, grant_stat.ready, rpt_stat.ready};
+  assign bus_rsp_valid = '{
+          regs_stat.rsp_valid,
+          cal_stat.rsp_valid,
+          grant_stat.rsp_valid,
+          rpt_stat.rsp_valid
+      };
+  assign bus_rsp_data = '{
+          regs_stat.rsp_data,
+          cal_stat.rsp_data,
+          grant_stat.rsp_data,
+          rpt_stat.rsp_data
+      };
 
   // TEST STATE
   typedef struct {
@@ -88,7 +108,7 @@ module tb_stat;
   int unsigned hot_local[HOT_IDS];
 
   // Error and register drivers
-  err_vec_t [NUM_PORTS-1:0] pulse[NUM_SOURCES];
+  err_vec_t [NUM_PORTS-1:0] pulse[NUM_ERR_SOURCES];
   logic csr_valid;
   logic csr_write;
   logic [AXI_ADDR_W-1:0] csr_addr;
@@ -253,7 +273,9 @@ module tb_stat;
       for (int cause = 0; cause < NUM_ERRS; cause++) begin
         int unsigned pulses;
         pulses = 0;
-        for (int source = 0; source < NUM_SOURCES; source++) pulses += pulse[source][index][cause];
+        for (int source = 0; source < NUM_ERR_SOURCES; source++) begin
+          pulses += pulse[source][index][cause];
+        end
         if (clear_count[index][cause]) model_count[index][cause] = 0;
         model_count[index][cause] += pulses;
         if (model_count[index][cause] > COUNT_MAX) model_count[index][cause] = COUNT_MAX;
@@ -264,6 +286,13 @@ module tb_stat;
   endfunction
 
   // TRAFFIC
+  // Reads come from the register file and from report ingest, which also sends the usage.
+  function automatic bit source_offers(int unsigned source, int kind);
+    if (source == SOURCE_RPT) return (kind == int'(STAT_USAGE)) || (kind == int'(STAT_READ));
+    if (kind == int'(STAT_READ)) return source == SOURCE_REGS;
+    return 1'b1;
+  endfunction
+
   function automatic stat_event_t random_event(int unsigned source);
     stat_event_t item;
     int unsigned total;
@@ -272,13 +301,13 @@ module tb_stat;
 
     total = 0;
     for (int kind = 0; kind < 5; kind++) begin
-      if ((kind == 4) && (source != SOURCE_REGS)) continue;
+      if (!source_offers(source, kind)) continue;
       total += kind_weight[kind];
     end
     pick = $urandom_range(total - 1);
-    item.kind = STAT_GRANT;
+    item.kind = (source == SOURCE_RPT) ? STAT_USAGE : STAT_GRANT;
     for (int kind = 0; kind < 5; kind++) begin
-      if ((kind == 4) && (source != SOURCE_REGS)) continue;
+      if (!source_offers(source, kind)) continue;
       if (pick < kind_weight[kind]) begin
         item.kind = stat_kind_e'(kind);
         break;
@@ -324,13 +353,21 @@ module tb_stat;
         cal_stat.bytes = BYTES_W'(item.bytes);
         cal_stat.idle_bytes = BYTES_W'(item.idle_bytes);
       end
-      default: begin
+      SOURCE_GRANT: begin
         grant_stat.valid = valid;
         grant_stat.kind = item.kind;
         grant_stat.port = PORT_W'(item.port);
         grant_stat.local_index = LOCAL_W'(item.local_index);
         grant_stat.bytes = BYTES_W'(item.bytes);
         grant_stat.idle_bytes = BYTES_W'(item.idle_bytes);
+      end
+      default: begin
+        rpt_stat.valid = valid;
+        rpt_stat.kind = item.kind;
+        rpt_stat.port = PORT_W'(item.port);
+        rpt_stat.local_index = LOCAL_W'(item.local_index);
+        rpt_stat.bytes = BYTES_W'(item.bytes);
+        rpt_stat.idle_bytes = BYTES_W'(item.idle_bytes);
       end
     endcase
   endfunction
@@ -356,7 +393,7 @@ module tb_stat;
   endfunction
 
   function automatic void drive_errors();
-    for (int source = 0; source < NUM_SOURCES; source++) begin
+    for (int source = 0; source < NUM_ERR_SOURCES; source++) begin
       pulse[source] = '0;
       if ($urandom_range(99) < error_rate) begin
         pulse[source][$urandom_range(NUM_PORTS-1)][$urandom_range(NUM_ERRS-1)] = 1'b1;
@@ -368,7 +405,9 @@ module tb_stat;
     end
     regs_err.pulse = pulse[SOURCE_REGS];
     cal_err.pulse  = pulse[SOURCE_CAL];
-    seq_err.pulse  = pulse[SOURCE_GRANT];
+    seq_err.pulse  = pulse[ERR_SOURCE_SEQ];
+    rpt_err.pulse  = pulse[SOURCE_RPT];
+    act_err.pulse  = pulse[ERR_SOURCE_ACT];
   endfunction
 
   function automatic logic [AXI_ADDR_W-1:0] random_address();
@@ -447,7 +486,8 @@ module tb_stat;
       end
       register_reads_checked++;
     end
-    if (irq !== (model_irq && rst_n)) fail($sformatf("irq is %b, expected %b", irq, model_irq && rst_n));
+    if (irq !== (model_irq && rst_n))
+      fail($sformatf("irq is %b, expected %b", irq, model_irq && rst_n));
 
     // Reset ends the cycle with every model cleared
     if (!rst_n) begin
@@ -638,7 +678,7 @@ module tb_stat;
   task automatic phase_random(int unsigned cycles, bit with_reset);
     int unsigned reset_at;
     kind_weight = '{30, 30, 15, 5, 20};
-    source_rate = '{60, 40, 70};
+    source_rate = '{60, 40, 70, 50};
     error_rate = 20;
     csr_rate = 50;
     reset_at = with_reset ? $urandom_range(cycles / 4, 3 * cycles / 4) : cycles;
@@ -713,8 +753,10 @@ module tb_stat;
     for (int index = 0; index < 1500; index++) begin
       for (int source = 0; source < NUM_SOURCES; source++) begin
         stat_kind_e kind;
-        kind = (source == SOURCE_REGS && index % 5 == 0) ? STAT_READ :
-            (index % 11 == 0) ? STAT_ZERO : STAT_GRANT;
+        if (source == SOURCE_RPT) kind = (index % 3 == 0) ? STAT_READ : STAT_USAGE;
+        else if ((source == SOURCE_REGS) && (index % 5 == 0)) kind = STAT_READ;
+        else if (index % 11 == 0) kind = STAT_ZERO;
+        else kind = STAT_GRANT;
         script[source].push_back(
             make_event(kind, 6 % NUM_PORTS, (index * 3 + source) % 40, $urandom_range(5000), 0));
       end
@@ -738,12 +780,83 @@ module tb_stat;
     drain(64, "read after misses");
   endtask
 
+  // Reaching 2^48 with 18-bit events would take about 2^30 of them, so a few words are preloaded
+  // near the top into the bank RAM and the model alike, and the wrap itself comes from events.
+  localparam int unsigned WRAP_BANK = 1 % NUM_PORTS;
+  localparam int unsigned WRAP_IDS = 4;
+  localparam int unsigned WRAP_EVENTS = 12;
+
+  task automatic phase_counter_wrap();
+    stat_word_t preload[WRAP_IDS];
+    int unsigned local_index[WRAP_IDS];
+
+    quiet();
+    drain(4 * STAT_QUEUE_DEPTH + 64, "traffic before the preload");
+    run(8);
+    for (int id = 0; id < WRAP_IDS; id++) begin
+      local_index[id] = (5 + 37 * id) % ALLOCS_PER_PORT;
+      preload[id].granted = COUNTER_W'(0) - COUNTER_W'($urandom_range(100_000, 1));
+      preload[id].used = COUNTER_W'(0) - COUNTER_W'($urandom_range(100_000, 1));
+      preload[id].idle = COUNTER_W'(0) - COUNTER_W'($urandom_range(100_000, 1));
+      preload[id].misses = MISS_W'(MISS_MAX - id);
+      u_dut.g_bank[WRAP_BANK].u_ram.mem[local_index[id]] = preload[id];
+      model_word[alloc_of(WRAP_BANK, local_index[id])] = preload[id];
+    end
+
+    // Grants, usage and misses from three sources, with reads from the other two in between
+    for (int index = 0; index < WRAP_EVENTS; index++) begin
+      for (int id = 0; id < WRAP_IDS; id++) begin
+        script[SOURCE_GRANT].push_back(make_event(
+                                       STAT_GRANT,
+                                       WRAP_BANK,
+                                       local_index[id],
+                                       $urandom_range(
+                                           (1 << BYTES_W) - 1, 1 << (BYTES_W - 1)
+                                       ),
+                                       0
+                                       ));
+        script[SOURCE_RPT].push_back(make_event(
+                                     STAT_USAGE,
+                                     WRAP_BANK,
+                                     local_index[id],
+                                     $urandom_range(
+                                         (1 << BYTES_W) - 1, 1 << (BYTES_W - 1)
+                                     ),
+                                     $urandom_range(
+                                         (1 << BYTES_W) - 1, 1 << (BYTES_W - 1))
+                                     ));
+        script[SOURCE_CAL].push_back(make_event(STAT_MISS, WRAP_BANK, local_index[id], 0, 0));
+        if (index % 3 == 1) begin
+          script[SOURCE_RPT].push_back(make_event(STAT_READ, WRAP_BANK, local_index[id], 0, 0));
+          script[SOURCE_REGS].push_back(make_event(STAT_READ, WRAP_BANK, local_index[id], 0, 0));
+        end
+      end
+    end
+    drain(8 * WRAP_EVENTS * WRAP_IDS + 64, "counter wrap");
+    for (int id = 0; id < WRAP_IDS; id++) begin
+      script[SOURCE_RPT].push_back(make_event(STAT_READ, WRAP_BANK, local_index[id], 0, 0));
+    end
+    drain(64, "read after the wrap");
+
+    // The scenario must really have wrapped and saturated, or the checks above prove little
+    for (int id = 0; id < WRAP_IDS; id++) begin
+      stat_word_t word;
+      word = model_word[alloc_of(WRAP_BANK, local_index[id])];
+      if ((word.granted >= preload[id].granted) || (word.used >= preload[id].used)
+          || (word.idle >= preload[id].idle)) begin
+        fail($sformatf("counters of local %0d did not wrap: %s", local_index[id], word_text(word)));
+      end
+      if (word.misses != MISS_W'(MISS_MAX)) fail("misses did not saturate at the wrap test");
+    end
+    $display("tb_stat: granted, used and idle wrapped past 2^48 on %0d Alloc-IDs", WRAP_IDS);
+  endtask
+
   task automatic phase_error_saturation();
     quiet();
     forced_port  = 4 % NUM_PORTS;
     forced_cause = int'(ERR_SKIP);
     forced_pulse = 1'b1;
-    run(COUNT_MAX / NUM_SOURCES + 20);
+    run(COUNT_MAX / NUM_ERR_SOURCES + 20);
     if (model_count[forced_port][forced_cause] != COUNT_MAX)
       fail("error count model did not saturate");
 
@@ -775,6 +888,7 @@ module tb_stat;
     script[SOURCE_REGS].push_back(make_event(STAT_READ, 0, 0, 0, 0));
     script[SOURCE_CAL].push_back(make_event(STAT_MISS, 0, 0, 0, 0));
     script[SOURCE_GRANT].push_back(make_event(STAT_GRANT, 0, 0, 77, 0));
+    script[SOURCE_RPT].push_back(make_event(STAT_READ, 0, 0, 0, 0));
     hold_reset = 1'b1;
     repeat (3) step();
     hold_reset = 1'b0;
@@ -815,7 +929,7 @@ module tb_stat;
       accepted_count[source] = 0;
     end
     kind_weight = '{30, 30, 15, 5, 20};
-    source_rate = '{100, 100, 100};
+    source_rate = '{100, 100, 100, 100};
     error_rate = 0;
     csr_rate = 0;
     model_reset();
@@ -839,15 +953,16 @@ module tb_stat;
     phase_bursts();
     phase_full_queue();
     phase_miss_saturation();
+    phase_counter_wrap();
     phase_error_saturation();
     phase_random(10_000, 1'b0);
     read_all("final read-back");
     check_gate_idle();
 
     $display(
-        "tb_stat: %0d cycles, %0d responses and %0d register reads checked, accepted %0d/%0d/%0d",
+        "tb_stat: %0d cycles, %0d responses and %0d register reads checked, accepted %0d/%0d/%0d/%0d",
         cycle, responses_checked, register_reads_checked, accepted_count[SOURCE_REGS],
-        accepted_count[SOURCE_CAL], accepted_count[SOURCE_GRANT]);
+        accepted_count[SOURCE_CAL], accepted_count[SOURCE_GRANT], accepted_count[SOURCE_RPT]);
     $display(
         "tb_stat: issued with forwarding distance 0/1/2/3: %0d/%0d/%0d/%0d, bank conflicts %0d",
         forwarded[0], forwarded[1], forwarded[2], forwarded[3], bank_conflicts);

@@ -132,5 +132,4 @@ target needs report ingest.
 - The coverage and formal targets are not in continuous integration yet, because they start once every unit runs at the top level.
 - Continuous integration takes about 14 minutes on 8 cores against the 10-minute aim, mostly full testbench builds of the mutant copies.
 - Mutants M07 and M15 are waived as equivalent, and `make mutants` proves both with eqy on every run.
-- The 48-bit wrap of the statistics counters is not exercised.
 - No power figure is recorded yet from the saturation test, which needs the surplus phase.
