@@ -468,8 +468,9 @@ Each entry is applied as follows:
 
 * **Activate.** The context becomes the staged one with ``active`` set. An Alloc-ID that was already
   active is first deactivated. The request word is cleared except ``activation_frame`` = *L*,
-  ``guard`` = 1 and ``eligible`` = 1, a non-assured or best-effort Alloc-ID becomes eligible for
-  surplus, the statistics word is cleared and the calendar places the first SImax event.
+  ``guard`` = 1 and ``eligible`` = 1, a non-assured or best-effort Alloc-ID has its bit set in the
+  eligible map of its own tier only (``MAP_ELIGIBLE_NA`` or ``MAP_ELIGIBLE_BE``), the statistics
+  word is cleared and the calendar places the first SImax event.
 * **Modify.** For an active Alloc-ID the context becomes the staged one, the request word is kept
   and the calendar adjusts the pending event. A modify of an inactive Alloc-ID is dropped and flags
   ``ERR_COMMIT``.
@@ -532,9 +533,11 @@ becomes due. A fixed-like Alloc-ID is urgent when its missed flag is set or its 
 ``WHEEL_SLOTS`` equals the slot, that is, when this list is its last chance or has already passed
 it. An urgent one sets its bit in ``MAP_DUE_CARRY`` and the rest set it in ``MAP_DUE_FIXED``,
 carried or not. Any other Alloc-ID sets its bit in ``MAP_DUE_OTHER``, because the demand pass serves
-it from its report. Each SImin
-event found there sets the Alloc-ID's bit in both ``MAP_ELIGIBLE_NA`` and ``MAP_ELIGIBLE_BE``. Only
-the map of its own tier has an effect, because its nonzero bit is never set in the other tier.
+it from its report. Each SImin event found there that fires sets the Alloc-ID's bit in the eligible
+map of its own tier only, ``MAP_ELIGIBLE_NA`` for non-assured and ``MAP_ELIGIBLE_BE`` for best
+effort. The tier is the ``SERVICE`` of the context when the event fires, because a modify that
+changes ``SERVICE`` also changes the tier of a linked SImin event. A fixed or assured Alloc-ID has
+no surplus tier, and its event sets no bit.
 
 Jobs post their events to an insert queue that the calendar drains in the background, in the order
 posted. The next commit of a port waits until the port's entries have drained. The order matters

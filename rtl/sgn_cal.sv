@@ -69,6 +69,8 @@ module sgn_cal
   logic commit_place_valid;
   place_op_t commit_place_op;
   logic commit_bits_valid;
+  logic commit_bits_set;
+  map_mask_t commit_bits_maps;
   logic commit_miss_valid;
   logic [PORT_W-1:0] commit_port;
   logic [LOCAL_W-1:0] commit_local;
@@ -161,6 +163,7 @@ module sgn_cal
     push_entry.kind        = insert.kind;
     push_entry.port        = insert.port;
     push_entry.local_index = insert.local_index;
+    push_entry.service     = insert.service;
     push_entry.list_frame  = insert.list_frame;
     push_entry.si_max      = insert.si_max;
     push_entry.si_min      = insert.si_min;
@@ -193,6 +196,7 @@ module sgn_cal
     drain_op.local_index = queue_head.local_index;
     drain_op.list_frame = queue_head.list_frame;
     drain_op.booking = queue_head.booking;
+    drain_op.service = queue_head.service;
     drain_op.node.state = NODE_LINKED;
     drain_op.node.prev_service = queue_head.list_frame;
     drain_op.node.deadline = frame_add(queue_head.list_frame, queue_head.si_max);
@@ -267,6 +271,7 @@ module sgn_cal
       .start_op        (commit.op),
       .start_port      (commit.port),
       .start_local     (commit.local_index),
+      .start_service   (commit.service),
       .start_frame     (commit.list_frame),
       .start_fixed_like(commit.fixed_like),
       .start_si_max    (commit.si_max),
@@ -281,6 +286,8 @@ module sgn_cal
       .place_op        (commit_place_op),
       .place_busy      (place_busy),
       .bits_valid      (commit_bits_valid),
+      .bits_set        (commit_bits_set),
+      .bits_maps       (commit_bits_maps),
       .miss_valid      (commit_miss_valid),
       .miss_ready      (miss_room),
       .port            (commit_port),
@@ -368,10 +375,10 @@ module sgn_cal
 
   always_ff @(posedge clk) begin
     if (mode == MODE_COMMIT) begin
-      bits.set <= 1'b0;
+      bits.set <= commit_bits_set;
       bits.port <= commit_port;
       bits.local_index <= commit_local;
-      bits.maps <= '1;
+      bits.maps <= commit_bits_maps;
     end else begin
       bits.set <= 1'b1;
       bits.port <= walk_port;

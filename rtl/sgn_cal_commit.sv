@@ -11,6 +11,7 @@ module sgn_cal_commit
     input  commit_op_e               start_op,
     input  logic       [ PORT_W-1:0] start_port,
     input  logic       [LOCAL_W-1:0] start_local,
+    input  service_e                 start_service,
     input  logic       [FRAME_W-1:0] start_frame,
     input  logic                     start_fixed_like,
     input  logic       [   SI_W-1:0] start_si_max,
@@ -33,11 +34,13 @@ module sgn_cal_commit
     input  logic      place_busy,
 
     // BITMAPS AND MISSES
-    output logic               bits_valid,
-    output logic               miss_valid,
-    input  logic               miss_ready,
-    output logic [ PORT_W-1:0] port,
-    output logic [LOCAL_W-1:0] local_index
+    output logic                    bits_valid,
+    output logic                    bits_set,
+    output map_mask_t               bits_maps,
+    output logic                    miss_valid,
+    input  logic                    miss_ready,
+    output logic      [ PORT_W-1:0] port,
+    output logic      [LOCAL_W-1:0] local_index
 );
 
   typedef enum logic [3:0] {
@@ -50,6 +53,7 @@ module sgn_cal_commit
     COMMIT_TAKE,
     COMMIT_UNLINK,
     COMMIT_APPLY,
+    COMMIT_ELIGIBLE,
     COMMIT_PLACE,
     COMMIT_WAIT,
     COMMIT_MISS,
@@ -58,6 +62,7 @@ module sgn_cal_commit
 
   commit_state_e state;
   commit_op_e op;
+  service_e service;
   logic [FRAME_W-1:0] list_frame;
   logic fixed_like;
   logic [SI_W-1:0] si_max;
@@ -78,6 +83,7 @@ module sgn_cal_commit
   logic place;
   logic clear;
   logic missing;
+  logic retier;
   logic overdue;
   logic [FRAME_W-1:0] deadline;
   logic [FRAME_W-1:0] move_frame;
@@ -93,6 +99,7 @@ module sgn_cal_commit
   assign deadline = frame_add(node.prev_service, si_max);
   assign overdue = frame_before(deadline, list_frame);
   assign missing = (op == COMMIT_MODIFY) && linked && changed && !node.missed && overdue;
+  assign retier = (op == COMMIT_MODIFY) && min_node.linked && (min_node.service != service);
   assign move_frame = frame_max(frame_add(node.prev_service, offset), list_frame);
   assign node_word = word_of(node.slot);
 
@@ -110,7 +117,11 @@ module sgn_cal_commit
         COMMIT_FETCH_WAIT: state <= COMMIT_TAKE;
         COMMIT_TAKE: state <= COMMIT_UNLINK;
         COMMIT_UNLINK: state <= COMMIT_APPLY;
-        COMMIT_APPLY: state <= place ? COMMIT_PLACE : COMMIT_MISS;
+        COMMIT_APPLY: begin
+          if (op == COMMIT_ACTIVATE) state <= COMMIT_ELIGIBLE;
+          else state <= place ? COMMIT_PLACE : COMMIT_MISS;
+        end
+        COMMIT_ELIGIBLE: state <= COMMIT_PLACE;
         COMMIT_PLACE: if (place_ready) state <= COMMIT_WAIT;
         COMMIT_WAIT: if (!place_busy) state <= COMMIT_MISS;
         COMMIT_MISS: if (!missing || miss_ready) state <= COMMIT_DONE;
@@ -121,12 +132,20 @@ module sgn_cal_commit
 
   assign done = state == COMMIT_DONE;
   assign place_valid = state == COMMIT_PLACE;
-  assign bits_valid = (state == COMMIT_APPLY) && clear;
+  // A clearing commit clears every map of the Alloc-ID, then an activation sets the eligible bit
+  // of its own tier.
+  assign bits_valid = ((state == COMMIT_APPLY) && clear)
+      || ((state == COMMIT_ELIGIBLE) && (eligible_map(
+      service
+  ) != '0));
+  assign bits_set = state == COMMIT_ELIGIBLE;
+  assign bits_maps = (state == COMMIT_ELIGIBLE) ? eligible_map(service) : '1;
   assign miss_valid = (state == COMMIT_MISS) && missing;
 
   always_ff @(posedge clk) begin
     if (start && (state == COMMIT_IDLE)) begin
       op          <= start_op;
+      service     <= start_service;
       port        <= start_port;
       local_index <= start_local;
       list_frame  <= start_frame;
@@ -247,12 +266,14 @@ module sgn_cal_commit
       req.book[bank_of(node_word)].data = released;
     end
 
-    // Node and SImin state of a commit that places nothing
+    // Node and SImin state of a commit that places nothing. A linked SImin event takes the tier
+    // of a modify, so it sets the eligible bit of the tier the Alloc-ID has when it fires.
     if (state == COMMIT_APPLY) begin
-      req.min_node.enable = clear && min_node.live;
+      req.min_node.enable = (clear && min_node.live) || retier;
       req.min_node.write = 1'b1;
       req.min_node.data = min_node;
-      req.min_node.data.live = 1'b0;
+      req.min_node.data.live = min_node.live && !clear;
+      req.min_node.data.service = service;
       req.node.enable = !place && (node.state != NODE_IDLE);
       req.node.write = 1'b1;
       req.node.data = node;

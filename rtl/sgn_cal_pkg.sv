@@ -27,6 +27,7 @@ package sgn_cal_pkg;
     insert_kind_e kind;
     logic [PORT_W-1:0] port;
     logic [LOCAL_W-1:0] local_index;
+    service_e service;
     logic [FRAME_W-1:0] list_frame;
     logic [SI_W-1:0] si_max;
     logic [SI_W-1:0] si_min;
@@ -59,6 +60,7 @@ package sgn_cal_pkg;
   typedef struct packed {
     logic linked;
     logic live;  // cleared by a deactivation, so the event fires nothing
+    service_e service;  // the tier whose eligible bit the event sets
     logic [FRAME_W-1:0] target;  // frame from which the Alloc-ID is eligible
   } min_node_t;
 
@@ -93,6 +95,7 @@ package sgn_cal_pkg;
     logic [FRAME_W-1:0] base;  // first candidate frame
     logic [RANGE_W-1:0] window;  // candidates after the first
     logic [BYTES_W-1:0] booking;
+    service_e service;  // tier of an SImin event
     node_t node;  // node written, slot filled in by the placement
   } place_op_t;
 
@@ -225,14 +228,12 @@ package sgn_cal_pkg;
     return mask;
   endfunction
 
-  // The node does not know its tier, so an SImin event sets the eligible bit in both maps. The
-  // surplus scans AND each map with the nonzero map of its own tier, where the Alloc-ID appears
-  // only in its tier, so the extra bit selects nothing.
-  function automatic map_mask_t eligible_map();
+  // Eligible bitmap of a surplus tier. Fixed and assured Alloc-IDs have no surplus tier.
+  function automatic map_mask_t eligible_map(input service_e service);
     map_mask_t mask;
     mask = '0;
-    mask[MAP_ELIGIBLE_NA] = 1'b1;
-    mask[MAP_ELIGIBLE_BE] = 1'b1;
+    mask[MAP_ELIGIBLE_NA] = service == SVC_NON_ASSURED;
+    mask[MAP_ELIGIBLE_BE] = service == SVC_BEST_EFFORT;
     return mask;
   endfunction
 

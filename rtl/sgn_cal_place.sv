@@ -70,6 +70,7 @@ module sgn_cal_place
   logic        [     PORT_W-1:0]                  s2_port;
   logic        [    LOCAL_W-1:0]                  s2_local;
   logic        [    FRAME_W-1:0]                  s2_base;
+  service_e                                       s2_service;
   node_t                                          s2_template;
   logic                                           s2_apply;
   logic                                           s2_min_update;
@@ -284,6 +285,7 @@ module sgn_cal_place
       s2_port       <= s1_op.port;
       s2_local      <= s1_op.local_index;
       s2_base       <= s1_op.base;
+      s2_service    <= s1_op.service;
       s2_template   <= s1_op.node;
       s2_apply      <= apply;
       s2_min_update <= min_update;
@@ -510,7 +512,7 @@ module sgn_cal_place
     if (min_node_write) begin
       req.min_node.enable = 1'b1;
       req.min_node.write  = 1'b1;
-      req.min_node.data   = '{linked: 1'b1, live: 1'b1, target: s2_base};
+      req.min_node.data   = '{linked: 1'b1, live: 1'b1, service: s2_service, target: s2_base};
     end
     if (book_write) begin
       req.book[bank_of(chosen_word)].enable = 1'b1;

@@ -62,6 +62,7 @@ module sgn_cal_walk
   logic min_check;
   logic [LOCAL_W-1:0] min_check_node;
   logic min_check_live;
+  service_e min_check_service;
   logic [FRAME_W-1:0] min_check_target;
   logic relink_wait;
   logic relink;
@@ -197,8 +198,9 @@ module sgn_cal_walk
       max_write_data.state <= NODE_DUE;
     end
     if (min_answer) begin
-      min_check_node   <= min_node;
-      min_check_live   <= rsp.min_node.live;
+      min_check_node <= min_node;
+      min_check_live <= rsp.min_node.live;
+      min_check_service <= rsp.min_node.service;
       min_check_target <= rsp.min_node.target;
     end
     if (min_move) begin
@@ -249,9 +251,9 @@ module sgn_cal_walk
     if (max_write) begin
       bits_valid = 1'b1;
     end else if (min_fire) begin
-      bits_valid = 1'b1;
+      bits_valid = eligible_map(min_check_service) != '0;
       bits_local = min_check_node;
-      bits_maps  = eligible_map();
+      bits_maps  = eligible_map(min_check_service);
     end
   end
 
@@ -297,7 +299,12 @@ module sgn_cal_walk
     req.min_node.write = min_check;
     req.min_node.port = port;
     req.min_node.addr = min_check ? min_check_node : req.min_next.read_addr;
-    req.min_node.data = '{linked: 1'b0, live: 1'b0, target: min_check_target};
+    req.min_node.data = '{
+        linked: 1'b0,
+        live: 1'b0,
+        service: min_check_service,
+        target: min_check_target
+    };
 
     // Relink at the target slot: read its head now, write it and the link two cycles later
     if (min_move) begin

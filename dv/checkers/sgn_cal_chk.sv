@@ -4,7 +4,7 @@ module sgn_cal_chk
 #(
     localparam int unsigned WALK_PAYLOAD_W = PORT_W + FRAME_W + CATCHUP_W,
     localparam int unsigned COMMIT_PAYLOAD_W =
-        2 + PORT_W + LOCAL_W + FRAME_W + 1 + 2 * SI_W + RANGE_W + BYTES_W,
+        2 + PORT_W + LOCAL_W + 2 + FRAME_W + 1 + 2 * SI_W + RANGE_W + BYTES_W,
     localparam int unsigned STAT_PAYLOAD_W = PORT_W + LOCAL_W
 ) (
     input logic clk,
@@ -39,12 +39,14 @@ module sgn_cal_chk
     input logic                        commit_done,
 
     // BITMAPS AND STATISTICS
-    input logic                      bits_valid,
-    input logic                      stat_valid,
-    input logic                      stat_ready,
-    input logic [STAT_PAYLOAD_W-1:0] stat_payload,
-    input logic                      miss_push,
-    input logic                      miss_room,
+    input logic                           bits_valid,
+    input logic                           bits_set,
+    input map_mask_t                      bits_maps,
+    input logic                           stat_valid,
+    input logic                           stat_ready,
+    input logic      [STAT_PAYLOAD_W-1:0] stat_payload,
+    input logic                           miss_push,
+    input logic                           miss_room,
 
     // QUEUE AND ENGINES
     input logic     [QUEUE_COUNT_W-1:0] queue_count,
@@ -194,6 +196,12 @@ module sgn_cal_chk
     (inserts_pending != '0) |-> (queue_count != '0) || place_busy);
 
   // ENGINES
+  // Every set names one kind of map, and an eligible bit only in one tier.
+  bits_set_one_tier :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bits_valid && bits_set |-> !(bits_maps[MAP_ELIGIBLE_NA] && bits_maps[MAP_ELIGIBLE_BE])
+      && (bits_maps != '0));
+
   bits_from_walk_or_commit :
   assert property (@(posedge clk) disable iff (!rst_n) bits_valid |-> walking || committing);
 

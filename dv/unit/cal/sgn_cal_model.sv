@@ -21,6 +21,7 @@ class sgn_cal_model;
     bit min_live;
     int unsigned min_frame;  // frame whose walk takes the SImin event
     int unsigned min_target;
+    service_e min_service;  // tier whose eligible bit the SImin event sets
   } alloc_t;
 
   typedef struct {
@@ -45,7 +46,7 @@ class sgn_cal_model;
   function void reset();
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int index = 0; index < ALLOCS_PER_PORT; index++) begin
-        allocs[port][index] = '{state: EVENT_IDLE, default: 0};
+        allocs[port][index] = '{state: EVENT_IDLE, min_service: SVC_FIXED, default: 0};
       end
       for (int slot = 0; slot < WHEEL_SLOTS; slot++) booked[port][slot] = 0;
       misses[port].delete();
@@ -76,11 +77,12 @@ class sgn_cal_model;
     return maps;
   endfunction
 
-  static function map_mask_t eligible_maps();
+  // Only non-assured and best effort have a surplus tier.
+  static function map_mask_t eligible_maps(service_e service);
     map_mask_t maps;
     maps = '0;
-    maps[MAP_ELIGIBLE_NA] = 1'b1;
-    maps[MAP_ELIGIBLE_BE] = 1'b1;
+    if (service == SVC_NON_ASSURED) maps[MAP_ELIGIBLE_NA] = 1'b1;
+    if (service == SVC_BEST_EFFORT) maps[MAP_ELIGIBLE_BE] = 1'b1;
     return maps;
   endfunction
 
@@ -144,10 +146,11 @@ class sgn_cal_model;
 
   function bit modify(int port, int index, int unsigned list_frame, bit fixed_like,
                       int unsigned si_max, int unsigned offset, int unsigned range,
-                      int unsigned amount);
+                      int unsigned amount, service_e service);
     bit changed;
     int unsigned wanted;
     if (allocs[port][index].state == EVENT_IDLE) return 1'b0;
+    if (allocs[port][index].min_linked) allocs[port][index].min_service = service;
     changed = (si_max != allocs[port][index].si_max) || (offset != allocs[port][index].offset);
     allocs[port][index].deadline = wrap(allocs[port][index].prev_service + si_max);
     if (changed && (allocs[port][index].state == EVENT_LINKED)) begin
@@ -180,8 +183,9 @@ class sgn_cal_model;
   function void served(int port, int index, int unsigned list_frame, int unsigned si_max,
                        int unsigned offset, int unsigned range, int unsigned amount);
     if (allocs[port][index].state != EVENT_DUE) return;
-    if (!allocs[port][index].missed && allocs[port][index].deadline != list_frame &&
-        at_or_before(allocs[port][index].deadline, list_frame)) begin
+    if (!allocs[port][index].missed && allocs[port][index].deadline != list_frame && at_or_before(
+            allocs[port][index].deadline, list_frame
+        )) begin
       count_miss(port, index);
     end
     allocs[port][index].prev_service = list_frame;
@@ -209,12 +213,14 @@ class sgn_cal_model;
 
   // A linked SImin event is never moved. It takes the new target and is carried on to it when
   // its old frame is walked.
-  function void si_min_event(int port, int index, int unsigned list_frame, int unsigned si_min);
+  function void si_min_event(int port, int index, int unsigned list_frame, int unsigned si_min,
+                             service_e service);
     int unsigned target;
     if (allocs[port][index].state == EVENT_IDLE) return;
     target = wrap(list_frame + si_min);
     allocs[port][index].min_target = target;
     allocs[port][index].min_live = 1'b1;
+    allocs[port][index].min_service = service;
     if (!allocs[port][index].min_linked) begin
       allocs[port][index].min_linked = 1'b1;
       allocs[port][index].min_frame  = target;
@@ -246,10 +252,22 @@ class sgn_cal_model;
           end
           allocs[port][index].state = EVENT_DUE;
           fires.push_back('{index,
-                          due_maps(allocs[port][index].missed ||
-                                   (slot_of(allocs[port][index].deadline) == slot_of(
-                                       allocs[port][index].frame
-                                   )), allocs[port][index].fixed_like)});
+                          due_maps
+                          (
+                              allocs[port][index].missed
+                              || (
+                              slot_of
+                              (
+                                  allocs[port][index].deadline
+                              ) ==
+                              slot_of
+                              (
+                                  allocs[port][index].frame
+                              )
+                              ),
+                              allocs[port][index].fixed_like
+                          )
+                          });
         end
         if (allocs[port][index].min_linked && (slot_of(
                 allocs[port][index].min_frame
@@ -272,7 +290,9 @@ class sgn_cal_model;
           end else begin
             allocs[port][index].min_linked = 1'b0;
             allocs[port][index].min_live   = 1'b0;
-            fires.push_back('{index, eligible_maps()});
+            if (eligible_maps(allocs[port][index].min_service) != '0) begin
+              fires.push_back('{index, eligible_maps(allocs[port][index].min_service)});
+            end
           end
         end
       end

@@ -14,6 +14,7 @@ package tb_cal_pkg;
   // Provisioned parameters of one Alloc-ID, as the context would hold them.
   typedef struct {
     bit active;
+    service_e service;
     bit fixed_like;
     int unsigned si_max;
     int unsigned si_min;
@@ -41,7 +42,8 @@ package tb_cal_pkg;
     params_t params;
     int unsigned choice;
     params.active = 1'b1;
-    params.fixed_like = $urandom_range(1, 0) == 1;
+    params.service = service_e'($urandom_range(3, 0));
+    params.fixed_like = (params.service == SVC_FIXED) || ($urandom_range(2, 0) == 0);
     choice = $urandom_range(9, 0);
     case (choice)
       0: params.si_max = 1;
@@ -132,6 +134,9 @@ module tb_cal;
   int relinked_min;
   int longest_walk;
   int walk_cycles;  // accept to done, last walk
+  int tier_sets[2];  // eligible bits set by walks, non-assured and best effort
+  int activation_sets;
+  int retiered;  // modifies that change the tier of a linked SImin event
 
   // CLOCK AND WATCHDOG
   initial begin
@@ -235,6 +240,7 @@ module tb_cal;
     insert.kind = item.kind;
     insert.port = PORT_W'(item.port);
     insert.local_index = LOCAL_W'(item.local_index);
+    insert.service = item.params.service;
     insert.list_frame = FRAME_W'(item.list_frame);
     insert.si_max = SI_W'(item.params.si_max);
     insert.si_min = SI_W'(item.params.si_min);
@@ -324,12 +330,14 @@ module tb_cal;
                            params_t values, bit presented = 1'b0);
     bit clears;
     int waited;
+    bit_op_t expected_ops[$];
     list_frame = sgn_cal_model::wrap(list_frame);
     if (!presented) settle();
     commit.valid = 1'b1;
     commit.op = op;
     commit.port = PORT_W'(port);
     commit.local_index = LOCAL_W'(index);
+    commit.service = values.service;
     commit.list_frame = FRAME_W'(list_frame);
     commit.fixed_like = values.fixed_like;
     commit.si_max = SI_W'(values.si_max);
@@ -360,6 +368,12 @@ module tb_cal;
         params[port][index] = values;
       end
       COMMIT_MODIFY: begin
+        if (model.is_active(
+                port, index
+            ) && model.allocs[port][index].min_linked &&
+                (model.allocs[port][index].min_service != values.service)) begin
+          retiered++;
+        end
         clears = model.modify(
             port,
             index,
@@ -368,7 +382,8 @@ module tb_cal;
             values.si_max,
             values.offset,
             values.range,
-            values.booking
+            values.booking,
+            values.service
         );
         if (params[port][index].active) params[port][index] = values;
       end
@@ -389,20 +404,45 @@ module tb_cal;
     end
     expect_bits = 1'b0;
 
-    if (clears) begin
-      map_mask_t all_maps;
-      all_maps = '1;
-      if (bit_ops.size() != 1)
-        fail($sformatf("%0d bitmap operations for one clearing commit", bit_ops.size()));
-      if (bit_ops[0].set || (bit_ops[0].port != port) || (bit_ops[0].local_index != index)
-          || (bit_ops[0].maps != all_maps)) begin
-        fail($sformatf("wrong bitmap clear for port %0d Alloc-ID %0d", port, index));
-      end
-      apply_clear(port, index);
-    end else if (bit_ops.size() != 0) begin
+    // A clear of every map when the commit clears, then the eligible bit of the own tier of an
+    // activated non-assured or best-effort Alloc-ID
+    expected_ops.delete();
+    if (clears) expected_ops.push_back('{1'b0, port, index, '1});
+    if ((op == COMMIT_ACTIVATE) && (sgn_cal_model::eligible_maps(values.service) != '0)) begin
+      expected_ops.push_back('{1'b1, port, index, sgn_cal_model::eligible_maps(values.service)});
+      activation_sets++;
+    end
+    if (bit_ops.size() != expected_ops.size()) begin
       fail($sformatf(
-           "bitmap operation for a commit of port %0d Alloc-ID %0d that clears nothing", port, index
+           "%0d bitmap operations for a %s of port %0d Alloc-ID %0d, expected %0d",
+           bit_ops.size(),
+           op.name(),
+           port,
+           index,
+           expected_ops.size()
            ));
+    end
+    foreach (expected_ops[position]) begin
+      if ((bit_ops[position].set != expected_ops[position].set)
+          || (bit_ops[position].port != port) || (bit_ops[position].local_index != index)
+          || (bit_ops[position].maps != expected_ops[position].maps)) begin
+        fail($sformatf(
+             "bitmap operation %0d of a %s of port %0d Alloc-ID %0d: set %0b maps %b",
+             position,
+             op.name(),
+             port,
+             index,
+             bit_ops[position].set,
+             bit_ops[position].maps
+             ));
+      end
+      if (expected_ops[position].set) begin
+        for (int map = 0; map < NUM_MAPS; map++) begin
+          if (expected_ops[position].maps[map]) maps_seen[port][map][index] = 1'b1;
+        end
+      end else begin
+        apply_clear(port, index);
+      end
     end
     bit_ops.delete();
     commits_done++;
@@ -470,6 +510,8 @@ module tb_cal;
       for (int map = 0; map < NUM_MAPS; map++) begin
         if (bit_ops[op].maps[map]) maps_seen[port][map][bit_ops[op].local_index] = 1'b1;
       end
+      if (bit_ops[op].maps[MAP_ELIGIBLE_NA]) tier_sets[0]++;
+      if (bit_ops[op].maps[MAP_ELIGIBLE_BE]) tier_sets[1]++;
       if ((count == 1) && ((bit_ops[op].maps & due_maps) != '0)) begin
         fire_frames[port][bit_ops[op].local_index].push_back(int'(first_frame));
       end
@@ -514,7 +556,7 @@ module tb_cal;
             && (model.allocs[port][index].min_target != target)) begin
           relinked_min++;
         end
-        model.si_min_event(port, index, list_frame, item.params.si_min);
+        model.si_min_event(port, index, list_frame, item.params.si_min, item.params.service);
       end
     endcase
   endfunction
@@ -542,7 +584,10 @@ module tb_cal;
           maps_seen[port][MAP_DUE_OTHER][index] = 1'b0;
         end
       end
-      if (maps_seen[port][MAP_ELIGIBLE_NA][index] && ($urandom_range(1, 0) == 0)) begin
+      if ((maps_seen[port][MAP_ELIGIBLE_NA][index] || maps_seen[port][MAP_ELIGIBLE_BE][index])
+          && ($urandom_range(
+              1, 0
+          ) == 0)) begin
         maps_seen[port][MAP_ELIGIBLE_NA][index] = 1'b0;
         maps_seen[port][MAP_ELIGIBLE_BE][index] = 1'b0;
         if (params[port][index].active && ($urandom_range(99, 0) < min_percent)) begin
@@ -648,6 +693,7 @@ module tb_cal;
                                            int unsigned range, int unsigned booking);
     params_t values;
     values.active = 1'b1;
+    values.service = SVC_FIXED;
     values.fixed_like = 1'b1;
     values.si_max = si_max;
     values.si_min = si_max;
@@ -662,7 +708,10 @@ module tb_cal;
     int unsigned list_frame;
     params_t values;
     list_frame = next_frame[port];
+
+    // Non-reporting best effort, so every SImin event of the slot sets a bit
     values = fixed_params(2, 2, 0, 10);
+    values.service = SVC_BEST_EFFORT;
     for (int index = 0; index < FULL_SLOT; index++) begin
       commit_op(COMMIT_ACTIVATE, port, index, list_frame, values);
     end
@@ -926,9 +975,22 @@ module tb_cal;
     if ((unlink_middle < 20) || (unlink_end < 20))
       fail("too few unlinks inside and at the ends of lists");
     if (queue_full_cycles == 0) fail("the insert queue never filled");
+    if ((tier_sets[0] < 20) || (tier_sets[1] < 20) || (activation_sets < 20) || (retiered < 10))
+    begin
+      fail($sformatf(
+           "tiers: %0d/%0d walk sets, %0d activation sets, %0d tier changes of linked events",
+           tier_sets[0],
+           tier_sets[1],
+           activation_sets,
+           retiered
+           ));
+    end
     $display("tb_cal: placements %0d first, %0d later, %0d least booked", model.first_fits,
              model.later_fits, model.least_booked);
     $display("tb_cal: head cache %0d hits, %0d evictions", head_hits, head_evictions);
+    $display(
+        "tb_cal: eligible bits set by walks %0d/%0d (non-assured/best effort), %0d by activations, %0d tier changes of linked events",
+        tier_sets[0], tier_sets[1], activation_sets, retiered);
     $display(
         "tb_cal: %0d SImin carried on, %0d unlinks inside and %0d at an end, %0d catch-up walks",
         walk_relinks, unlink_middle, unlink_end, catchup_walks);

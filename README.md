@@ -126,7 +126,6 @@ target needs report ingest.
 
 - Report and usage ingest, the demand pass, colorless grants, quiet windows and the surplus phase are not built, so `rpt_ready` and `usg_ready` stay low and the fairness and saturation targets cannot be measured.
 - The SRAM activity target is not measured, because it is defined with 5% of Alloc-IDs reporting and needs report ingest.
-- Activation does not set the eligible bitmaps of non-assured and best-effort Alloc-IDs, and an SImin event sets both eligible maps, because the commit and insert channels carry no service tier yet (surplus needs both).
 - Timing is checked only before placement: `make synth` meets setup at both corners, hold at the fast corner is 2.8 ps short on flop-to-output paths timed with ideal clocks, and `make pnr` has not been run.
 - `sgn_rpt` keeps 28,672 bitmap flops and is too large to lay out on its own at full size.
 - The coverage and formal targets are not in continuous integration yet, because they start once every unit runs at the top level.
