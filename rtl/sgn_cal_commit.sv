@@ -84,6 +84,7 @@ module sgn_cal_commit
   logic clear;
   logic missing;
   logic retier;
+  map_mask_t tier_maps;  // eligible map of the own tier, none for fixed and assured
   logic overdue;
   logic [FRAME_W-1:0] deadline;
   logic [FRAME_W-1:0] move_frame;
@@ -134,12 +135,11 @@ module sgn_cal_commit
   assign place_valid = state == COMMIT_PLACE;
   // A clearing commit clears every map of the Alloc-ID, then an activation sets the eligible bit
   // of its own tier.
+  assign tier_maps = eligible_map(service);
   assign bits_valid = ((state == COMMIT_APPLY) && clear)
-      || ((state == COMMIT_ELIGIBLE) && (eligible_map(
-      service
-  ) != '0));
+      || ((state == COMMIT_ELIGIBLE) && (tier_maps != '0));
   assign bits_set = state == COMMIT_ELIGIBLE;
-  assign bits_maps = (state == COMMIT_ELIGIBLE) ? eligible_map(service) : '1;
+  assign bits_maps = (state == COMMIT_ELIGIBLE) ? tier_maps : '1;
   assign miss_valid = (state == COMMIT_MISS) && missing;
 
   always_ff @(posedge clk) begin
