@@ -64,6 +64,7 @@ module sgn_top
   sgn_ctx_if ctx_commit ();
   sgn_ctx_if ctx_indirect ();
   sgn_ctx_if ctx_engine ();
+  sgn_ctx_if ctx_ingest ();
   sgn_commit_if commit ();
   sgn_walk_if walk ();
   sgn_insert_if insert ();
@@ -77,10 +78,13 @@ module sgn_top
   sgn_stat_if regs_stat ();
   sgn_stat_if cal_stat ();
   sgn_stat_if grant_stat ();
+  sgn_stat_if rpt_stat ();
   sgn_csr_if stat_csr ();
   sgn_err_if regs_err ();
   sgn_err_if seq_err ();
   sgn_err_if cal_err ();
+  sgn_err_if rpt_err ();
+  sgn_err_if act_err ();
 
   logic ctx_init_done;
   logic cal_init_done;
@@ -91,6 +95,27 @@ module sgn_top
   // No ingest yet, so neither stream is accepted
   assign rpt_ready = '0;
   assign usg_ready = '0;
+
+  // INGEST CHANNELS
+  // Report ingest and quiet windows do not use their context, statistics and error channels in
+  // this release, so the channels are held idle.
+  assign ctx_ingest.req_valid = 1'b0;
+  assign ctx_ingest.req_op = CTX_READ;
+  assign ctx_ingest.req_ram = CTX_RAM_CONTEXT;
+  assign ctx_ingest.req_port = '0;
+  assign ctx_ingest.req_local = '0;
+  assign ctx_ingest.req_wdata = '0;
+  assign ctx_ingest.req_mask = '0;
+
+  assign rpt_stat.valid = 1'b0;
+  assign rpt_stat.kind = STAT_USAGE;
+  assign rpt_stat.port = '0;
+  assign rpt_stat.local_index = '0;
+  assign rpt_stat.bytes = '0;
+  assign rpt_stat.idle_bytes = '0;
+
+  assign rpt_err.pulse = '0;
+  assign act_err.pulse = '0;
 
   // REGISTERS
   sgn_regs u_regs (
@@ -131,6 +156,7 @@ module sgn_top
       .rst_n        (rst_n),
       .commit_port  (ctx_commit.server),
       .engine_port  (ctx_engine.server),
+      .ingest_port  (ctx_ingest.server),
       .indirect_port(ctx_indirect.server),
       .init_done    (ctx_init_done)
   );
@@ -229,9 +255,12 @@ module sgn_top
       .regs_port (regs_stat.sink),
       .cal_port  (cal_stat.sink),
       .grant_port(grant_stat.sink),
+      .rpt_port  (rpt_stat.sink),
       .regs_err  (regs_err.sink),
       .seq_err   (seq_err.sink),
       .cal_err   (cal_err.sink),
+      .rpt_err   (rpt_err.sink),
+      .act_err   (act_err.sink),
       .csr       (stat_csr.slave),
       .irq       (irq),
       .init_done (stat_init_done)
