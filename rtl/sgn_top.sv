@@ -72,14 +72,19 @@ module sgn_top
   sgn_bitmap_if engine_bits ();
   sgn_ffs_if ffs ();
   sgn_alloc_if alloc ();
+  sgn_visit_if visit ();
+  sgn_note_if note ();
   sgn_job_if job ();
   sgn_stat_if regs_stat ();
   sgn_stat_if cal_stat ();
   sgn_stat_if grant_stat ();
+  sgn_stat_if rpt_stat ();
   sgn_csr_if stat_csr ();
   sgn_err_if regs_err ();
   sgn_err_if seq_err ();
   sgn_err_if cal_err ();
+  sgn_err_if rpt_err ();
+  sgn_err_if act_err ();
 
   logic ctx_init_done;
   logic cal_init_done;
@@ -92,7 +97,8 @@ module sgn_top
   assign usg_ready = '0;
 
   // INGEST CHANNELS
-  // Report ingest does not use its context channel in this release, so the channel is held idle.
+  // Report ingest and quiet windows do not use their context, statistics and error channels in
+  // this release, so the channels are held idle.
   assign ctx_ingest.req_valid = 1'b0;
   assign ctx_ingest.req_op = CTX_READ;
   assign ctx_ingest.req_ram = CTX_RAM_CONTEXT;
@@ -100,6 +106,16 @@ module sgn_top
   assign ctx_ingest.req_local = '0;
   assign ctx_ingest.req_wdata = '0;
   assign ctx_ingest.req_mask = '0;
+
+  assign rpt_stat.valid = 1'b0;
+  assign rpt_stat.kind = STAT_USAGE;
+  assign rpt_stat.port = '0;
+  assign rpt_stat.local_index = '0;
+  assign rpt_stat.bytes = '0;
+  assign rpt_stat.idle_bytes = '0;
+
+  assign rpt_err.pulse = '0;
+  assign act_err.pulse = '0;
 
   // REGISTERS
   sgn_regs u_regs (
@@ -186,13 +202,36 @@ module sgn_top
       .clk   (clk),
       .rst_n (rst_n),
       .cfg   (cfg.user),
-      .job   (job.engine),
+      .job   (job.guaranteed),
       .ffs   (ffs.scanner),
       .bits  (engine_bits.source),
       .ctx   (ctx_engine.client),
       .alloc (alloc.client),
-      .insert(insert.source)
+      .insert(insert.source),
+      .visit (visit.source),
+      .note  (note.source)
   );
+
+  // PASS STAND-INS
+  // Quiet windows, colorless grants and surplus are not on this branch yet. The window pass is
+  // taken as done a cycle after the fixed pass, visits and notes are taken as offered, and the
+  // job seals after the demand pass.
+  logic windows_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) windows_done <= 1'b0;
+    else windows_done <= job.fixed_done;
+  end
+
+  assign job.windows_done = windows_done;
+  assign job.passes_done = job.demand_done;
+  assign visit.ready = 1'b1;
+  assign note.ready = 1'b1;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_handover;
+  assign unused_handover = ^{visit.entry, note.entry};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // BURST BUILDER
   sgn_grant u_grant (
@@ -216,9 +255,12 @@ module sgn_top
       .regs_port (regs_stat.sink),
       .cal_port  (cal_stat.sink),
       .grant_port(grant_stat.sink),
+      .rpt_port  (rpt_stat.sink),
       .regs_err  (regs_err.sink),
       .seq_err   (seq_err.sink),
       .cal_err   (cal_err.sink),
+      .rpt_err   (rpt_err.sink),
+      .act_err   (act_err.sink),
       .csr       (stat_csr.slave),
       .irq       (irq),
       .init_done (stat_init_done)
