@@ -38,6 +38,7 @@ rtl/sgn_cal_bank.sv
 rtl/sgn_cal.sv
 rtl/sgn_rpt.sv
 rtl/sgn_gtd.sv
+rtl/sgn_grant_pkg.sv
 rtl/sgn_grant_ledger.sv
 rtl/sgn_grant_seal.sv
 rtl/sgn_grant_stream.sv

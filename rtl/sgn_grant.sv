@@ -1,14 +1,16 @@
 // Burst builder with the capacity ledger, the seal and the per-port grant streams.
 module sgn_grant
   import sgn_pkg::*;
+  import sgn_grant_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    sgn_cfg_if.user     cfg,
-    sgn_job_if.builder  job,
-    sgn_alloc_if.ledger alloc,
-    sgn_stat_if.source  stat,
+    sgn_cfg_if.user      cfg,
+    sgn_job_if.builder   job,
+    sgn_alloc_if.ledger  alloc,
+    sgn_ledger_if.ledger ledger,
+    sgn_stat_if.source   stat,
 
     // GRANT STREAMS
     output logic [NUM_PORTS-1:0]                    gnt_tvalid,
@@ -53,6 +55,10 @@ module sgn_grant
   logic [RECORD_CNT_W-1:0] record_count;
   logic [RECORD_CNT_W-1:0] burst_count;
   logic [ALLOCS_PER_PORT-1:0] alloc_flagged;
+  logic [BYTES_W-1:0] used;
+  logic [NUM_ONUS-1:0] onu_present;
+  logic [WINDOW_CNT_W-1:0] window_count;
+  window_entry_t [WINDOW_SLOTS-1:0] windows;
   logic order_read;
   logic [RECORD_IDX_W-1:0] order_index;
   logic [ONU_W-1:0] order_onu;
@@ -154,6 +160,10 @@ module sgn_grant
       .record_count   (record_count),
       .burst_count    (burst_count),
       .alloc_flagged  (alloc_flagged),
+      .used           (used),
+      .onu_present    (onu_present),
+      .window_count   (window_count),
+      .windows        (windows),
       .alloc          (alloc),
       .order_read     (order_read),
       .order_index    (order_index),
@@ -169,6 +179,12 @@ module sgn_grant
       .chain_bytes    (chain_bytes)
   );
 
+  // LEDGER EXPORT
+  assign ledger.used = used;
+  assign ledger.records = record_count;
+  assign ledger.onu_present = onu_present;
+  assign ledger.alloc_flagged = alloc_flagged;
+
   // SEAL
   sgn_grant_seal u_seal (
       .clk          (engine_clk),
@@ -181,6 +197,8 @@ module sgn_grant
       .report_bytes (report_bytes),
       .alloc_flagged(alloc_flagged),
       .done         (seal_done),
+      .window_count (window_count),
+      .windows      (windows),
       .order_read   (order_read),
       .order_index  (order_index),
       .order_onu    (order_onu),

@@ -1,6 +1,7 @@
 // Capacity ledger and per-job tables of the burst builder.
 module sgn_grant_ledger
   import sgn_pkg::*;
+  import sgn_grant_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -20,6 +21,12 @@ module sgn_grant_ledger
     output logic [   RECORD_CNT_W-1:0]                 record_count,
     output logic [   RECORD_CNT_W-1:0]                 burst_count,
     output logic [ALLOCS_PER_PORT-1:0]                 alloc_flagged,
+    output logic [        BYTES_W-1:0]                 used,
+    output logic [       NUM_ONUS-1:0]                 onu_present,
+
+    // WINDOWS
+    output logic          [WINDOW_CNT_W-1:0] window_count,
+    output window_entry_t [WINDOW_SLOTS-1:0] windows,
 
     // REQUESTS
     sgn_alloc_if.ledger alloc,
@@ -54,7 +61,6 @@ module sgn_grant_ledger
 
   // PRESENT BITS
   logic [ALLOCS_PER_PORT-1:0] alloc_present;
-  logic [NUM_ONUS-1:0] onu_present;
 
   // LOOKUP STAGE
   logic accepted;
@@ -66,6 +72,8 @@ module sgn_grant_ledger
   logic lookup_report;
   logic lookup_whole;
   logic lookup_data;
+  logic lookup_window;
+  record_kind_e lookup_kind;
 
   logic [ONU_IDX_W-1:0] lookup_slot;
   logic seen_alloc;
@@ -95,6 +103,8 @@ module sgn_grant_ledger
   logic decide_poll;
   logic decide_whole;
   logic decide_data;
+  logic decide_window;
+  record_kind_e decide_kind;
   logic decide_amount_ok;
   logic [BYTES_W-1:0] decide_amount;
   logic [BASE_W-1:0] decide_base;
@@ -102,6 +112,12 @@ module sgn_grant_ledger
   logic [COST_W-1:0] decide_floor;
 
   logic [BYTES_W-1:0] room;  // capacity minus every byte charged so far
+  logic [BYTES_W-1:0] capacity;
+  logic [BYTES_W-1:0] used_after;
+  logic [MAX_GRANULE_LOG-1:0] cut_left;  // room under one granule after a cut-down part
+  logic record_room;
+  logic data_granted;
+  logic window_granted;
   logic [COST_W:0] need_left;
   logic [BYTES_W-1:0] base_left;  // valid where the fixed cost fits
   logic fits;
@@ -168,6 +184,8 @@ module sgn_grant_ledger
       lookup_report  <= alloc.report;
       lookup_whole   <= alloc.whole;
       lookup_data    <= alloc.kind == REC_DATA;
+      lookup_window  <= alloc.kind == REC_SN_WINDOW || alloc.kind == REC_RANGING_WINDOW;
+      lookup_kind    <= alloc.kind;
     end
   end
 
@@ -175,21 +193,22 @@ module sgn_grant_ledger
   // The request one ahead is decided in this cycle and its present bits are not in the flops yet,
   // so its outcome is folded in here and the cost variant is picked late.
   assign lookup_slot = ONU_IDX_W'(lookup_onu);
-  assign seen_alloc = alloc_present[lookup_local] || (granted && decide_local == lookup_local);
+  assign seen_alloc = alloc_present[lookup_local] || (data_granted && decide_local == lookup_local);
   assign seen_onu = onu_present[lookup_slot]
-      || (granted && decide_opens && decide_slot == lookup_slot);
+      || (data_granted && decide_opens && decide_slot == lookup_slot);
   assign seen_flag = alloc_flagged[lookup_local]
-      || (granted && decide_report && decide_local == lookup_local);
-  assign new_alloc = !seen_alloc;
+      || (data_granted && decide_report && decide_local == lookup_local);
+  assign new_alloc = lookup_data && !seen_alloc;
 
-  // An Alloc-ID already listed stays in its burst, so only a new one can open a burst.
+  // An Alloc-ID already listed stays in its burst, so only a new one can open a burst. A window
+  // takes the plain variant, its size whole and unrounded.
   assign opens = !seen_onu && new_alloc;
-  assign charge_report = lookup_report && !seen_flag;
+  assign charge_report = lookup_data && lookup_report && !seen_flag;
   assign variant = {charge_report, opens};
 
   // Cost variants
   assign poll = lookup_bytes == '0;
-  assign amount = lookup_whole ? lookup_bytes : lookup_bytes & ~granule_mask;
+  assign amount = (lookup_whole || lookup_window) ? lookup_bytes : lookup_bytes & ~granule_mask;
   assign plain_extra = poll ? '0 : amount;
   assign opening_extra = poll ? min_grant : amount;
 
@@ -224,8 +243,10 @@ module sgn_grant_ledger
       decide_new_alloc <= new_alloc;
       decide_opens     <= opens;
       decide_poll      <= poll;
-      decide_whole     <= lookup_whole;
+      decide_whole     <= lookup_whole || lookup_window;
       decide_data      <= lookup_data;
+      decide_window    <= lookup_window;
+      decide_kind      <= lookup_kind;
       decide_amount    <= amount;
       decide_amount_ok <= amount >= min_grant;
       decide_base      <= variant_base[variant];
@@ -244,7 +265,7 @@ module sgn_grant_ledger
   assign cut = !decide_poll && !decide_whole && !fits;
 
   always_comb begin
-    if (decide_poll) begin
+    if (decide_poll || decide_window) begin
       accept = fits;
     end else if (decide_whole || fits) begin
       accept = decide_amount_ok && fits;
@@ -253,36 +274,67 @@ module sgn_grant_ledger
     end
   end
 
-  // Quiet windows are not placed by the ledger, so a request of any other kind is refused.
-  assign granted = decide_valid && decide_data && accept
-      && (!decide_new_alloc || record_count != RECORD_CNT_W'(MAX_RECORDS));
+  // A request of the empty-list kind is refused. A window also needs a free window slot, which a
+  // job with one window of each kind always has.
+  assign record_room = record_count != RECORD_CNT_W'(MAX_RECORDS);
+  assign data_granted = decide_valid && decide_data && accept && (!decide_new_alloc || record_room);
+  assign window_granted = decide_valid && decide_window && accept && record_room
+      && window_count != WINDOW_CNT_W'(WINDOW_SLOTS);
+  assign granted = data_granted || window_granted;
 
   assign cut_bytes = base_left & ~granule_mask;
 
+  // The used count runs beside the room, each case from its own flops, so the export costs no
+  // extra adder on the room path. A cut-down part leaves less than one granule of room.
+  assign cut_left = MAX_GRANULE_LOG'(room - BYTES_W'(decide_base)) & MAX_GRANULE_LOG'(granule_mask);
+
   always_comb begin
-    if (decide_poll) begin
+    if (decide_poll && !decide_window) begin
       grant_bytes = '0;
       room_after  = base_left;
+      used_after  = used + BYTES_W'(decide_base);
     end else if (cut) begin
       grant_bytes = cut_bytes;
       room_after  = base_left & granule_mask;
+      used_after  = capacity - BYTES_W'(cut_left);
     end else begin
       grant_bytes = decide_amount;
       room_after  = need_left[BYTES_W-1:0];
+      used_after  = used + decide_need[BYTES_W-1:0];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       room         <= '0;
+      used         <= '0;
+      capacity     <= '0;
       record_count <= '0;
     end else if (start) begin
       room         <= start_capacity;
+      used         <= '0;
+      capacity     <= start_capacity;
       record_count <= '0;
     end else if (granted) begin
       room <= room_after;
-      if (decide_new_alloc) record_count <= record_count + 1'b1;
+      used <= used_after;
+      if (decide_new_alloc || decide_window) record_count <= record_count + 1'b1;
     end
+  end
+
+  // WINDOW LIST
+  // Granted windows wait here for the seal, which lays them first in the order granted.
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      window_count <= '0;
+    end else if (window_granted) begin
+      window_count <= window_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (window_granted)
+      windows[window_count[WINDOW_CNT_W-2:0]] <= '{kind: decide_kind, size: decide_amount};
   end
 
   always_ff @(posedge clk) begin
@@ -290,7 +342,7 @@ module sgn_grant_ledger
       alloc_present <= '0;
       alloc_flagged <= '0;
       onu_present   <= '0;
-    end else if (granted) begin
+    end else if (data_granted) begin
       alloc_present[decide_local] <= 1'b1;
       if (decide_report) alloc_flagged[decide_local] <= 1'b1;
       if (decide_opens) onu_present[decide_slot] <= 1'b1;
@@ -336,7 +388,7 @@ module sgn_grant_ledger
     if (!rst_n || start) begin
       update_valid <= 1'b0;
     end else begin
-      update_valid <= granted;
+      update_valid <= data_granted;
     end
   end
 

@@ -1,6 +1,7 @@
 // Seal walk that turns the job tables into a list of grant records.
 module sgn_grant_seal
   import sgn_pkg::*;
+  import sgn_grant_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -14,6 +15,10 @@ module sgn_grant_seal
     input  logic [ REPORT_BYTES_W-1:0]                 report_bytes,
     input  logic [ALLOCS_PER_PORT-1:0]                 alloc_flagged,
     output logic                                       done,
+
+    // WINDOWS
+    input logic          [WINDOW_CNT_W-1:0] window_count,
+    input window_entry_t [WINDOW_SLOTS-1:0] windows,
 
     // LEDGER TABLES
     output logic                    order_read,
@@ -58,6 +63,14 @@ module sgn_grant_seal
   } event_t;
 
   logic running;
+
+  // WINDOWS
+  logic [WINDOW_CNT_W-1:0] window_index;
+  logic window_write;
+  logic windows_laid;
+  window_entry_t window;
+  grant_record_t window_record;
+  grant_record_t data_record;
 
   // BURST FETCH
   logic [RECORD_CNT_W-1:0] fetch_index;
@@ -184,7 +197,7 @@ module sgn_grant_seal
   // next read address. The RAM does not hold its output, so a walk that pauses keeps it aside.
   assign need_burst = remaining == '0;
   assign event_room = reserved < EVENT_CNT_W'(EVENT_DEPTH);
-  assign chain_read = running && event_room && (!need_burst || queue_count != '0);
+  assign chain_read = running && windows_laid && event_room && (!need_burst || queue_count != '0);
   assign queue_pop  = chain_read && need_burst;
 
   always_comb begin
@@ -224,6 +237,21 @@ module sgn_grant_seal
       reserved <= '0;
     end else begin
       reserved <= reserved + EVENT_CNT_W'(chain_read) - EVENT_CNT_W'(event_taken);
+    end
+  end
+
+  // WINDOWS
+  // Windows take the first list entries, one a cycle, before the first chain read, so their writes
+  // never meet a data record in the placement stage.
+  assign windows_laid = window_index == window_count;
+  assign window_write = running && !windows_laid;
+  assign window = windows[window_index[WINDOW_CNT_W-2:0]];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      window_index <= '0;
+    end else if (window_write) begin
+      window_index <= window_index + 1'b1;
     end
   end
 
@@ -274,15 +302,19 @@ module sgn_grant_seal
     if (!rst_n || start) begin
       frame_end <= '0;
       written   <= '0;
+    end else if (window_write) begin
+      frame_end <= frame_end + window.size;
+      written   <= written + 1'b1;
     end else if (place_valid) begin
       frame_end <= frame_end + place_span;
       written   <= written + 1'b1;
     end
   end
 
-  assign list_write = place_valid;
+  assign list_write = place_valid || window_write;
   assign list_index = RECORD_IDX_W'(written);
-  assign list_record = '{
+
+  assign data_record = '{
           spare: 1'b0,
           kind: REC_DATA,
           alloc_id: alloc_id_of(port, place_local),
@@ -292,6 +324,17 @@ module sgn_grant_seal
           profile: place_profile,
           report: place_flag
       };
+  assign window_record = '{
+          spare: 1'b0,
+          kind: window.kind,
+          alloc_id: '0,
+          onu_id: '0,
+          start: frame_end,
+          size: window.size,
+          profile: '0,
+          report: 1'b0
+      };
+  assign list_record = window_write ? window_record : data_record;
 
   // GRANT EVENTS
   // Every issued record holds a slot here from the chain read on, so a statistics queue that

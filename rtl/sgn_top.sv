@@ -71,6 +71,7 @@ module sgn_top
   sgn_bitmap_if engine_bits ();
   sgn_ffs_if ffs ();
   sgn_alloc_if alloc ();
+  sgn_ledger_if ledger ();
   sgn_job_if job ();
   sgn_stat_if regs_stat ();
   sgn_stat_if cal_stat ();
@@ -189,6 +190,7 @@ module sgn_top
       .cfg       (cfg.user),
       .job       (job.builder),
       .alloc     (alloc.ledger),
+      .ledger    (ledger.ledger),
       .stat      (grant_stat.source),
       .gnt_tvalid(gnt_tvalid),
       .gnt_tready(gnt_tready),

@@ -20,6 +20,8 @@ bind sgn_grant sgn_grant_chk u_grant_chk (
     .rsp_granted    (alloc.rsp_granted),
     .rsp_bytes      (alloc.rsp_bytes),
     .room           (u_ledger.room),
+    .used           (u_ledger.used),
+    .windows        (RECORD_CNT_W'(u_ledger.window_count)),
     .record_count   (record_count),
     .list_write     (list_write),
     .seal_port      (job_port),

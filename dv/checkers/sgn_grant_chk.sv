@@ -29,6 +29,8 @@ module sgn_grant_chk
     input logic                            rsp_granted,
     input logic         [     BYTES_W-1:0] rsp_bytes,
     input logic         [     BYTES_W-1:0] room,
+    input logic         [     BYTES_W-1:0] used,
+    input logic         [RECORD_CNT_W-1:0] windows,      // window records, which send no event
     input logic         [RECORD_CNT_W-1:0] record_count,
 
     // SEAL
@@ -121,9 +123,8 @@ module sgn_grant_chk
   ready_only_open :
   assert property (@(posedge clk) req_ready |-> rst_n && open);
 
-  // Quiet windows are not placed by this release, so every request is a data grant.
-  request_is_data :
-  assert property (@(posedge clk) disable iff (!rst_n) accepted |-> req_kind == REC_DATA);
+  request_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) accepted |-> req_kind != REC_EMPTY);
 
   request_onu_in_table :
   assert property (@(posedge clk) disable iff (!rst_n) accepted |-> int'(req_onu) < int'(NUM_ONUS));
@@ -149,18 +150,23 @@ module sgn_grant_chk
   used_within_capacity :
   assert property (@(posedge clk) disable iff (!rst_n) !idle |-> room <= job_capacity);
 
+  // The exported used count must follow the room exactly
+  used_beside_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !idle |-> used + room == job_capacity);
+
   records_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n) record_count <= RECORD_CNT_W'(MAX_RECORDS));
 
   // SEAL
-  // The seal must lay out exactly the bytes that the ledger charged, and send one event per record.
+  // The seal must lay out exactly the bytes that the ledger charged, and send one event per data
+  // record.
   seal_matches_ledger :
   assert property (@(posedge clk) disable iff (!rst_n)
     job_sealed |-> frame_end == job_capacity - room);
 
   one_event_per_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-    job_sealed |-> events == (RECORD_CNT_W + 1)'(record_count));
+    job_sealed |-> events + (RECORD_CNT_W + 1)'(windows) == (RECORD_CNT_W + 1)'(record_count));
 
   write_into_free_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -190,6 +196,8 @@ module sgn_grant_chk
     logic [RECORD_CNT_W-1:0] beats;
     logic [SPAN_W-1:0] stream_end;
     logic [ONU_W-1:0] last_onu;
+    logic data_seen;  // windows come before every data record of a list
+    logic window;
     grant_record_t record;
     list_t current;
     logic [SPAN_W-1:0] lead;
@@ -217,7 +225,8 @@ module sgn_grant_chk
       end
     end
 
-    assign lead = (beats == '0 || record.onu_id != last_onu)
+    assign window = record.kind == REC_SN_WINDOW || record.kind == REC_RANGING_WINDOW;
+    assign lead = (!window && (!data_seen || record.onu_id != last_onu))
         ? SPAN_W'(current.overhead[record.profile]) : '0;
     assign record_end = SPAN_W'(record.start) + SPAN_W'(record.size)
         + SPAN_W'(record.report ? current.report_bytes : '0);
@@ -226,9 +235,11 @@ module sgn_grant_chk
       if (!rst_n) begin
         beats      <= '0;
         stream_end <= '0;
+        data_seen  <= 1'b0;
       end else if (taken) begin
         beats      <= gnt_tlast[port] ? '0 : beats + 1'b1;
         stream_end <= gnt_tlast[port] ? '0 : record_end;
+        data_seen  <= !gnt_tlast[port] && (data_seen || !window);
         last_onu   <= record.onu_id;
       end
     end
@@ -265,8 +276,13 @@ module sgn_grant_chk
 
     data_record :
     assert property (@(posedge clk) disable iff (!rst_n)
-      taken && current.count != '0 |-> record.kind == REC_DATA && record.spare == 1'b0
+      taken && current.count != '0 && !window |-> record.kind == REC_DATA && record.spare == 1'b0
         && record.alloc_id[ALLOC_W-1-:PORT_W] == PORT_W'(port));
+
+    window_record :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      taken && current.count != '0 && window |-> !data_seen && record.spare == 1'b0
+        && record.alloc_id == '0 && record.onu_id == '0 && record.profile == '0 && !record.report);
 
     // Each record starts after the one before it, and an ONU change leaves room for a burst
     // overhead in front of the new burst.

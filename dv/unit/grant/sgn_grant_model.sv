@@ -1,5 +1,6 @@
 class sgn_grant_model;
   typedef struct {
+    record_kind_e kind;  // REC_DATA, or a window that carries only its size
     int unsigned local_index;
     int unsigned onu;
     int unsigned profile;
@@ -26,6 +27,8 @@ class sgn_grant_model;
   int unsigned burst_profile[NUM_ONUS];
   int unsigned onu_order[$];
   int unsigned chain[NUM_ONUS][$];
+  record_kind_e window_kind[$];
+  int unsigned window_size[$];
 
   function void start(int unsigned job_port, port_cfg_t cfg);
     foreach (onu_order[i]) begin
@@ -38,6 +41,8 @@ class sgn_grant_model;
       onu_present[onu_order[i]] = 0;
     end
     onu_order.delete();
+    window_kind.delete();
+    window_size.delete();
     port = job_port;
     capacity = int'(cfg.capacity);
     min_grant = int'(cfg.min_grant);
@@ -60,6 +65,8 @@ class sgn_grant_model;
       chain[o].delete();
     end
     onu_order.delete();
+    window_kind.delete();
+    window_size.delete();
     used = 0;
     records = 0;
   endfunction
@@ -79,6 +86,19 @@ class sgn_grant_model;
     int unsigned take;
 
     granted = 0;
+
+    // A window pays no overhead and no report field and makes nothing present
+    if (item.kind != REC_DATA) begin
+      if (item.kind == REC_EMPTY) return 0;
+      if (item.bytes > capacity - used || records == MAX_RECORDS) return 0;
+      used += item.bytes;
+      records++;
+      window_kind.push_back(item.kind);
+      window_size.push_back(item.bytes);
+      granted = item.bytes;
+      return 1;
+    end
+
     new_onu = !onu_present[item.onu];
     new_alloc = !alloc_present[item.local_index];
     charge = new_onu ? int'(overhead[item.profile]) : 0;
@@ -118,12 +138,21 @@ class sgn_grant_model;
     return 1;
   endfunction
 
-  // Bursts in order of first grant, each paying its overhead once, records at the running offset.
+  // Windows first in the order granted, then bursts in order of first grant, each paying its overhead once, records at the running offset.
   // Returns where the last record ends, which must equal the bytes used.
   function int unsigned seal(ref grant_record_t list[$]);
     int unsigned offset;
     list.delete();
     offset = 0;
+    foreach (window_kind[i]) begin
+      grant_record_t record;
+      record = '0;
+      record.kind = window_kind[i];
+      record.start = BYTES_W'(offset);
+      record.size = BYTES_W'(window_size[i]);
+      list.push_back(record);
+      offset += window_size[i];
+    end
     foreach (onu_order[i]) begin
       int unsigned onu;
       onu = onu_order[i];

@@ -4,9 +4,11 @@ rtl/if/sgn_cfg_if.sv
 rtl/if/sgn_alloc_if.sv
 rtl/if/sgn_job_if.sv
 rtl/if/sgn_stat_if.sv
+rtl/if/sgn_ledger_if.sv
 rtl/sgn_ram_sp.sv
 rtl/sgn_ram_1r1w.sv
 rtl/sgn_clock_gate.sv
+rtl/sgn_grant_pkg.sv
 rtl/sgn_grant_ledger.sv
 rtl/sgn_grant_seal.sv
 rtl/sgn_grant_stream.sv

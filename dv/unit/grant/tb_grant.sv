@@ -13,6 +13,8 @@ module tb_grant;
 
   typedef sgn_grant_model::request_t request_t;
 
+  localparam record_kind_e window_kinds[2] = '{REC_SN_WINDOW, REC_RANGING_WINDOW};
+
   typedef struct {
     bit granted;
     int unsigned bytes;
@@ -32,6 +34,7 @@ module tb_grant;
   sgn_cfg_if cfg ();
   sgn_job_if job ();
   sgn_alloc_if alloc ();
+  sgn_ledger_if ledger ();
   sgn_stat_if stat ();
 
   logic [NUM_PORTS-1:0] gnt_tvalid;
@@ -46,6 +49,7 @@ module tb_grant;
       .cfg       (cfg.user),
       .job       (job.builder),
       .alloc     (alloc.ledger),
+      .ledger    (ledger.ledger),
       .stat      (stat.source),
       .gnt_tvalid(gnt_tvalid),
       .gnt_tready(gnt_tready),
@@ -107,6 +111,9 @@ module tb_grant;
   longint lists_checked;
   longint events_checked;
   longint request_stalls;
+  longint windows_sent;
+  longint windows_granted;
+  longint ledger_checks;
   int unsigned most_records;
   int unsigned seal_of_512;
   int unsigned granule_jobs[MAX_GRANULE_LOG+1];
@@ -293,13 +300,22 @@ module tb_grant;
       if (aborted(epoch)) return;
     end
     alloc.req_valid <= 1'b1;
-    alloc.kind <= REC_DATA;
-    alloc.local_index <= LOCAL_W'(item.local_index);
-    alloc.onu_id <= ONU_W'(item.onu);
-    alloc.profile <= PROFILE_W'(item.profile);
+    alloc.kind <= item.kind;
     alloc.bytes <= BYTES_W'(item.bytes);
-    alloc.report <= item.report;
-    alloc.whole <= item.whole;
+    if (item.kind == REC_DATA) begin
+      alloc.local_index <= LOCAL_W'(item.local_index);
+      alloc.onu_id <= ONU_W'(item.onu);
+      alloc.profile <= PROFILE_W'(item.profile);
+      alloc.report <= item.report;
+      alloc.whole <= item.whole;
+    end else begin
+      // A window carries only its size, so the other fields are noise
+      alloc.local_index <= LOCAL_W'($urandom);
+      alloc.onu_id <= ONU_W'($urandom);
+      alloc.profile <= PROFILE_W'($urandom);
+      alloc.report <= 1'($urandom);
+      alloc.whole <= 1'($urandom);
+    end
     waited = 0;
     do begin
       @(posedge clk);
@@ -308,6 +324,10 @@ module tb_grant;
     end while (alloc.req_ready !== 1'b1);
     expected.granted = model.request(item, expected.bytes);
     answers.push_back(expected);
+    if (item.kind != REC_DATA) begin
+      windows_sent++;
+      windows_granted += expected.granted;
+    end
     requests_sent++;
     granted_count += expected.granted;
     partial_count += !item.whole;
@@ -371,6 +391,10 @@ module tb_grant;
       if (++waited > WAIT_LIMIT) fail("ledger answers missing");
     end
 
+    @(posedge clk);
+    if (aborted(epoch)) return;
+    check_ledger_export(port);
+
     // Expected list and its grant events
     list = new();
     list.port = port;
@@ -382,6 +406,10 @@ module tb_grant;
     events_left = list.records.size();
     foreach (list.records[i]) begin
       longint key;
+      if (list.records[i].kind != REC_DATA) begin
+        events_left--;
+        continue;
+      end
       key = event_key(int'(list.records[i].alloc_id[LOCAL_W-1:0]), int'(list.records[i].size));
       if (events_due.exists(key)) events_due[key]++;
       else events_due[key] = 1;
@@ -414,6 +442,22 @@ module tb_grant;
     jobs_run++;
     next_frame++;
     @(posedge clk);
+  endtask
+
+  // The export must hold every answered request of the job, one edge after the last answer.
+  task automatic check_ledger_export(int unsigned port);
+    if (int'(ledger.used) != model.used || int'(ledger.records) != model.records)
+      fail($sformatf("port %0d: ledger export used %0d records %0d, model %0d and %0d", port, ledger.used,
+                     ledger.records, model.used, model.records));
+    for (int unsigned onu = 0; onu < NUM_ONUS; onu++)
+      if (ledger.onu_present[onu] !== model.onu_present[onu])
+        fail($sformatf("port %0d: ledger export ONU %0d present %b, model %0b", port, onu, ledger.onu_present[onu],
+                       model.onu_present[onu]));
+    for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++)
+      if (ledger.alloc_flagged[a] !== model.flagged[a])
+        fail($sformatf("port %0d: ledger export Alloc-ID %0d flagged %b, model %0b", port, a,
+                       ledger.alloc_flagged[a], model.flagged[a]));
+    ledger_checks++;
   endtask
 
   // Waits until every sealed list has streamed out and every port has both buffers free.
@@ -482,6 +526,7 @@ module tb_grant;
   function automatic request_t make_request(int unsigned local_index, int unsigned onu, int unsigned profile,
                                             int unsigned bytes, bit report, bit whole);
     request_t item;
+    item.kind = REC_DATA;
     item.local_index = local_index;
     item.onu = onu;
     item.profile = profile;
@@ -489,6 +534,23 @@ module tb_grant;
     item.report = report;
     item.whole = whole;
     return item;
+  endfunction
+
+  function automatic request_t make_window(record_kind_e kind, int unsigned bytes);
+    request_t item;
+    item = make_request(0, 0, 0, bytes, 0, 1);
+    item.kind = kind;
+    return item;
+  endfunction
+
+  // At most one window of each kind, at random places among the data requests.
+  function automatic void add_windows(ref request_t items[$], input int unsigned capacity);
+    foreach (window_kinds[k]) begin
+      int unsigned bytes;
+      if ($urandom_range(1) == 0) continue;
+      bytes = ($urandom_range(3) == 0) ? $urandom_range(capacity + 16) : $urandom_range(capacity / 8 + 1, 1);
+      items.insert($urandom_range(items.size()), make_window(window_kinds[k], bytes));
+    end
   endfunction
 
   // A job's Alloc-IDs spread over ONUs, requests drawn from every shape with repeats.
@@ -556,8 +618,7 @@ module tb_grant;
     if (modelled.size() != layout.size()) fail($sformatf("%s: %0d records, %0d by hand", what, modelled.size(),
                                                          layout.size()));
     foreach (layout[i]) begin
-      layout[i].kind = REC_DATA;
-      layout[i].alloc_id = alloc_id_of(PORT_W'(port), LOCAL_W'(layout[i].alloc_id));
+      if (layout[i].kind == REC_DATA) layout[i].alloc_id = alloc_id_of(PORT_W'(port), LOCAL_W'(layout[i].alloc_id));
       if (modelled[i] != layout[i])
         fail($sformatf("%s: record %0d %s, by hand %s", what, i, record_text(modelled[i]), record_text(layout[i])));
     end
@@ -573,6 +634,15 @@ module tb_grant;
     record.size = BYTES_W'(size);
     record.profile = PROFILE_W'(profile);
     record.report = report;
+    return record;
+  endfunction
+
+  function automatic grant_record_t laid_window(record_kind_e kind, int unsigned start, int unsigned size);
+    grant_record_t record;
+    record = '0;
+    record.kind = kind;
+    record.start = BYTES_W'(start);
+    record.size = BYTES_W'(size);
     return record;
   endfunction
 
@@ -663,6 +733,34 @@ module tb_grant;
     hand_job("all refused", 6, items, '{'{0, 0}, '{0, 0}}, '{});
     items.delete();
     hand_job("no requests", 6, items, '{}, '{});
+
+    // Windows pay no overhead, come first and keep their grant order
+    port_cfg[7] = make_cfg(1000, 16, 0, 4, 100, 20, 0, 0);
+    items = '{
+        make_request(1, 3, 0, 200, 0, 1),
+        make_window(REC_SN_WINDOW, 500),
+        make_window(REC_RANGING_WINDOW, 201),
+        make_request(2, 3, 0, 100, 0, 1)
+    };
+    hand_job("window after data", 7, items, '{'{1, 200}, '{1, 500}, '{0, 0}, '{1, 100}},
+             '{laid_window(REC_SN_WINDOW, 0, 500), laid(1, 3, 600, 200, 0, 0), laid(2, 3, 800, 100, 0, 0)});
+
+    // A window of exactly the room left, an empty one, and no room for a burst after them
+    port_cfg[7] = make_cfg(300, 16, 0, 4, 20, 20, 0, 0);
+    items = '{
+        make_window(REC_RANGING_WINDOW, 0),
+        make_window(REC_SN_WINDOW, 280),
+        make_request(5, 1, 0, 100, 1, 0),
+        make_request(6, 2, 0, 0, 0, 1)
+    };
+    hand_job("window fills the room", 7, items, '{'{1, 0}, '{1, 280}, '{0, 0}, '{0, 0}},
+             '{laid_window(REC_RANGING_WINDOW, 0, 0), laid_window(REC_SN_WINDOW, 0, 280)});
+
+    // A window one byte over the room, then a data grant that uses it
+    port_cfg[7] = make_cfg(300, 16, 3, 4, 20, 20, 0, 0);
+    items = '{make_request(5, 1, 0, 37, 1, 0), make_window(REC_SN_WINDOW, 245), make_window(REC_RANGING_WINDOW, 243)};
+    hand_job("window one byte over", 7, items, '{'{1, 32}, '{0, 0}, '{1, 243}},
+             '{laid_window(REC_RANGING_WINDOW, 0, 243), laid(5, 1, 263, 32, 0, 1)});
     drain("hand-worked jobs");
   endtask
 
@@ -707,6 +805,18 @@ module tb_grant;
       items.push_back(make_request(a, onus[a], a % NUM_PROFILES, 100 + a % 37, a % 2 == 1, 1));
     run_job(1, items, 0, 0, 0, seal_of_512);
     if (model.records != MAX_RECORDS) fail($sformatf("512-record job has %0d records in the model", model.records));
+
+    // Two windows count against the record limit, so the last two Alloc-IDs are refused
+    port_cfg[3] = make_cfg(MAX_CAPACITY, 16, 0, 4, 64, 32, 16, 0);
+    items.delete();
+    for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++)
+      items.push_back(make_request(a, onus[a], a % NUM_PROFILES, 100 + a % 37, a % 2 == 1, 1));
+    items.insert(3, make_window(REC_RANGING_WINDOW, 1_000));
+    items.insert(0, make_window(REC_SN_WINDOW, 2_000));
+    run_job(3, items, 0, 0, 0, seal_cycles);
+    if (model.records != MAX_RECORDS || model.window_kind.size() != 2)
+      fail($sformatf("512-record job with windows has %0d records and %0d windows in the model", model.records,
+                     model.window_kind.size()));
     $display("tb_grant: seal of %0d records on %0d ONUs took %0d cycles, budget %0d", MAX_RECORDS, MAX_RECORDS,
              seal_of_512, SEAL_BUDGET);
     if (seal_of_512 > SEAL_BUDGET) fail($sformatf("seal of 512 records took %0d cycles", seal_of_512));
@@ -768,6 +878,7 @@ module tb_grant;
       port_cfg[port] = value;
       random_requests(items, $urandom_range(600), $urandom_range(120, 1), $urandom_range(6, 1), int'(value.capacity),
                       ($urandom_range(1) == 0) ? 0 : $urandom_range(8, 1));
+      add_windows(items, int'(value.capacity));
       run_job(port, items, $urandom_range(40), $urandom_range(1) == 1, $urandom_range(3) == 0, seal_cycles);
     end
     if (full_while_stalled == 0 || jobs_while_stalled == 0)
@@ -831,6 +942,9 @@ module tb_grant;
     lists_checked = 0;
     events_checked = 0;
     request_stalls = 0;
+    windows_sent = 0;
+    windows_granted = 0;
+    ledger_checks = 0;
     most_records = 0;
     seal_of_512 = 0;
     foreach (granule_jobs[g]) granule_jobs[g] = 0;
@@ -861,6 +975,10 @@ module tb_grant;
     if (most_records != MAX_RECORDS) fail($sformatf("largest list had %0d records", most_records));
     $display("tb_grant: %0d jobs, %0d requests (%0d granted, %0d partial, %0d polls), %0d stall cycles", jobs_run,
              requests_sent, granted_count, partial_count, poll_count, request_stalls);
+    if (windows_granted == 0 || windows_granted == windows_sent)
+      fail($sformatf("%0d of %0d windows granted", windows_granted, windows_sent));
+    $display("tb_grant: %0d of %0d windows granted, ledger export checked in %0d jobs", windows_granted, windows_sent,
+             ledger_checks);
     $display("tb_grant: %0d lists and %0d beats streamed, %0d grant events, %0d cycles", lists_checked,
              beats_checked, events_checked, cycle);
     $display("TEST PASSED: tb_grant");
