@@ -492,6 +492,27 @@ module sgn_regs
     end
   end
 
+  // WINDOW TIMER RESTARTS
+  // The pulses come in the cycle after the write, together with the new register value.
+  logic sn_write;
+  logic ranging_write;
+
+  assign sn_write = port_write && (write_decode.sel == SEL_SN_WINDOW || write_decode.sel == SEL_SN_PERIOD);
+  assign ranging_write = port_write
+      && (write_decode.sel == SEL_RANGING_WINDOW || write_decode.sel == SEL_RANGING_PERIOD);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg.sn_restart      <= '0;
+      cfg.ranging_restart <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        cfg.sn_restart[port]      <= sn_write && write_decode.port == PORT_W'(port);
+        cfg.ranging_restart[port] <= ranging_write && write_decode.port == PORT_W'(port);
+      end
+    end
+  end
+
   logic [AXI_DATA_W-1:0] stage_word_value;
   logic [AXI_DATA_W-1:0] stage_word_next;
 
