@@ -44,11 +44,9 @@ module sgn_grant_seal
 );
 
   localparam int unsigned QUEUE_DEPTH = 4;  // two-read fetch latency at one burst a cycle
-  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
-  localparam int unsigned QUEUE_CNT_W = QUEUE_PTR_W + 1;
+  localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned EVENT_DEPTH = 4;
-  localparam int unsigned EVENT_PTR_W = $clog2(EVENT_DEPTH);
-  localparam int unsigned EVENT_CNT_W = EVENT_PTR_W + 1;
+  localparam int unsigned EVENT_CNT_W = $clog2(EVENT_DEPTH + 1);
 
   typedef struct packed {
     logic [ONU_W-1:0]        onu;
@@ -80,12 +78,10 @@ module sgn_grant_seal
   logic [ONU_W-1:0] entry_onu;
 
   // BURST QUEUE
-  burst_t queue[QUEUE_DEPTH];
-  logic [QUEUE_PTR_W-1:0] queue_head;
-  logic [QUEUE_PTR_W-1:0] queue_tail;
   logic [QUEUE_CNT_W-1:0] queue_count;
   logic queue_push;
   logic queue_pop;
+  burst_t queue_entry;
   burst_t queue_front;
 
   // WALK
@@ -120,11 +116,17 @@ module sgn_grant_seal
   logic [RECORD_CNT_W-1:0] written;
 
   // EVENT QUEUE
-  event_t events[EVENT_DEPTH];
-  logic [EVENT_PTR_W-1:0] event_head;
-  logic [EVENT_PTR_W-1:0] event_tail;
+  event_t event_entry;
+  event_t event_front;
   logic [EVENT_CNT_W-1:0] event_count;
   logic event_taken;
+
+  // The credits of the walk keep both queues from overflowing, and their checkers assert it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic queue_room;
+  logic queue_valid;
+  logic event_room_left;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // CONTROL
   always_ff @(posedge clk) begin
@@ -166,31 +168,28 @@ module sgn_grant_seal
   end
 
   // BURST QUEUE
-  assign queue_push  = entry_pending;
-  assign queue_front = queue[queue_head];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || start) begin
-      queue_head  <= '0;
-      queue_tail  <= '0;
-      queue_count <= '0;
-    end else begin
-      if (queue_push) queue_tail <= queue_tail + 1'b1;
-      if (queue_pop) queue_head <= queue_head + 1'b1;
-      queue_count <= queue_count + QUEUE_CNT_W'(queue_push) - QUEUE_CNT_W'(queue_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (queue_push) begin
-      queue[queue_tail] <= '{
+  assign queue_push = entry_pending;
+  assign queue_entry = '{
           onu: entry_onu,
           head: burst_head,
           records: burst_records,
           profile: burst_profile
       };
-    end
-  end
+
+  sgn_fifo #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH($bits(burst_t))
+  ) u_burst_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(queue_push),
+      .push_ready(queue_room),
+      .push_data (queue_entry),
+      .pop_valid (queue_valid),
+      .pop_ready (queue_pop),
+      .pop_data  (queue_front),
+      .count     (queue_count)
+  );
 
   // WALK
   // A chain read returns the next Alloc-ID of the burst one cycle later, and that value is the
@@ -341,27 +340,27 @@ module sgn_grant_seal
   // stops taking events pauses the walk and never drops one.
   assign event_taken = stat.valid && stat.ready;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      event_head  <= '0;
-      event_tail  <= '0;
-      event_count <= '0;
-    end else begin
-      if (place_valid) event_tail <= event_tail + 1'b1;
-      if (event_taken) event_head <= event_head + 1'b1;
-      event_count <= event_count + EVENT_CNT_W'(place_valid) - EVENT_CNT_W'(event_taken);
-    end
-  end
+  assign event_entry = '{local_index: place_local, bytes: place_size};
 
-  always_ff @(posedge clk) begin
-    if (place_valid) events[event_tail] <= '{local_index: place_local, bytes: place_size};
-  end
+  sgn_fifo #(
+      .DEPTH(EVENT_DEPTH),
+      .WIDTH($bits(event_t))
+  ) u_event_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(place_valid),
+      .push_ready(event_room_left),
+      .push_data (event_entry),
+      .pop_valid (stat.valid),
+      .pop_ready (stat.ready),
+      .pop_data  (event_front),
+      .count     (event_count)
+  );
 
-  assign stat.valid = event_count != '0;
   assign stat.kind = STAT_GRANT;
   assign stat.port = port;
-  assign stat.local_index = events[event_head].local_index;
-  assign stat.bytes = events[event_head].bytes;
+  assign stat.local_index = event_front.local_index;
+  assign stat.bytes = event_front.bytes;
   assign stat.idle_bytes = '0;
 
 endmodule
