@@ -47,4 +47,5 @@ rtl/sgn_grant.sv
 rtl/sgn_stat_err.sv
 rtl/sgn_stat.sv
 rtl/sgn_act.sv
+rtl/sgn_pred.sv
 rtl/sgn_top.sv
