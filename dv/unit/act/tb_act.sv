@@ -65,6 +65,7 @@ module tb_act;
   int unsigned grant_percent;
   int unsigned reset_epoch;
   bit in_pass;
+  bit quick;  // jobs back to back
   int unsigned pass_port;
 
   // Results
@@ -252,7 +253,7 @@ module tb_act;
     job.port   <= PORT_W'(port);
     @(posedge clk);
     job.start <= 1'b0;
-    wait_edges($urandom_range(20));
+    wait_edges(quick ? 0 : $urandom_range(20));
     if (epoch != reset_epoch) return;
 
     pass_port = port;
@@ -287,7 +288,7 @@ module tb_act;
     wait fork;
     job.active <= 1'b0;
     jobs_run++;
-    wait_edges($urandom_range(4));
+    wait_edges(quick ? 0 : $urandom_range(4));
   endtask
 
   task automatic check_errors(string what);
@@ -363,17 +364,16 @@ module tb_act;
     check_errors("random jobs");
   endtask
 
-  // Long periods and a saturated job counter
+  // The longest period, refused past the saturation of the job counter
   task automatic phase_saturate();
     grant_percent = 0;
     ready_percent = 100;
+    quick = 1;
     write_window(5, 1, 300, COUNT_MAX);
-    job_count[5][1] = COUNT_MAX - 2;
-    force u_dut.job_count[1][5] = FRAME_W'(COUNT_MAX - 2);
-    @(posedge clk);
-    release u_dut.job_count[1][5];
-    repeat (4) run_job(5, 0);
-    if (job_count[5][1] != COUNT_MAX) fail("model: job counter must saturate");
+    repeat (COUNT_MAX + 3) run_job(5, 0);
+    quick = 0;
+    if (job_count[5][1] != COUNT_MAX || deferral_count[5][1] != 4)
+      fail("model: the job counter saturates and the deferrals go on");
     check_errors("saturated counter");
     grant_percent = 100;
     run_job(5, 0);
@@ -418,6 +418,7 @@ module tb_act;
     ready_percent = 100;
     grant_percent = 50;
     in_pass = 0;
+    quick = 0;
     foreach (port_cfg[port]) begin
       port_cfg[port] = '0;
       port_cfg[port].sn_window_size = BYTES_W'($urandom);
