@@ -41,12 +41,15 @@ rtl/sgn_cal.sv
 rtl/sgn_rpt.sv
 rtl/sgn_gtd_post.sv
 rtl/sgn_gtd.sv
+rtl/sgn_grant_pkg.sv
 rtl/sgn_grant_ledger.sv
 rtl/sgn_grant_seal.sv
 rtl/sgn_grant_stream.sv
 rtl/sgn_grant.sv
 rtl/sgn_stat_err.sv
 rtl/sgn_stat.sv
+rtl/sgn_act.sv
+rtl/sgn_pred.sv
 rtl/sgn_sur_pkg.sv
 rtl/sgn_sur_fill.sv
 rtl/sgn_sur_pass.sv

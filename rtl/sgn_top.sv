@@ -72,6 +72,7 @@ module sgn_top
   sgn_bitmap_if engine_bits ();
   sgn_ffs_if ffs ();
   sgn_alloc_if alloc ();
+  sgn_ledger_if ledger ();
   sgn_visit_if visit ();
   sgn_note_if note ();
   sgn_job_if job ();
@@ -240,6 +241,7 @@ module sgn_top
       .cfg       (cfg.user),
       .job       (job.builder),
       .alloc     (alloc.ledger),
+      .ledger    (ledger.ledger),
       .stat      (grant_stat.source),
       .gnt_tvalid(gnt_tvalid),
       .gnt_tready(gnt_tready),
