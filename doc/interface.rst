@@ -35,6 +35,7 @@ slot *f* mod ``WHEEL_SLOTS``.
    ``MAX_CAPACITY``    155,520   largest frame capacity in bytes
    ``WHEEL_SLOTS``     1,024     calendar slots per port, also the largest SImax and SImin
    ``SHADOW_DEPTH``    16        staged context changes per port
+   ``INGEST_DEPTH``    16        reports and usage records held per port before they apply
    ``JOB_BUDGET``      3,750     cycles allowed from a cutoff to the seal of its list
    ``NUM_PROFILES``    4         burst profiles per port, each with its own overhead
    ``MAX_GRANULE_LOG`` 4         the granule is 2^GRANULE bytes, so 1 to 16 bytes
@@ -174,12 +175,16 @@ is the size of the allocation as the framer received it. For each list it receiv
 sends one usage record per allocation, polls and colorless grants included, and it sends the usage
 records of a frame before the reports carried in the same frame.
 
-Each port's reports and usage records enter one input FIFO. When both streams offer a record in the
-same cycle, the usage record is taken first. Records are applied in the order taken. Records of a
-port whose job is running stay in the FIFO until the list is sealed, so a job sees a frozen request
-table for its own port. In the same way, records stay in the FIFO while the port's commit is being
-applied, and a commit or job starts only once every record taken before it has been applied. ``rpt_ready`` and ``usg_ready`` are low while the FIFO is full, during
-reset and during initialisation.
+Each port's reports and usage records enter one input FIFO of ``INGEST_DEPTH`` records. Both
+streams can transfer in the same cycle, and the usage record is then taken first. Records are
+applied in the order taken. ``usg_ready`` is high while the FIFO has a free entry and ``rpt_ready``
+while it has two, so a usage record offered beside a report always finds room ahead of it. Both are
+low during reset, during initialisation and in the first cycle after initialisation ends.
+
+Records of a port whose job is queued or running stay in the FIFO until the list is sealed, so a
+job sees a frozen request table for its own port. A record taken after the cutoff therefore counts
+for the next list. In the same way, records stay in the FIFO while the port's commit is being
+applied, and a commit or job starts only once every record taken before it has been applied.
 
 Register map
 ------------

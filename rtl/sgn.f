@@ -1,4 +1,5 @@
 rtl/sgn_pkg.sv
+rtl/sgn_rpt_pkg.sv
 rtl/sgn_cal_pkg.sv
 rtl/if/sgn_cfg_if.sv
 rtl/if/sgn_tick_if.sv
@@ -37,6 +38,10 @@ rtl/sgn_cal_walk.sv
 rtl/sgn_cal_commit.sv
 rtl/sgn_cal_bank.sv
 rtl/sgn_cal.sv
+rtl/sgn_rpt_fifo.sv
+rtl/sgn_rpt_outstanding.sv
+rtl/sgn_rpt_rate.sv
+rtl/sgn_rpt_ingest.sv
 rtl/sgn_rpt.sv
 rtl/sgn_gtd.sv
 rtl/sgn_grant_ledger.sv

@@ -1,20 +1,68 @@
-// Scheduling bitmaps of every port in gated flops, with a find-first-set scanner.
+// Report and usage ingest, and the scheduling bitmaps of every port with a find-first-set scanner.
 module sgn_rpt
   import sgn_pkg::*;
 (
     input logic clk,
     input logic rst_n,
+
+    sgn_cfg_if.user cfg,
+
+    // REPORT STREAMS
+    input  logic [NUM_PORTS-1:0]               rpt_valid,
+    output logic [NUM_PORTS-1:0]               rpt_ready,
+    input  logic [NUM_PORTS-1:0][ ALLOC_W-1:0] rpt_alloc_id,
+    input  logic [NUM_PORTS-1:0][REPORT_W-1:0] rpt_bytes,
+    input  logic [NUM_PORTS-1:0][ FRAME_W-1:0] rpt_frame,
+
+    // USAGE STREAMS
+    input  logic [NUM_PORTS-1:0]              usg_valid,
+    output logic [NUM_PORTS-1:0]              usg_ready,
+    input  logic [NUM_PORTS-1:0][ALLOC_W-1:0] usg_alloc_id,
+    input  logic [NUM_PORTS-1:0][BYTES_W-1:0] usg_used_bytes,
+    input  logic [NUM_PORTS-1:0][BYTES_W-1:0] usg_idle_bytes,
+    input  logic [NUM_PORTS-1:0][FRAME_W-1:0] usg_frame,
+
+    sgn_ingest_if.ingest ingest,
+    sgn_ctx_if.client    ctx,
+    sgn_stat_if.source   stat,
+    sgn_err_if.source    err,
+
     sgn_bitmap_if.sink cal_bits,
     sgn_bitmap_if.sink engine_bits,
-    sgn_ffs_if.server ffs
+    sgn_ffs_if.server  ffs
 );
+
+  // INGEST
+  sgn_bitmap_if ingest_bits ();
+
+  sgn_rpt_ingest u_ingest (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .rpt_valid     (rpt_valid),
+      .rpt_ready     (rpt_ready),
+      .rpt_alloc_id  (rpt_alloc_id),
+      .rpt_bytes     (rpt_bytes),
+      .rpt_frame     (rpt_frame),
+      .usg_valid     (usg_valid),
+      .usg_ready     (usg_ready),
+      .usg_alloc_id  (usg_alloc_id),
+      .usg_used_bytes(usg_used_bytes),
+      .usg_idle_bytes(usg_idle_bytes),
+      .usg_frame     (usg_frame),
+      .ingest        (ingest),
+      .ctx           (ctx),
+      .stat          (stat),
+      .err           (err),
+      .bits          (ingest_bits.source)
+  );
 
   // GEOMETRY
   localparam int unsigned WORD_W = (ALLOCS_PER_PORT < 64) ? ALLOCS_PER_PORT : 64;
   localparam int unsigned NUM_WORDS = ALLOCS_PER_PORT / WORD_W;
   localparam int unsigned BIT_W = $clog2(WORD_W);
   localparam int unsigned WORD_INDEX_W = (NUM_WORDS > 1) ? $clog2(NUM_WORDS) : 1;
-  localparam int unsigned NUM_SOURCES = 2;
+  localparam int unsigned NUM_SOURCES = 3;
 
   typedef logic [WORD_W-1:0] word_t;
   typedef logic [NUM_WORDS-1:0] summary_t;
@@ -80,8 +128,8 @@ module sgn_rpt
   logic gate_enable;
   logic gated_clk;
 
-  assign gate_enable = !rst_n || cal_bits.valid || engine_bits.valid || ffs.start_valid ||
-      (scan_state != SCAN_IDLE);
+  assign gate_enable = !rst_n || cal_bits.valid || engine_bits.valid || ingest_bits.valid ||
+      ffs.start_valid || (scan_state != SCAN_IDLE);
 
   sgn_clock_gate u_clock_gate (
       .clk      (clk),
@@ -99,11 +147,11 @@ module sgn_rpt
   word_t [NUM_SOURCES-1:0] op_set_bits;
   word_t [NUM_SOURCES-1:0] op_clear_bits;
 
-  assign op_valid = {engine_bits.valid, cal_bits.valid};
-  assign op_set   = {engine_bits.set, cal_bits.set};
-  assign op_port  = {engine_bits.port, cal_bits.port};
-  assign op_local = {engine_bits.local_index, cal_bits.local_index};
-  assign op_maps  = {engine_bits.maps, cal_bits.maps};
+  assign op_valid = {ingest_bits.valid, engine_bits.valid, cal_bits.valid};
+  assign op_set   = {ingest_bits.set, engine_bits.set, cal_bits.set};
+  assign op_port  = {ingest_bits.port, engine_bits.port, cal_bits.port};
+  assign op_local = {ingest_bits.local_index, engine_bits.local_index, cal_bits.local_index};
+  assign op_maps  = {ingest_bits.maps, engine_bits.maps, cal_bits.maps};
 
   always_comb begin
     for (int source = 0; source < int'(NUM_SOURCES); source++) begin
@@ -155,6 +203,7 @@ module sgn_rpt
 
   // SNAPSHOT
   logic start_accept;
+  logic demand_scan;  // the demand union instead of the OR of the selected maps
   word_t [NUM_WORDS-1:0] from_mask;
   word_t [NUM_MAPS-1:0][NUM_WORDS-1:0] snapshot;
   word_t [NUM_WORDS-1:0] snapshot_any;
@@ -179,7 +228,7 @@ module sgn_rpt
       for (int map = 0; map < int'(NUM_MAPS); map++) begin
         for (int word = 0; word < int'(NUM_WORDS); word++) begin
           snapshot[map][word] <= bitmap[ffs.port][map][word] & from_mask[word] &
-              {WORD_W{ffs.maps[map]}};
+              {WORD_W{ffs.maps[map] || ffs.demand}};
         end
       end
     end
@@ -187,9 +236,15 @@ module sgn_rpt
 
   always_comb begin
     for (int word = 0; word < int'(NUM_WORDS); word++) begin
-      snapshot_any[word] = '0;
-      for (int map = 0; map < int'(NUM_MAPS); map++) begin
-        snapshot_any[word] = snapshot_any[word] | snapshot[map][word];
+      if (demand_scan) begin
+        snapshot_any[word] = snapshot[MAP_DUE_OTHER][word] |
+            (snapshot[MAP_NONZERO_NA][word] & snapshot[MAP_ELIGIBLE_NA][word]) |
+            (snapshot[MAP_NONZERO_BE][word] & snapshot[MAP_ELIGIBLE_BE][word]);
+      end else begin
+        snapshot_any[word] = '0;
+        for (int map = 0; map < int'(NUM_MAPS); map++) begin
+          snapshot_any[word] = snapshot_any[word] | snapshot[map][word];
+        end
       end
       snapshot_summary[word] = |snapshot_any[word];
     end
@@ -236,10 +291,14 @@ module sgn_rpt
       scan_state <= SCAN_IDLE;
       current_valid <= 1'b0;
       out_valid <= 1'b0;
+      demand_scan <= 1'b0;
     end else begin
       case (scan_state)
         SCAN_IDLE: begin
-          if (start_accept) scan_state <= SCAN_SUMMARY;
+          if (start_accept) begin
+            scan_state  <= SCAN_SUMMARY;
+            demand_scan <= ffs.demand;
+          end
         end
         SCAN_SUMMARY: begin
           current_valid <= |snapshot_summary;

@@ -10,10 +10,11 @@ module sgn_seq
     input logic [NUM_PORTS-1:0]              tick_valid,
     input logic [NUM_PORTS-1:0][FRAME_W-1:0] tick_frame,
 
-    sgn_tick_if.sequencer tick,
-    sgn_walk_if.source    walk,
-    sgn_job_if.sequencer  job,
-    sgn_err_if.source     err
+    sgn_tick_if.sequencer   tick,
+    sgn_ingest_if.sequencer ingest,
+    sgn_walk_if.source      walk,
+    sgn_job_if.sequencer    job,
+    sgn_err_if.source       err
 );
 
   localparam int unsigned QUEUE_COUNT_W = $clog2(NUM_PORTS + 1);
@@ -174,8 +175,22 @@ module sgn_seq
     take_last = take_partial ? job_frame_q[serve_port_q] : list_frame_q[serve_port_q];
   end
 
-  assign commit_finished =
-      ((serve_state_q == SERVE_COMMIT) && tick.commit_ready && tick.commit_done) ||
+  // INGEST HOLD
+  // A commit or a job of a port starts only once the records already taken from its input FIFO
+  // are applied, and no new record is taken until the commit is done or the list is sealed.
+  logic commit_hold;
+  logic commit_go;
+
+  assign commit_hold = (serve_state_q == SERVE_COMMIT) || (serve_state_q == SERVE_COMMIT_WAIT);
+  assign commit_go   = (serve_state_q == SERVE_COMMIT) && !ingest.busy[serve_port_q];
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      ingest.hold[p] = job_outstanding_q[p] || (commit_hold && (serve_port_q == PORT_W'(p)));
+    end
+  end
+
+  assign commit_finished = (commit_go && tick.commit_ready && tick.commit_done) ||
       ((serve_state_q == SERVE_COMMIT_WAIT) && tick.commit_done);
   assign walk_finished = ((serve_state_q == SERVE_WALK) && walk.ready && walk.done) ||
       ((serve_state_q == SERVE_WALK_WAIT) && walk.done);
@@ -195,7 +210,7 @@ module sgn_seq
       end
       SERVE_COMMIT, SERVE_COMMIT_WAIT: begin
         if (commit_finished) serve_state_d = (serve_count_q == '0) ? SERVE_IDLE : SERVE_WALK;
-        else if (tick.commit_ready) serve_state_d = SERVE_COMMIT_WAIT;
+        else if (commit_go && tick.commit_ready) serve_state_d = SERVE_COMMIT_WAIT;
       end
       SERVE_WALK, SERVE_WALK_WAIT: begin
         if (walk_finished) serve_state_d = SERVE_IDLE;
@@ -237,7 +252,8 @@ module sgn_seq
   logic [QUEUE_COUNT_W-1:0]             queue_count_d;
 
   assign head_port = queue_port_q[0];
-  assign launch = (queue_count_q != '0) && !active_q && job_walked_q[head_port];
+  assign launch = (queue_count_q != '0) && !active_q && job_walked_q[head_port] &&
+      !ingest.busy[head_port];
 
   always_comb begin
     int unsigned slot;
@@ -423,7 +439,7 @@ module sgn_seq
   end
 
   // OUTPUTS
-  assign tick.commit_valid = (serve_state_q == SERVE_COMMIT);
+  assign tick.commit_valid = commit_go;
   assign tick.commit_port = serve_port_q;
   assign tick.commit_list_frame = serve_last_q;
   assign tick.ticked = ticked_q;

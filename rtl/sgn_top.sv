@@ -31,8 +31,6 @@ module sgn_top
     input logic [NUM_PORTS-1:0][FRAME_W-1:0] tick_frame,
 
     // REPORT STREAMS
-    // Report and usage ingest is not in this release, so the stream inputs are not read yet.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [NUM_PORTS-1:0]               rpt_valid,
     output logic [NUM_PORTS-1:0]               rpt_ready,
     input  logic [NUM_PORTS-1:0][ ALLOC_W-1:0] rpt_alloc_id,
@@ -46,7 +44,6 @@ module sgn_top
     input  logic [NUM_PORTS-1:0][BYTES_W-1:0] usg_used_bytes,
     input  logic [NUM_PORTS-1:0][BYTES_W-1:0] usg_idle_bytes,
     input  logic [NUM_PORTS-1:0][FRAME_W-1:0] usg_frame,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // GRANT STREAMS
     output logic [NUM_PORTS-1:0]                    gnt_tvalid,
@@ -82,6 +79,7 @@ module sgn_top
   sgn_err_if seq_err ();
   sgn_err_if cal_err ();
   sgn_err_if rpt_err ();
+  sgn_ingest_if ingest ();
   sgn_err_if act_err ();
 
   logic ctx_init_done;
@@ -90,29 +88,7 @@ module sgn_top
 
   assign cfg.init_done = ctx_init_done & cal_init_done & stat_init_done;
 
-  // No ingest yet, so neither stream is accepted
-  assign rpt_ready = '0;
-  assign usg_ready = '0;
-
-  // INGEST CHANNELS
-  // Report ingest and quiet windows do not use their context, statistics and error channels in
-  // this release, so the channels are held idle.
-  assign ctx_ingest.req_valid = 1'b0;
-  assign ctx_ingest.req_op = CTX_READ;
-  assign ctx_ingest.req_ram = CTX_RAM_CONTEXT;
-  assign ctx_ingest.req_port = '0;
-  assign ctx_ingest.req_local = '0;
-  assign ctx_ingest.req_wdata = '0;
-  assign ctx_ingest.req_mask = '0;
-
-  assign rpt_stat.valid = 1'b0;
-  assign rpt_stat.kind = STAT_USAGE;
-  assign rpt_stat.port = '0;
-  assign rpt_stat.local_index = '0;
-  assign rpt_stat.bytes = '0;
-  assign rpt_stat.idle_bytes = '0;
-
-  assign rpt_err.pulse = '0;
+  // Quiet windows are not in this release, so their error channel is held idle
   assign act_err.pulse = '0;
 
   // REGISTERS
@@ -167,6 +143,7 @@ module sgn_top
       .tick_valid(tick_valid),
       .tick_frame(tick_frame),
       .tick      (tick.sequencer),
+      .ingest    (ingest.sequencer),
       .walk      (walk.source),
       .job       (job.sequencer),
       .err       (seq_err.source)
@@ -186,13 +163,29 @@ module sgn_top
       .init_done(cal_init_done)
   );
 
-  // BITMAPS
+  // INGEST AND BITMAPS
   sgn_rpt u_rpt (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cal_bits   (cal_bits.sink),
-      .engine_bits(engine_bits.sink),
-      .ffs        (ffs.server)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg.user),
+      .rpt_valid     (rpt_valid),
+      .rpt_ready     (rpt_ready),
+      .rpt_alloc_id  (rpt_alloc_id),
+      .rpt_bytes     (rpt_bytes),
+      .rpt_frame     (rpt_frame),
+      .usg_valid     (usg_valid),
+      .usg_ready     (usg_ready),
+      .usg_alloc_id  (usg_alloc_id),
+      .usg_used_bytes(usg_used_bytes),
+      .usg_idle_bytes(usg_idle_bytes),
+      .usg_frame     (usg_frame),
+      .ingest        (ingest.ingest),
+      .ctx           (ctx_ingest.client),
+      .stat          (rpt_stat.source),
+      .err           (rpt_err.source),
+      .cal_bits      (cal_bits.sink),
+      .engine_bits   (engine_bits.sink),
+      .ffs           (ffs.server)
   );
 
   // GUARANTEED PHASE

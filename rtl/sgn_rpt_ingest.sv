@@ -1,0 +1,620 @@
+// Report and usage ingest: eight input FIFOs and one shared apply pipeline.
+module sgn_rpt_ingest
+  import sgn_pkg::*;
+  import sgn_rpt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    sgn_cfg_if.user cfg,
+
+    // REPORT STREAMS
+    input  logic [NUM_PORTS-1:0]               rpt_valid,
+    output logic [NUM_PORTS-1:0]               rpt_ready,
+    input  logic [NUM_PORTS-1:0][ ALLOC_W-1:0] rpt_alloc_id,
+    input  logic [NUM_PORTS-1:0][REPORT_W-1:0] rpt_bytes,
+    input  logic [NUM_PORTS-1:0][ FRAME_W-1:0] rpt_frame,
+
+    // USAGE STREAMS
+    input  logic [NUM_PORTS-1:0]              usg_valid,
+    output logic [NUM_PORTS-1:0]              usg_ready,
+    input  logic [NUM_PORTS-1:0][ALLOC_W-1:0] usg_alloc_id,
+    input  logic [NUM_PORTS-1:0][BYTES_W-1:0] usg_used_bytes,
+    input  logic [NUM_PORTS-1:0][BYTES_W-1:0] usg_idle_bytes,
+    input  logic [NUM_PORTS-1:0][FRAME_W-1:0] usg_frame,
+
+    sgn_ingest_if.ingest ingest,
+    sgn_ctx_if.client    ctx,
+    sgn_stat_if.source   stat,
+    sgn_err_if.source    err,
+    sgn_bitmap_if.source bits
+);
+
+  localparam map_mask_t NONZERO_NA_MASK = map_mask_t'(1) << MAP_NONZERO_NA;
+  localparam map_mask_t NONZERO_BE_MASK = map_mask_t'(1) << MAP_NONZERO_BE;
+
+  typedef logic [ENTRY_W-1:0] entry_index_t;
+
+  function automatic entry_index_t next_entry(input entry_index_t index);
+    return (int'(index) == ENTRIES - 1) ? '0 : index + ENTRY_W'(1);
+  endfunction
+
+  logic gated_clk;
+  logic gate_enable;
+  logic accepting_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) accepting_q <= 1'b0;
+    else accepting_q <= cfg.init_done;
+  end
+
+  // INPUT FIFOS
+  logic [NUM_PORTS-1:0] head_valid;
+  ingest_record_t [NUM_PORTS-1:0] head;
+  logic [NUM_PORTS-1:0] pop;
+  logic [NUM_PORTS-1:0] push_any;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_fifo
+    sgn_rpt_fifo u_fifo (
+        .gated_clk     (gated_clk),
+        .rst_n         (rst_n),
+        .accepting     (accepting_q),
+        .port          (PORT_W'(port)),
+        .usg_valid     (usg_valid[port]),
+        .usg_ready     (usg_ready[port]),
+        .usg_alloc_id  (usg_alloc_id[port]),
+        .usg_used_bytes(usg_used_bytes[port]),
+        .usg_idle_bytes(usg_idle_bytes[port]),
+        .usg_frame     (usg_frame[port]),
+        .rpt_valid     (rpt_valid[port]),
+        .rpt_ready     (rpt_ready[port]),
+        .rpt_alloc_id  (rpt_alloc_id[port]),
+        .rpt_bytes     (rpt_bytes[port]),
+        .rpt_frame     (rpt_frame[port]),
+        .head_valid    (head_valid[port]),
+        .head          (head[port]),
+        .pop           (pop[port]),
+        .push_any      (push_any[port])
+    );
+  end
+
+  // ENTRIES
+  // A record holds an entry from the cycle it leaves its FIFO until its request word is handed
+  // to the context write. Entries are taken and freed in order.
+  logic [ENTRIES-1:0] entry_valid;
+  logic [ENTRIES-1:0][PORT_W-1:0] entry_port;
+  ingest_record_t [ENTRIES-1:0] entry_record;
+  logic [ENTRIES-1:0] entry_data_ready;  // judge and word hold the Alloc-ID's current state
+  logic [ENTRIES-1:0] entry_wait_parent;
+  entry_index_t [ENTRIES-1:0] entry_parent;
+  logic [ENTRIES-1:0] entry_has_child;
+  judge_t [ENTRIES-1:0] entry_judge;
+  request_t [ENTRIES-1:0] entry_word;
+  logic [ENTRIES-1:0] entry_judged;  // past the classify stage
+  logic [ENTRIES-1:0] entry_write;  // the request word changes
+  logic [ENTRIES-1:0] entry_tier;  // the nonzero bit of its tier follows the request
+  logic [ENTRIES-1:0] entry_tier_be;
+  logic [ENTRIES-1:0] entry_result_ready;
+
+  entry_index_t tail_q;
+  entry_index_t retire_q;
+  entry_index_t classify_q;
+  logic [ENTRY_COUNT_W-1:0] entry_count_q;
+
+  // POP
+  logic pop_valid_q;
+  logic [PORT_W-1:0] pop_port_q;
+  ingest_record_t pop_record_q;
+  logic [PORT_W-1:0] pop_pointer_q;
+  logic pop_advance;
+  logic pick_found;
+  logic [PORT_W-1:0] pick_port;
+  logic alloc_take;
+
+  assign pop_advance = !pop_valid_q || alloc_take;
+
+  always_comb begin
+    pick_found = 1'b0;
+    pick_port  = pop_pointer_q;
+    for (int offset = 0; offset < NUM_PORTS; offset++) begin
+      int unsigned index;
+      index = int'(pop_pointer_q) + offset;
+      if (index >= NUM_PORTS) index -= NUM_PORTS;
+      if (!pick_found && head_valid[index] && !ingest.hold[index]) begin
+        pick_found = 1'b1;
+        pick_port  = PORT_W'(index);
+      end
+    end
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      pop[p] = pop_advance && pick_found && (pick_port == PORT_W'(p));
+    end
+  end
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      pop_valid_q   <= 1'b0;
+      pop_pointer_q <= '0;
+    end else if (pop_advance) begin
+      pop_valid_q <= pick_found;
+      if (pick_found) begin
+        pop_pointer_q <= (int'(pick_port) == NUM_PORTS - 1) ? '0 : pick_port + PORT_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge gated_clk) begin
+    if (pop_advance && pick_found) begin
+      pop_port_q   <= pick_port;
+      pop_record_q <= head[pick_port];
+    end
+  end
+
+  // CONTEXT REQUEST
+  // One request flop set drives the channel, as sgn_ctx requires. The write of the oldest record
+  // goes ahead of the read of a new one, so entries always drain.
+  logic ctx_valid_q;
+  ctx_op_e ctx_op_q;
+  logic [PORT_W-1:0] ctx_port_q;
+  logic [LOCAL_W-1:0] ctx_local_q;
+  request_t ctx_word_q;
+  entry_index_t ctx_entry_q;
+  logic ctx_accept;
+  logic ctx_loadable;
+
+  assign ctx_accept   = ctx_valid_q && ctx.req_ready;
+  assign ctx_loadable = !ctx_valid_q || ctx_accept;
+
+  // ALLOCATION
+  // A record of an Alloc-ID that already has a record in flight takes its judge fields and its
+  // request word from that record when it retires, instead of reading them. The context write of
+  // the older record is then still ahead in the request flops, so no read can see a stale word.
+  logic [ENTRIES-1:0] retiring;
+  logic [ENTRIES-1:0] parent_match;
+  logic parent_found;
+  entry_index_t parent_index;
+  logic needs_read;
+  logic retire_go;
+  logic retire_write;
+
+  always_comb begin
+    parent_match = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      retiring[i] = retire_go && (retire_q == ENTRY_W'(i));
+      parent_match[i] = entry_valid[i] && !retiring[i] && !entry_record[i].foreign &&
+          !entry_has_child[i] && (entry_port[i] == pop_port_q) &&
+          (entry_record[i].local_index == pop_record_q.local_index);
+    end
+
+    parent_index = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (parent_match[i]) parent_index = parent_index | ENTRY_W'(i);
+    end
+    parent_found = (|parent_match) && !pop_record_q.foreign;
+    needs_read = !pop_record_q.foreign && !parent_found;
+    alloc_take = pop_valid_q && (entry_count_q != ENTRY_COUNT_W'(ENTRIES)) &&
+        (!needs_read || (ctx_loadable && !retire_write));
+  end
+
+  // CONTEXT RESPONSES
+  // Responses come back a fixed number of cycles after the accept, so a shift line of entry
+  // indices names the entry of each.
+  logic [CTX_RSP_LATENCY-1:0] tag_valid_q;
+  entry_index_t [CTX_RSP_LATENCY-1:0] tag_entry_q;
+  entry_index_t response_entry;
+  judge_t response_judge;
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      tag_valid_q <= '0;
+    end else begin
+      tag_valid_q <= {tag_valid_q[CTX_RSP_LATENCY-2:0], ctx_accept && (ctx_op_q == CTX_READ_BOTH)};
+    end
+  end
+
+  always_ff @(posedge gated_clk) begin
+    tag_entry_q <= {tag_entry_q[CTX_RSP_LATENCY-2:0], ctx_entry_q};
+  end
+
+  assign response_entry = tag_entry_q[CTX_RSP_LATENCY-1];
+
+  // Only the fields that a record is judged by are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  context_t response_context;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign response_context = context_t'(ctx.rsp_rdata[CONTEXT_W-1:0]);
+  assign response_judge = '{
+          active: response_context.active,
+          service: response_context.service,
+          reporting: response_context.reporting,
+          pred_cap: response_context.pred_cap
+      };
+
+  // CLASSIFY
+  // Records are judged in order, one per cycle, and the statistics event of each goes out from
+  // the judged flops.
+  logic c_valid_q;
+  entry_index_t c_entry_q;
+  action_e c_action_q;
+  logic c_stat_q;
+  stat_kind_e c_stat_kind_q;
+  logic [PORT_W-1:0] c_port_q;
+  logic [LOCAL_W-1:0] c_local_q;
+  logic [BYTES_W-1:0] c_used_q;
+  logic [BYTES_W-1:0] c_idle_q;
+  logic [BYTES_W-1:0] c_rate_q;
+  logic [BYTES_W-1:0] c_cap_q;
+  logic [RECIP_W-1:0] c_recip_q;
+  logic [MAX_GRANULE_LOG:0] c_granule_q;
+  logic c_infer_q;  // non-reporting and not fixed: the usage record sets the queue state
+  logic c_advance;
+  logic c_load;
+
+  ingest_record_t class_record;
+  judge_t class_judge;
+  logic class_guard;
+  logic class_early;
+  logic class_counted;  // used or idle bytes present
+  action_e class_action;
+  logic class_write;
+  logic class_tier;
+  logic [LOOP_DELAY_W-1:0] class_delay;
+  logic [GRANULE_LOG_W-1:0] class_granule_log;
+
+  assign c_advance = c_valid_q && (!c_stat_q || stat.ready);
+  assign c_load = entry_valid[classify_q] && entry_data_ready[classify_q] &&
+      !entry_judged[classify_q] && (!c_valid_q || c_advance);
+
+  always_comb begin
+    class_record = entry_record[classify_q];
+    class_judge = entry_judge[classify_q];
+    class_guard = entry_word[classify_q].guard;
+    class_early = class_guard &&
+        frame_at_or_before(class_record.frame, entry_word[classify_q].activation_frame) &&
+        (class_record.frame != entry_word[classify_q].activation_frame);
+    class_counted = (class_record.bytes[BYTES_W-1:0] != '0) || (class_record.idle_bytes != '0);
+
+    if (class_record.foreign) begin
+      class_action = ACT_MALFORMED;
+    end else if (class_record.report) begin
+      if (!class_judge.active || (class_judge.service == SVC_FIXED) || !class_judge.reporting)
+        class_action = ACT_DROPPED;
+      else if (class_early) class_action = ACT_DROPPED;
+      else class_action = ACT_REPORT;
+    end else begin
+      if (!class_judge.active) class_action = ACT_COUNT_ONLY;
+      else if (class_early) class_action = ACT_DROPPED;
+      else class_action = ACT_USAGE;
+    end
+
+    class_write = (class_action == ACT_REPORT) ||
+        ((class_action == ACT_USAGE) && (class_counted || class_guard));
+    class_tier = (class_judge.service inside {SVC_NON_ASSURED, SVC_BEST_EFFORT}) &&
+        ((class_action == ACT_REPORT) ||
+         ((class_action == ACT_USAGE) && !class_judge.reporting && class_counted));
+
+    class_delay = cfg.port_cfg[entry_port[classify_q]].loop_delay;
+    class_granule_log = cfg.port_cfg[entry_port[classify_q]].granule_log;
+  end
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      c_valid_q  <= 1'b0;
+      classify_q <= '0;
+    end else if (c_load) begin
+      c_valid_q  <= 1'b1;
+      classify_q <= next_entry(classify_q);
+    end else if (c_advance) begin
+      c_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge gated_clk) begin
+    if (c_load) begin
+      c_entry_q <= classify_q;
+      c_action_q <= class_action;
+      c_stat_q <= (class_action == ACT_REPORT) ||
+          ((class_action inside {ACT_COUNT_ONLY, ACT_USAGE}) && class_counted);
+      c_stat_kind_q <= (class_action == ACT_REPORT) ? STAT_READ : STAT_USAGE;
+      c_port_q <= entry_port[classify_q];
+      c_local_q <= class_record.local_index;
+      c_used_q <= class_record.bytes[BYTES_W-1:0];
+      c_idle_q <= class_record.idle_bytes;
+      c_rate_q <= entry_word[classify_q].rate;
+      c_cap_q <= class_judge.pred_cap;
+      c_recip_q <= RECIP[class_delay];
+      c_granule_q <= (MAX_GRANULE_LOG + 1)'(1) << class_granule_log;
+      c_infer_q <= !class_judge.reporting && (class_judge.service != SVC_FIXED);
+    end
+  end
+
+  // STATISTICS
+  assign stat.valid = c_valid_q && c_stat_q;
+  assign stat.kind = c_stat_kind_q;
+  assign stat.port = c_port_q;
+  assign stat.local_index = c_local_q;
+  assign stat.bytes = (c_stat_kind_q == STAT_USAGE) ? c_used_q : '0;
+  assign stat.idle_bytes = (c_stat_kind_q == STAT_USAGE) ? c_idle_q : '0;
+
+  // Reads answer in queue order, so a FIFO of entry indices names the entry of each answer.
+  entry_index_t read_entry_q[ENTRIES];
+  entry_index_t read_head_q;
+  entry_index_t read_tail_q;
+  logic [ENTRY_COUNT_W-1:0] read_count_q;
+  logic read_push;
+
+  assign read_push = c_advance && (c_action_q == ACT_REPORT);
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      read_head_q  <= '0;
+      read_tail_q  <= '0;
+      read_count_q <= '0;
+    end else begin
+      if (read_push) read_tail_q <= next_entry(read_tail_q);
+      if (stat.rsp_valid) read_head_q <= next_entry(read_head_q);
+      read_count_q <= read_count_q + ENTRY_COUNT_W'(read_push) - ENTRY_COUNT_W'(stat.rsp_valid);
+    end
+  end
+
+  always_ff @(posedge gated_clk) begin
+    if (read_push) read_entry_q[read_tail_q] <= c_entry_q;
+  end
+
+  // OUTSTANDING BYTES
+  logic outstanding_valid;
+  logic outstanding_busy;
+  entry_index_t outstanding_entry;
+  logic [COUNTER_W-1:0] outstanding;
+
+  sgn_rpt_outstanding u_outstanding (
+      .clk        (gated_clk),
+      .rst_n      (rst_n),
+      .in_valid   (stat.rsp_valid),
+      .in_entry   (read_entry_q[read_head_q]),
+      .in_word    (stat.rsp_data),
+      .out_valid  (outstanding_valid),
+      .out_entry  (outstanding_entry),
+      .outstanding(outstanding),
+      .busy       (outstanding_busy)
+  );
+
+  request_t report_word;
+
+  always_comb begin
+    logic [REPORT_W-1:0] report_bytes;
+    logic [  REPORT_W:0] difference;
+
+    report_bytes = entry_record[outstanding_entry].bytes;
+    difference = {1'b0, report_bytes} - {1'b0, outstanding[REPORT_W-1:0]};
+
+    report_word = entry_word[outstanding_entry];
+    report_word.last_report_frame = entry_record[outstanding_entry].frame;
+    if (outstanding[COUNTER_W-1]) report_word.request = report_bytes;
+    else if ((outstanding[COUNTER_W-2:REPORT_W] != '0) || difference[REPORT_W])
+      report_word.request = '0;
+    else report_word.request = difference[REPORT_W-1:0];
+  end
+
+  // RATE ESTIMATE
+  logic rate_valid;
+  logic rate_busy;
+  entry_index_t rate_entry;
+  logic rate_counted;
+  logic rate_idle;  // idle bytes were seen
+  logic rate_infer;
+  logic [BYTES_W-1:0] rate_value;
+
+  sgn_rpt_rate u_rate (
+      .clk        (gated_clk),
+      .rst_n      (rst_n),
+      .in_valid   (c_advance && (c_action_q == ACT_USAGE)),
+      .in_entry   (c_entry_q),
+      .in_used    (c_used_q),
+      .in_idle    (c_idle_q),
+      .in_rate    (c_rate_q),
+      .in_cap     (c_cap_q),
+      .in_recip   (c_recip_q),
+      .in_granule (c_granule_q),
+      .in_infer   (c_infer_q),
+      .out_valid  (rate_valid),
+      .out_entry  (rate_entry),
+      .out_counted(rate_counted),
+      .out_idle   (rate_idle),
+      .out_infer  (rate_infer),
+      .out_rate   (rate_value),
+      .busy       (rate_busy)
+  );
+
+  request_t usage_word;
+
+  always_comb begin
+    usage_word = entry_word[rate_entry];
+    usage_word.guard = 1'b0;
+    if (rate_counted) begin
+      usage_word.rate = rate_value;
+      if (rate_infer) begin
+        usage_word.queue_empty = rate_idle;
+        usage_word.request = rate_idle ? '0 : '1;
+      end
+    end
+  end
+
+  // RETIRE
+  logic retire_ready;
+
+  assign retire_ready = entry_valid[retire_q] && entry_result_ready[retire_q];
+  assign retire_write = retire_ready && entry_write[retire_q];
+  assign retire_go = retire_ready && (!entry_write[retire_q] || ctx_loadable);
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      ctx_valid_q <= 1'b0;
+    end else if (ctx_loadable) begin
+      ctx_valid_q <= (retire_go && retire_write) || (alloc_take && needs_read);
+    end
+  end
+
+  always_ff @(posedge gated_clk) begin
+    if (retire_go && retire_write) begin
+      ctx_op_q    <= CTX_WRITE;
+      ctx_port_q  <= entry_port[retire_q];
+      ctx_local_q <= entry_record[retire_q].local_index;
+      ctx_word_q  <= entry_word[retire_q];
+      ctx_entry_q <= retire_q;
+    end else if (alloc_take && needs_read && ctx_loadable) begin
+      ctx_op_q    <= CTX_READ_BOTH;
+      ctx_port_q  <= pop_port_q;
+      ctx_local_q <= pop_record_q.local_index;
+      ctx_word_q  <= '0;
+      ctx_entry_q <= tail_q;
+    end
+  end
+
+  assign ctx.req_valid = ctx_valid_q;
+  assign ctx.req_op = ctx_op_q;
+  assign ctx.req_ram = (ctx_op_q == CTX_WRITE) ? CTX_RAM_REQUEST : CTX_RAM_CONTEXT;
+  assign ctx.req_port = ctx_port_q;
+  assign ctx.req_local = ctx_local_q;
+  assign ctx.req_wdata = CTX_DATA_W'(ctx_word_q);
+  assign ctx.req_mask = '0;
+
+  // BITMAP AND ERRORS
+  logic bits_valid_q;
+  logic bits_set_q;
+  logic [PORT_W-1:0] bits_port_q;
+  logic [LOCAL_W-1:0] bits_local_q;
+  map_mask_t bits_maps_q;
+  err_vec_t [NUM_PORTS-1:0] err_q;
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      bits_valid_q <= 1'b0;
+      err_q <= '0;
+    end else begin
+      bits_valid_q <= retire_go && entry_tier[retire_q];
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        err_q[p] <= '0;
+        if (c_advance && (c_port_q == PORT_W'(p))) begin
+          err_q[p][ERR_MALFORMED] <= c_action_q == ACT_MALFORMED;
+          err_q[p][ERR_DROPPED]   <= c_action_q == ACT_DROPPED;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge gated_clk) begin
+    if (retire_go) begin
+      bits_set_q   <= entry_word[retire_q].request != '0;
+      bits_port_q  <= entry_port[retire_q];
+      bits_local_q <= entry_record[retire_q].local_index;
+      bits_maps_q  <= entry_tier_be[retire_q] ? NONZERO_BE_MASK : NONZERO_NA_MASK;
+    end
+  end
+
+  assign bits.valid = bits_valid_q;
+  assign bits.set = bits_set_q;
+  assign bits.port = bits_port_q;
+  assign bits.local_index = bits_local_q;
+  assign bits.maps = bits_maps_q;
+
+  assign err.pulse = err_q;
+
+  // ENTRY STATE
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      entry_valid   <= '0;
+      tail_q        <= '0;
+      retire_q      <= '0;
+      entry_count_q <= '0;
+    end else begin
+      if (alloc_take) begin
+        entry_valid[tail_q] <= 1'b1;
+        tail_q <= next_entry(tail_q);
+      end
+      if (retire_go) begin
+        entry_valid[retire_q] <= 1'b0;
+        retire_q <= next_entry(retire_q);
+      end
+      entry_count_q <= entry_count_q + ENTRY_COUNT_W'(alloc_take) - ENTRY_COUNT_W'(retire_go);
+    end
+  end
+
+  always_ff @(posedge gated_clk) begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      logic child_of_retire;
+      child_of_retire = retire_go && entry_valid[i] && entry_wait_parent[i] &&
+          (entry_parent[i] == retire_q);
+
+      if (alloc_take && (tail_q == ENTRY_W'(i))) begin
+        entry_port[i] <= pop_port_q;
+        entry_record[i] <= pop_record_q;
+        entry_data_ready[i] <= pop_record_q.foreign;
+        entry_wait_parent[i] <= parent_found;
+        entry_parent[i] <= parent_index;
+        entry_has_child[i] <= 1'b0;
+        entry_judged[i] <= 1'b0;
+        entry_result_ready[i] <= 1'b0;
+      end
+      if (alloc_take && parent_found && (parent_index == ENTRY_W'(i))) entry_has_child[i] <= 1'b1;
+
+      if (ctx.rsp_valid && (response_entry == ENTRY_W'(i))) begin
+        entry_judge[i] <= response_judge;
+        entry_word[i] <= request_t'(ctx.rsp_request);
+        entry_data_ready[i] <= 1'b1;
+      end
+      if (child_of_retire) begin
+        entry_judge[i] <= entry_judge[retire_q];
+        entry_word[i] <= entry_word[retire_q];
+        entry_data_ready[i] <= 1'b1;
+        entry_wait_parent[i] <= 1'b0;
+      end
+
+      if (c_load && (classify_q == ENTRY_W'(i))) begin
+        entry_judged[i] <= 1'b1;
+        entry_write[i] <= class_write;
+        entry_tier[i] <= class_tier;
+        entry_tier_be[i] <= class_judge.service == SVC_BEST_EFFORT;
+      end
+      if (c_advance && (c_entry_q == ENTRY_W'(i)) &&
+          (c_action_q inside {ACT_MALFORMED, ACT_DROPPED, ACT_COUNT_ONLY})) begin
+        entry_result_ready[i] <= 1'b1;
+      end
+      if (outstanding_valid && (outstanding_entry == ENTRY_W'(i))) begin
+        entry_word[i] <= report_word;
+        entry_result_ready[i] <= 1'b1;
+      end
+      if (rate_valid && (rate_entry == ENTRY_W'(i))) begin
+        entry_word[i] <= usage_word;
+        entry_result_ready[i] <= 1'b1;
+      end
+    end
+  end
+
+  // HOLD AND BUSY
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic in_entries;
+      in_entries = 1'b0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        in_entries = in_entries || (entry_valid[i] && (entry_port[i] == PORT_W'(p)));
+      end
+      ingest.busy[p] = in_entries || (pop_valid_q && (pop_port_q == PORT_W'(p))) ||
+          (ctx_valid_q && (ctx_op_q == CTX_WRITE) && (ctx_port_q == PORT_W'(p))) ||
+          (bits_valid_q && (bits_port_q == PORT_W'(p)));
+    end
+  end
+
+  // CLOCK GATE
+  assign gate_enable = !rst_n || (|push_any) || (|(head_valid & ~ingest.hold)) || pop_valid_q ||
+      (entry_count_q != '0) || ctx_valid_q || (|tag_valid_q) || c_valid_q ||
+      (read_count_q != '0) || rate_busy || outstanding_busy || bits_valid_q || (err_q != '0);
+
+  sgn_clock_gate u_clock_gate (
+      .clk      (clk),
+      .enable   (gate_enable),
+      .gated_clk(gated_clk)
+  );
+
+endmodule
