@@ -16,12 +16,18 @@ module sgn_rpt_chk
     input logic      [ PORT_W-1:0] engine_port,
     input logic      [LOCAL_W-1:0] engine_local,
     input map_mask_t               engine_maps,
+    input logic                    ingest_valid,
+    input logic                    ingest_set,
+    input logic      [ PORT_W-1:0] ingest_port,
+    input logic      [LOCAL_W-1:0] ingest_local,
+    input map_mask_t               ingest_maps,
 
     // SCANS
     input logic                    start_valid,
     input logic                    start_ready,
     input logic      [ PORT_W-1:0] port,
     input map_mask_t               maps,
+    input logic                    demand,
     input logic      [LOCAL_W-1:0] from_index,
     input logic                    hit_valid,
     input logic                    hit_ready,
@@ -62,6 +68,10 @@ module sgn_rpt_chk
             if (engine_set) set_bits[engine_local] = 1'b1;
             else clear_bits[engine_local] = 1'b1;
           end
+          if (ingest_valid && ingest_port == PORT_W'(p) && ingest_maps[m]) begin
+            if (ingest_set) set_bits[ingest_local] = 1'b1;
+            else clear_bits[ingest_local] = 1'b1;
+          end
           shadow[p][m] <= (shadow[p][m] | set_bits) & ~clear_bits;
         end
       end
@@ -75,6 +85,7 @@ module sgn_rpt_chk
   logic [LOCAL_W+NUM_MAPS+1:0] hit_beat_held;
   logic hit_waiting;
   logic in_scan;
+  logic scan_demand;
   logic seen_hit;
   logic [LOCAL_W-1:0] last_local;
   logic [LOCAL_W-1:0] scan_from;
@@ -105,7 +116,10 @@ module sgn_rpt_chk
         seen_hit <= 1'b0;
         scan_cycles <= '0;
         scan_from <= from_index;
-        for (int m = 0; m < int'(NUM_MAPS); m++) snapshot[m] <= maps[m] ? shadow[port][m] : '0;
+        scan_demand <= demand;
+        for (int m = 0; m < int'(NUM_MAPS); m++) begin
+          snapshot[m] <= (maps[m] || demand) ? shadow[port][m] : '0;
+        end
       end else if (in_scan) begin
         if (hit_ready && scan_cycles != SCAN_COUNT_W'(SCAN_LIMIT + 1))
           scan_cycles <= scan_cycles + 1'b1;
@@ -121,7 +135,13 @@ module sgn_rpt_chk
   // Bits of the snapshot between the previous hit (or from_index) and the current index
   always_comb begin
     snapshot_any = '0;
-    for (int m = 0; m < int'(NUM_MAPS); m++) snapshot_any = snapshot_any | snapshot[m];
+    if (scan_demand) begin
+      snapshot_any = snapshot[MAP_DUE_OTHER] |
+          (snapshot[MAP_NONZERO_NA] & snapshot[MAP_ELIGIBLE_NA]) |
+          (snapshot[MAP_NONZERO_BE] & snapshot[MAP_ELIGIBLE_BE]);
+    end else begin
+      for (int m = 0; m < int'(NUM_MAPS); m++) snapshot_any = snapshot_any | snapshot[m];
+    end
     skipped_bits = '0;
     left_bits = '0;
     for (int i = 0; i < int'(ALLOCS_PER_PORT); i++) begin
@@ -170,6 +190,7 @@ module sgn_rpt_chk
 
   // CLOCK GATE
   writes_clocked :
-  assert property (@(posedge clk) cal_valid || engine_valid || in_scan || !rst_n |-> clock_enable);
+  assert property (@(posedge clk)
+    cal_valid || engine_valid || ingest_valid || in_scan || !rst_n |-> clock_enable);
 
 endmodule

@@ -24,5 +24,9 @@ bind sgn_seq sgn_seq_chk #(
     .work_pending     (work_pending_q),
     .queue_count      (queue_count_q),
     .queue_push       (queue_now),
-    .queue_pop        (launch)
+    .queue_pop        (launch),
+    .launch_port      (head_port),
+    .commit_hold      (commit_hold),
+    .ingest_hold      (ingest.hold),
+    .ingest_busy      (ingest.busy)
 );

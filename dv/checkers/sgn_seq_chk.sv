@@ -33,7 +33,13 @@ module sgn_seq_chk
     // JOB QUEUE
     input logic [QUEUE_COUNT_W-1:0] queue_count,
     input logic [    NUM_PORTS-1:0] queue_push,
-    input logic                     queue_pop
+    input logic                     queue_pop,
+
+    // INGEST HOLD
+    input logic [   PORT_W-1:0] launch_port,
+    input logic                 commit_hold,
+    input logic [NUM_PORTS-1:0] ingest_hold,
+    input logic [NUM_PORTS-1:0] ingest_busy
 );
 
   // ONE JOB AT A TIME
@@ -126,5 +132,22 @@ module sgn_seq_chk
 
   start_follows_pop :
   assert property (@(posedge clk) disable iff (!rst_n) job_start |-> $past(queue_pop));
+
+  // INGEST HOLD
+  // A commit or a job starts only on a held port with nothing in flight, and the hold stays up
+  // until the commit is done or the list is sealed.
+  commit_on_idle_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_valid |-> ingest_hold[commit_port] && !ingest_busy[commit_port]);
+
+  launch_on_idle_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_pop |-> ingest_hold[launch_port] && !ingest_busy[launch_port]);
+
+  held_through_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_hold |-> ingest_hold[serve_port]);
+
+  held_through_job :
+  assert property (@(posedge clk) disable iff (!rst_n) job_active |-> ingest_hold[job_port]);
 
 endmodule

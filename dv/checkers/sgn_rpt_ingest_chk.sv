@@ -1,0 +1,173 @@
+// Assertions on the apply pipeline of report and usage ingest.
+module sgn_rpt_ingest_chk
+  import sgn_pkg::*;
+  import sgn_rpt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // HOLD
+    input logic [NUM_PORTS-1:0] hold,
+    input logic [NUM_PORTS-1:0] busy,
+    input logic [NUM_PORTS-1:0] pop,
+
+    // ENTRIES
+    input logic           [      ENTRIES-1:0]             entry_valid,
+    input logic           [      ENTRIES-1:0][PORT_W-1:0] entry_port,
+    input ingest_record_t [      ENTRIES-1:0]             entry_record,
+    input logic           [      ENTRY_W-1:0]             retire_pointer,
+    input logic           [ENTRY_COUNT_W-1:0]             entry_count,
+    input logic                                           alloc_take,
+    input logic                                           parent_found,
+    input logic           [      ENTRY_W-1:0]             parent_index,
+    input logic           [       PORT_W-1:0]             alloc_port,
+    input logic           [      LOCAL_W-1:0]             alloc_local,
+
+    // CONTEXT CHANNEL
+    input logic                          ctx_valid,
+    input logic                          ctx_ready,
+    input ctx_op_e                       ctx_op,
+    input logic    [         PORT_W-1:0] ctx_port,
+    input logic    [        LOCAL_W-1:0] ctx_local,
+    input logic    [     CTX_DATA_W-1:0] ctx_wdata,
+    input logic    [        ENTRY_W-1:0] ctx_entry,
+    input logic                          ctx_rsp_valid,
+    input logic    [CTX_RSP_LATENCY-1:0] tag_valid,
+
+    // STATISTICS CHANNEL
+    input logic                           stat_valid,
+    input logic                           stat_ready,
+    input stat_kind_e                     stat_kind,
+    input logic       [       PORT_W-1:0] stat_port,
+    input logic       [      LOCAL_W-1:0] stat_local,
+    input logic       [      BYTES_W-1:0] stat_bytes,
+    input logic       [      BYTES_W-1:0] stat_idle,
+    input logic                           stat_rsp_valid,
+    input logic       [ENTRY_COUNT_W-1:0] reads_pending,
+
+    // BITMAP AND ERRORS
+    input logic                     bits_valid,
+    input logic     [   PORT_W-1:0] bits_port,
+    input err_vec_t [NUM_PORTS-1:0] err_pulse,
+
+    input logic [NUM_PORTS-1:0] push_any,
+    input logic                 clock_enable
+);
+
+  function automatic int unsigned age_of(input logic [ENTRY_W-1:0] index,
+                                         input logic [ENTRY_W-1:0] oldest);
+    return (int'(index) - int'(oldest) + ENTRIES) % ENTRIES;
+  endfunction
+
+  // SAME ALLOC-ID
+  // A record reads its Alloc-ID only when no older record of it is still in flight. Those older
+  // records hand their word on instead, and their writes leave through the request flops first.
+  logic [ENTRIES-1:0] older_same;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      older_same[i] = entry_valid[i] && !entry_record[i].foreign && (entry_port[i] == ctx_port) &&
+          (entry_record[i].local_index == ctx_local) &&
+          (age_of(ENTRY_W'(i), retire_pointer) < age_of(ctx_entry, retire_pointer));
+    end
+  end
+
+  read_never_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctx_valid && ctx_ready && ctx_op == CTX_READ_BOTH |-> older_same == '0);
+
+  linked_to_same_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_take && parent_found |->
+      entry_valid[parent_index] && !entry_record[parent_index].foreign &&
+      entry_port[parent_index] == alloc_port &&
+      entry_record[parent_index].local_index == alloc_local);
+
+  only_reads_and_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctx_valid |-> ctx_op inside {CTX_READ_BOTH, CTX_WRITE});
+
+  // HANDSHAKES
+  ctx_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctx_valid && !ctx_ready |=> ctx_valid && $stable(
+      ctx_op
+  ) && $stable(
+      ctx_port
+  ) && $stable(
+      ctx_local
+  ) && $stable(
+      ctx_wdata
+  ));
+
+  ctx_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctx_rsp_valid == tag_valid[CTX_RSP_LATENCY-1]);
+
+  stat_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stat_valid && !stat_ready |=> stat_valid && $stable(
+      stat_kind
+  ) && $stable(
+      stat_port
+  ) && $stable(
+      stat_local
+  ) && $stable(
+      stat_bytes
+  ) && $stable(
+      stat_idle
+  ));
+
+  stat_only_usage_and_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stat_valid |-> stat_kind inside {STAT_USAGE, STAT_READ});
+
+  stat_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) stat_rsp_valid |-> reads_pending != '0);
+
+  entries_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(entry_count) <= ENTRIES);
+
+  entries_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(entry_count) == $countones(
+      entry_valid
+  ));
+
+  // HOLD AND BUSY
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    no_pop_while_held :
+    assert property (@(posedge clk) disable iff (!rst_n) pop[p] |-> !hold[p]);
+
+    ctx_only_while_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_valid && ctx_port == PORT_W'(p) |-> busy[p]);
+
+    stat_only_while_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      stat_valid && stat_port == PORT_W'(p) |-> busy[p]);
+
+    bits_only_while_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      bits_valid && bits_port == PORT_W'(p) |-> busy[p]);
+
+    // Once a held port is idle it stays idle until the hold drops
+    idle_while_held :
+    assert property (@(posedge clk) disable iff (!rst_n) hold[p] && !busy[p] |=> !busy[p] || !hold[p]);
+
+    errors_of_busy_port :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      err_pulse[p][ERR_MALFORMED] || err_pulse[p][ERR_DROPPED] |-> $past(
+        busy[p]
+    ));
+  end
+
+  nothing_first_cycle :
+  assert property (@(posedge clk) rst_n && !$past(rst_n) |-> push_any == '0);
+
+  // CLOCK GATE
+  work_clocked :
+  assert property (@(posedge clk)
+    (|push_any) || ctx_rsp_valid || stat_rsp_valid || ctx_valid || stat_valid || !rst_n |->
+      clock_enable);
+
+endmodule
