@@ -1,0 +1,22 @@
+rtl/sgn_pkg.sv
+rtl/sgn_rpt_pkg.sv
+rtl/if/sgn_cfg_if.sv
+rtl/if/sgn_ctx_if.sv
+rtl/if/sgn_bitmap_if.sv
+rtl/if/sgn_ffs_if.sv
+rtl/if/sgn_stat_if.sv
+rtl/if/sgn_err_if.sv
+rtl/if/sgn_ingest_if.sv
+rtl/sgn_clock_gate.sv
+rtl/sgn_rpt_fifo.sv
+rtl/sgn_rpt_outstanding.sv
+rtl/sgn_rpt_rate.sv
+rtl/sgn_rpt_ingest.sv
+rtl/sgn_rpt.sv
+dv/checkers/sgn_rpt_chk.sv
+dv/checkers/sgn_rpt_bind.sv
+dv/checkers/sgn_rpt_fifo_chk.sv
+dv/checkers/sgn_rpt_fifo_bind.sv
+dv/checkers/sgn_rpt_ingest_chk.sv
+dv/checkers/sgn_rpt_ingest_bind.sv
+dv/unit/rpt/tb_rpt.sv

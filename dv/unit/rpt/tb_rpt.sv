@@ -1,0 +1,724 @@
+// Loop indices and counters are plain ints whose upper bits go unused.
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_rpt;
+  import sgn_pkg::*;
+
+  localparam int unsigned HALF_PERIOD = 5;
+  localparam int unsigned HOT_LOCALS = 6;  // Alloc-IDs per port that records pick from
+  localparam int unsigned RECORDS_PER_PORT = 600;
+  localparam int unsigned BURST_RECORDS = 400;  // per port, in the throughput phase
+  localparam int unsigned QUIET_CYCLES = 200;
+  localparam longint WATCHDOG_CYCLES = 400_000;
+  localparam longint COUNTER_MOD_MASK = 64'hFFFF_FFFF_FFFF;
+
+  // DESIGN
+  logic clk;
+  logic rst_n;
+
+  logic [NUM_PORTS-1:0] rpt_valid;
+  logic [NUM_PORTS-1:0] rpt_ready;
+  logic [NUM_PORTS-1:0][ALLOC_W-1:0] rpt_alloc_id;
+  logic [NUM_PORTS-1:0][REPORT_W-1:0] rpt_bytes;
+  logic [NUM_PORTS-1:0][FRAME_W-1:0] rpt_frame;
+  logic [NUM_PORTS-1:0] usg_valid;
+  logic [NUM_PORTS-1:0] usg_ready;
+  logic [NUM_PORTS-1:0][ALLOC_W-1:0] usg_alloc_id;
+  logic [NUM_PORTS-1:0][BYTES_W-1:0] usg_used_bytes;
+  logic [NUM_PORTS-1:0][BYTES_W-1:0] usg_idle_bytes;
+  logic [NUM_PORTS-1:0][FRAME_W-1:0] usg_frame;
+
+  sgn_cfg_if cfg ();
+  sgn_ingest_if ingest ();
+  sgn_ctx_if ctx ();
+  sgn_stat_if stat ();
+  sgn_err_if err ();
+  sgn_bitmap_if cal_bits ();
+  sgn_bitmap_if engine_bits ();
+  sgn_ffs_if ffs ();
+
+  sgn_rpt u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg.user),
+      .rpt_valid     (rpt_valid),
+      .rpt_ready     (rpt_ready),
+      .rpt_alloc_id  (rpt_alloc_id),
+      .rpt_bytes     (rpt_bytes),
+      .rpt_frame     (rpt_frame),
+      .usg_valid     (usg_valid),
+      .usg_ready     (usg_ready),
+      .usg_alloc_id  (usg_alloc_id),
+      .usg_used_bytes(usg_used_bytes),
+      .usg_idle_bytes(usg_idle_bytes),
+      .usg_frame     (usg_frame),
+      .ingest        (ingest.ingest),
+      .ctx           (ctx.server),
+      .stat          (stat.sink),
+      .err           (err.sink),
+      .cal_bits      (cal_bits.source),
+      .engine_bits   (engine_bits.source),
+      .ffs           (ffs.scanner)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #HALF_PERIOD clk = ~clk;
+  end
+
+  // TEST STATE
+  typedef struct {
+    logic report;
+    int unsigned alloc_id;
+    int unsigned bytes;  // queue bytes of a report, used bytes of a usage record
+    int unsigned idle_bytes;
+    int unsigned frame;
+  } record_t;
+
+  longint cycle;
+  int unsigned seed;
+  logic init_done;
+  logic [NUM_PORTS-1:0] hold;
+
+  // Knobs of the running phase
+  int unsigned offer_rate;  // percent of cycles a stream offers a new record
+  int unsigned ctx_ready_rate;
+  int unsigned stat_ready_rate;
+  int unsigned hold_rate;  // percent chance per cycle that an idle port is held
+  int unsigned stat_delay_max;
+
+  record_t script_report[NUM_PORTS][$];
+  record_t script_usage[NUM_PORTS][$];
+  record_t taken[NUM_PORTS][$];  // in the order the input FIFO takes them
+
+  // CONTEXT AND REQUEST STORE
+  context_t context_store[NUM_PORTS][ALLOCS_PER_PORT];
+  request_t request_store[NUM_PORTS][ALLOCS_PER_PORT];
+  stat_word_t stat_store[NUM_PORTS][ALLOCS_PER_PORT];
+
+  // REFERENCE
+  request_t model_request[NUM_PORTS][ALLOCS_PER_PORT];
+  stat_word_t model_stat[NUM_PORTS][ALLOCS_PER_PORT];
+  logic model_nonzero_na[NUM_PORTS][ALLOCS_PER_PORT];
+  logic model_nonzero_be[NUM_PORTS][ALLOCS_PER_PORT];
+  int unsigned model_malformed[NUM_PORTS];
+  int unsigned model_dropped[NUM_PORTS];
+  int unsigned seen_malformed[NUM_PORTS];
+  int unsigned seen_dropped[NUM_PORTS];
+
+  function automatic void fail(string reason);
+    $display("TEST FAILED: tb_rpt: %s", reason);
+    $fatal(1);
+  endfunction
+
+  function automatic int unsigned hot_local(int unsigned index);
+    return (index * 37 + 5) % ALLOCS_PER_PORT;
+  endfunction
+
+  // A frame is before another when the modulo difference has its top bit set
+  function automatic logic frame_before(int unsigned frame, int unsigned reference);
+    logic [FRAME_W-1:0] difference;
+    difference = FRAME_W'(reference - frame);
+    return (difference != '0) && !difference[FRAME_W-1];
+  endfunction
+
+  function automatic int unsigned reciprocal(int unsigned delay);
+    int unsigned clamped;
+    clamped = (delay == 0) ? 1 : delay;
+    return (65536 + clamped - 1) / clamped;
+  endfunction
+
+  // Applies one taken record of a port to the reference, by the rules of the specification.
+  function automatic void model_apply(int unsigned port, record_t record);
+    int unsigned local_index;
+    context_t word;
+    request_t request;
+    longint outstanding;
+    longint granted;
+    longint used;
+    longint idle;
+    longint cap;
+    longint rate;
+
+    if ((record.alloc_id >> LOCAL_W) != port) begin
+      model_malformed[port]++;
+      return;
+    end
+    local_index = record.alloc_id % ALLOCS_PER_PORT;
+    word = context_store[port][local_index];
+    request = model_request[port][local_index];
+
+    if (record.report) begin
+      if (!word.active || word.service == SVC_FIXED || !word.reporting) begin
+        model_dropped[port]++;
+        return;
+      end
+      if (request.guard && frame_before(record.frame, request.activation_frame)) begin
+        model_dropped[port]++;
+        return;
+      end
+      granted = longint'(model_stat[port][local_index].granted);
+      used = longint'(model_stat[port][local_index].used);
+      idle = longint'(model_stat[port][local_index].idle);
+      outstanding = (granted - used - idle) & COUNTER_MOD_MASK;
+      if (outstanding >= (64'd1 << (COUNTER_W - 1))) outstanding = 0;
+      if (longint'(record.bytes) > outstanding)
+        request.request = REPORT_W'(longint'(record.bytes) - outstanding);
+      else request.request = '0;
+      request.last_report_frame = FRAME_W'(record.frame);
+      if (word.service == SVC_NON_ASSURED)
+        model_nonzero_na[port][local_index] = request.request != 0;
+      if (word.service == SVC_BEST_EFFORT)
+        model_nonzero_be[port][local_index] = request.request != 0;
+      model_request[port][local_index] = request;
+      return;
+    end
+
+    if (!word.active) begin
+      model_stat[port][local_index].used += COUNTER_W'(record.bytes);
+      model_stat[port][local_index].idle += COUNTER_W'(record.idle_bytes);
+      return;
+    end
+    if (request.guard && frame_before(record.frame, request.activation_frame)) begin
+      model_dropped[port]++;
+      return;
+    end
+    request.guard = 1'b0;
+    model_stat[port][local_index].used += COUNTER_W'(record.bytes);
+    model_stat[port][local_index].idle += COUNTER_W'(record.idle_bytes);
+    if (record.bytes + record.idle_bytes > 0) begin
+      cap = longint'(word.pred_cap);
+      if (record.idle_bytes > 0) begin
+        rate = (longint'(record.bytes) * longint'(reciprocal(cfg.port_cfg[port].loop_delay))) >> 16;
+      end else begin
+        rate = longint'(request.rate) + (longint'(request.rate) >> 1) +
+            (longint'(1) << cfg.port_cfg[port].granule_log);
+      end
+      request.rate = BYTES_W'((rate < cap) ? rate : cap);
+      if (!word.reporting && word.service != SVC_FIXED) begin
+        request.queue_empty = record.idle_bytes > 0;
+        request.request = (record.idle_bytes > 0) ? '0 : '1;
+        if (word.service == SVC_NON_ASSURED)
+          model_nonzero_na[port][local_index] = request.request != 0;
+        if (word.service == SVC_BEST_EFFORT)
+          model_nonzero_be[port][local_index] = request.request != 0;
+      end
+    end
+    model_request[port][local_index] = request;
+  endfunction
+
+  // STIMULUS
+  function automatic record_t random_record(int unsigned port, logic report);
+    record_t record;
+    int unsigned pick;
+    int unsigned local_index;
+
+    record.report = report;
+    local_index   = hot_local($urandom_range(HOT_LOCALS - 1));
+    if ($urandom_range(99) < 4)
+      record.alloc_id = ((port + 1) % NUM_PORTS) * ALLOCS_PER_PORT + local_index;
+    else if ($urandom_range(99) < 1) record.alloc_id = 12'hFFF;
+    else record.alloc_id = port * ALLOCS_PER_PORT + local_index;
+    record.alloc_id = record.alloc_id % (1 << ALLOC_W);
+
+    // Frames near the activation frame, so the guard check goes both ways
+    record.frame = (request_store[port][local_index].activation_frame + $urandom_range(8) - 4) %
+        (1 << FRAME_W);
+    if ($urandom_range(9) == 0) record.frame = $urandom_range((1 << FRAME_W) - 1);
+
+    pick = $urandom_range(99);
+    if (report) begin
+      if (pick < 10) record.bytes = 0;
+      else if (pick < 20) record.bytes = (1 << REPORT_W) - 1;
+      else if (pick < 60) record.bytes = $urandom_range(20_000);
+      else record.bytes = $urandom_range((1 << REPORT_W) - 1);
+      record.idle_bytes = 0;
+    end else begin
+      if (pick < 10) begin
+        record.bytes = 0;
+        record.idle_bytes = 0;
+      end else if (pick < 45) begin
+        record.bytes = $urandom_range(20_000);
+        record.idle_bytes = 0;
+      end else if (pick < 55) begin
+        record.bytes = $urandom_range(20_000);
+        record.idle_bytes = 1;
+      end else if (pick < 65) begin
+        record.bytes = 0;
+        record.idle_bytes = $urandom_range(1, 5000);
+      end else if (pick < 75) begin
+        record.bytes = (1 << BYTES_W) - 1;
+        record.idle_bytes = (1 << BYTES_W) - 1;
+      end else begin
+        record.bytes = $urandom_range(20_000);
+        record.idle_bytes = $urandom_range(1, 20_000);
+      end
+    end
+    return record;
+  endfunction
+
+  task automatic provision();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int l = 0; l < ALLOCS_PER_PORT; l++) begin
+        context_t   word;
+        request_t   request;
+        stat_word_t counters;
+
+        word = context_t'({$urandom, $urandom, $urandom, $urandom});
+        word.active = $urandom_range(9) != 0;
+        word.service = service_e'($urandom_range(3));
+        word.reporting = $urandom_range(2) != 0;
+        case ($urandom_range(
+            3
+        ))
+          0: word.pred_cap = '0;
+          1: word.pred_cap = BYTES_W'($urandom_range(100));
+          2: word.pred_cap = '1;
+          default: word.pred_cap = BYTES_W'($urandom);
+        endcase
+        request = request_t'({$urandom, $urandom, $urandom});
+        request.guard = $urandom_range(1);
+        counters.granted = {$urandom, $urandom};
+        counters.misses = MISS_W'($urandom);
+        case ($urandom_range(
+            3
+        ))
+          0: begin
+            counters.used = counters.granted - COUNTER_W'($urandom_range(30_000));
+            counters.idle = '0;
+          end
+          1: begin
+            counters.used = counters.granted;
+            counters.idle = COUNTER_W'($urandom_range(5000));
+          end
+          2: begin
+            counters.used = counters.granted - COUNTER_W'($urandom_range(1 << 26));
+            counters.idle = COUNTER_W'($urandom_range(100));
+          end
+          default: begin
+            counters.used = {$urandom, $urandom};
+            counters.idle = {$urandom, $urandom};
+          end
+        endcase
+
+        context_store[p][l] = word;
+        request_store[p][l] = request;
+        stat_store[p][l] = counters;
+        model_request[p][l] = request;
+        model_stat[p][l] = counters;
+        model_nonzero_na[p][l] = 1'b0;
+        model_nonzero_be[p][l] = 1'b0;
+      end
+      model_malformed[p] = 0;
+      model_dropped[p] = 0;
+      seen_malformed[p] = 0;
+      seen_dropped[p] = 0;
+      cfg.port_cfg[p] = '0;
+      cfg.port_cfg[p].loop_delay = LOOP_DELAY_W'($urandom_range(15));
+      cfg.port_cfg[p].granule_log = GRANULE_LOG_W'($urandom_range(MAX_GRANULE_LOG));
+    end
+    cfg.port_cfg[0].loop_delay = '0;
+    cfg.port_cfg[1].loop_delay = LOOP_DELAY_W'(1);
+  endtask
+
+  // STREAM DRIVERS
+  // Valid and payload stay until the transfer, as the framer must do.
+  always @(negedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!rst_n) begin
+        rpt_valid[p] <= 1'b0;
+        usg_valid[p] <= 1'b0;
+      end else begin
+        if ((!rpt_valid[p] || rpt_ready[p]) && script_report[p].size() != 0 && $urandom_range(
+                99
+            ) < offer_rate) begin
+          record_t record;
+          record = script_report[p].pop_front();
+          rpt_valid[p] <= 1'b1;
+          rpt_alloc_id[p] <= ALLOC_W'(record.alloc_id);
+          rpt_bytes[p] <= REPORT_W'(record.bytes);
+          rpt_frame[p] <= FRAME_W'(record.frame);
+        end else if (rpt_ready[p]) begin
+          rpt_valid[p] <= 1'b0;
+        end
+        if ((!usg_valid[p] || usg_ready[p]) && script_usage[p].size() != 0 && $urandom_range(
+                99
+            ) < offer_rate) begin
+          record_t record;
+          record = script_usage[p].pop_front();
+          usg_valid[p] <= 1'b1;
+          usg_alloc_id[p] <= ALLOC_W'(record.alloc_id);
+          usg_used_bytes[p] <= BYTES_W'(record.bytes);
+          usg_idle_bytes[p] <= BYTES_W'(record.idle_bytes);
+          usg_frame[p] <= FRAME_W'(record.frame);
+        end else if (usg_ready[p]) begin
+          usg_valid[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Ready is sampled just before the edge, after the design has settled.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (usg_valid[p] && usg_ready[p]) begin
+          record_t record;
+          record.report = 1'b0;
+          record.alloc_id = usg_alloc_id[p];
+          record.bytes = usg_used_bytes[p];
+          record.idle_bytes = usg_idle_bytes[p];
+          record.frame = usg_frame[p];
+          taken[p].push_back(record);
+        end
+        if (rpt_valid[p] && rpt_ready[p]) begin
+          record_t record;
+          record.report = 1'b1;
+          record.alloc_id = rpt_alloc_id[p];
+          record.bytes = rpt_bytes[p];
+          record.idle_bytes = 0;
+          record.frame = rpt_frame[p];
+          taken[p].push_back(record);
+        end
+      end
+    end
+  end
+
+  // CONTEXT STORE
+  // Reads see every write accepted before them, which is what the forwarding of sgn_ctx gives.
+  logic ctx_ready_q;
+  logic [CTX_RSP_LATENCY-1:0] ctx_line_valid;
+  context_t ctx_line_context[CTX_RSP_LATENCY];
+  request_t ctx_line_request[CTX_RSP_LATENCY];
+  longint ctx_reads;
+  longint ctx_writes;
+
+  assign ctx.req_ready   = ctx_ready_q;
+  assign ctx.rsp_valid   = ctx_line_valid[CTX_RSP_LATENCY-1];
+  assign ctx.rsp_rdata   = CTX_DATA_W'(ctx_line_context[CTX_RSP_LATENCY-1]);
+  assign ctx.rsp_request = ctx_line_request[CTX_RSP_LATENCY-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_line_valid <= '0;
+    end else begin
+      logic accepted;
+      accepted = ctx.req_valid && ctx.req_ready;
+      ctx_line_valid <= {
+        ctx_line_valid[CTX_RSP_LATENCY-2:0], accepted && ctx.req_op == CTX_READ_BOTH
+      };
+      for (int stage = CTX_RSP_LATENCY - 1; stage > 0; stage--) begin
+        ctx_line_context[stage] <= ctx_line_context[stage-1];
+        ctx_line_request[stage] <= ctx_line_request[stage-1];
+      end
+      if (accepted) begin
+        if (ctx.req_op == CTX_READ_BOTH) begin
+          ctx_line_context[0] <= context_store[ctx.req_port][ctx.req_local];
+          ctx_line_request[0] <= request_store[ctx.req_port][ctx.req_local];
+          ctx_reads++;
+        end else if (ctx.req_op == CTX_WRITE && ctx.req_ram == CTX_RAM_REQUEST) begin
+          request_store[ctx.req_port][ctx.req_local] = request_t'(ctx.req_wdata[REQUEST_W-1:0]);
+          ctx_writes++;
+        end else begin
+          fail($sformatf("unexpected context op %0d on RAM %0d", ctx.req_op, ctx.req_ram));
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) ctx_ready_q <= $urandom_range(99) < ctx_ready_rate;
+
+  // STATISTICS STORE
+  // Events apply in the order taken, and reads answer in that order after a variable wait.
+  logic stat_ready_q;
+  logic stat_rsp_valid_q;
+  stat_word_t stat_rsp_data_q;
+  stat_word_t stat_answers[$];
+  longint stat_due[$];
+  longint stat_last_due;
+
+  assign stat.ready = stat_ready_q;
+  assign stat.rsp_valid = stat_rsp_valid_q;
+  assign stat.rsp_data = stat_rsp_data_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stat_rsp_valid_q <= 1'b0;
+      stat_answers.delete();
+      stat_due.delete();
+    end else begin
+      if (stat.valid && stat.ready) begin
+        if (stat.kind == STAT_USAGE) begin
+          stat_store[stat.port][stat.local_index].used += COUNTER_W'(stat.bytes);
+          stat_store[stat.port][stat.local_index].idle += COUNTER_W'(stat.idle_bytes);
+        end else if (stat.kind == STAT_READ) begin
+          longint due;
+          due = cycle + 3 + $urandom_range(stat_delay_max);
+          if (due <= stat_last_due) due = stat_last_due + 1;
+          stat_last_due = due;
+          stat_answers.push_back(stat_store[stat.port][stat.local_index]);
+          stat_due.push_back(due);
+        end else begin
+          fail($sformatf("unexpected statistics event %0d", stat.kind));
+        end
+      end
+      stat_rsp_valid_q <= 1'b0;
+      if (stat_due.size() != 0 && stat_due[0] <= cycle) begin
+        stat_rsp_valid_q <= 1'b1;
+        stat_rsp_data_q  <= stat_answers.pop_front();
+        void'(stat_due.pop_front());
+      end
+    end
+  end
+
+  always @(negedge clk) stat_ready_q <= $urandom_range(99) < stat_ready_rate;
+
+  // ERRORS
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (err.pulse[p][ERR_MALFORMED]) seen_malformed[p]++;
+        if (err.pulse[p][ERR_DROPPED]) seen_dropped[p]++;
+        if ((err.pulse[p] & ~((err_vec_t'(1) << ERR_MALFORMED) | (err_vec_t'(1) << ERR_DROPPED))) != '0)
+          fail($sformatf("unexpected error cause on port %0d", p));
+      end
+    end
+  end
+
+  // HOLD
+  // A port is held at random, as a commit or a job would hold it. No new record of a held port
+  // may touch the stores once its records in flight are done.
+  int unsigned hold_left[NUM_PORTS];
+  request_t held_request[NUM_PORTS][HOT_LOCALS];
+
+  assign ingest.hold = hold;
+
+  always @(negedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!rst_n) begin
+        hold[p] <= 1'b0;
+        hold_left[p] = 0;
+      end else if (hold[p]) begin
+        if (!ingest.busy[p]) begin
+          if (hold_left[p] == 0) hold[p] <= 1'b0;
+          else hold_left[p]--;
+        end
+      end else if ($urandom_range(999) < hold_rate) begin
+        hold[p] <= 1'b1;
+        hold_left[p] = $urandom_range(10, 300);
+      end
+    end
+  end
+
+  // A held and idle port keeps its request words, as a job of that port reads them
+  logic [NUM_PORTS-1:0] was_held_idle;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rst_n && hold[p] && !ingest.busy[p]) begin
+        if (was_held_idle[p]) begin
+          for (int h = 0; h < HOT_LOCALS; h++) begin
+            if (request_store[p][hot_local(h)] != held_request[p][h])
+              fail($sformatf("request word of port %0d changed while held", p));
+          end
+        end
+        for (int h = 0; h < HOT_LOCALS; h++) held_request[p][h] = request_store[p][hot_local(h)];
+        was_held_idle[p] = 1'b1;
+      end else begin
+        was_held_idle[p] = 1'b0;
+      end
+    end
+  end
+
+  // BITMAP READBACK
+  // Scans the nonzero maps of one port through the find-first-set port.
+  logic [ALLOCS_PER_PORT-1:0] scanned_na;
+  logic [ALLOCS_PER_PORT-1:0] scanned_be;
+
+  task automatic scan_port(int unsigned port);
+    logic done;
+    scanned_na = '0;
+    scanned_be = '0;
+    @(negedge clk);
+    ffs.start_valid <= 1'b1;
+    ffs.port <= PORT_W'(port);
+    ffs.maps <= (map_mask_t'(1) << MAP_NONZERO_NA) | (map_mask_t'(1) << MAP_NONZERO_BE);
+    ffs.demand <= 1'b0;
+    ffs.from_index <= '0;
+    ffs.hit_ready <= 1'b1;
+    do @(posedge clk); while (!ffs.start_ready);
+    @(negedge clk);
+    ffs.start_valid <= 1'b0;
+    done = 1'b0;
+    while (!done) begin
+      @(posedge clk);
+      if (ffs.hit_valid) begin
+        if (ffs.hit_found) begin
+          scanned_na[ffs.hit_local] = ffs.hit_maps[MAP_NONZERO_NA];
+          scanned_be[ffs.hit_local] = ffs.hit_maps[MAP_NONZERO_BE];
+        end
+        if (ffs.hit_last) done = 1'b1;
+      end
+    end
+  endtask
+
+  // PHASES
+  task automatic wait_quiet();
+    int unsigned quiet;
+    quiet = 0;
+    while (quiet < QUIET_CYCLES) begin
+      logic pending;
+      @(posedge clk);
+      pending = (ingest.busy != '0) || (rpt_valid != '0) || (usg_valid != '0) || (hold != '0);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        pending = pending || (script_report[p].size() != 0) || (script_usage[p].size() != 0);
+      end
+      quiet = pending ? 0 : quiet + 1;
+    end
+  endtask
+
+  task automatic check_results(string phase);
+    longint checked;
+    checked = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      while (taken[p].size() != 0) model_apply(p, taken[p].pop_front());
+      if (seen_malformed[p] != model_malformed[p])
+        fail($sformatf(
+             "%s: port %0d flagged %0d malformed records, expected %0d",
+             phase,
+             p,
+             seen_malformed[p],
+             model_malformed[p]
+             ));
+      if (seen_dropped[p] != model_dropped[p])
+        fail($sformatf(
+             "%s: port %0d flagged %0d dropped records, expected %0d",
+             phase,
+             p,
+             seen_dropped[p],
+             model_dropped[p]
+             ));
+      scan_port(p);
+      for (int l = 0; l < ALLOCS_PER_PORT; l++) begin
+        if (request_store[p][l] != model_request[p][l])
+          fail($sformatf(
+               "%s: request word of %0d.%0d is %h, expected %h",
+               phase,
+               p,
+               l,
+               request_store[p][l],
+               model_request[p][l]
+               ));
+        if (stat_store[p][l] != model_stat[p][l])
+          fail($sformatf("%s: statistics of %0d.%0d differ", phase, p, l));
+        if (scanned_na[l] != model_nonzero_na[p][l] || scanned_be[l] != model_nonzero_be[p][l])
+          fail($sformatf(
+               "%s: nonzero bits of %0d.%0d are %b%b, expected %b%b",
+               phase,
+               p,
+               l,
+               scanned_na[l],
+               scanned_be[l],
+               model_nonzero_na[p][l],
+               model_nonzero_be[p][l]
+               ));
+        checked++;
+      end
+    end
+    $display("tb_rpt: %s checked %0d Alloc-IDs, %0d context reads, %0d context writes", phase,
+             checked, ctx_reads, ctx_writes);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle = 0;
+    ctx_reads = 0;
+    ctx_writes = 0;
+    stat_last_due = 0;
+    init_done = 1'b0;
+    offer_rate = 0;
+    ctx_ready_rate = 100;
+    stat_ready_rate = 100;
+    hold_rate = 0;
+    stat_delay_max = 4;
+    cfg.init_done = 1'b0;
+    cfg.sn_restart = '0;
+    cfg.ranging_restart = '0;
+    cal_bits.valid = 1'b0;
+    engine_bits.valid = 1'b0;
+    ffs.start_valid = 1'b0;
+    ffs.hit_ready = 1'b1;
+    provision();
+
+    // Records are offered through reset and initialisation, and none may be taken.
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      script_report[p].push_back(random_record(p, 1'b1));
+      script_usage[p].push_back(random_record(p, 1'b0));
+    end
+    offer_rate = 100;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n <= 1'b1;
+    repeat (20) begin
+      @(posedge clk);
+      if (rpt_ready != '0 || usg_ready != '0) fail("ready before initialisation ended");
+    end
+    @(negedge clk);
+    cfg.init_done <= 1'b1;
+
+    // Random phase: backpressure, holds and same-Alloc-ID runs
+    ctx_ready_rate = 60;
+    stat_ready_rate = 70;
+    stat_delay_max = 30;
+    hold_rate = 5;
+    offer_rate = 60;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int n = 0; n < RECORDS_PER_PORT; n++) begin
+        script_report[p].push_back(random_record(p, 1'b1));
+        script_usage[p].push_back(random_record(p, 1'b0));
+      end
+    end
+    repeat (RECORDS_PER_PORT) @(posedge clk);
+    hold_rate = 0;
+    wait_quiet();
+    check_results("random");
+
+    // Throughput phase: every stream offers every cycle, on distinct Alloc-IDs
+    begin
+      longint start_cycle;
+      longint cycles;
+      ctx_ready_rate = 100;
+      stat_ready_rate = 100;
+      stat_delay_max = 2;
+      hold_rate = 0;
+      offer_rate = 100;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int n = 0; n < BURST_RECORDS; n++) begin
+          record_t record;
+          record = random_record(p, n % 2 == 1);
+          record.alloc_id = p * ALLOCS_PER_PORT + (n % ALLOCS_PER_PORT);
+          if (n % 2 == 1) script_report[p].push_back(record);
+          else script_usage[p].push_back(record);
+        end
+      end
+      start_cycle = cycle;
+      wait_quiet();
+      cycles = cycle - start_cycle - QUIET_CYCLES;
+      $display("tb_rpt: %0d records in %0d cycles", NUM_PORTS * BURST_RECORDS, cycles);
+      if (cycles * 10 > longint'(NUM_PORTS * BURST_RECORDS) * 25)
+        fail("throughput below 0.4 records per cycle");
+    end
+    check_results("throughput");
+
+    $display("TEST PASSED: tb_rpt");
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) fail("watchdog");
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
