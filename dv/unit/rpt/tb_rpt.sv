@@ -561,6 +561,89 @@ module tb_rpt;
     end
   endtask
 
+  // DEMAND SCAN
+  // The walk's maps are set at random and the demand union is read back from a random start.
+  logic model_due_other  [NUM_PORTS][ALLOCS_PER_PORT];
+  logic model_eligible_na[NUM_PORTS][ALLOCS_PER_PORT];
+  logic model_eligible_be[NUM_PORTS][ALLOCS_PER_PORT];
+
+  task automatic check_demand_scan(int unsigned port);
+    int unsigned from_index;
+    int unsigned expected[$];
+    logic done;
+
+    for (int l = 0; l < ALLOCS_PER_PORT; l++) begin
+      model_due_other[port][l]   = 1'b0;
+      model_eligible_na[port][l] = 1'b0;
+      model_eligible_be[port][l] = 1'b0;
+    end
+    for (int n = 0; n < 300; n++) begin
+      int unsigned local_index;
+      int unsigned map;
+      logic set;
+      local_index = $urandom_range(ALLOCS_PER_PORT - 1);
+      map = $urandom_range(2);
+      set = $urandom_range(3) != 0;
+      @(negedge clk);
+      cal_bits.valid <= 1'b1;
+      cal_bits.set <= set;
+      cal_bits.port <= PORT_W'(port);
+      cal_bits.local_index <= LOCAL_W'(local_index);
+      case (map)
+        0: begin
+          cal_bits.maps <= map_mask_t'(1) << MAP_DUE_OTHER;
+          model_due_other[port][local_index] = set;
+        end
+        1: begin
+          cal_bits.maps <= map_mask_t'(1) << MAP_ELIGIBLE_NA;
+          model_eligible_na[port][local_index] = set;
+        end
+        default: begin
+          cal_bits.maps <= map_mask_t'(1) << MAP_ELIGIBLE_BE;
+          model_eligible_be[port][local_index] = set;
+        end
+      endcase
+    end
+    @(negedge clk);
+    cal_bits.valid <= 1'b0;
+
+    from_index = $urandom_range(ALLOCS_PER_PORT / 2);
+    for (int l = from_index; l < ALLOCS_PER_PORT; l++) begin
+      if (model_due_other[port][l] || (model_nonzero_na[port][l] && model_eligible_na[port][l]) ||
+          (model_nonzero_be[port][l] && model_eligible_be[port][l]))
+        expected.push_back(l);
+    end
+
+    @(negedge clk);
+    ffs.start_valid <= 1'b1;
+    ffs.port <= PORT_W'(port);
+    ffs.maps <= '0;
+    ffs.demand <= 1'b1;
+    ffs.from_index <= LOCAL_W'(from_index);
+    do @(posedge clk); while (!ffs.start_ready);
+    @(negedge clk);
+    ffs.start_valid <= 1'b0;
+    done = 1'b0;
+    while (!done) begin
+      @(posedge clk);
+      if (ffs.hit_valid && ffs.hit_found) begin
+        int unsigned local_index;
+        local_index = ffs.hit_local;
+        if (expected.size() == 0 || expected[0] != local_index)
+          fail($sformatf("demand scan of port %0d found %0d out of order", port, local_index));
+        void'(expected.pop_front());
+        if (ffs.hit_maps[MAP_DUE_OTHER] != model_due_other[port][local_index] ||
+            ffs.hit_maps[MAP_NONZERO_NA] != model_nonzero_na[port][local_index] ||
+            ffs.hit_maps[MAP_ELIGIBLE_BE] != model_eligible_be[port][local_index])
+          fail($sformatf(
+               "demand scan of port %0d gave maps %b for %0d", port, ffs.hit_maps, local_index));
+      end
+      if (ffs.hit_valid && ffs.hit_last) done = 1'b1;
+    end
+    if (expected.size() != 0)
+      fail($sformatf("demand scan of port %0d missed %0d Alloc-IDs", port, expected.size()));
+  endtask
+
   // PHASES
   task automatic wait_quiet();
     int unsigned quiet;
@@ -710,6 +793,7 @@ module tb_rpt;
         fail("throughput below 0.4 records per cycle");
     end
     check_results("throughput");
+    for (int p = 0; p < NUM_PORTS; p++) check_demand_scan(p);
 
     $display("TEST PASSED: tb_rpt");
     $finish;
