@@ -62,16 +62,28 @@ module sgn_top
   sgn_ctx_if ctx_indirect ();
   sgn_ctx_if ctx_engine ();
   sgn_ctx_if ctx_ingest ();
+  sgn_ctx_if gtd_ctx ();
+  sgn_ctx_if pred_ctx ();
+  sgn_ctx_if sur_ctx ();
   sgn_commit_if commit ();
   sgn_walk_if walk ();
   sgn_insert_if insert ();
+  sgn_insert_if gtd_insert ();
+  sgn_insert_if sur_insert ();
   sgn_bitmap_if cal_bits ();
   sgn_bitmap_if engine_bits ();
+  sgn_bitmap_if gtd_bits ();
+  sgn_bitmap_if sur_bits ();
   sgn_ffs_if ffs ();
   sgn_alloc_if alloc ();
+  sgn_alloc_if gtd_alloc ();
+  sgn_alloc_if act_alloc ();
+  sgn_alloc_if pred_alloc ();
+  sgn_alloc_if sur_alloc ();
   sgn_ledger_if ledger ();
   sgn_visit_if visit ();
   sgn_note_if note ();
+  sgn_ingest_if ingest ();
   sgn_job_if job ();
   sgn_stat_if regs_stat ();
   sgn_stat_if cal_stat ();
@@ -82,7 +94,6 @@ module sgn_top
   sgn_err_if seq_err ();
   sgn_err_if cal_err ();
   sgn_err_if rpt_err ();
-  sgn_ingest_if ingest ();
   sgn_err_if act_err ();
 
   logic ctx_init_done;
@@ -90,9 +101,6 @@ module sgn_top
   logic stat_init_done;
 
   assign cfg.init_done = ctx_init_done & cal_init_done & stat_init_done;
-
-  // Quiet windows are not in this release, so their error channel is held idle
-  assign act_err.pulse = '0;
 
   // REGISTERS
   sgn_regs u_regs (
@@ -198,34 +206,76 @@ module sgn_top
       .cfg   (cfg.user),
       .job   (job.guaranteed),
       .ffs   (ffs.scanner),
-      .bits  (engine_bits.source),
-      .ctx   (ctx_engine.client),
-      .alloc (alloc.client),
-      .insert(insert.source),
+      .bits  (gtd_bits.source),
+      .ctx   (gtd_ctx.client),
+      .alloc (gtd_alloc.client),
+      .insert(gtd_insert.source),
       .visit (visit.source),
       .note  (note.source)
   );
 
-  // PASS STAND-INS
-  // Quiet windows, colorless grants and surplus are not on this branch yet. The window pass is
-  // taken as done a cycle after the fixed pass, visits and notes are taken as offered, and the
-  // job seals after the demand pass.
-  logic windows_done;
+  // QUIET WINDOWS
+  sgn_act u_act (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg.user),
+      .job  (job.windows),
+      .alloc(act_alloc.client),
+      .err  (act_err.source)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) windows_done <= 1'b0;
-    else windows_done <= job.fixed_done;
-  end
+  // COLORLESS GRANTS
+  sgn_pred u_pred (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg.user),
+      .job  (job.colorless),
+      .note (note.sink),
+      .ctx  (pred_ctx.client),
+      .alloc(pred_alloc.client)
+  );
 
-  assign job.windows_done = windows_done;
-  assign job.passes_done = job.demand_done;
-  assign visit.ready = 1'b1;
-  assign note.ready = 1'b1;
+  // SURPLUS
+  sgn_sur u_sur (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cfg   (cfg.user),
+      .job   (job.surplus),
+      .visit (visit.sink),
+      .ledger(ledger.reader),
+      .ctx   (sur_ctx.client),
+      .alloc (sur_alloc.client),
+      .bits  (sur_bits.source),
+      .insert(sur_insert.source)
+  );
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_handover;
-  assign unused_handover = ^{visit.entry, note.entry};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // ENGINE CHANNELS
+  sgn_alloc_mux u_alloc_mux (
+      .guaranteed(gtd_alloc.ledger),
+      .windows   (act_alloc.ledger),
+      .colorless (pred_alloc.ledger),
+      .surplus   (sur_alloc.ledger),
+      .ledger    (alloc.client)
+  );
+
+  sgn_ctx_mux u_ctx_mux (
+      .guaranteed(gtd_ctx.server),
+      .colorless (pred_ctx.server),
+      .surplus   (sur_ctx.server),
+      .engine    (ctx_engine.client)
+  );
+
+  sgn_insert_mux u_insert_mux (
+      .guaranteed(gtd_insert.sink),
+      .surplus   (sur_insert.sink),
+      .calendar  (insert.source)
+  );
+
+  sgn_bitmap_mux u_bitmap_mux (
+      .guaranteed(gtd_bits.sink),
+      .surplus   (sur_bits.sink),
+      .bitmaps   (engine_bits.source)
+  );
 
   // BURST BUILDER
   sgn_grant u_grant (
