@@ -1,4 +1,4 @@
-// Surplus phase: the two tiers with the water-fill, the leftover pass and the write-back.
+// Surplus phase with the water-fill of both tiers, the leftover pass and the write-back.
 module sgn_sur
   import sgn_pkg::*;
   import sgn_sur_pkg::*;

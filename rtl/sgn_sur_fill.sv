@@ -1,4 +1,4 @@
-// Water-fill of one surplus tier: a k-ary search for the ceiling, then the shares at that ceiling.
+// Water-fill of one surplus tier, which searches the ceiling and then sends the shares at it.
 module sgn_sur_fill
   import sgn_pkg::*;
   import sgn_sur_pkg::*;
@@ -55,7 +55,14 @@ module sgn_sur_fill
     FILL_SHARE
   } fill_state_e;
 
-  typedef logic [CANDIDATES-1:0][PRODUCT_W-1:0] caps_t;
+  // A product at or above 2^18 exceeds every demand, so it is kept as one flag above the low bits.
+  localparam int unsigned CAP_W = BYTES_W + 1;
+
+  typedef logic [CANDIDATES-1:0][CAP_W-1:0] caps_t;
+
+  function automatic logic [CAP_W-1:0] clipped(input logic [PRODUCT_W-1:0] product);
+    return {|product[PRODUCT_W-1:BYTES_W], product[BYTES_W-1:0]};
+  endfunction
   typedef logic [CANDIDATES-1:0][BYTES_W-1:0] shares_t;
 
   // CONTROL
@@ -271,10 +278,10 @@ module sgn_sur_fill
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < int'(LANES); lane++) begin
-      cap[lane][0] <= product[lane];
+      cap[lane][0] <= clipped(product[lane]);
       for (int candidate = 1; candidate < int'(CANDIDATES); candidate++) begin
-        cap[lane][candidate] <= (first_sweep ? '0 : product[lane]) +
-            (PRODUCT_W'(multiple[lane][candidate]) << shift);
+        cap[lane][candidate] <= clipped((first_sweep ? '0 : product[lane]) +
+                                        (PRODUCT_W'(multiple[lane][candidate]) << shift));
       end
       cap_cost[lane] <= (charge_overhead[lane] ? COST_W'(overhead[product_profile[lane]]) : '0) +
           (charge_report[lane] ? COST_W'(report_bytes) : '0);
@@ -297,13 +304,13 @@ module sgn_sur_fill
       for (int candidate = 0; candidate < int'(CANDIDATES); candidate++) begin
         if (!cap_mask[lane]) begin
           raw[lane][candidate] <= '0;
-        end else if (cap[lane][candidate] < PRODUCT_W'(cap_demand[lane])) begin
+        end else if (cap[lane][candidate] < CAP_W'(cap_demand[lane])) begin
           raw[lane][candidate] <= BYTES_W'(cap[lane][candidate]);
         end else begin
           raw[lane][candidate] <= cap_demand[lane];
         end
       end
-      raw_whole[lane] <= !cap_mask[lane] || cap[lane][0] >= PRODUCT_W'(cap_demand[lane]);
+      raw_whole[lane] <= !cap_mask[lane] || cap[lane][0] >= CAP_W'(cap_demand[lane]);
     end
     raw_cost <= cap_cost;
     raw_tags <= cap_tags;

@@ -1,4 +1,4 @@
-// Final and leftover passes of the surplus tiers: one ledger request per lane, one cycle each.
+// Final and leftover passes of a surplus tier, one ledger request per lane and cycle.
 module sgn_sur_pass
   import sgn_pkg::*;
   import sgn_sur_pkg::*;
