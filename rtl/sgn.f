@@ -1,5 +1,7 @@
 rtl/sgn_pkg.sv
+rtl/sgn_rpt_pkg.sv
 rtl/sgn_cal_pkg.sv
+rtl/sgn_gtd_pkg.sv
 rtl/if/sgn_cfg_if.sv
 rtl/if/sgn_tick_if.sv
 rtl/if/sgn_ctx_if.sv
@@ -20,6 +22,7 @@ rtl/if/sgn_ledger_if.sv
 rtl/sgn_ram_sp.sv
 rtl/sgn_ram_1r1w.sv
 rtl/sgn_clock_gate.sv
+rtl/sgn_fifo.sv
 rtl/sgn_alloc_mux.sv
 rtl/sgn_ctx_mux.sv
 rtl/sgn_insert_mux.sv
@@ -36,12 +39,25 @@ rtl/sgn_cal_walk.sv
 rtl/sgn_cal_commit.sv
 rtl/sgn_cal_bank.sv
 rtl/sgn_cal.sv
+rtl/sgn_rpt_fifo.sv
+rtl/sgn_rpt_outstanding.sv
+rtl/sgn_rpt_rate.sv
+rtl/sgn_rpt_ingest.sv
 rtl/sgn_rpt.sv
+rtl/sgn_gtd_post.sv
 rtl/sgn_gtd.sv
+rtl/sgn_grant_pkg.sv
 rtl/sgn_grant_ledger.sv
 rtl/sgn_grant_seal.sv
 rtl/sgn_grant_stream.sv
 rtl/sgn_grant.sv
 rtl/sgn_stat_err.sv
 rtl/sgn_stat.sv
+rtl/sgn_act.sv
+rtl/sgn_pred.sv
+rtl/sgn_sur_pkg.sv
+rtl/sgn_sur_fill.sv
+rtl/sgn_sur_pass.sv
+rtl/sgn_sur_write.sv
+rtl/sgn_sur.sv
 rtl/sgn_top.sv

@@ -69,6 +69,8 @@ module sgn_cal
   logic commit_place_valid;
   place_op_t commit_place_op;
   logic commit_bits_valid;
+  logic commit_bits_set;
+  map_mask_t commit_bits_maps;
   logic commit_miss_valid;
   logic [PORT_W-1:0] commit_port;
   logic [LOCAL_W-1:0] commit_local;
@@ -88,15 +90,18 @@ module sgn_cal
   logic [NUM_PORTS-1:0][BYTES_W-1:0] budget;
 
   // MISSES
-  logic [MISS_DEPTH-1:0][PORT_W-1:0] miss_port;
-  logic [MISS_DEPTH-1:0][LOCAL_W-1:0] miss_local;
+  typedef struct packed {
+    logic [PORT_W-1:0]  port;
+    logic [LOCAL_W-1:0] local_index;
+  } miss_t;
+
+  miss_t miss_push_entry;
+  miss_t miss_head;
   logic [MISS_COUNT_W-1:0] miss_count;
   logic miss_push;
   logic miss_pop;
   logic miss_room;
   logic drain_room;
-  logic [PORT_W-1:0] miss_push_port;
-  logic [LOCAL_W-1:0] miss_push_local;
 
   // MODE
   assign walk_eligible = walk.valid && !pending[walk.port];
@@ -158,6 +163,7 @@ module sgn_cal
     push_entry.kind        = insert.kind;
     push_entry.port        = insert.port;
     push_entry.local_index = insert.local_index;
+    push_entry.service     = insert.service;
     push_entry.list_frame  = insert.list_frame;
     push_entry.si_max      = insert.si_max;
     push_entry.si_min      = insert.si_min;
@@ -190,6 +196,7 @@ module sgn_cal
     drain_op.local_index = queue_head.local_index;
     drain_op.list_frame = queue_head.list_frame;
     drain_op.booking = queue_head.booking;
+    drain_op.service = queue_head.service;
     drain_op.node.state = NODE_LINKED;
     drain_op.node.prev_service = queue_head.list_frame;
     drain_op.node.deadline = frame_add(queue_head.list_frame, queue_head.si_max);
@@ -264,6 +271,7 @@ module sgn_cal
       .start_op        (commit.op),
       .start_port      (commit.port),
       .start_local     (commit.local_index),
+      .start_service   (commit.service),
       .start_frame     (commit.list_frame),
       .start_fixed_like(commit.fixed_like),
       .start_si_max    (commit.si_max),
@@ -278,6 +286,8 @@ module sgn_cal
       .place_op        (commit_place_op),
       .place_busy      (place_busy),
       .bits_valid      (commit_bits_valid),
+      .bits_set        (commit_bits_set),
+      .bits_maps       (commit_bits_maps),
       .miss_valid      (commit_miss_valid),
       .miss_ready      (miss_room),
       .port            (commit_port),
@@ -365,10 +375,10 @@ module sgn_cal
 
   always_ff @(posedge clk) begin
     if (mode == MODE_COMMIT) begin
-      bits.set <= 1'b0;
+      bits.set <= commit_bits_set;
       bits.port <= commit_port;
       bits.local_index <= commit_local;
-      bits.maps <= '1;
+      bits.maps <= commit_bits_maps;
     end else begin
       bits.set <= 1'b1;
       bits.port <= walk_port;
@@ -378,40 +388,32 @@ module sgn_cal
   end
 
   // MISS EVENTS
-  assign miss_room = miss_count < MISS_COUNT_W'(MISS_DEPTH);
   // An insert leaves the queue only with room for its own miss and that of the one ahead of it,
   // which reports its miss after the next insert has been issued.
   assign drain_room = 32'(miss_count) + 32'(place_miss_pending) < MISS_DEPTH;
   assign miss_push = place_miss || (commit_miss_valid && miss_room);
-  assign miss_push_port = place_miss ? place_miss_port : commit_port;
-  assign miss_push_local = place_miss ? place_miss_local : commit_local;
+  assign miss_push_entry.port = place_miss ? place_miss_port : commit_port;
+  assign miss_push_entry.local_index = place_miss ? place_miss_local : commit_local;
   assign miss_pop = stat.valid && stat.ready;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      miss_count <= '0;
-    end else begin
-      miss_count <= miss_count + MISS_COUNT_W'(miss_push) - MISS_COUNT_W'(miss_pop);
-    end
-  end
+  sgn_fifo #(
+      .DEPTH(MISS_DEPTH),
+      .WIDTH($bits(miss_t))
+  ) u_misses (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(miss_push),
+      .push_ready(miss_room),
+      .push_data (miss_push_entry),
+      .pop_valid (stat.valid),
+      .pop_ready (stat.ready),
+      .pop_data  (miss_head),
+      .count     (miss_count)
+  );
 
-  always_ff @(posedge clk) begin
-    for (int unsigned entry = 0; entry < MISS_DEPTH; entry++) begin
-      if (miss_pop && (entry + 1 < MISS_DEPTH)) begin
-        miss_port[entry]  <= miss_port[entry+1];
-        miss_local[entry] <= miss_local[entry+1];
-      end
-      if (miss_push && (32'(miss_count) - 32'(miss_pop) == entry)) begin
-        miss_port[entry]  <= miss_push_port;
-        miss_local[entry] <= miss_push_local;
-      end
-    end
-  end
-
-  assign stat.valid = miss_count != '0;
   assign stat.kind = STAT_MISS;
-  assign stat.port = miss_port[0];
-  assign stat.local_index = miss_local[0];
+  assign stat.port = miss_head.port;
+  assign stat.local_index = miss_head.local_index;
   assign stat.bytes = '0;
   assign stat.idle_bytes = '0;
 

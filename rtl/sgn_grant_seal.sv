@@ -1,6 +1,7 @@
 // Seal walk that turns the job tables into a list of grant records.
 module sgn_grant_seal
   import sgn_pkg::*;
+  import sgn_grant_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -14,6 +15,10 @@ module sgn_grant_seal
     input  logic [ REPORT_BYTES_W-1:0]                 report_bytes,
     input  logic [ALLOCS_PER_PORT-1:0]                 alloc_flagged,
     output logic                                       done,
+
+    // WINDOWS
+    input logic          [WINDOW_CNT_W-1:0] window_count,
+    input window_entry_t [WINDOW_SLOTS-1:0] windows,
 
     // LEDGER TABLES
     output logic                    order_read,
@@ -39,11 +44,9 @@ module sgn_grant_seal
 );
 
   localparam int unsigned QUEUE_DEPTH = 4;  // two-read fetch latency at one burst a cycle
-  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
-  localparam int unsigned QUEUE_CNT_W = QUEUE_PTR_W + 1;
+  localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned EVENT_DEPTH = 4;
-  localparam int unsigned EVENT_PTR_W = $clog2(EVENT_DEPTH);
-  localparam int unsigned EVENT_CNT_W = EVENT_PTR_W + 1;
+  localparam int unsigned EVENT_CNT_W = $clog2(EVENT_DEPTH + 1);
 
   typedef struct packed {
     logic [ONU_W-1:0]        onu;
@@ -59,6 +62,14 @@ module sgn_grant_seal
 
   logic running;
 
+  // WINDOWS
+  logic [WINDOW_CNT_W-1:0] window_index;
+  logic window_write;
+  logic windows_laid;
+  window_entry_t window;
+  grant_record_t window_record;
+  grant_record_t data_record;
+
   // BURST FETCH
   logic [RECORD_CNT_W-1:0] fetch_index;
   logic fetch_issue;
@@ -67,12 +78,10 @@ module sgn_grant_seal
   logic [ONU_W-1:0] entry_onu;
 
   // BURST QUEUE
-  burst_t queue[QUEUE_DEPTH];
-  logic [QUEUE_PTR_W-1:0] queue_head;
-  logic [QUEUE_PTR_W-1:0] queue_tail;
   logic [QUEUE_CNT_W-1:0] queue_count;
   logic queue_push;
   logic queue_pop;
+  burst_t queue_entry;
   burst_t queue_front;
 
   // WALK
@@ -107,11 +116,17 @@ module sgn_grant_seal
   logic [RECORD_CNT_W-1:0] written;
 
   // EVENT QUEUE
-  event_t events[EVENT_DEPTH];
-  logic [EVENT_PTR_W-1:0] event_head;
-  logic [EVENT_PTR_W-1:0] event_tail;
+  event_t event_entry;
+  event_t event_front;
   logic [EVENT_CNT_W-1:0] event_count;
   logic event_taken;
+
+  // The credits of the walk keep both queues from overflowing, and their checkers assert it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic queue_room;
+  logic queue_valid;
+  logic event_room_left;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // CONTROL
   always_ff @(posedge clk) begin
@@ -153,38 +168,35 @@ module sgn_grant_seal
   end
 
   // BURST QUEUE
-  assign queue_push  = entry_pending;
-  assign queue_front = queue[queue_head];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || start) begin
-      queue_head  <= '0;
-      queue_tail  <= '0;
-      queue_count <= '0;
-    end else begin
-      if (queue_push) queue_tail <= queue_tail + 1'b1;
-      if (queue_pop) queue_head <= queue_head + 1'b1;
-      queue_count <= queue_count + QUEUE_CNT_W'(queue_push) - QUEUE_CNT_W'(queue_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (queue_push) begin
-      queue[queue_tail] <= '{
+  assign queue_push = entry_pending;
+  assign queue_entry = '{
           onu: entry_onu,
           head: burst_head,
           records: burst_records,
           profile: burst_profile
       };
-    end
-  end
+
+  sgn_fifo #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH($bits(burst_t))
+  ) u_burst_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(queue_push),
+      .push_ready(queue_room),
+      .push_data (queue_entry),
+      .pop_valid (queue_valid),
+      .pop_ready (queue_pop),
+      .pop_data  (queue_front),
+      .count     (queue_count)
+  );
 
   // WALK
   // A chain read returns the next Alloc-ID of the burst one cycle later, and that value is the
   // next read address. The RAM does not hold its output, so a walk that pauses keeps it aside.
   assign need_burst = remaining == '0;
   assign event_room = reserved < EVENT_CNT_W'(EVENT_DEPTH);
-  assign chain_read = running && event_room && (!need_burst || queue_count != '0);
+  assign chain_read = running && windows_laid && event_room && (!need_burst || queue_count != '0);
   assign queue_pop  = chain_read && need_burst;
 
   always_comb begin
@@ -224,6 +236,21 @@ module sgn_grant_seal
       reserved <= '0;
     end else begin
       reserved <= reserved + EVENT_CNT_W'(chain_read) - EVENT_CNT_W'(event_taken);
+    end
+  end
+
+  // WINDOWS
+  // Windows take the first list entries, one a cycle, before the first chain read, so their writes
+  // never meet a data record in the placement stage.
+  assign windows_laid = window_index == window_count;
+  assign window_write = running && !windows_laid;
+  assign window = windows[window_index[WINDOW_CNT_W-2:0]];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      window_index <= '0;
+    end else if (window_write) begin
+      window_index <= window_index + 1'b1;
     end
   end
 
@@ -274,15 +301,19 @@ module sgn_grant_seal
     if (!rst_n || start) begin
       frame_end <= '0;
       written   <= '0;
+    end else if (window_write) begin
+      frame_end <= frame_end + window.size;
+      written   <= written + 1'b1;
     end else if (place_valid) begin
       frame_end <= frame_end + place_span;
       written   <= written + 1'b1;
     end
   end
 
-  assign list_write = place_valid;
+  assign list_write = place_valid || window_write;
   assign list_index = RECORD_IDX_W'(written);
-  assign list_record = '{
+
+  assign data_record = '{
           spare: 1'b0,
           kind: REC_DATA,
           alloc_id: alloc_id_of(port, place_local),
@@ -292,33 +323,44 @@ module sgn_grant_seal
           profile: place_profile,
           report: place_flag
       };
+  assign window_record = '{
+          spare: 1'b0,
+          kind: window.kind,
+          alloc_id: '0,
+          onu_id: '0,
+          start: frame_end,
+          size: window.size,
+          profile: '0,
+          report: 1'b0
+      };
+  assign list_record = window_write ? window_record : data_record;
 
   // GRANT EVENTS
   // Every issued record holds a slot here from the chain read on, so a statistics queue that
   // stops taking events pauses the walk and never drops one.
   assign event_taken = stat.valid && stat.ready;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      event_head  <= '0;
-      event_tail  <= '0;
-      event_count <= '0;
-    end else begin
-      if (place_valid) event_tail <= event_tail + 1'b1;
-      if (event_taken) event_head <= event_head + 1'b1;
-      event_count <= event_count + EVENT_CNT_W'(place_valid) - EVENT_CNT_W'(event_taken);
-    end
-  end
+  assign event_entry = '{local_index: place_local, bytes: place_size};
 
-  always_ff @(posedge clk) begin
-    if (place_valid) events[event_tail] <= '{local_index: place_local, bytes: place_size};
-  end
+  sgn_fifo #(
+      .DEPTH(EVENT_DEPTH),
+      .WIDTH($bits(event_t))
+  ) u_event_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(place_valid),
+      .push_ready(event_room_left),
+      .push_data (event_entry),
+      .pop_valid (stat.valid),
+      .pop_ready (stat.ready),
+      .pop_data  (event_front),
+      .count     (event_count)
+  );
 
-  assign stat.valid = event_count != '0;
   assign stat.kind = STAT_GRANT;
   assign stat.port = port;
-  assign stat.local_index = events[event_head].local_index;
-  assign stat.bytes = events[event_head].bytes;
+  assign stat.local_index = event_front.local_index;
+  assign stat.bytes = event_front.bytes;
   assign stat.idle_bytes = '0;
 
 endmodule

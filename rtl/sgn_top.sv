@@ -31,8 +31,6 @@ module sgn_top
     input logic [NUM_PORTS-1:0][FRAME_W-1:0] tick_frame,
 
     // REPORT STREAMS
-    // Report and usage ingest is not in this release, so the stream inputs are not read yet.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [NUM_PORTS-1:0]               rpt_valid,
     output logic [NUM_PORTS-1:0]               rpt_ready,
     input  logic [NUM_PORTS-1:0][ ALLOC_W-1:0] rpt_alloc_id,
@@ -46,7 +44,6 @@ module sgn_top
     input  logic [NUM_PORTS-1:0][BYTES_W-1:0] usg_used_bytes,
     input  logic [NUM_PORTS-1:0][BYTES_W-1:0] usg_idle_bytes,
     input  logic [NUM_PORTS-1:0][FRAME_W-1:0] usg_frame,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // GRANT STREAMS
     output logic [NUM_PORTS-1:0]                    gnt_tvalid,
@@ -64,31 +61,46 @@ module sgn_top
   sgn_ctx_if ctx_commit ();
   sgn_ctx_if ctx_indirect ();
   sgn_ctx_if ctx_engine ();
+  sgn_ctx_if ctx_ingest ();
+  sgn_ctx_if gtd_ctx ();
+  sgn_ctx_if pred_ctx ();
+  sgn_ctx_if sur_ctx ();
   sgn_commit_if commit ();
   sgn_walk_if walk ();
   sgn_insert_if insert ();
+  sgn_insert_if gtd_insert ();
+  sgn_insert_if sur_insert ();
   sgn_bitmap_if cal_bits ();
   sgn_bitmap_if engine_bits ();
+  sgn_bitmap_if gtd_bits ();
+  sgn_bitmap_if sur_bits ();
   sgn_ffs_if ffs ();
   sgn_alloc_if alloc ();
+  sgn_alloc_if gtd_alloc ();
+  sgn_alloc_if act_alloc ();
+  sgn_alloc_if pred_alloc ();
+  sgn_alloc_if sur_alloc ();
+  sgn_ledger_if ledger ();
+  sgn_visit_if visit ();
+  sgn_note_if note ();
+  sgn_ingest_if ingest ();
   sgn_job_if job ();
   sgn_stat_if regs_stat ();
   sgn_stat_if cal_stat ();
   sgn_stat_if grant_stat ();
+  sgn_stat_if rpt_stat ();
   sgn_csr_if stat_csr ();
   sgn_err_if regs_err ();
   sgn_err_if seq_err ();
   sgn_err_if cal_err ();
+  sgn_err_if rpt_err ();
+  sgn_err_if act_err ();
 
   logic ctx_init_done;
   logic cal_init_done;
   logic stat_init_done;
 
   assign cfg.init_done = ctx_init_done & cal_init_done & stat_init_done;
-
-  // No ingest yet, so neither stream is accepted
-  assign rpt_ready = '0;
-  assign usg_ready = '0;
 
   // REGISTERS
   sgn_regs u_regs (
@@ -129,6 +141,7 @@ module sgn_top
       .rst_n        (rst_n),
       .commit_port  (ctx_commit.server),
       .engine_port  (ctx_engine.server),
+      .ingest_port  (ctx_ingest.server),
       .indirect_port(ctx_indirect.server),
       .init_done    (ctx_init_done)
   );
@@ -141,6 +154,7 @@ module sgn_top
       .tick_valid(tick_valid),
       .tick_frame(tick_frame),
       .tick      (tick.sequencer),
+      .ingest    (ingest.sequencer),
       .walk      (walk.source),
       .job       (job.sequencer),
       .err       (seq_err.source)
@@ -160,13 +174,29 @@ module sgn_top
       .init_done(cal_init_done)
   );
 
-  // BITMAPS
+  // INGEST AND BITMAPS
   sgn_rpt u_rpt (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cal_bits   (cal_bits.sink),
-      .engine_bits(engine_bits.sink),
-      .ffs        (ffs.server)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg.user),
+      .rpt_valid     (rpt_valid),
+      .rpt_ready     (rpt_ready),
+      .rpt_alloc_id  (rpt_alloc_id),
+      .rpt_bytes     (rpt_bytes),
+      .rpt_frame     (rpt_frame),
+      .usg_valid     (usg_valid),
+      .usg_ready     (usg_ready),
+      .usg_alloc_id  (usg_alloc_id),
+      .usg_used_bytes(usg_used_bytes),
+      .usg_idle_bytes(usg_idle_bytes),
+      .usg_frame     (usg_frame),
+      .ingest        (ingest.ingest),
+      .ctx           (ctx_ingest.client),
+      .stat          (rpt_stat.source),
+      .err           (rpt_err.source),
+      .cal_bits      (cal_bits.sink),
+      .engine_bits   (engine_bits.sink),
+      .ffs           (ffs.server)
   );
 
   // GUARANTEED PHASE
@@ -174,12 +204,77 @@ module sgn_top
       .clk   (clk),
       .rst_n (rst_n),
       .cfg   (cfg.user),
-      .job   (job.engine),
+      .job   (job.guaranteed),
       .ffs   (ffs.scanner),
-      .bits  (engine_bits.source),
-      .ctx   (ctx_engine.client),
-      .alloc (alloc.client),
-      .insert(insert.source)
+      .bits  (gtd_bits.source),
+      .ctx   (gtd_ctx.client),
+      .alloc (gtd_alloc.client),
+      .insert(gtd_insert.source),
+      .visit (visit.source),
+      .note  (note.source)
+  );
+
+  // QUIET WINDOWS
+  sgn_act u_act (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg.user),
+      .job  (job.windows),
+      .alloc(act_alloc.client),
+      .err  (act_err.source)
+  );
+
+  // COLORLESS GRANTS
+  sgn_pred u_pred (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg.user),
+      .job  (job.colorless),
+      .note (note.sink),
+      .ctx  (pred_ctx.client),
+      .alloc(pred_alloc.client)
+  );
+
+  // SURPLUS
+  sgn_sur u_sur (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cfg   (cfg.user),
+      .job   (job.surplus),
+      .visit (visit.sink),
+      .ledger(ledger.reader),
+      .ctx   (sur_ctx.client),
+      .alloc (sur_alloc.client),
+      .bits  (sur_bits.source),
+      .insert(sur_insert.source)
+  );
+
+  // ENGINE CHANNELS
+  sgn_alloc_mux u_alloc_mux (
+      .guaranteed(gtd_alloc.ledger),
+      .windows   (act_alloc.ledger),
+      .colorless (pred_alloc.ledger),
+      .surplus   (sur_alloc.ledger),
+      .ledger    (alloc.client)
+  );
+
+  sgn_ctx_mux u_ctx_mux (
+      .guaranteed(gtd_ctx.server),
+      .colorless (pred_ctx.server),
+      .surplus   (sur_ctx.server),
+      .engine    (ctx_engine.client)
+  );
+
+  sgn_insert_mux u_insert_mux (
+      .guaranteed(gtd_insert.sink),
+      .surplus   (sur_insert.sink),
+      .calendar  (insert.source)
+  );
+
+  sgn_bitmap_mux u_bitmap_mux (
+      .guaranteed(gtd_bits.sink),
+      .surplus   (sur_bits.sink),
+      .bitmaps   (engine_bits.source)
   );
 
   // BURST BUILDER
@@ -189,6 +284,7 @@ module sgn_top
       .cfg       (cfg.user),
       .job       (job.builder),
       .alloc     (alloc.ledger),
+      .ledger    (ledger.ledger),
       .stat      (grant_stat.source),
       .gnt_tvalid(gnt_tvalid),
       .gnt_tready(gnt_tready),
@@ -204,9 +300,12 @@ module sgn_top
       .regs_port (regs_stat.sink),
       .cal_port  (cal_stat.sink),
       .grant_port(grant_stat.sink),
+      .rpt_port  (rpt_stat.sink),
       .regs_err  (regs_err.sink),
       .seq_err   (seq_err.sink),
       .cal_err   (cal_err.sink),
+      .rpt_err   (rpt_err.sink),
+      .act_err   (act_err.sink),
       .csr       (stat_csr.slave),
       .irq       (irq),
       .init_done (stat_init_done)
