@@ -251,6 +251,8 @@ module sgn_top
 
   // ENGINE CHANNELS
   sgn_alloc_mux u_alloc_mux (
+      .clk       (clk),
+      .rst_n     (rst_n),
       .guaranteed(gtd_alloc.ledger),
       .windows   (act_alloc.ledger),
       .colorless (pred_alloc.ledger),
@@ -259,6 +261,8 @@ module sgn_top
   );
 
   sgn_ctx_mux u_ctx_mux (
+      .clk       (clk),
+      .rst_n     (rst_n),
       .guaranteed(gtd_ctx.server),
       .colorless (pred_ctx.server),
       .surplus   (sur_ctx.server),
