@@ -354,6 +354,8 @@ package tb_ctx_pkg;
     int blocked_winners;
     int urgent_accepts;
     int multi_bank_cycles;
+    int lone_accepts;  // ops taken into empty pipelines, with the clock gate off before them
+    longint last_any_accept;
     int floor_subtracts;
     int plain_subtracts;
     int traffic_resets;
@@ -387,6 +389,8 @@ package tb_ctx_pkg;
       blocked_winners = 0;
       urgent_accepts = 0;
       multi_bank_cycles = 0;
+      lone_accepts = 0;
+      last_any_accept = 0;
       floor_subtracts = 0;
       plain_subtracts = 0;
       traffic_resets = 0;
@@ -619,6 +623,10 @@ package tb_ctx_pkg;
         accept_count[client]++;
       end
       if (accepted_banks > 1) multi_bank_cycles++;
+      if (accepted_banks > 0) begin
+        if (cycle - last_any_accept > longint'(CTX_RSP_LATENCY)) lone_accepts++;
+        last_any_accept = cycle;
+      end
 
       // INDIRECT WAIT
       if (monitors[CLIENT_INDIRECT].valid && !monitors[CLIENT_INDIRECT].ready) begin
@@ -764,6 +772,14 @@ module tb_ctx;
     drain();
   endtask
 
+  // Ops far enough apart that every bank pipeline empties and the clock gate closes in between.
+  task automatic sparse_traffic(int cycles);
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      generators[client].set_spread($urandom_range(4, 1));
+    end
+    wait_cycles(cycles);
+  endtask
+
   task automatic random_traffic(int cycles, bit hot);
     int bank;
     int local_index;
@@ -833,6 +849,7 @@ module tb_ctx;
         scoreboard.both_mixed);
     $display("tb_ctx: %0d held-back reads, %0d urgent indirect accepts, %0d multi-bank cycles",
              scoreboard.blocked_winners, scoreboard.urgent_accepts, scoreboard.multi_bank_cycles);
+    $display("tb_ctx: %0d ops taken into idle pipelines", scoreboard.lone_accepts);
     $display("tb_ctx: %0d floored and %0d plain subtractions, %0d requests just after reset",
              scoreboard.floor_subtracts, scoreboard.plain_subtracts,
              scoreboard.first_cycle_requests);
@@ -870,6 +887,7 @@ module tb_ctx;
     if (scoreboard.blocked_winners < 20) fail("too few held-back reads");
     if (scoreboard.urgent_accepts < 5) fail("too few urgent indirect accepts");
     if (scoreboard.multi_bank_cycles < 100) fail("too few cycles with several banks taking ops");
+    if (scoreboard.lone_accepts < 50) fail("too few ops taken into idle pipelines");
     if ((scoreboard.floor_subtracts < 10) || (scoreboard.plain_subtracts < 10)) begin
       fail("too few request subtractions on either side of zero");
     end
@@ -925,6 +943,7 @@ module tb_ctx;
     random_traffic(3000, 1'b1);
     reset_in_traffic($urandom_range(2000, 200), $urandom_range(4, 1));
     random_traffic(3000, 1'b0);
+    sparse_traffic(3000);
     drain();
     scan_all();
 
