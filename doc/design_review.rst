@@ -119,7 +119,7 @@ that is not built yet and is named as it will be added.
      - high
      - A colorless grant needs the companion's own context active and on the same ONU-ID as the
        predictive Alloc-ID.
-     - planned: colorless_companion (sgn_pred)
+     - tb_pred, planned: colorless_companion (sgn_pred)
    * - S4
      - Booking counted ABmin only, so a slot admitted more fixed load than fits once overheads are
        paid, and admitted fixed Alloc-IDs starved.
