@@ -64,6 +64,9 @@ module sgn_top
   sgn_ctx_if ctx_commit ();
   sgn_ctx_if ctx_indirect ();
   sgn_ctx_if ctx_engine ();
+  sgn_ctx_if gtd_ctx ();
+  sgn_ctx_if pred_ctx ();
+  sgn_ctx_if sur_ctx ();
   sgn_ctx_if ctx_ingest ();
   sgn_commit_if commit ();
   sgn_walk_if walk ();
@@ -72,15 +75,24 @@ module sgn_top
   sgn_bitmap_if engine_bits ();
   sgn_ffs_if ffs ();
   sgn_alloc_if alloc ();
+  sgn_alloc_if gtd_alloc ();
+  sgn_alloc_if act_alloc ();
+  sgn_alloc_if pred_alloc ();
+  sgn_alloc_if sur_alloc ();
   sgn_ledger_if ledger ();
+  sgn_visit_if visit ();
+  sgn_note_if note ();
   sgn_job_if job ();
   sgn_stat_if regs_stat ();
   sgn_stat_if cal_stat ();
   sgn_stat_if grant_stat ();
+  sgn_stat_if rpt_stat ();
   sgn_csr_if stat_csr ();
   sgn_err_if regs_err ();
   sgn_err_if seq_err ();
   sgn_err_if cal_err ();
+  sgn_err_if rpt_err ();
+  sgn_err_if act_err ();
 
   logic ctx_init_done;
   logic cal_init_done;
@@ -93,7 +105,8 @@ module sgn_top
   assign usg_ready = '0;
 
   // INGEST CHANNELS
-  // Report ingest does not use its context channel in this release, so the channel is held idle.
+  // Report ingest does not use its context, statistics and error channels in this release, so
+  // the channels are held idle.
   assign ctx_ingest.req_valid = 1'b0;
   assign ctx_ingest.req_op = CTX_READ;
   assign ctx_ingest.req_ram = CTX_RAM_CONTEXT;
@@ -101,6 +114,15 @@ module sgn_top
   assign ctx_ingest.req_local = '0;
   assign ctx_ingest.req_wdata = '0;
   assign ctx_ingest.req_mask = '0;
+
+  assign rpt_stat.valid = 1'b0;
+  assign rpt_stat.kind = STAT_USAGE;
+  assign rpt_stat.port = '0;
+  assign rpt_stat.local_index = '0;
+  assign rpt_stat.bytes = '0;
+  assign rpt_stat.idle_bytes = '0;
+
+  assign rpt_err.pulse = '0;
 
   // REGISTERS
   sgn_regs u_regs (
@@ -187,12 +209,93 @@ module sgn_top
       .clk   (clk),
       .rst_n (rst_n),
       .cfg   (cfg.user),
-      .job   (job.engine),
+      .job   (job.guaranteed),
       .ffs   (ffs.scanner),
       .bits  (engine_bits.source),
-      .ctx   (ctx_engine.client),
-      .alloc (alloc.client),
-      .insert(insert.source)
+      .ctx   (gtd_ctx.client),
+      .alloc (gtd_alloc.client),
+      .insert(insert.source),
+      .visit (visit.source),
+      .note  (note.source)
+  );
+
+  // QUIET WINDOWS
+  sgn_act u_act (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg.user),
+      .job  (job.windows),
+      .alloc(act_alloc.client),
+      .err  (act_err.source)
+  );
+
+  // COLORLESS GRANTS
+  sgn_pred u_pred (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg.user),
+      .job  (job.colorless),
+      .note (note.sink),
+      .ctx  (pred_ctx.client),
+      .alloc(pred_alloc.client)
+  );
+
+  // SURPLUS STAND-IN
+  // Surplus is not on this branch yet. The job seals after the colorless pass, visits are taken as
+  // offered, and the surplus side of the channel joins is held idle.
+  assign job.passes_done = job.colorless_done;
+  assign visit.ready = 1'b1;
+
+  assign sur_alloc.req_valid = 1'b0;
+  assign sur_alloc.kind = REC_DATA;
+  assign sur_alloc.local_index = '0;
+  assign sur_alloc.onu_id = '0;
+  assign sur_alloc.profile = '0;
+  assign sur_alloc.bytes = '0;
+  assign sur_alloc.report = 1'b0;
+  assign sur_alloc.whole = 1'b0;
+
+  assign sur_ctx.req_valid = 1'b0;
+  assign sur_ctx.req_op = CTX_READ;
+  assign sur_ctx.req_ram = CTX_RAM_CONTEXT;
+  assign sur_ctx.req_port = '0;
+  assign sur_ctx.req_local = '0;
+  assign sur_ctx.req_wdata = '0;
+  assign sur_ctx.req_mask = '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_surplus;
+  assign unused_surplus = ^{
+      visit.entry,
+      ledger.used,
+      ledger.records,
+      ledger.onu_present,
+      ledger.alloc_flagged,
+      sur_alloc.req_ready,
+      sur_alloc.rsp_valid,
+      sur_alloc.rsp_granted,
+      sur_alloc.rsp_bytes,
+      sur_ctx.req_ready,
+      sur_ctx.rsp_valid,
+      sur_ctx.rsp_rdata,
+      sur_ctx.rsp_request
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ENGINE CHANNELS
+  sgn_alloc_mux u_alloc_mux (
+      .guaranteed(gtd_alloc.ledger),
+      .windows   (act_alloc.ledger),
+      .colorless (pred_alloc.ledger),
+      .surplus   (sur_alloc.ledger),
+      .ledger    (alloc.client)
+  );
+
+  sgn_ctx_mux u_ctx_mux (
+      .guaranteed(gtd_ctx.server),
+      .colorless (pred_ctx.server),
+      .surplus   (sur_ctx.server),
+      .engine    (ctx_engine.client)
   );
 
   // BURST BUILDER
@@ -218,9 +321,12 @@ module sgn_top
       .regs_port (regs_stat.sink),
       .cal_port  (cal_stat.sink),
       .grant_port(grant_stat.sink),
+      .rpt_port  (rpt_stat.sink),
       .regs_err  (regs_err.sink),
       .seq_err   (seq_err.sink),
       .cal_err   (cal_err.sink),
+      .rpt_err   (rpt_err.sink),
+      .act_err   (act_err.sink),
       .csr       (stat_csr.slave),
       .irq       (irq),
       .init_done (stat_init_done)
