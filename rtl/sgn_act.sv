@@ -49,6 +49,7 @@ module sgn_act
   logic send_window;  // window of the request on offer
   logic answer_window;  // window of the response coming back
   logic accepted;
+  logic answered;  // a response of this pass, as the channel carries every pass's responses
   logic [FRAME_W-1:0] deferrals_next;
   logic deferral_expired;
   logic expired_pulse;
@@ -127,6 +128,7 @@ module sgn_act
   assign send_window = !to_send[WINDOW_SN];
   assign answer_window = !awaited[WINDOW_SN];
   assign accepted = alloc.req_valid && alloc.req_ready;
+  assign answered = alloc.rsp_valid && awaited != '0;
 
   always_ff @(posedge engine_clk) begin
     if (!rst_n || state == STATE_IDLE) begin
@@ -137,7 +139,7 @@ module sgn_act
       awaited <= due;
     end else begin
       if (accepted) to_send[send_window] <= 1'b0;
-      if (alloc.rsp_valid) awaited[answer_window] <= 1'b0;
+      if (answered) awaited[answer_window] <= 1'b0;
     end
   end
 
@@ -165,7 +167,7 @@ module sgn_act
         end
       end
 
-      if (alloc.rsp_valid && !cancelled[answer_window]) begin
+      if (answered && !cancelled[answer_window]) begin
         if (alloc.rsp_granted) begin
           job_count[answer_window][port]      <= '0;
           deferral_count[answer_window][port] <= '0;
@@ -191,8 +193,7 @@ module sgn_act
     if (!rst_n) begin
       expired_pulse <= 1'b0;
     end else begin
-      expired_pulse <= alloc.rsp_valid && !alloc.rsp_granted && !cancelled[answer_window]
-          && deferral_expired;
+      expired_pulse <= answered && !alloc.rsp_granted && !cancelled[answer_window] && deferral_expired;
     end
   end
 

@@ -367,7 +367,7 @@ module sgn_pred
     if (!rst_n || state == STATE_COLLECT) begin
       awaited <= '0;
     end else begin
-      awaited <= awaited + GRANT_CNT_W'(alloc_accepted) - GRANT_CNT_W'(alloc.rsp_valid);
+      awaited <= awaited + GRANT_CNT_W'(alloc_accepted) - GRANT_CNT_W'(alloc.rsp_valid && awaited != '0);
     end
   end
 

@@ -61,7 +61,7 @@ module sgn_pred_chk
       if (job_start) done_this_job <= 1'b0;
       if (colorless_done) done_this_job <= 1'b1;
       outstanding <= outstanding + (LOCAL_W + 1)'(alloc_req_valid && alloc_req_ready)
-          - (LOCAL_W + 1)'(alloc_rsp_valid);
+          - (LOCAL_W + 1)'(alloc_rsp_valid && outstanding != '0);
     end
   end
 

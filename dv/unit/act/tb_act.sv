@@ -155,7 +155,8 @@ module tb_act;
     end
 
     // Answers
-    alloc.rsp_valid <= answer_due[LEDGER_LATENCY-1];
+    // Outside the pass the channel also carries the responses of other passes
+    alloc.rsp_valid <= answer_due[LEDGER_LATENCY-1] || (!in_pass && $urandom_range(7) == 0);
     if (answer_due[LEDGER_LATENCY-1]) begin
       bit granted;
       granted = answer_granted.pop_front();

@@ -158,13 +158,14 @@ module tb_pred;
       ctx.rsp_rdata   <= CTX_DATA_W'(contexts[local_index]);
       ctx.rsp_request <= requests[local_index];
     end else begin
-      ctx.rsp_valid   <= 1'b0;
+      ctx.rsp_valid   <= !in_pass && $urandom_range(7) == 0;
       ctx.rsp_rdata   <= CTX_DATA_W'({$urandom, $urandom, $urandom, $urandom});
       ctx.rsp_request <= REQUEST_W'({$urandom, $urandom, $urandom});
     end
 
-    // Ledger requests, answered after the ledger latency
-    alloc.rsp_valid   <= ledger_due[LEDGER_LATENCY-1] != 0;
+    // Ledger requests, answered after the ledger latency. Outside the pass both channels also
+    // carry the responses of other passes.
+    alloc.rsp_valid   <= ledger_due[LEDGER_LATENCY-1] != 0 || (!in_pass && $urandom_range(7) == 0);
     alloc.rsp_granted <= 1'($urandom);
     alloc.rsp_bytes   <= BYTES_W'($urandom);
     for (int stage = LEDGER_LATENCY - 1; stage > 0; stage--)
