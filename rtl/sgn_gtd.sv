@@ -169,14 +169,15 @@ module sgn_gtd
   assign job.demand_done = demand_done;
 
   // SCAN REQUESTS
-  // The demand scan takes its maps from the demand flag, and the five maps are named as well.
+  // A demand scan ignores the maps. DUE_OTHER is named anyway, so a scanner without the demand
+  // union still serves every due Alloc-ID.
   map_mask_t scan_maps;
 
   always_comb begin
     case (pass_state)
       PASS_CARRY: scan_maps = CARRY_MAPS;
       PASS_FIXED: scan_maps = FIXED_MAPS;
-      default:    scan_maps = DEMAND_MAPS;
+      default:    scan_maps = DUE_OTHER_MAPS;
     endcase
   end
 
