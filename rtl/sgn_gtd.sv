@@ -21,9 +21,10 @@ module sgn_gtd
   localparam int unsigned HIT_COUNT_W = $clog2(HIT_DEPTH + 1);
 
   // A context read is issued only with a post queue entry reserved for it, because neither the
-  // context response nor the stages behind it can stall. The depth covers the read latency and
-  // the six stages at one Alloc-ID per cycle.
-  localparam int unsigned POST_DEPTH = 16;
+  // context response nor the stages behind it can stall. Fourteen entries cover the read latency
+  // and the six stages at one Alloc-ID per cycle, and keep the queue under the 4,096-bit memory
+  // limit of the synthesis flow.
+  localparam int unsigned POST_DEPTH = 14;
   localparam int unsigned POST_COUNT_W = $clog2(POST_DEPTH + 1);
   localparam int unsigned PENDING_DEPTH = 8;
   localparam int unsigned PENDING_COUNT_W = $clog2(PENDING_DEPTH + 1);

@@ -3,7 +3,7 @@ module sgn_gtd_post
   import sgn_pkg::*;
   import sgn_gtd_pkg::*;
 #(
-    parameter  int unsigned POST_DEPTH      = 16,
+    parameter  int unsigned POST_DEPTH      = 14,
     parameter  int unsigned PENDING_DEPTH   = 8,
     localparam int unsigned POST_COUNT_W    = $clog2(POST_DEPTH + 1),
     localparam int unsigned PENDING_COUNT_W = $clog2(PENDING_DEPTH + 1)

@@ -3,7 +3,7 @@ module sgn_gtd_chk
   import sgn_pkg::*;
 #(
     parameter int unsigned HIT_DEPTH = 4,
-    parameter int unsigned POST_DEPTH = 16,
+    parameter int unsigned POST_DEPTH = 14,
     localparam int unsigned HIT_COUNT_W = $clog2(HIT_DEPTH + 1),
     localparam int unsigned POST_COUNT_W = $clog2(POST_DEPTH + 1)
 ) (
