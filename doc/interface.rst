@@ -854,6 +854,9 @@ outcome. Where the order is free, the outcome holds in every order.
        that changes ``SERVICE`` or ``REPORTING`` the record is judged by whichever context it reads.
    * - A report or usage record and the job of its port
      - The record waits in the port's FIFO until the list is sealed.
+   * - Two records of one Alloc-ID, back to back on its port
+     - Applied in the order taken. The later record is judged by the request word that the earlier
+       one left, guard bit included.
    * - An indirect read and a job or a commit
      - Order free. The word returned is whole, as it stood before or after each update.
    * - A statistics read and statistics updates
