@@ -145,6 +145,15 @@ class sgn_env;
         write_reg(port_reg(port, PREG_OVERHEAD0 + 8'(4 * i)), 32'(value.overhead[i]));
     if (all || value.gtd_budget != old.gtd_budget)
       write_reg(port_reg(port, PREG_GTD_BUDGET), 32'(value.gtd_budget));
+    if (all || value.loop_delay != old.loop_delay) write_reg(port_reg(port, PREG_LOOP_DELAY), 32'(value.loop_delay));
+    if (value.sn_window_size != old.sn_window_size)
+      write_reg(port_reg(port, PREG_SN_WINDOW), 32'(value.sn_window_size));
+    if (value.sn_window_period != old.sn_window_period)
+      write_reg(port_reg(port, PREG_SN_PERIOD), 32'(value.sn_window_period));
+    if (value.ranging_window_size != old.ranging_window_size)
+      write_reg(port_reg(port, PREG_RANGING_WINDOW), 32'(value.ranging_window_size));
+    if (value.ranging_window_period != old.ranging_window_period)
+      write_reg(port_reg(port, PREG_RANGING_PERIOD), 32'(value.ranging_window_period));
     value.enable = enabled[port];
     model.write_port_cfg(port, value, now());
   endtask
@@ -332,7 +341,9 @@ class sgn_env;
         int expected;
         string text;
         case (err_cause_e'(c))
-          ERR_TICK, ERR_SPACING, ERR_SKIP, ERR_COMMIT, ERR_MISS: expected = int'(model.err_count[p][c]);
+          ERR_TICK, ERR_SPACING, ERR_SKIP, ERR_COMMIT, ERR_MISS, ERR_MALFORMED, ERR_WINDOW:
+            expected = int'(model.err_count[p][c]);
+          ERR_DROPPED: expected = (model.dropped_slack[p] == 0) ? int'(model.err_count[p][c]) : -1;
           ERR_LATE: expected = int'(scoreboard.late_lists[p]);
           ERR_OVERRUN: expected = overrun_expected[p];
           default: expected = 0;
@@ -342,6 +353,17 @@ class sgn_env;
         text = $sformatf("port %0d %s count %0d", p, err_cause_e'(c), count[ERR_COUNT_W-1:0]);
         if (expected >= 0 && count[ERR_COUNT_W-1:0] != expected)
           fail($sformatf("%s, expected %0d", text, expected));
+
+        // A record that met the commit of its Alloc-ID may be dropped on either side of it
+        if (err_cause_e'(c) == ERR_DROPPED && expected < 0) begin
+          int low;
+          int high;
+          low = int'(model.err_count[p][c]) - int'(model.dropped_slack[p]);
+          high = int'(model.err_count[p][c]) + int'(model.dropped_slack[p]);
+          if (high > 65535) high = 65535;
+          if (int'(count[ERR_COUNT_W-1:0]) < low || int'(count[ERR_COUNT_W-1:0]) > high)
+            fail($sformatf("%s, expected %0d to %0d", text, low, high));
+        end
         if (count[ERR_COUNT_W-1:0] != 0) begin
           expected_status[c] = 1;
           $display("INFO: %s", text);
@@ -397,6 +419,13 @@ class sgn_env;
              port, job_cycles[15:0], job_cycles[31:16],
              scoreboard.max_seal_bound[port], JOB_BUDGET, model.err_count[port][ERR_MISS],
              scoreboard.window_misses[port]);
+    if (framer[port].usage_enable || framer[port].report_enable)
+      $display("INFO: port %0d usage taken %0d (accepted %0d), reports taken %0d (accepted %0d), both in one cycle %0d, near a cutoff %0d, dropped %0d malformed %0d, contenders %0d, surplus grants %0d bytes %0d, colorless %0d, raised to the minimum grant %0d",
+               port, framer[port].usage_taken, model.usage_accepted[port], framer[port].reports_taken,
+               model.reports_accepted[port], framer[port].both_taken, framer[port].near_cutoff,
+               model.err_count[port][ERR_DROPPED], model.err_count[port][ERR_MALFORMED], model.contenders[port],
+               scoreboard.surplus_grants[port], scoreboard.surplus_bytes[port], model.colorless_grants[port],
+               model.raised_to_min[port]);
   endtask
 
   // Common closing sequence of the top-level tests.

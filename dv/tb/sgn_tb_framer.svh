@@ -1,10 +1,9 @@
-// USAGE RECORD
+// LOOP RECORD
 typedef struct {
-  bit [ALLOC_W-1:0] alloc_id;
-  bit [BYTES_W-1:0] used;
-  bit [BYTES_W-1:0] idle;
-  bit [FRAME_W-1:0] frame;
-} usage_item_t;
+  ingest_record_t record;
+  int unsigned batch;  // list it came from, so a report never passes its own usage records
+  bit immediate;  // offered without waiting for the loop delay
+} loop_item_t;
 
 // FRAMER
 class sgn_framer;
@@ -38,14 +37,34 @@ class sgn_framer;
   bit held_last;
   bit [GRANT_TUSER_W-1:0] held_user;
 
-  // USAGE LOOP
+  // REPORT AND USAGE LOOP
   bit usage_enable;
-  int unsigned loop_delay;  // frames from a list to its usage records
-  usage_item_t usage_queue[$];
+  bit report_enable;
+  int unsigned loop_delay;  // frames from a list to its usage records and reports
+  int unsigned report_lag;  // further frames before the reports, so they meet the next list's usage
+  int unsigned offer_percent = 100;  // chance per cycle that a waiting record is offered
+  int unsigned gate_before = 400;  // no record is offered from this close to the cutoff until the list is seen
+  bit ungated;  // the test times its records itself
+  sgn_onu owner[ALLOCS_PER_PORT];
+  sgn_onu onus[$];
+  loop_item_t usage_queue[$];
+  loop_item_t report_queue[$];
+  int unsigned batches;
+  bit list_seen_valid;
+  bit [FRAME_W-1:0] list_seen;
   bit usage_valid;
   bit usage_driven;
+  bit report_valid;
+  bit report_driven;
   int unsigned usage_offered;
   int unsigned usage_taken;
+  int unsigned reports_offered;
+  int unsigned reports_taken;
+  int unsigned both_taken;  // cycles with a usage record and a report taken together
+  int unsigned near_cutoff;  // records taken where the job may or may not have started
+  longint unsigned last_usage_cycle;
+  longint unsigned last_report_cycle;
+  longint unsigned first_take_cycle;  // first record taken since the last reset
 
   function new(int unsigned port, virtual sgn_port_if vif, sgn_ref_model model, sgn_scoreboard scoreboard);
     this.port = port;
@@ -69,11 +88,23 @@ class sgn_framer;
     current = null;
     holding = 0;
     usage_queue.delete();
+    report_queue.delete();
     usage_valid = 0;
     usage_driven = 0;
+    report_valid = 0;
+    report_driven = 0;
+    list_seen_valid = 0;
+    first_take_cycle = 0;
     tick_high = 0;
     vif.usg_valid <= 1'b0;
+    vif.rpt_valid <= 1'b0;
     vif.tick_valid <= 1'b0;
+  endfunction
+
+  // Alloc-IDs whose queues this ONU keeps. Others use every granted byte and report an empty queue.
+  function void attach(sgn_onu onu);
+    onus.push_back(onu);
+    foreach (onu.allocs[i]) owner[onu.allocs[i].local_index] = onu;
   endfunction
 
   function void drive_idle();
@@ -84,10 +115,15 @@ class sgn_framer;
     vif.rpt_bytes <= '0;
     vif.rpt_frame <= '0;
     vif.usg_valid <= 1'b0;
+    vif.usg_alloc_id <= '0;
+    vif.usg_used_bytes <= '0;
+    vif.usg_idle_bytes <= '0;
+    vif.usg_frame <= '0;
     vif.gnt_tready <= 1'b0;
     ready_now = 0;
     tick_high = 0;
     usage_driven = 0;
+    report_driven = 0;
   endfunction
 
   // A framer of its own thread; the environment instead steps all of them from one.
@@ -99,11 +135,12 @@ class sgn_framer;
     end
   endtask
 
-  // One clock edge
+  // One clock edge. Records taken at this edge reach the model ahead of the tick driven for the next one.
   function void step(longint unsigned cycle);
+    take_records(cycle);
     drive_tick(cycle);
     take_beat(cycle);
-    drive_usage();
+    drive_records(cycle);
   endfunction
 
   // TICKS
@@ -172,7 +209,9 @@ class sgn_framer;
         current.last_cycle = cycle;
         current.empty_marker = (current.records[0].kind == REC_EMPTY);
         lists_received++;
-        if (usage_enable && !current.empty_marker) queue_usage(current);
+        list_seen_valid = 1;
+        list_seen = current.frame;
+        if (usage_enable || report_enable) queue_loop(current);
         scoreboard.check_list(current);
         current = null;
       end
@@ -187,40 +226,132 @@ class sgn_framer;
     return current != null;
   endfunction
 
-  // USAGE LOOP
-  // Usage mirrors a full burst: every granted byte is used.
-  function void queue_usage(sgn_grant_list list);
+  // REPORT AND USAGE LOOP
+  // One frame of arrivals per list, then each burst is filled from its queues.
+  function void queue_loop(sgn_grant_list list);
+    foreach (onus[i]) onus[i].arrive();
+    if (list.empty_marker) return;
     foreach (list.records[i]) begin
-      usage_item_t item;
-      item.alloc_id = list.records[i].alloc_id;
-      item.used = list.records[i].size;
-      item.idle = '0;
-      item.frame = list.frame;
-      usage_queue.push_back(item);
+      ingest_record_t record;
+      int unsigned a;
+      int unsigned used;
+      int unsigned idle;
+      if (list.records[i].kind != REC_DATA) continue;
+      a = list.records[i].alloc_id[LOCAL_W-1:0];
+      if (owner[a] != null) owner[a].fill(a, list.records[i].size, used, idle);
+      else begin
+        used = list.records[i].size;
+        idle = 0;
+      end
+      record = '{usage: 1, alloc_id: list.records[i].alloc_id, frame: list.frame, default: 0};
+      record.used = BYTES_W'(used);
+      record.idle = BYTES_W'(idle);
+      if (usage_enable) usage_queue.push_back('{record: record, batch: batches, immediate: 0});
+      if (report_enable && list.records[i].report) begin
+        record = '{usage: 0, alloc_id: list.records[i].alloc_id, frame: list.frame, default: 0};
+        record.bytes = REPORT_W'((owner[a] != null) ? owner[a].report(a) : 0);
+        report_queue.push_back('{record: record, batch: batches, immediate: 0});
+      end
+    end
+    batches++;
+  endfunction
+
+  // A record of the test's own, offered as soon as the records ahead of it are taken.
+  function void inject(ingest_record_t record);
+    if (record.usage) usage_queue.push_back('{record: record, batch: batches, immediate: 1});
+    else report_queue.push_back('{record: record, batch: batches, immediate: 1});
+    batches++;
+  endfunction
+
+  function int unsigned waiting();
+    return usage_queue.size() + report_queue.size();
+  endfunction
+
+  function bit released(loop_item_t item);
+    return item.immediate ||
+        frame_at_or_before(item.record.frame + FRAME_W'(loop_delay + (item.record.usage ? 0 : report_lag)), last_frame);
+  endfunction
+
+  // Records are held back from just before the cutoff until the list is seen, because the block applies a
+  // record taken after the cutoff before or after the job depending on when the job starts.
+  function bit gate_open(longint unsigned cycle);
+    longint unsigned cutoff_cycle;
+    if (ungated || ticks_sent == 0) return 1;
+    cutoff_cycle = last_tick_cycle + model.cfg_now[port].cutoff;
+    if (cycle + gate_before < cutoff_cycle) return 1;
+    return list_seen_valid && list_seen == FRAME_W'(last_frame + 1'b1);
+  endfunction
+
+  function void note_take(longint unsigned cycle);
+    longint unsigned cutoff_cycle;
+    if (first_take_cycle == 0) first_take_cycle = cycle;
+    if (ungated || ticks_sent == 0) return;
+    cutoff_cycle = last_tick_cycle + model.cfg_now[port].cutoff;
+    if (cycle + 4 >= cutoff_cycle && !(list_seen_valid && list_seen == FRAME_W'(last_frame + 1'b1))) begin
+      near_cutoff++;
+      if (near_cutoff <= 4)
+        $display("INFO: port %0d cycle %0d: record taken %0d cycles from the cutoff of list %0d", port, cycle,
+                 longint'(cycle) - longint'(cutoff_cycle), FRAME_W'(last_frame + 1'b1));
     end
   endfunction
 
-  function void drive_usage();
-    bit presented;
-    presented = 0;
+  function void take_records(longint unsigned cycle);
+    bit usage_now;
+    usage_now = 0;
     if (usage_valid && vif.cb.usg_ready) begin
-      void'(usage_queue.pop_front());
+      note_take(cycle);
+      model.take_record(port, usage_queue.pop_front().record, cycle);
       usage_taken++;
       usage_valid = 0;
+      usage_now = 1;
+      last_usage_cycle = cycle;
     end
-    if (!usage_valid && usage_queue.size() > 0 &&
-        frame_at_or_before(usage_queue[0].frame + FRAME_W'(loop_delay), last_frame)) begin
+    if (report_valid && vif.cb.rpt_ready) begin
+      note_take(cycle);
+      model.take_record(port, report_queue.pop_front().record, cycle);
+      reports_taken++;
+      report_valid = 0;
+      last_report_cycle = cycle;
+      if (usage_now) both_taken++;
+    end
+  endfunction
+
+  function void drive_records(longint unsigned cycle);
+    bit open;
+    bit usage_new;
+    bit report_new;
+    open = gate_open(cycle);
+    usage_new = 0;
+    report_new = 0;
+    if (!usage_valid && usage_queue.size() > 0 && released(usage_queue[0]) &&
+        (open || usage_queue[0].immediate) && (offer_percent >= 100 || $urandom_range(99) < offer_percent)) begin
       usage_valid = 1;
+      usage_new = 1;
       usage_offered++;
-      presented = 1;
     end
+    if (!report_valid && report_queue.size() > 0 && released(report_queue[0]) &&
+        (open || report_queue[0].immediate) &&
+        (usage_queue.size() == 0 || usage_queue[0].batch > report_queue[0].batch) &&
+        (offer_percent >= 100 || $urandom_range(99) < offer_percent)) begin
+      report_valid = 1;
+      report_new = 1;
+      reports_offered++;
+    end
+
     if (usage_valid != usage_driven) vif.usg_valid <= usage_valid;
     usage_driven = usage_valid;
-    if (presented) begin
-      vif.usg_alloc_id <= usage_queue[0].alloc_id;
-      vif.usg_used_bytes <= usage_queue[0].used;
-      vif.usg_idle_bytes <= usage_queue[0].idle;
-      vif.usg_frame <= usage_queue[0].frame;
+    if (usage_new) begin
+      vif.usg_alloc_id <= usage_queue[0].record.alloc_id;
+      vif.usg_used_bytes <= usage_queue[0].record.used;
+      vif.usg_idle_bytes <= usage_queue[0].record.idle;
+      vif.usg_frame <= usage_queue[0].record.frame;
+    end
+    if (report_valid != report_driven) vif.rpt_valid <= report_valid;
+    report_driven = report_valid;
+    if (report_new) begin
+      vif.rpt_alloc_id <= report_queue[0].record.alloc_id;
+      vif.rpt_bytes <= report_queue[0].record.bytes;
+      vif.rpt_frame <= report_queue[0].record.frame;
     end
   endfunction
 endclass

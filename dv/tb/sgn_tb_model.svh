@@ -27,7 +27,8 @@ typedef struct {
 // PORT EVENTS
 typedef enum {
   EVENT_TICK,
-  EVENT_CONFIG
+  EVENT_CONFIG,
+  EVENT_RECORD
 } port_event_e;
 
 class sgn_port_event;
@@ -39,7 +40,30 @@ class sgn_port_event;
   longint unsigned cutoff_cycle;
   longint unsigned deadline_cycle;
   port_cfg_t cfg;
+  bit restart_sn;
+  bit restart_ranging;
+  ingest_record_t record;
 endclass
+
+// SIMIN EVENT
+typedef struct {
+  bit linked;
+  int unsigned slot;
+  bit [FRAME_W-1:0] wanted;
+} simin_node_t;
+
+// DEMAND PASS VISIT
+typedef struct {
+  int unsigned local_index;
+  int unsigned left;
+} demand_visit_t;
+
+// FRAME ACTIVITY
+typedef struct {
+  longint unsigned tick_cycle;
+  bit [FRAME_W-1:0] list_frame;
+  int unsigned due_or_reporting;
+} frame_activity_t;
 
 // EXPECTED LIST
 class sgn_job_result;
@@ -51,116 +75,13 @@ class sgn_job_result;
   longint unsigned deadline_cycle;
   bit [FRAME_W-1:0] skipped[$];  // jobs found skipped ahead of this one
   int unsigned carried;  // Alloc-IDs refused and carried to the next list
-endclass
-
-// CAPACITY LEDGER
-class sgn_ledger;
-  port_cfg_t cfg;
-  int unsigned used;
-  int unsigned records;
-  bit onu_present[NUM_ONUS];
-  bit alloc_present[ALLOCS_PER_PORT];
-  bit flagged[ALLOCS_PER_PORT];
-  int unsigned acc[ALLOCS_PER_PORT];
-  int unsigned onu_order[$];
-  int unsigned chain[NUM_ONUS][$];
-  int unsigned burst_profile[NUM_ONUS];
-
-  function void start(port_cfg_t cfg);
-    foreach (onu_order[i]) begin
-      foreach (chain[onu_order[i]][j]) begin
-        alloc_present[chain[onu_order[i]][j]] = 0;
-        flagged[chain[onu_order[i]][j]] = 0;
-        acc[chain[onu_order[i]][j]] = 0;
-      end
-      chain[onu_order[i]].delete();
-      onu_present[onu_order[i]] = 0;
-    end
-    onu_order.delete();
-    this.cfg = cfg;
-    used = 0;
-    records = 0;
-  endfunction
-
-  // One allocation request, answered with the granted bytes.
-  function bit request(int unsigned local_index, int unsigned onu, int unsigned profile, int unsigned bytes,
-                       bit report, bit whole, output int unsigned granted);
-    bit new_onu;
-    bit new_alloc;
-    int unsigned overhead;
-    int unsigned report_bytes;
-    int unsigned room;
-    int unsigned avail;
-    int unsigned take;
-
-    granted = 0;
-    new_onu = !onu_present[onu];
-    new_alloc = !alloc_present[local_index];
-    overhead = new_onu ? int'(cfg.overhead[profile]) : 0;
-    report_bytes = (report && !flagged[local_index]) ? int'(cfg.report_bytes) : 0;
-    room = int'(cfg.capacity) - used;
-
-    if (new_alloc && records == MAX_RECORDS) return 0;
-    if (new_onu && room < overhead + report_bytes + int'(cfg.min_grant)) return 0;
-    if (room < overhead + report_bytes) return 0;
-    avail = room - overhead - report_bytes;
-
-    if (whole) begin
-      if (bytes > avail || (bytes != 0 && bytes < int'(cfg.min_grant))) return 0;
-      take = bytes;
-    end else begin
-      take = int'(round_down_granule(BYTES_W'((bytes < avail) ? bytes : avail), cfg.granule_log));
-      if (bytes > 0 && take < int'(cfg.min_grant)) return 0;
-    end
-
-    used += overhead + report_bytes + take;
-    acc[local_index] += take;
-    if (report) flagged[local_index] = 1;
-    if (new_alloc) begin
-      alloc_present[local_index] = 1;
-      chain[onu].push_back(local_index);
-      records++;
-    end
-    if (new_onu) begin
-      onu_present[onu] = 1;
-      onu_order.push_back(onu);
-      burst_profile[onu] = profile;
-    end
-    granted = take;
-    return 1;
-  endfunction
-
-  // Bursts in order of first appearance, records in chain order, one overhead per burst.
-  function void seal(int unsigned port, ref grant_record_t records_out[$]);
-    int unsigned running;
-    grant_record_t rec;
-    running = 0;
-    records_out.delete();
-    foreach (onu_order[i]) begin
-      int unsigned onu;
-      onu = onu_order[i];
-      running += int'(cfg.overhead[burst_profile[onu]]);
-      foreach (chain[onu][j]) begin
-        int unsigned local_index;
-        local_index = chain[onu][j];
-        rec = '0;
-        rec.kind = REC_DATA;
-        rec.alloc_id = alloc_id_of(PORT_W'(port), LOCAL_W'(local_index));
-        rec.onu_id = ONU_W'(onu);
-        rec.start = BYTES_W'(running);
-        rec.size = BYTES_W'(acc[local_index]);
-        rec.profile = PROFILE_W'(burst_profile[onu]);
-        rec.report = flagged[local_index];
-        records_out.push_back(rec);
-        running += acc[local_index] + (flagged[local_index] ? int'(cfg.report_bytes) : 0);
-      end
-    end
-  endfunction
+  int unsigned surplus[int unsigned];  // surplus bytes per local index
+  int unsigned colorless[int unsigned];  // colorless bytes per companion local index
 endclass
 
 // REFERENCE MODEL
-// Staging and ticks are applied as they happen. Commits, walks and jobs of a port are replayed in order
-// when that port's next list arrives, so skipped jobs are learnt from the stream.
+// Staging and ticks are applied as they happen. Commits, walks, records and jobs of a port are replayed in
+// order when that port's next list arrives, so skipped jobs are learnt from the stream.
 class sgn_ref_model;
   // SOFTWARE VIEW
   port_cfg_t cfg_now[NUM_PORTS];
@@ -182,21 +103,59 @@ class sgn_ref_model;
   context_t ctx[NUM_PORTS][ALLOCS_PER_PORT];
   request_t request[NUM_PORTS][ALLOCS_PER_PORT];
   cal_node_t node[NUM_PORTS][ALLOCS_PER_PORT];
+  simin_node_t simin[NUM_PORTS][ALLOCS_PER_PORT];
   int unsigned booked[NUM_PORTS][WHEEL_SLOTS];
   bit maps[NUM_PORTS][NUM_MAPS][ALLOCS_PER_PORT];
   longint unsigned granted[NUM_PORTS][ALLOCS_PER_PORT];
+  longint unsigned used[NUM_PORTS][ALLOCS_PER_PORT];
+  longint unsigned idle[NUM_PORTS][ALLOCS_PER_PORT];
   int unsigned misses[NUM_PORTS][ALLOCS_PER_PORT];
   sgn_ledger ledger;
+`ifdef SGN_TB_ALLOC_MODEL
+  sgn_window_model window_model[NUM_PORTS];
+  sgn_surplus_model surplus_model[NUM_PORTS];
+`endif
+
+  // RECORD ORDERING
+  // A record taken this soon after the tick that commits its Alloc-ID may be applied on either side of the
+  // commit, which changes only the ERR_DROPPED count.
+  int unsigned commit_window = 1_000;
+  longint unsigned commit_cycle[NUM_PORTS][ALLOCS_PER_PORT];
+  bit committed[NUM_PORTS][ALLOCS_PER_PORT];
 
   // RESULTS
   int unsigned err_count[NUM_PORTS][NUM_ERRS];
+  int unsigned dropped_slack[NUM_PORTS];
   miss_event_t miss_log[NUM_PORTS][$];
   bit [FRAME_W-1:0] skipped[NUM_PORTS][$];
   int unsigned lists_expected[NUM_PORTS];
   int unsigned carries[NUM_PORTS];
+  int unsigned reports_applied[NUM_PORTS];
+  int unsigned reports_accepted[NUM_PORTS];
+  int unsigned usage_applied[NUM_PORTS];
+  int unsigned usage_accepted[NUM_PORTS];
+  int unsigned contenders[NUM_PORTS];
+  int unsigned colorless_grants[NUM_PORTS];
+  int unsigned polls[NUM_PORTS];
+  int unsigned raised_to_min[NUM_PORTS];  // guaranteed requests lifted to the minimum grant
+  ingest_record_t record_log[NUM_PORTS][$];
+  bit keep_record_log;
+
+  // ACTIVITY
+  bit touched[NUM_PORTS][ALLOCS_PER_PORT];
+  int unsigned touched_count[NUM_PORTS];
+  bit frame_open[NUM_PORTS];
+  frame_activity_t open_frame[NUM_PORTS];
+  frame_activity_t activity[NUM_PORTS][$];
 
   function new();
     ledger = new();
+`ifdef SGN_TB_ALLOC_MODEL
+    foreach (window_model[p]) begin
+      window_model[p] = new();
+      surplus_model[p] = new();
+    end
+`endif
     reset();
   endfunction
 
@@ -217,30 +176,68 @@ class sgn_ref_model;
       skipped[p].delete();
       lists_expected[p] = 0;
       carries[p] = 0;
+      dropped_slack[p] = 0;
+      record_log[p].delete();
+      frame_open[p] = 0;
+      touched_count[p] = 0;
+      activity[p].delete();
       foreach (err_count[p][e]) err_count[p][e] = 0;
       foreach (booked[p][s]) booked[p][s] = 0;
       for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) begin
         ctx[p][a] = '0;
         request[p][a] = '0;
         node[p][a] = '{state: NODE_IDLE, default: 0};
+        simin[p][a] = '{default: 0};
         granted[p][a] = 0;
+        used[p][a] = 0;
+        idle[p][a] = 0;
         misses[p][a] = 0;
+        committed[p][a] = 0;
+        touched[p][a] = 0;
         for (int unsigned m = 0; m < NUM_MAPS; m++) maps[p][m][a] = 0;
       end
+`ifdef SGN_TB_ALLOC_MODEL
+      window_model[p].reset();
+      surplus_model[p].reset();
+`endif
     end
     foreach (stage_words[i]) stage_words[i] = '0;
   endfunction
 
   // REGISTER WRITES
-  // Scheduling registers reach the engine state in order with the port's ticks.
+  // Scheduling registers reach the engine state in order with the port's ticks and records.
   function void write_port_cfg(int unsigned port, port_cfg_t value, longint unsigned cycle);
     sgn_port_event event_item;
-    cfg_now[port] = value;
     event_item = new();
     event_item.kind = EVENT_CONFIG;
     event_item.cycle = cycle;
     event_item.cfg = value;
+    event_item.restart_sn = value.sn_window_size != cfg_now[port].sn_window_size ||
+        value.sn_window_period != cfg_now[port].sn_window_period;
+    event_item.restart_ranging = value.ranging_window_size != cfg_now[port].ranging_window_size ||
+        value.ranging_window_period != cfg_now[port].ranging_window_period;
+    cfg_now[port] = value;
     events[port].push_back(event_item);
+  endfunction
+
+  // A window register written with its old value still restarts the timer.
+  function void restart_windows(int unsigned port, bit sn, bit ranging, longint unsigned cycle);
+    sgn_port_event event_item;
+    event_item = new();
+    event_item.kind = EVENT_CONFIG;
+    event_item.cycle = cycle;
+    event_item.cfg = cfg_now[port];
+    event_item.restart_sn = sn;
+    event_item.restart_ranging = ranging;
+    events[port].push_back(event_item);
+  endfunction
+
+  function void apply_config(int unsigned port, sgn_port_event event_item);
+    cfg[port] = event_item.cfg;
+`ifdef SGN_TB_ALLOC_MODEL
+    if (event_item.restart_sn) window_model[port].restart_sn();
+    if (event_item.restart_ranging) window_model[port].restart_ranging();
+`endif
   endfunction
 
   // STAGING
@@ -329,6 +326,148 @@ class sgn_ref_model;
     return 1;
   endfunction
 
+  // RECORDS TAKEN
+  // The block applies a port's records in the order taken, usage ahead of a report taken in the same cycle.
+  function void take_record(int unsigned port, ingest_record_t record, longint unsigned cycle);
+    sgn_port_event event_item;
+    event_item = new();
+    event_item.kind = EVENT_RECORD;
+    event_item.cycle = cycle;
+    event_item.record = record;
+    events[port].push_back(event_item);
+  endfunction
+
+  // STATISTICS
+  function longint unsigned outstanding(int unsigned port, int unsigned local_index);
+    longint unsigned diff;
+    diff = (granted[port][local_index] - used[port][local_index] - idle[port][local_index]) &
+        ((64'd1 << COUNTER_W) - 1);
+    return diff[COUNTER_W-1] ? 0 : diff;
+  endfunction
+
+  function void add_usage(int unsigned port, int unsigned local_index, ingest_record_t record);
+    used[port][local_index] = (used[port][local_index] + record.used) & ((64'd1 << COUNTER_W) - 1);
+    idle[port][local_index] = (idle[port][local_index] + record.idle) & ((64'd1 << COUNTER_W) - 1);
+  endfunction
+
+  function void set_nonzero(int unsigned port, int unsigned local_index);
+    case (ctx[port][local_index].service)
+      SVC_NON_ASSURED: maps[port][MAP_NONZERO_NA][local_index] = request[port][local_index].request != 0;
+      SVC_BEST_EFFORT: maps[port][MAP_NONZERO_BE][local_index] = request[port][local_index].request != 0;
+      default: ;
+    endcase
+  endfunction
+
+  function void drop(int unsigned port, int unsigned local_index, longint unsigned cycle);
+    err_count[port][ERR_DROPPED]++;
+    if (committed[port][local_index] && cycle >= commit_cycle[port][local_index] &&
+        cycle - commit_cycle[port][local_index] < commit_window)
+      dropped_slack[port]++;
+  endfunction
+
+  function void apply_report(int unsigned port, ingest_record_t record, longint unsigned cycle);
+    int unsigned a;
+    longint unsigned backlog;
+    context_t value;
+    a = record.alloc_id[LOCAL_W-1:0];
+    value = ctx[port][a];
+    reports_applied[port]++;
+    if (!value.active || value.service == SVC_FIXED || !value.reporting) begin
+      drop(port, a, cycle);
+      return;
+    end
+    if (request[port][a].guard && frame_before(record.frame, request[port][a].activation_frame)) begin
+      drop(port, a, cycle);
+      return;
+    end
+    backlog = outstanding(port, a);
+    request[port][a].request = (longint'(record.bytes) > backlog) ? REPORT_W'(longint'(record.bytes) - backlog) : '0;
+    request[port][a].last_report_frame = record.frame;
+    set_nonzero(port, a);
+    reports_accepted[port]++;
+    mark_touched(port, a);
+  endfunction
+
+  function void apply_usage(int unsigned port, ingest_record_t record, longint unsigned cycle);
+    int unsigned a;
+    context_t value;
+    int unsigned delay;
+    longint unsigned estimate;
+    a = record.alloc_id[LOCAL_W-1:0];
+    value = ctx[port][a];
+    usage_applied[port]++;
+    if (!value.active) begin
+      add_usage(port, a, record);
+      return;
+    end
+    if (request[port][a].guard && frame_before(record.frame, request[port][a].activation_frame)) begin
+      drop(port, a, cycle);
+      return;
+    end
+    request[port][a].guard = 0;
+    add_usage(port, a, record);
+    usage_accepted[port]++;
+    if (int'(record.used) + int'(record.idle) == 0) return;
+
+    // Empty-queue inference
+    if (value.service != SVC_FIXED && !value.reporting) begin
+      request[port][a].queue_empty = (record.idle != 0);
+      request[port][a].request = (record.idle != 0) ? '0 : '1;
+      set_nonzero(port, a);
+    end
+
+    // Rate estimate
+    delay = cfg[port].loop_delay;
+    if (delay < 1) delay = 1;
+    if (delay > 15) delay = 15;
+    if (record.idle != 0) estimate = (longint'(record.used) * reciprocal(delay)) >> 16;
+    else
+      estimate = longint'(request[port][a].rate) + (longint'(request[port][a].rate) >> 1) +
+          (longint'(1) << cfg[port].granule_log);
+    if (estimate > value.pred_cap) estimate = value.pred_cap;
+    request[port][a].rate = BYTES_W'(estimate);
+  endfunction
+
+  static function longint unsigned reciprocal(int unsigned e);
+    return ((longint'(1) << 16) + e - 1) / e;
+  endfunction
+
+  function void apply_record(int unsigned port, ingest_record_t record, longint unsigned cycle);
+    if (keep_record_log) record_log[port].push_back(record);
+    if (record.alloc_id[ALLOC_W-1:LOCAL_W] != port) begin
+      err_count[port][ERR_MALFORMED]++;
+      if (record.usage) usage_applied[port]++;
+      else reports_applied[port]++;
+      return;
+    end
+    if (record.usage) apply_usage(port, record, cycle);
+    else apply_report(port, record, cycle);
+  endfunction
+
+  // ACTIVITY
+  function void mark_touched(int unsigned port, int unsigned local_index);
+    if (touched[port][local_index]) return;
+    touched[port][local_index] = 1;
+    touched_count[port]++;
+  endfunction
+
+  function void close_frame(int unsigned port);
+    if (frame_open[port]) begin
+      open_frame[port].due_or_reporting = touched_count[port];
+      activity[port].push_back(open_frame[port]);
+    end
+    frame_open[port] = 0;
+    touched_count[port] = 0;
+    foreach (touched[port][a]) touched[port][a] = 0;
+  endfunction
+
+  function void open_activity(int unsigned port, sgn_port_event tick_event);
+    close_frame(port);
+    frame_open[port] = 1;
+    open_frame[port].tick_cycle = tick_event.cycle;
+    open_frame[port].list_frame = tick_event.list_frame;
+  endfunction
+
   // CALENDAR
   function void unbook(int unsigned port, int unsigned local_index);
     int unsigned slot;
@@ -380,6 +519,14 @@ class sgn_ref_model;
     for (int unsigned m = 0; m < NUM_MAPS; m++) maps[port][m][local_index] = 0;
   endfunction
 
+  // SImin events are never moved once linked: a later wanted frame is reached by linking again.
+  function void post_simin(int unsigned port, int unsigned local_index, bit [FRAME_W-1:0] frame);
+    simin[port][local_index].wanted = frame + FRAME_W'(ctx[port][local_index].si_min);
+    if (simin[port][local_index].linked) return;
+    simin[port][local_index].linked = 1;
+    simin[port][local_index].slot = slot_of(simin[port][local_index].wanted);
+  endfunction
+
   // COMMITS
   function void deactivate(int unsigned port, int unsigned local_index);
     ctx[port][local_index].active = 0;
@@ -400,7 +547,11 @@ class sgn_ref_model;
     request[port][local_index].guard = 1;
     request[port][local_index].eligible = 1;
     granted[port][local_index] = 0;
+    used[port][local_index] = 0;
+    idle[port][local_index] = 0;
     misses[port][local_index] = 0;
+    if (value.service == SVC_NON_ASSURED) maps[port][MAP_ELIGIBLE_NA][local_index] = 1;
+    if (value.service == SVC_BEST_EFFORT) maps[port][MAP_ELIGIBLE_BE][local_index] = 1;
 
     fresh = '{state: NODE_IDLE, default: 0};
     fresh.fixed_like = fixed_like(value);
@@ -437,7 +588,9 @@ class sgn_ref_model;
     endcase
   endfunction
 
-  function void commit(int unsigned port, stage_entry_t entry, bit [FRAME_W-1:0] frame);
+  function void commit(int unsigned port, stage_entry_t entry, bit [FRAME_W-1:0] frame, longint unsigned cycle);
+    committed[port][entry.local_index] = 1;
+    commit_cycle[port][entry.local_index] = cycle;
     case (entry.op)
       COMMIT_ACTIVATE: activate(port, entry.local_index, entry.ctx, frame);
       COMMIT_MODIFY: modify(port, entry.local_index, entry.ctx, frame);
@@ -458,12 +611,50 @@ class sgn_ref_model;
     for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) begin
       if (node[port][a].state == NODE_LINKED && walked[node[port][a].slot]) begin
         node[port][a].state = NODE_DUE;
+        mark_touched(port, a);
         if (!node[port][a].fixed_like) maps[port][MAP_DUE_OTHER][a] = 1;
         else if (node[port][a].missed || (int'(node[port][a].deadline) % WHEEL_SLOTS == node[port][a].slot))
           maps[port][MAP_DUE_CARRY][a] = 1;
         else maps[port][MAP_DUE_FIXED][a] = 1;
       end
     end
+
+    // SImin events, one frame after another
+    for (int i = int'(count) - 1; i >= 0; i--) begin
+      bit [FRAME_W-1:0] walked_frame;
+      int unsigned slot;
+      walked_frame = frame - FRAME_W'(i);
+      slot = slot_of(walked_frame);
+      for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) begin
+        if (!simin[port][a].linked || simin[port][a].slot != slot) continue;
+        if (frame_before(walked_frame, simin[port][a].wanted)) begin
+          simin[port][a].slot = slot_of(simin[port][a].wanted);
+        end else begin
+          simin[port][a].linked = 0;
+          maps[port][MAP_ELIGIBLE_NA][a] = 1;
+          maps[port][MAP_ELIGIBLE_BE][a] = 1;
+        end
+      end
+    end
+  endfunction
+
+  // SIMAX EVENTS OF A JOB
+  function void serve_event(int unsigned port, int unsigned local_index, context_t value, bit [FRAME_W-1:0] frame);
+    if (frame_before(node[port][local_index].deadline, frame) && !node[port][local_index].missed)
+      count_miss(port, local_index, frame);
+    node[port][local_index].prev_service = frame;
+    node[port][local_index].deadline = frame + value.si_max;
+    node[port][local_index].missed = 0;
+    node[port][local_index].carry = 0;
+    place(port, local_index, frame + value.offset, value.range, booking_amount(value, cfg[port]));
+  endfunction
+
+  function void carry_event(int unsigned port, int unsigned local_index, bit [FRAME_W-1:0] frame);
+    carries[port]++;
+    node[port][local_index].carry = 1;
+    link(port, local_index, slot_of(frame + 1'b1), 0);
+    if (frame_at_or_before(node[port][local_index].deadline, frame) && !node[port][local_index].missed)
+      count_miss(port, local_index, frame);
   endfunction
 
   // FIXED PASS
@@ -473,26 +664,167 @@ class sgn_ref_model;
     value = ctx[port][local_index];
     if (!value.active) return;
     if (ledger.request(local_index, value.onu_id, value.profile, fixed_request_bytes(value, cfg[port]),
-                       value.reporting, 1, bytes)) begin
-      if (frame_before(node[port][local_index].deadline, frame) && !node[port][local_index].missed)
-        count_miss(port, local_index, frame);
-      node[port][local_index].prev_service = frame;
-      node[port][local_index].deadline = frame + value.si_max;
-      node[port][local_index].missed = 0;
-      node[port][local_index].carry = 0;
-      place(port, local_index, frame + value.offset, value.range, booking_amount(value, cfg[port]));
-    end else begin
-      carries[port]++;
-      node[port][local_index].carry = 1;
-      link(port, local_index, slot_of(frame + 1'b1), 0);
-      if (frame_at_or_before(node[port][local_index].deadline, frame) && !node[port][local_index].missed)
-        count_miss(port, local_index, frame);
+                       value.reporting, 1, bytes))
+      serve_event(port, local_index, value, frame);
+    else carry_event(port, local_index, frame);
+  endfunction
+
+  // DEMAND PASS
+  function int unsigned guaranteed_request(int unsigned port, context_t value, int unsigned asked, output bit flag);
+    bit [BYTES_W-1:0] smaller;
+    flag = 1;
+    if (fixed_like(value)) begin
+      flag = value.reporting;
+      return fixed_request_bytes(value, cfg[port]);
+    end
+    if (value.service == SVC_BEST_EFFORT) return fixed_request_bytes(value, cfg[port]);
+    if (asked == 0) return 0;
+    smaller = (int'(value.ab_min) < asked) ? value.ab_min : BYTES_W'(asked);
+    if (smaller < cfg[port].min_grant) begin
+      raised_to_min[port]++;
+      smaller = cfg[port].min_grant;
+    end
+    return int'(round_up_granule(smaller, cfg[port].granule_log));
+  endfunction
+
+  function void demand_pass(int unsigned port, bit [FRAME_W-1:0] frame, ref demand_visit_t visits[$],
+                            ref sgn_contender_t na[$], ref sgn_contender_t be[$], ref int unsigned noted[$]);
+    bit scan[ALLOCS_PER_PORT];
+    for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++)
+      scan[a] = maps[port][MAP_DUE_OTHER][a] ||
+          (maps[port][MAP_NONZERO_NA][a] && maps[port][MAP_ELIGIBLE_NA][a]) ||
+          (maps[port][MAP_NONZERO_BE][a] && maps[port][MAP_ELIGIBLE_BE][a]);
+
+    for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) begin
+      context_t value;
+      int unsigned asked;
+      int unsigned first;
+      int unsigned left;
+      int unsigned demand;
+      bit refused;
+      bit own_eligible;
+      if (!scan[a]) continue;
+      value = ctx[port][a];
+      if (!value.active) begin
+        for (int m = MAP_DUE_OTHER; m <= MAP_ELIGIBLE_BE; m++) maps[port][m][a] = 0;
+        continue;
+      end
+      asked = request[port][a].request;
+      first = 0;
+      refused = 0;
+
+      // Guaranteed request
+      if (maps[port][MAP_DUE_OTHER][a]) begin
+        int unsigned bytes;
+        bit flag;
+        maps[port][MAP_DUE_OTHER][a] = 0;
+        bytes = guaranteed_request(port, value, asked, flag);
+        if (bytes == 0) polls[port]++;
+        if (ledger.request(a, value.onu_id, value.profile, bytes, flag, 1, first))
+          serve_event(port, a, value, frame);
+        else begin
+          carry_event(port, a, frame);
+          refused = 1;
+        end
+      end
+
+      // Surplus demand
+      left = (asked > first) ? asked - first : 0;
+      own_eligible = (value.service == SVC_NON_ASSURED) ? maps[port][MAP_ELIGIBLE_NA][a] :
+          (value.service == SVC_BEST_EFFORT) ? maps[port][MAP_ELIGIBLE_BE][a] : 1'b0;
+      demand = int'(round_down_granule(BYTES_W'((int'(value.ab_sur) < left) ? int'(value.ab_sur) : left),
+                                       cfg[port].granule_log));
+      if (own_eligible && demand >= int'(cfg[port].min_grant)) begin
+        sgn_contender_t entry;
+        entry.local_index = a;
+        entry.onu = value.onu_id;
+        entry.profile = value.profile;
+        entry.reporting = value.reporting;
+        entry.demand = demand;
+        entry.weight = value.weight;
+        if (value.service == SVC_NON_ASSURED) na.push_back(entry);
+        else be.push_back(entry);
+        contenders[port]++;
+      end
+
+      if (value.predictive && value.reporting && !refused) noted.push_back(a);
+      visits.push_back('{local_index: a, left: left});
     end
   endfunction
 
+  // COLORLESS PASS
+  function void colorless_pass(int unsigned port, bit [FRAME_W-1:0] frame, int unsigned noted[$],
+                               sgn_job_result result);
+    if (cfg[port].loop_delay == 0) return;
+    foreach (noted[i]) begin
+      int unsigned a;
+      int unsigned b;
+      int unsigned elapsed;
+      longint unsigned product;
+      int unsigned bytes;
+      int unsigned given;
+      a = noted[i];
+      b = ctx[port][a].companion;
+      if (!ctx[port][b].active || ctx[port][b].onu_id != ctx[port][a].onu_id) continue;
+      elapsed = int'(FRAME_W'(frame - request[port][a].last_report_frame));
+      if (elapsed < 1) elapsed = 1;
+      if (elapsed > 15) elapsed = 15;
+      product = longint'(request[port][b].rate) * elapsed;
+      if (product > ctx[port][a].pred_cap) product = ctx[port][a].pred_cap;
+      bytes = int'(round_down_granule(BYTES_W'(product), cfg[port].granule_log));
+      if (bytes == 0) continue;
+      if (ledger.request(b, ctx[port][b].onu_id, ctx[port][b].profile, bytes, 0, 0, given)) begin
+        colorless_grants[port]++;
+        if (result.colorless.exists(b)) result.colorless[b] += given;
+        else result.colorless[b] = given;
+      end
+    end
+  endfunction
+
+  // WRITE-BACK
+  function void write_back(int unsigned port, bit [FRAME_W-1:0] frame, demand_visit_t visits[$],
+                           int unsigned received[int unsigned]);
+    foreach (visits[i]) begin
+      int unsigned a;
+      int unsigned got;
+      int unsigned left;
+      a = visits[i].local_index;
+      got = received.exists(a) ? received[a] : 0;
+      left = (visits[i].left > got) ? visits[i].left - got : 0;
+      request[port][a].request = REPORT_W'(left);
+      case (ctx[port][a].service)
+        SVC_NON_ASSURED: begin
+          maps[port][MAP_NONZERO_NA][a] = left != 0;
+          maps[port][MAP_NONZERO_BE][a] = 0;
+          maps[port][MAP_ELIGIBLE_BE][a] = 0;
+        end
+        SVC_BEST_EFFORT: begin
+          maps[port][MAP_NONZERO_BE][a] = left != 0;
+          maps[port][MAP_NONZERO_NA][a] = 0;
+          maps[port][MAP_ELIGIBLE_NA][a] = 0;
+        end
+        default: begin
+          for (int m = MAP_NONZERO_NA; m <= MAP_ELIGIBLE_BE; m++) maps[port][m][a] = 0;
+        end
+      endcase
+      if (got > 0 && ctx[port][a].si_min > 1) begin
+        if (ctx[port][a].service == SVC_NON_ASSURED) maps[port][MAP_ELIGIBLE_NA][a] = 0;
+        if (ctx[port][a].service == SVC_BEST_EFFORT) maps[port][MAP_ELIGIBLE_BE][a] = 0;
+        request[port][a].eligible = 0;
+        post_simin(port, a, frame);
+      end
+    end
+  endfunction
+
+  // JOB
   function sgn_job_result run_job(int unsigned port, sgn_port_event tick_event);
     sgn_job_result result;
     bit [FRAME_W-1:0] frame;
+    demand_visit_t visits[$];
+    sgn_contender_t na[$];
+    sgn_contender_t be[$];
+    int unsigned noted[$];
+    int unsigned received[int unsigned];
     frame = tick_event.list_frame;
     result = new();
     result.port = port;
@@ -502,6 +834,7 @@ class sgn_ref_model;
     result.deadline_cycle = tick_event.deadline_cycle;
     result.carried = carries[port];
 
+    // Fixed pass, carried events first
     ledger.start(cfg[port]);
     for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) begin
       if (maps[port][MAP_DUE_CARRY][a]) begin
@@ -516,8 +849,25 @@ class sgn_ref_model;
       end
     end
 
+    // Quiet windows
+`ifdef SGN_TB_ALLOC_MODEL
+    if (window_model[port].job(ledger, cfg[port])) err_count[port][ERR_WINDOW]++;
+`endif
+
+    demand_pass(port, frame, visits, na, be, noted);
+    colorless_pass(port, frame, noted, result);
+
+    // Surplus tiers and the leftover pass
+`ifdef SGN_TB_ALLOC_MODEL
+    surplus_model[port].run(ledger, na, be, received);
+`endif
+    foreach (received[a]) if (received[a] > 0) result.surplus[a] = received[a];
+
+    write_back(port, frame, visits, received);
     ledger.seal(port, result.records);
-    foreach (result.records[i]) granted[port][result.records[i].alloc_id[LOCAL_W-1:0]] += result.records[i].size;
+    foreach (result.records[i])
+      if (result.records[i].kind == REC_DATA)
+        granted[port][result.records[i].alloc_id[LOCAL_W-1:0]] += result.records[i].size;
     result.carried = carries[port] - result.carried;
     return result;
   endfunction
@@ -525,9 +875,22 @@ class sgn_ref_model;
   // REPLAY
   // Frames skipped by a tick error are walked ahead of the commit and the list frame after it.
   function void apply_tick(int unsigned port, sgn_port_event tick_event);
+    open_activity(port, tick_event);
     if (tick_event.walk_count > 1) walk(port, tick_event.list_frame - 1'b1, tick_event.walk_count - 1);
-    foreach (tick_event.commits[i]) commit(port, tick_event.commits[i], tick_event.list_frame);
+    foreach (tick_event.commits[i]) commit(port, tick_event.commits[i], tick_event.list_frame, tick_event.cycle);
     if (tick_event.walk_count > 0) walk(port, tick_event.list_frame, 1);
+  endfunction
+
+  function void apply_event(int unsigned port, sgn_port_event event_item);
+    if (event_item.kind == EVENT_CONFIG) apply_config(port, event_item);
+    else if (event_item.kind == EVENT_RECORD) apply_record(port, event_item.record, event_item.cycle);
+  endfunction
+
+  // Configuration and records that reached the block before the cutoff of the tick just applied.
+  function void apply_until_cutoff(int unsigned port, sgn_port_event tick_event);
+    while (events[port].size() > 0 && events[port][0].kind != EVENT_TICK &&
+           events[port][0].cycle < tick_event.cutoff_cycle)
+      apply_event(port, events[port].pop_front());
   endfunction
 
   function void skip_job(int unsigned port, bit [FRAME_W-1:0] frame);
@@ -548,14 +911,12 @@ class sgn_ref_model;
     forever begin
       sgn_port_event event_item;
       event_item = events[port].pop_front();
-      if (event_item.kind == EVENT_CONFIG) begin
-        cfg[port] = event_item.cfg;
+      if (event_item.kind != EVENT_TICK) begin
+        apply_event(port, event_item);
         continue;
       end
       apply_tick(port, event_item);
-      while (events[port].size() > 0 && events[port][0].kind == EVENT_CONFIG &&
-             events[port][0].cycle < event_item.cutoff_cycle)
-        cfg[port] = events[port].pop_front().cfg;
+      apply_until_cutoff(port, event_item);
       if (event_item.list_frame == frame) begin
         result = run_job(port, event_item);
         result.skipped = passed;
@@ -571,14 +932,16 @@ class sgn_ref_model;
     while (events[port].size() > 0) begin
       sgn_port_event event_item;
       event_item = events[port].pop_front();
-      if (event_item.kind == EVENT_CONFIG) begin
-        cfg[port] = event_item.cfg;
+      if (event_item.kind != EVENT_TICK) begin
+        apply_event(port, event_item);
         continue;
       end
       apply_tick(port, event_item);
+      apply_until_cutoff(port, event_item);
       skip_job(port, event_item.list_frame);
       unseen.push_back(event_item.list_frame);
     end
+    close_frame(port);
   endfunction
 
   // Spacing errors: a cutoff closer than one job budget after another enabled port's last cutoff.
@@ -611,8 +974,8 @@ class sgn_ref_model;
   function bit [IND_WORDS*AXI_DATA_W-1:0] stat_word(int unsigned port, int unsigned local_index);
     stat_word_t value;
     value.granted = COUNTER_W'(granted[port][local_index]);
-    value.used = '0;
-    value.idle = '0;
+    value.used = COUNTER_W'(used[port][local_index]);
+    value.idle = COUNTER_W'(idle[port][local_index]);
     value.misses = MISS_W'(misses[port][local_index]);
     return (IND_WORDS * AXI_DATA_W)'(value);
   endfunction

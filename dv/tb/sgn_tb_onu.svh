@@ -43,9 +43,55 @@ class sgn_onu;
   real offered_rate;  // bytes per frame over all its Alloc-IDs
   sgn_alloc_spec allocs[$];
 
+  // UPSTREAM QUEUES
+  longint unsigned queue[int unsigned];  // bytes waiting per local index
+  longint unsigned arrived[int unsigned];
+  longint unsigned sent[int unsigned];
+
   function new(int unsigned port, int unsigned onu_id);
     this.port = port;
     this.onu_id = onu_id;
+  endfunction
+
+  function void add(sgn_alloc_spec spec);
+    allocs.push_back(spec);
+    if (!queue.exists(spec.local_index)) begin
+      queue[spec.local_index] = 0;
+      arrived[spec.local_index] = 0;
+      sent[spec.local_index] = 0;
+    end
+  endfunction
+
+  // One upstream frame of arrivals on every Alloc-ID with a source.
+  function void arrive();
+    foreach (allocs[i]) begin
+      int unsigned bytes;
+      if (allocs[i].source == null) continue;
+      bytes = allocs[i].source.arrivals();
+      queue[allocs[i].local_index] += bytes;
+      arrived[allocs[i].local_index] += bytes;
+    end
+  endfunction
+
+  // Fills one allocation from the queue, idle fill for the rest.
+  function void fill(int unsigned local_index, int unsigned size, output int unsigned used, output int unsigned idle);
+    longint unsigned waiting;
+    waiting = queue.exists(local_index) ? queue[local_index] : 0;
+    used = (waiting < size) ? int'(waiting) : size;
+    idle = size - used;
+    queue[local_index] = waiting - used;
+    sent[local_index] += used;
+  endfunction
+
+  function int unsigned report(int unsigned local_index);
+    longint unsigned waiting;
+    waiting = queue.exists(local_index) ? queue[local_index] : 0;
+    return (waiting > (1 << REPORT_W) - 1) ? (1 << REPORT_W) - 1 : int'(waiting);
+  endfunction
+
+  // A queue that no source feeds, set by a test.
+  function void set_queue(int unsigned local_index, longint unsigned bytes);
+    queue[local_index] = bytes;
   endfunction
 endclass
 
@@ -104,6 +150,9 @@ class sgn_provisioner;
   int unsigned max_allocs_per_onu = 4;
   int unsigned reporting_percent = 20;  // fixed Alloc-IDs that carry a report field
   int unsigned other_class_percent = 10;  // non-reporting assured, non-assured and best effort
+  int unsigned reporting_class_percent = 0;  // reporting assured, non-assured and best effort
+  int unsigned predictive_percent = 0;  // of the reporting ones, with a colorless companion
+  int unsigned max_ab_sur = 4000;
   int unsigned mixed_profile_percent = 10;  // ONUs whose Alloc-IDs name different profiles
   int unsigned strict_percent = 30;  // offset = SImax, range 0
   int unsigned si_weight[5] = '{10, 30, 30, 20, 10};  // 1, 2-16, 17-256, 257-1023, 1024
@@ -180,10 +229,19 @@ class sgn_provisioner;
   endfunction
 
   function void fill_service(sgn_alloc_spec spec);
-    if ($urandom_range(99) < other_class_percent) begin
+    int unsigned draw;
+    draw = $urandom_range(99);
+    if (draw < reporting_class_percent) begin
+      spec.ctx.service = service_e'($urandom_range(3, 1));
+      spec.ctx.reporting = 1'b1;
+      spec.ctx.ab_sur = BYTES_W'($urandom_range(max_ab_sur));
+      spec.ctx.weight = WEIGHT_W'($urandom_range(255, 1));
+      spec.ctx.pred_cap = BYTES_W'($urandom_range(4000, 64));
+      spec.ctx.predictive = ($urandom_range(99) < predictive_percent);
+    end else if (draw < reporting_class_percent + other_class_percent) begin
       spec.ctx.service = service_e'($urandom_range(3, 1));
       spec.ctx.reporting = 1'b0;
-      spec.ctx.ab_sur = BYTES_W'($urandom_range(4000));
+      spec.ctx.ab_sur = BYTES_W'($urandom_range(max_ab_sur));
       spec.ctx.weight = WEIGHT_W'($urandom_range(255, 1));
     end else begin
       spec.ctx.service = SVC_FIXED;
@@ -236,10 +294,16 @@ class sgn_provisioner;
         end
         admitted += cost;
         void'(local_pool.pop_front());
-        onu.allocs.push_back(spec);
+        onu.add(spec);
         allocs.push_back(spec);
       end
       if (onu.allocs.size() > 0) onus.push_back(onu);
+
+      // Colorless companions on the same ONU
+      foreach (onu.allocs[i]) begin
+        if (!onu.allocs[i].ctx.predictive) continue;
+        onu.allocs[i].ctx.companion = LOCAL_W'(onu.allocs[$urandom_range(onu.allocs.size() - 1)].local_index);
+      end
     end
   endfunction
 endclass

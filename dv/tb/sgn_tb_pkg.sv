@@ -15,6 +15,10 @@ package sgn_tb_pkg;
   `include "sgn_tb_traffic.svh"
   `include "sgn_tb_onu.svh"
   `include "sgn_tb_axil_driver.svh"
+  `include "sgn_tb_ledger.svh"
+`ifdef SGN_TB_ALLOC_MODEL
+  `include "sgn_tb_model_alloc.svh"
+`endif
   `include "sgn_tb_model.svh"
   `include "sgn_tb_scoreboard.svh"
   `include "sgn_tb_framer.svh"
@@ -23,6 +27,7 @@ package sgn_tb_pkg;
   `include "sgn_tb_tests.svh"
   `include "sgn_tb_regs_tests.svh"
   `include "sgn_tb_extra_tests.svh"
+  `include "sgn_tb_ingest_tests.svh"
 endpackage
 // verilator lint_on UNDRIVEN
 // verilator lint_on UNUSEDSIGNAL

@@ -7,6 +7,11 @@ typedef struct {
   bit [FRAME_W-1:0] last_service;
   bit in_miss;
   bit guaranteed;
+  bit fixed_like;
+  bit [SI_W-1:0] si_min;
+  bit surplus_seen;
+  bit [FRAME_W-1:0] last_surplus;
+  bit [SI_W-1:0] surplus_si_min;  // SImin when the last surplus was granted
 } service_track_t;
 
 class sgn_scoreboard;
@@ -30,6 +35,10 @@ class sgn_scoreboard;
   int unsigned max_used[NUM_PORTS];
   longint unsigned max_seal_bound[NUM_PORTS];  // cutoff to first offered beat
   int unsigned window_misses[NUM_PORTS];
+  int unsigned simin_violations[NUM_PORTS];
+  int unsigned surplus_grants[NUM_PORTS];
+  longint unsigned surplus_bytes[NUM_PORTS];
+  int unsigned windows_seen[NUM_PORTS];
   int unsigned carried[NUM_PORTS];
   bit [FRAME_W-1:0] skipped_frames[NUM_PORTS][$];
   sgn_grant_list history[NUM_PORTS][bit [FRAME_W-1:0]];
@@ -93,13 +102,17 @@ class sgn_scoreboard;
           track[port][a].si_max = entry.ctx.si_max;
           track[port][a].last_service = frame - 1'b1;
           track[port][a].in_miss = 0;
-          track[port][a].guaranteed = fixed_like(entry.ctx);
+          track[port][a].guaranteed = 1;
+          track[port][a].fixed_like = fixed_like(entry.ctx);
+          track[port][a].si_min = entry.ctx.si_min;
+          track[port][a].surplus_seen = 0;
         end
         COMMIT_MODIFY: begin
           if (track[port][a].active) begin
             track[port][a].ab_min = entry.ctx.ab_min;
             track[port][a].si_max = entry.ctx.si_max;
-            track[port][a].guaranteed = fixed_like(entry.ctx);
+            track[port][a].fixed_like = fixed_like(entry.ctx);
+            track[port][a].si_min = entry.ctx.si_min;
           end
         end
         default: track[port][a].active = 0;
@@ -107,7 +120,8 @@ class sgn_scoreboard;
     end
   endfunction
 
-  // Every window of SImax list frames holds a grant of at least ABmin.
+  // Every window of SImax list frames holds a grant of at least ABmin. A reporting Alloc-ID is served
+  // by any record, because its guaranteed request follows its report.
   function void check_windows(int unsigned port, bit [FRAME_W-1:0] frame, bit served[ALLOCS_PER_PORT]);
     for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) begin
       if (!track[port][a].active || !track[port][a].guaranteed) continue;
@@ -126,7 +140,26 @@ class sgn_scoreboard;
     end
   endfunction
 
-  function void advance_independent(int unsigned port, bit [FRAME_W-1:0] frame, sgn_grant_list list);
+  // No surplus sooner than SImin after the last surplus of the same instance.
+  function void check_surplus(int unsigned port, bit [FRAME_W-1:0] frame, sgn_job_result expected);
+    foreach (expected.surplus[a]) begin
+      surplus_grants[port]++;
+      surplus_bytes[port] += expected.surplus[a];
+      if (track[port][a].surplus_seen &&
+          int'(FRAME_W'(frame - track[port][a].last_surplus)) < int'(track[port][a].surplus_si_min)) begin
+        simin_violations[port]++;
+        fail($sformatf("port %0d frame %0d alloc 0x%03h: %0d surplus bytes %0d frames after the last, SImin %0d",
+                       port, frame, alloc_id_of(PORT_W'(port), LOCAL_W'(a)), expected.surplus[a],
+                       FRAME_W'(frame - track[port][a].last_surplus), track[port][a].surplus_si_min));
+      end
+      track[port][a].surplus_seen = 1;
+      track[port][a].last_surplus = frame;
+      track[port][a].surplus_si_min = track[port][a].si_min;
+    end
+  endfunction
+
+  function void advance_independent(int unsigned port, bit [FRAME_W-1:0] frame, sgn_grant_list list,
+                                    sgn_job_result expected);
     bit served[ALLOCS_PER_PORT];
     while (tick_frames[port].size() > 0) begin
       bit [FRAME_W-1:0] tick_frame;
@@ -138,6 +171,7 @@ class sgn_scoreboard;
           int unsigned a;
           a = list.records[i].alloc_id[LOCAL_W-1:0];
           if (list.records[i].kind != REC_DATA) continue;
+          if (!track[port][a].fixed_like && track[port][a].active) served[a] = 1;
           if (!track[port][a].active)
             fail($sformatf("port %0d frame %0d alloc 0x%03h: granted %0d bytes while %s", port, frame,
                            list.records[i].alloc_id, list.records[i].size,
@@ -145,6 +179,7 @@ class sgn_scoreboard;
           else if (list.records[i].size >= track[port][a].ab_min) served[a] = 1;
         end
         check_windows(port, tick_frame, served);
+        check_surplus(port, tick_frame, expected);
         return;
       end
       check_windows(port, tick_frame, served);
@@ -180,6 +215,16 @@ class sgn_scoreboard;
       int unsigned a;
       rec = list.records[i];
       a = rec.alloc_id[LOCAL_W-1:0];
+
+      // Quiet windows lead the list, back to back
+      if (rec.kind == REC_SN_WINDOW || rec.kind == REC_RANGING_WINDOW) begin
+        windows_seen[list.port]++;
+        if (current_onu != -1 || rec.start != end_byte || rec.alloc_id != 0 || rec.onu_id != 0 ||
+            rec.profile != 0 || rec.report)
+          fail($sformatf("%s record %0d: misplaced or malformed window %s", where, i, record_text(rec)));
+        end_byte = rec.start + rec.size;
+        continue;
+      end
       if (rec.kind != REC_DATA) begin
         fail($sformatf("%s record %0d: kind %s in a data list", where, i, rec.kind.name()));
         continue;
@@ -288,7 +333,7 @@ class sgn_scoreboard;
     check_structure(list, expected.cfg);
     compare(list, expected);
     check_late(list, expected);
-    advance_independent(p, list.frame, list);
+    advance_independent(p, list.frame, list, expected);
     if (keep_history) history[p][list.frame] = list;
   endfunction
 

@@ -110,6 +110,56 @@ typedef struct {
   bit [FRAME_W-1:0] target;
 } stage_entry_t;
 
+// REPORT AND USAGE RECORDS
+typedef struct {
+  bit usage;
+  bit [ALLOC_W-1:0] alloc_id;
+  bit [REPORT_W-1:0] bytes;  // report only
+  bit [BYTES_W-1:0] used;  // usage only
+  bit [BYTES_W-1:0] idle;  // usage only
+  bit [FRAME_W-1:0] frame;
+} ingest_record_t;
+
+function automatic string ingest_text(input ingest_record_t rec);
+  if (rec.usage)
+    return $sformatf("usage alloc 0x%03h used %0d idle %0d frame %0d", rec.alloc_id, rec.used, rec.idle, rec.frame);
+  return $sformatf("report alloc 0x%03h bytes %0d frame %0d", rec.alloc_id, rec.bytes, rec.frame);
+endfunction
+
+// SURPLUS CONTENDER
+// The surplus model declares it when it is built in.
+`ifndef SGN_TB_ALLOC_MODEL
+typedef struct {
+  int unsigned local_index;
+  int unsigned onu;
+  int unsigned profile;
+  bit reporting;
+  int unsigned demand;
+  int unsigned weight;
+} sgn_contender_t;
+`endif
+
+// RAM AND CLOCK-ENABLE PROBES
+// Every bound probe registers one counter here at time zero.
+class sgn_activity_counter;
+  string path;
+  longint unsigned count;
+  static sgn_activity_counter rams[$];
+  static sgn_activity_counter gates[$];
+  static bit counting;
+  static longint unsigned cycles;
+
+  function new(string path);
+    this.path = path;
+  endfunction
+
+  static function void clear();
+    foreach (rams[i]) rams[i].count = 0;
+    foreach (gates[i]) gates[i].count = 0;
+    cycles = 0;
+  endfunction
+endclass
+
 // GRANT LIST
 class sgn_grant_list;
   int unsigned port;

@@ -137,6 +137,12 @@ module tb_top;
                100.0 * (1.0 - real'(probe_on[i]) / real'((probe_cycles == 0) ? 1 : probe_cycles)), probe_cycles);
   endfunction
 
+  // ACTIVITY WINDOW
+  // The cycle count is a static class member, which takes no nonblocking assignment.
+  // verilator lint_off BLKSEQ
+  always @(posedge clk) if (sgn_activity_counter::counting) sgn_activity_counter::cycles++;
+  // verilator lint_on BLKSEQ
+
   // WATCHDOG
   task automatic watchdog(string name, longint unsigned limit);
     wait (cycle >= limit);
@@ -217,6 +223,46 @@ module tb_top;
       end
       "job_queue": begin
         sgn_test_job_queue chosen = new(env);
+        return chosen;
+      end
+      "ingest_eight_ports": begin
+        sgn_test_ingest_eight_ports chosen = new(env);
+        return chosen;
+      end
+      "ingest_guarantee": begin
+        sgn_test_ingest_guarantee chosen = new(env);
+        return chosen;
+      end
+      "nonreport_full_short": begin
+        sgn_test_nonreport_full_short chosen = new(env);
+        return chosen;
+      end
+      "deactivate_race": begin
+        sgn_test_deactivate_race chosen = new(env);
+        return chosen;
+      end
+      "frame_wrap": begin
+        sgn_test_frame_wrap chosen = new(env);
+        return chosen;
+      end
+      "small_request": begin
+        sgn_test_small_request chosen = new(env);
+        return chosen;
+      end
+      "ingest_drops": begin
+        sgn_test_ingest_drops chosen = new(env);
+        return chosen;
+      end
+      "ingest_backtoback": begin
+        sgn_test_ingest_backtoback chosen = new(env);
+        return chosen;
+      end
+      "ingest_reset": begin
+        sgn_test_ingest_reset chosen = new(env);
+        return chosen;
+      end
+      "activity_sparse": begin
+        sgn_test_activity_sparse chosen = new(env);
         return chosen;
       end
       default: return null;

@@ -1,0 +1,1099 @@
+// SHARED STEPS OF THE INGEST TESTS
+virtual class sgn_ingest_test extends sgn_fixed_test;
+  int unsigned frames;
+
+  function new(string name, sgn_env env);
+    super.new(name, env);
+  endfunction
+
+  // Regression runs are short. A longer run takes +FRAMES=n.
+  function void frames_from_plusarg(int unsigned regression_frames);
+    if (!$value$plusargs("FRAMES=%d", frames)) frames = regression_frames;
+  endfunction
+
+  function sgn_alloc_spec make_spec(int unsigned port, int unsigned local_index, int unsigned onu_id, service_e service,
+                                    bit reporting, int unsigned ab_min, int unsigned si_max,
+                                    int unsigned ab_sur = 0, int unsigned si_min = 1);
+    sgn_alloc_spec spec;
+    spec = sgn_alloc_spec::fixed(port, local_index, onu_id, 0, ab_min, si_max, si_max, 0, reporting);
+    spec.ctx.service = service;
+    spec.ctx.ab_sur = BYTES_W'(ab_sur);
+    spec.ctx.si_min = SI_W'(si_min);
+    spec.ctx.weight = 1;
+    spec.ctx.pred_cap = BYTES_W'(2_000);
+    return spec;
+  endfunction
+
+  // One ONU per ONU-ID among the specs, each keeping the queues of its Alloc-IDs.
+  function void attach_specs(int unsigned port, sgn_alloc_spec specs[$]);
+    sgn_onu by_id[int unsigned];
+    foreach (specs[i]) begin
+      int unsigned id;
+      id = specs[i].ctx.onu_id;
+      if (!by_id.exists(id)) begin
+        by_id[id] = new(port, id);
+        by_id[id].profile = specs[i].ctx.profile;
+      end
+      by_id[id].add(specs[i]);
+    end
+    foreach (by_id[id]) env.framer[port].attach(by_id[id]);
+  endfunction
+
+  function void attach_plan(int unsigned port, sgn_provisioner plan);
+    foreach (plan.onus[i]) env.framer[port].attach(plan.onus[i]);
+  endfunction
+
+  function void loop_on(int unsigned port, int unsigned delay);
+    env.framer[port].usage_enable = 1;
+    env.framer[port].report_enable = 1;
+    env.framer[port].loop_delay = delay;
+  endfunction
+
+  // A block that takes no records fails here rather than passing on fixed grants alone.
+  function void expect_ingest(int unsigned port, bit usage, bit reports);
+    if (usage && env.framer[port].usage_taken == 0)
+      fail($sformatf("port %0d: no usage record taken (%0d offered)", port, env.framer[port].usage_offered));
+    if (reports && env.framer[port].reports_taken == 0)
+      fail($sformatf("port %0d: no report taken (%0d offered)", port, env.framer[port].reports_offered));
+    if (reports && env.model.reports_accepted[port] == 0)
+      fail($sformatf("port %0d: reports taken but none accepted by the model", port));
+  endfunction
+
+  function ingest_record_t report_record(bit [ALLOC_W-1:0] alloc_id, int unsigned bytes, bit [FRAME_W-1:0] frame);
+    ingest_record_t record;
+    record = '{usage: 0, alloc_id: alloc_id, frame: frame, default: 0};
+    record.bytes = REPORT_W'(bytes);
+    return record;
+  endfunction
+
+  function ingest_record_t usage_record(bit [ALLOC_W-1:0] alloc_id, int unsigned used, int unsigned idle,
+                                        bit [FRAME_W-1:0] frame);
+    ingest_record_t record;
+    record = '{usage: 1, alloc_id: alloc_id, frame: frame, default: 0};
+    record.used = BYTES_W'(used);
+    record.idle = BYTES_W'(idle);
+    return record;
+  endfunction
+
+  // Offers the record so that it reaches the block at about the given cycle.
+  task inject_at(int unsigned port, longint unsigned cycle, ingest_record_t record);
+    if (cycle > env.now() + 1) env.wait_until(cycle - 1);
+    env.framer[port].inject(record);
+  endtask
+
+  task wait_taken(int unsigned port, int unsigned limit = 4_000);
+    longint unsigned give_up;
+    give_up = env.now() + limit;
+    while (env.framer[port].waiting() > 0 || env.framer[port].usage_valid || env.framer[port].report_valid) begin
+      if (env.now() > give_up) begin
+        fail($sformatf("port %0d: %0d records still waiting after %0d cycles", port, env.framer[port].waiting(),
+                       limit));
+        return;
+      end
+      @(env.ctrl.cb);
+    end
+  endtask
+
+  task read_error_count(int unsigned port, err_cause_e cause, output int unsigned count);
+    bit [AXI_DATA_W-1:0] data;
+    env.read_reg(port_reg(port, PREG_ERR_COUNT0 + 8'(4 * cause)), data);
+    count = data[ERR_COUNT_W-1:0];
+  endtask
+
+  // Random ports of the eight-port tests: peak admission on the low half, average on the high half.
+  function sgn_provisioner mixed_plan(int unsigned port, port_cfg_t cfg, int unsigned max_allocs);
+    sgn_provisioner plan;
+    plan = new(port, cfg);
+    plan.max_allocs = max_allocs;
+    plan.reporting_class_percent = 40;
+    plan.other_class_percent = 15;
+    plan.predictive_percent = 25;
+    plan.reporting_percent = 30;
+    if (port < NUM_PORTS / 2) begin
+      plan.admission = ADMIT_PEAK;
+      plan.max_ab_min = 300;
+    end else begin
+      plan.admission = ADMIT_AVERAGE;
+      plan.max_ab_min = 3_000;
+      plan.max_rate = 1_000.0;
+      plan.si_weight = '{20, 50, 24, 4, 2};
+    end
+    plan.build();
+    return plan;
+  endfunction
+
+  function void report_loop(int unsigned port);
+    $display("INFO: port %0d loop delay %0d, offer %0d%%, ready %0d%%, usage %0d/%0d taken, reports %0d/%0d taken",
+             port, env.framer[port].loop_delay, env.framer[port].offer_percent, env.framer[port].ready_percent,
+             env.framer[port].usage_taken, env.framer[port].usage_offered, env.framer[port].reports_taken,
+             env.framer[port].reports_offered);
+  endfunction
+endclass
+
+// INGEST_EIGHT_PORTS
+class sgn_test_ingest_eight_ports extends sgn_ingest_test;
+  sgn_provisioner plan[NUM_PORTS];
+  sgn_alloc_spec live[NUM_PORTS][$];
+  sgn_alloc_spec parked[NUM_PORTS][$];
+  int unsigned churn_count[string];
+
+  function new(sgn_env env);
+    super.new("ingest_eight_ports", env);
+    period = 30_000;
+    frames_from_plusarg(60);
+    cycle_limit = longint'(frames + 60) * period + 2_000_000;
+  endfunction
+
+  function int delta_in_order(int unsigned port, int wanted);
+    int pending;
+    if (env.model.shadow[port].size() == 0) return wanted;
+    pending = int'(FRAME_W'(env.model.last_target[port] - env.model.list_frame[port]));
+    return (pending > wanted) ? pending : wanted;
+  endfunction
+
+  // Service and reporting stay, because a record meeting such a modify is judged by either context.
+  task churn_once(int unsigned port);
+    int unsigned draw;
+    int unsigned index;
+    sgn_alloc_spec spec;
+    draw = $urandom_range(99);
+    if (draw < 15 && live[port].size() > 8) begin
+      index = $urandom_range(live[port].size() - 1);
+      spec = live[port][index];
+      live[port].delete(index);
+      parked[port].push_back(spec);
+      env.deactivate(spec.alloc_id(), delta_in_order(port, $urandom_range(2, 1)));
+      churn_count["deactivate"]++;
+    end else if (draw < 30 && parked[port].size() > 0) begin
+      index = $urandom_range(parked[port].size() - 1);
+      spec = parked[port][index];
+      parked[port].delete(index);
+      live[port].push_back(spec);
+      env.activate(spec, delta_in_order(port, $urandom_range(2, 1)));
+      churn_count["reactivate"]++;
+    end else if (draw < 50) begin
+      spec = live[port][$urandom_range(live[port].size() - 1)];
+      spec.ctx.ab_sur = BYTES_W'($urandom_range(plan[port].max_ab_sur));
+      spec.ctx.weight = WEIGHT_W'($urandom_range(255, 1));
+      spec.ctx.si_min = SI_W'($urandom_range(16, 1));
+      spec.ctx.pred_cap = BYTES_W'($urandom_range(4_000, 64));
+      env.modify(spec, delta_in_order(port, $urandom_range(2, 1)));
+      churn_count["modify surplus"]++;
+    end
+  endtask
+
+  task churn(int unsigned last_tick);
+    int unsigned port;
+    port = 0;
+    while (env.framer[0].ticks_sent < last_tick) begin
+      wait_after_tick(port, env.tick_guard_after + $urandom_range(2_000));
+      churn_once(port);
+      port = (port + 1) % NUM_PORTS;
+    end
+  endtask
+
+  virtual task run();
+    sgn_alloc_spec specs[NUM_PORTS][$];
+    bit [FRAME_W-1:0] first[NUM_PORTS];
+    int unsigned start_tick;
+
+    env.start();
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      port_cfg_t cfg;
+      cfg = random_cfg(12_000, 20_000);
+      cfg.loop_delay = LOOP_DELAY_W'($urandom_range(8, 2));
+      env.write_port_cfg(p, cfg, 1);
+      plan[p] = mixed_plan(p, cfg, $urandom_range(200, 80));
+      specs[p] = plan[p].allocs;
+      foreach (specs[p][i]) live[p].push_back(specs[p][i]);
+      report_provisioning(p, plan[p]);
+      attach_plan(p, plan[p]);
+      loop_on(p, cfg.loop_delay);
+      env.framer[p].offer_percent = $urandom_range(100, 40);
+      env.framer[p].ready_percent = $urandom_range(100, 40);
+      env.scoreboard.miss_target_zero[p] = 1;
+      first[p] = FRAME_W'($urandom);
+    end
+
+    start_ports('1, period / NUM_PORTS, first);
+    provision_ports('1, specs);
+    start_tick = env.framer[0].ticks_sent;
+    $display("INFO: provisioning done at port 0 tick %0d", start_tick);
+    churn(start_tick + frames - 8);
+    while (env.framer[0].ticks_sent < start_tick + frames) @(env.ctrl.cb);
+    env.finish(48);
+
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      expect_ingest(p, 1, 1);
+      report_loop(p);
+    end
+    foreach (churn_count[kind]) $display("INFO: churn %s %0d", kind, churn_count[kind]);
+    $display("INFO: %0d frames per port after provisioning", frames);
+  endtask
+endclass
+
+// INGEST_GUARANTEE
+class sgn_test_ingest_guarantee extends sgn_ingest_test;
+  int unsigned port;
+  port_cfg_t cfg;
+  sgn_provisioner plan;
+  sgn_alloc_spec live[$];
+  sgn_alloc_spec parked[$];
+  real load;
+  real load_limit;
+  bit churning;
+  int unsigned churn_count[string];
+
+  function new(sgn_env env);
+    super.new("ingest_guarantee", env);
+    period = 6_000;
+    frames_from_plusarg(2_000);
+    cycle_limit = longint'(frames + 80) * period + 2_000_000;
+  endfunction
+
+  function real cost_of(context_t ctx);
+    return real'(booking_amount(ctx, cfg)) / real'(ctx.offset);
+  endfunction
+
+  function int delta_in_order(int wanted);
+    int pending;
+    if (env.model.shadow[port].size() == 0) return wanted;
+    pending = int'(FRAME_W'(env.model.last_target[port] - env.model.list_frame[port]));
+    return (pending > wanted) ? pending : wanted;
+  endfunction
+
+  // New timing and ABmin within the load limit. A modify keeps the SImax floor, because a shorter SImax can
+  // put the deadline behind the list frame, which counts as a miss.
+  function bit redraw(sgn_alloc_spec spec, bit keep_si_max_floor);
+    context_t old;
+    real old_cost;
+    old = spec.ctx;
+    old_cost = cost_of(old);
+    repeat (8) begin
+      int unsigned si_max;
+      si_max = plan.pick_si_max();
+      if (keep_si_max_floor && si_max < old.si_max) si_max = $urandom_range(WHEEL_SLOTS, old.si_max);
+      plan.fill_timing(spec, si_max);
+      spec.ctx.ab_min = BYTES_W'($urandom_range(plan.max_ab_min, 1));
+      if (load - old_cost + cost_of(spec.ctx) <= load_limit) begin
+        load += cost_of(spec.ctx) - old_cost;
+        return 1;
+      end
+    end
+    spec.ctx = old;
+    return 0;
+  endfunction
+
+  task churn_once();
+    int unsigned draw;
+    int unsigned index;
+    sgn_alloc_spec spec;
+    draw = $urandom_range(99);
+    if (draw < 15 && live.size() > 8) begin
+      index = $urandom_range(live.size() - 1);
+      spec = live[index];
+      live.delete(index);
+      parked.push_back(spec);
+      load -= cost_of(spec.ctx);
+      env.deactivate(spec.alloc_id(), delta_in_order($urandom_range(2, 1)));
+      churn_count["deactivate"]++;
+    end else if (draw < 30 && parked.size() > 0) begin
+      index = $urandom_range(parked.size() - 1);
+      spec = parked[index];
+      load += cost_of(spec.ctx);
+      if (redraw(spec, 0)) begin
+        parked.delete(index);
+        live.push_back(spec);
+        env.activate(spec, delta_in_order($urandom_range(2, 1)));
+        churn_count["reactivate"]++;
+      end else begin
+        load -= cost_of(spec.ctx);
+      end
+    end else if (draw < 70) begin
+      spec = live[$urandom_range(live.size() - 1)];
+      if (redraw(spec, 1)) begin
+        env.modify(spec, delta_in_order($urandom_range(2, 1)));
+        churn_count["modify"]++;
+      end
+    end
+  endtask
+
+  task churn();
+    while (churning) begin
+      wait_after_tick(port, env.tick_guard_after + $urandom_range(period - env.tick_guard_after - 1_000));
+      if (churning) churn_once();
+    end
+  endtask
+
+  virtual task run();
+    sgn_alloc_spec specs[NUM_PORTS][$];
+    bit [FRAME_W-1:0] first[NUM_PORTS];
+    int unsigned start_tick;
+    int unsigned assured;
+
+    env.start();
+    port = $urandom_range(NUM_PORTS - 1);
+    cfg = random_cfg(2_400, 5_000);
+    cfg.capacity = BYTES_W'($urandom_range(MAX_CAPACITY, 60_000));
+    cfg.gtd_budget = BYTES_W'(cfg.capacity * 9 / 10);
+    cfg.loop_delay = LOOP_DELAY_W'($urandom_range(8, 2));
+    env.write_port_cfg(port, cfg, 1);
+    load_limit = 0.9 * real'(cfg.capacity);
+
+    // Reporting assured Alloc-IDs carry most of the guaranteed load
+    plan = new(port, cfg);
+    plan.admission = ADMIT_AVERAGE;
+    plan.load_limit = load_limit;
+    plan.max_allocs = 400;
+    plan.max_ab_min = 6_000;
+    plan.max_rate = 1_500.0;
+    plan.si_weight = '{10, 45, 27, 10, 8};
+    plan.reporting_class_percent = 60;
+    plan.other_class_percent = 10;
+    plan.reporting_percent = 30;
+    plan.build();
+    assured = 0;
+    foreach (plan.allocs[i]) begin
+      if (plan.allocs[i].ctx.reporting && plan.allocs[i].ctx.service != SVC_FIXED) begin
+        plan.allocs[i].ctx.service = SVC_ASSURED;
+        assured++;
+      end
+      live.push_back(plan.allocs[i]);
+      load += cost_of(plan.allocs[i].ctx);
+    end
+    specs[port] = plan.allocs;
+    report_provisioning(port, plan);
+    attach_plan(port, plan);
+    loop_on(port, cfg.loop_delay);
+    env.framer[port].offer_percent = $urandom_range(100, 60);
+    env.framer[port].ready_percent = $urandom_range(100, 50);
+    env.scoreboard.miss_target_zero[port] = 1;
+    env.scoreboard.max_failures = 100;
+    first = '{default: 0};
+    first[port] = FRAME_W'($urandom);
+
+    start_ports(NUM_PORTS'(1) << port, 0, first);
+    provision_ports(NUM_PORTS'(1) << port, specs);
+    start_tick = env.framer[port].ticks_sent;
+    $display("INFO: port %0d provisioned by list %0d, %0d reporting assured of %0d, load %0.1f%% of capacity %0d, loop delay %0d",
+             port, env.model.list_frame[port], assured, plan.allocs.size(), 100.0 * load / real'(cfg.capacity),
+             cfg.capacity, cfg.loop_delay);
+
+    churning = 1;
+    fork
+      churn();
+    join_none
+    while (env.framer[port].ticks_sent < start_tick + frames - 4) @(env.framer[port].tick_sent);
+    churning = 0;
+    wait_ticks(port, 4);
+    env.finish(64);
+
+    expect_ingest(port, 1, 1);
+    report_loop(port);
+    if (env.model.err_count[port][ERR_MISS] != 0)
+      fail($sformatf("port %0d: %0d SImax misses counted by the model", port, env.model.err_count[port][ERR_MISS]));
+    if (env.scoreboard.lists[port] < frames)
+      fail($sformatf("port %0d: %0d lists checked, fewer than %0d frames", port, env.scoreboard.lists[port], frames));
+    foreach (churn_count[kind]) $display("INFO: churn %s %0d", kind, churn_count[kind]);
+    $display("INFO: SImax misses %0d (window check %0d) over %0d lists, load %0.1f%% of capacity",
+             env.model.err_count[port][ERR_MISS], env.scoreboard.window_misses[port], env.scoreboard.lists[port],
+             100.0 * load / real'(cfg.capacity));
+  endtask
+endclass
+
+// NONREPORT_FULL_SHORT
+// Non-reporting Alloc-IDs polled every frame: a queue fed faster than its grant, one fed exactly its grant
+// and one fed a byte less.
+class sgn_test_nonreport_full_short extends sgn_ingest_test;
+  localparam int unsigned GRANT = 200;
+
+  function new(sgn_env env);
+    super.new("nonreport_full_short", env);
+    period = 16_000;
+    frames_from_plusarg(40);
+    cycle_limit = longint'(frames + 40) * period + 1_000_000;
+  endfunction
+
+  virtual task run();
+    sgn_alloc_spec specs[NUM_PORTS][$];
+    bit [FRAME_W-1:0] first[NUM_PORTS];
+    port_cfg_t cfg;
+    service_e services[3];
+    real rates[3];
+    int unsigned start_tick;
+    bit [IND_WORDS*AXI_DATA_W-1:0] value;
+
+    env.start();
+    cfg = plain_cfg();
+    cfg.loop_delay = 2;
+    cfg.granule_log = 0;
+    cfg.min_grant = 16;
+    env.write_port_cfg(0, cfg, 1);
+    services = '{SVC_ASSURED, SVC_NON_ASSURED, SVC_BEST_EFFORT};
+    rates = '{real'(3 * GRANT), real'(GRANT), real'(GRANT - 1)};
+    foreach (services[s]) begin
+      foreach (rates[r]) begin
+        sgn_alloc_spec spec;
+        sgn_traffic_cbr source;
+        spec = make_spec(0, 3 * s + r, 3 * s + r, services[s], 0, GRANT, 1, 400, 1);
+        source = new(rates[r]);
+        spec.source = source;
+        specs[0].push_back(spec);
+      end
+    end
+    attach_specs(0, specs[0]);
+    loop_on(0, cfg.loop_delay);
+    env.scoreboard.miss_target_zero[0] = 1;
+    first = '{default: 0};
+    first[0] = FRAME_W'($urandom);
+    start_ports(NUM_PORTS'(1), 0, first);
+    provision_ports(NUM_PORTS'(1), specs);
+
+    // Bytes that arrived before the first poll would keep the short queue full for hundreds of frames
+    foreach (env.framer[0].onus[i])
+      foreach (env.framer[0].onus[i].allocs[j]) env.framer[0].onus[i].set_queue(env.framer[0].onus[i].allocs[j].local_index, 0);
+    start_tick = env.framer[0].ticks_sent;
+    while (env.framer[0].ticks_sent < start_tick + frames) @(env.ctrl.cb);
+    env.finish(16);
+    expect_ingest(0, 1, 0);
+
+    // Assured ones get no surplus, so their last poll decides the queue state
+    for (int unsigned r = 0; r < 3; r++) begin
+      request_t seen;
+      bit [REPORT_W-1:0] wanted_request;
+      bit wanted_empty;
+      env.read_indirect(IND_REQUEST, specs[0][r].alloc_id(), (REQUEST_W + 31) / 32, value);
+      seen = request_t'(value[REQUEST_W-1:0]);
+      wanted_empty = (r == 2);
+      wanted_request = wanted_empty ? '0 : '1;
+      $display("INFO: alloc 0x%03h fed %0.0f bytes per frame for a grant of %0d: request %0d, queue empty %0b",
+               specs[0][r].alloc_id(), rates[r], GRANT, seen.request, seen.queue_empty);
+      if (seen.request != wanted_request || seen.queue_empty != wanted_empty)
+        fail($sformatf("alloc 0x%03h: request %0d queue empty %0b, expected %0d and %0b", specs[0][r].alloc_id(),
+                       seen.request, seen.queue_empty, wanted_request, wanted_empty));
+    end
+  endtask
+endclass
+
+// DEACTIVATE_RACE
+// Deactivations meet reports taken before the commit's tick, in the cycles around the commit and later in
+// the same frame, while every Alloc-ID has an SImax event in each slot.
+class sgn_test_deactivate_race extends sgn_ingest_test;
+  localparam int unsigned BEFORE = 5;  // reports taken before the tick
+  localparam int unsigned AROUND = 6;  // reports from the tick on, one per cycle
+  localparam int unsigned AFTER = 5;  // reports later in the frame
+  localparam int unsigned SWEEP = 16;  // cycles covered from the tick
+  int unsigned rounds = 4;
+
+  function new(sgn_env env);
+    super.new("deactivate_race", env);
+    period = 16_000;
+    cycle_limit = 6_000_000;
+  endfunction
+
+  virtual task run();
+    sgn_alloc_spec specs[NUM_PORTS][$];
+    sgn_alloc_spec racing[$];
+    bit [FRAME_W-1:0] first[NUM_PORTS];
+    port_cfg_t cfg;
+
+    env.start();
+    cfg = plain_cfg();
+    env.write_port_cfg(0, cfg, 1);
+    for (int unsigned i = 0; i < BEFORE + AROUND + AFTER; i++) begin
+      sgn_alloc_spec spec;
+      spec = make_spec(0, i, i, (i % 2 == 1) ? SVC_NON_ASSURED : SVC_ASSURED, 1, 100, 1, 2_000, 1);
+      specs[0].push_back(spec);
+      racing.push_back(spec);
+    end
+
+    // Bystanders keep the list busy
+    for (int unsigned i = 0; i < 8; i++) specs[0].push_back(make_spec(0, 100 + i, 100 + i, SVC_FIXED, 0, 300, 2));
+    env.scoreboard.miss_target_zero[0] = 1;
+    first = '{default: 0};
+    first[0] = FRAME_W'($urandom);
+    start_ports(NUM_PORTS'(1), 0, first);
+    provision_ports(NUM_PORTS'(1), specs);
+
+    for (int unsigned round = 0; round < rounds; round++) begin
+      bit [FRAME_W-1:0] target;
+      longint unsigned commit_tick;
+      int unsigned shift;
+
+      // Reports that make every racing Alloc-ID ask for bytes
+      wait_after_tick(0, 800);
+      foreach (racing[i])
+        env.framer[0].inject(report_record(racing[i].alloc_id(), $urandom_range(5_000, 500), env.framer[0].last_frame));
+      wait_taken(0);
+
+      // Deactivation two lists out; its tick is the one after next
+      wait_after_tick(0, 800);
+      foreach (racing[i]) env.deactivate(racing[i].alloc_id(), 2);
+      target = env.model.last_target[0];
+      wait_ticks(0, 1);
+      commit_tick = env.framer[0].next_tick_cycle;
+      shift = round % 3;
+
+      // Taken before the tick: the report waits in the FIFO while the commit is applied
+      for (int unsigned i = 0; i < BEFORE; i++)
+        inject_at(0, commit_tick - BEFORE - 8 + i,
+                  report_record(racing[i].alloc_id(), 4_000, FRAME_W'(env.framer[0].last_frame)));
+
+      // One report per cycle from the tick on, so one of them meets the commit itself
+      for (int unsigned i = 0; i < SWEEP; i++)
+        inject_at(0, commit_tick + shift + i,
+                  report_record(racing[BEFORE + (i + round) % AROUND].alloc_id(), 4_000, FRAME_W'(target - 1'b1)));
+
+      // Later in the commit's frame
+      for (int unsigned i = 0; i < AFTER; i++)
+        inject_at(0, commit_tick + 2_000 + i,
+                  report_record(racing[BEFORE + AROUND + i].alloc_id(), 4_000, FRAME_W'(target - 1'b1)));
+      wait_taken(0);
+      $display("INFO: round %0d deactivation at list %0d, tick at cycle %0d, reports from %0d cycles before to %0d after",
+               round, target, commit_tick, BEFORE + 8, 2_000 + AFTER);
+
+      // Back for the next round
+      wait_after_tick(0, 800);
+      foreach (racing[i]) env.activate(racing[i], 2);
+      wait_ticks(0, 3);
+    end
+    wait_ticks(0, 3);
+    env.finish(64);
+    expect_ingest(0, 0, 1);
+    $display("INFO: ERR_DROPPED expected %0d with %0d records racing a commit", env.model.err_count[0][ERR_DROPPED],
+             env.model.dropped_slack[0]);
+  endtask
+endclass
+
+// FRAME_WRAP
+// Starts just below the 16-bit frame wrap, then moves the frame number on by more than half its range in two
+// jumps, so the Alloc-IDs stay active for longer than the activation-frame compare can see.
+class sgn_test_frame_wrap extends sgn_ingest_test;
+  function new(sgn_env env);
+    super.new("frame_wrap", env);
+    period = 16_000;
+    cycle_limit = 8_000_000;
+  endfunction
+
+  virtual task run();
+    sgn_alloc_spec specs[NUM_PORTS][$];
+    sgn_alloc_spec late_spec[NUM_PORTS][$];
+    bit [FRAME_W-1:0] first[NUM_PORTS];
+    port_cfg_t cfg;
+    bit [FRAME_W-1:0] activation;
+    int unsigned reports_before;
+
+    env.start();
+    cfg = plain_cfg();
+    cfg.loop_delay = 3;
+    env.write_port_cfg(0, cfg, 1);
+    for (int unsigned i = 0; i < 24; i++) begin
+      sgn_alloc_spec spec;
+      sgn_traffic_cbr source;
+      spec = make_spec(0, i, i / 2, service_e'(1 + i % 3), 1, 200, 4, 1_500, 2);
+      source = new(real'($urandom_range(600, 50)));
+      spec.source = source;
+      specs[0].push_back(spec);
+    end
+    attach_specs(0, specs[0]);
+    loop_on(0, cfg.loop_delay);
+    first = '{default: 0};
+    first[0] = 16'hFFE8;
+    start_ports(NUM_PORTS'(1), 0, first);
+    provision_ports(NUM_PORTS'(1), specs);
+    activation = env.model.list_frame[0];
+    $display("INFO: activated by list %0d", activation);
+
+    // Across the wrap
+    while (env.framer[0].next_frame != 16'd24) @(env.framer[0].tick_sent);
+
+    // Two jumps of 0x4400 frames with traffic between them. The jumps count tick errors and SImax misses.
+    repeat (2) begin
+      wait_after_tick(0, 800);
+      env.framer[0].next_frame = env.framer[0].next_frame + 16'h4400;
+      $display("INFO: port 0 jumps to frame %0d", env.framer[0].next_frame);
+      wait_ticks(0, 12);
+    end
+    $display("INFO: frame %0d is %0d frames past the activation", env.framer[0].last_frame,
+             FRAME_W'(env.framer[0].last_frame - activation));
+    reports_before = env.framer[0].reports_taken;
+
+    // A new Alloc-ID after the jumps, and a stale usage record of an earlier instance ahead of its first
+    late_spec[0].push_back(make_spec(0, 200, 200, SVC_BEST_EFFORT, 1, 100, 2, 500, 1));
+    provision_ports(NUM_PORTS'(1), late_spec);
+    activation = env.model.last_target[0];
+    wait_after_tick(0, 800);
+    env.framer[0].inject(usage_record(late_spec[0][0].alloc_id(), 100, 0, FRAME_W'(activation - 2'd2)));
+    env.framer[0].inject(report_record(late_spec[0][0].alloc_id(), 3_000, FRAME_W'(activation - 1'b1)));
+    wait_ticks(0, 20);
+    env.finish(32);
+    expect_ingest(0, 1, 1);
+    if (env.framer[0].reports_taken == reports_before) fail("no report taken after the jumps");
+    $display("INFO: ERR_TICK %0d ERR_MISS %0d ERR_DROPPED %0d, reports accepted %0d of %0d", env.model.err_count[0][ERR_TICK],
+             env.model.err_count[0][ERR_MISS], env.model.err_count[0][ERR_DROPPED], env.model.reports_accepted[0],
+             env.framer[0].reports_taken);
+  endtask
+endclass
+
+// SMALL_REQUEST
+// Reporting assured and non-assured Alloc-IDs whose queues stay below the minimum grant.
+class sgn_test_small_request extends sgn_ingest_test;
+  function new(sgn_env env);
+    super.new("small_request", env);
+    period = 16_000;
+    frames_from_plusarg(80);
+    cycle_limit = longint'(frames + 40) * period + 1_000_000;
+  endfunction
+
+  virtual task run();
+    sgn_alloc_spec specs[NUM_PORTS][$];
+    bit [FRAME_W-1:0] first[NUM_PORTS];
+    port_cfg_t cfg;
+    int unsigned start_tick;
+    longint unsigned backlog;
+
+    env.start();
+    cfg = plain_cfg();
+    cfg.loop_delay = 2;
+    cfg.min_grant = 60;
+    cfg.granule_log = 3;
+    env.write_port_cfg(0, cfg, 1);
+    for (int unsigned i = 0; i < 16; i++) begin
+      sgn_alloc_spec spec;
+      sgn_traffic_cbr source;
+      int unsigned si_max;
+      si_max = $urandom_range(8, 2);
+      spec = make_spec(0, i, i, (i % 4 == 3) ? SVC_NON_ASSURED : SVC_ASSURED, 1, 500, si_max, 0, 1);
+      spec.ctx.offset = SI_W'($urandom_range(si_max, 1));
+      spec.ctx.range = RANGE_W'((si_max - spec.ctx.offset > 7) ? 7 : si_max - spec.ctx.offset);
+      source = new(real'($urandom_range(20, 1)) / 2.0);
+      spec.source = source;
+      specs[0].push_back(spec);
+    end
+    attach_specs(0, specs[0]);
+    loop_on(0, cfg.loop_delay);
+    env.scoreboard.miss_target_zero[0] = 1;
+    first = '{default: 0};
+    first[0] = FRAME_W'($urandom);
+    start_ports(NUM_PORTS'(1), 0, first);
+    provision_ports(NUM_PORTS'(1), specs);
+    start_tick = env.framer[0].ticks_sent;
+    while (env.framer[0].ticks_sent < start_tick + frames) @(env.ctrl.cb);
+    env.finish(16);
+    expect_ingest(0, 1, 1);
+
+    // Nothing stays silenced: every queue keeps draining
+    backlog = 0;
+    foreach (env.framer[0].onus[i]) begin
+      sgn_onu onu;
+      onu = env.framer[0].onus[i];
+      foreach (onu.queue[a]) begin
+        if (onu.queue[a] > backlog) backlog = onu.queue[a];
+        if (onu.sent[a] == 0)
+          fail($sformatf("alloc 0x%03h: nothing sent of %0d bytes arrived", alloc_id_of(0, LOCAL_W'(a)),
+                         onu.arrived[a]));
+      end
+    end
+    if (env.model.raised_to_min[0] == 0) fail("no guaranteed request was raised to the minimum grant");
+    $display("INFO: %0d guaranteed requests raised to the minimum grant %0d, largest queue left %0d bytes",
+             env.model.raised_to_min[0], cfg.min_grant, backlog);
+  endtask
+endclass
+
+// INGEST_DROPS
+// Every drop cause once or more, with its counter and the interrupt it raises on its own.
+class sgn_test_ingest_drops extends sgn_ingest_test;
+  int unsigned expected_malformed;
+  int unsigned expected_dropped;
+
+  function new(sgn_env env);
+    super.new("ingest_drops", env);
+    period = 16_000;
+    cycle_limit = 4_000_000;
+  endfunction
+
+  // Sends one record and checks the two counters of the port and the interrupt.
+  task send_and_check(int unsigned port, ingest_record_t record, int unsigned malformed, int unsigned dropped,
+                      string what);
+    int unsigned seen_malformed;
+    int unsigned seen_dropped;
+    bit irq_wanted;
+    wait_after_tick(port, 800);
+    env.framer[port].inject(record);
+    wait_taken(port);
+    env.wait_cycles(40);
+    expected_malformed += malformed;
+    expected_dropped += dropped;
+    read_error_count(port, ERR_MALFORMED, seen_malformed);
+    read_error_count(port, ERR_DROPPED, seen_dropped);
+    irq_wanted = (malformed + dropped) > 0;
+    $display("INFO: %s: ERR_MALFORMED %0d ERR_DROPPED %0d irq %b", what, seen_malformed, seen_dropped, env.ctrl.irq);
+    if (seen_malformed != expected_malformed || seen_dropped != expected_dropped)
+      fail($sformatf("%s: ERR_MALFORMED %0d ERR_DROPPED %0d, expected %0d and %0d", what, seen_malformed,
+                     seen_dropped, expected_malformed, expected_dropped));
+    if (env.ctrl.irq !== irq_wanted) fail($sformatf("%s: irq %b, expected %b", what, env.ctrl.irq, irq_wanted));
+
+    // Clear the status so the next cause raises the interrupt again
+    env.write_reg(port_reg(port, PREG_ERR_STATUS), {NUM_ERRS{1'b1}});
+    env.wait_cycles(4);
+    if (env.ctrl.irq !== 1'b0) fail($sformatf("%s: irq still set after ERR_STATUS was cleared", what));
+  endtask
+
+  virtual task run();
+    sgn_alloc_spec specs[NUM_PORTS][$];
+    sgn_alloc_spec fresh[NUM_PORTS][$];
+    bit [FRAME_W-1:0] first[NUM_PORTS];
+    port_cfg_t cfg;
+    bit [FRAME_W-1:0] frame;
+    sgn_alloc_spec assured;
+    sgn_alloc_spec fixed;
+    sgn_alloc_spec silent;
+    sgn_alloc_spec late;
+
+    env.start();
+    cfg = plain_cfg();
+    env.write_port_cfg(0, cfg, 1);
+    assured = make_spec(0, 10, 10, SVC_ASSURED, 1, 200, 4, 0, 1);
+    fixed = make_spec(0, 11, 11, SVC_FIXED, 1, 200, 4);
+    silent = make_spec(0, 12, 12, SVC_ASSURED, 0, 200, 4);
+    specs[0] = '{assured, fixed, silent};
+    first = '{default: 0};
+    first[0] = FRAME_W'($urandom);
+    start_ports(NUM_PORTS'(1), 0, first);
+    provision_ports(NUM_PORTS'(1), specs);
+
+    // Only the two ingest causes raise the interrupt
+    env.write_reg(port_reg(0, PREG_ERR_ENABLE), (1 << ERR_MALFORMED) | (1 << ERR_DROPPED));
+    env.write_reg(REG_IRQ_ENABLE, 32'h1);
+    frame = env.framer[0].last_frame;
+
+    send_and_check(0, report_record(alloc_id_of(3, 10), 500, frame), 1, 0, "report for port 3 on port 0");
+    send_and_check(0, usage_record(alloc_id_of(5, 10), 100, 0, frame), 1, 0, "usage for port 5 on port 0");
+    send_and_check(0, report_record(alloc_id_of(0, 300), 500, frame), 0, 1, "report for an inactive Alloc-ID");
+    send_and_check(0, report_record(fixed.alloc_id(), 500, frame), 0, 1, "report for a fixed Alloc-ID");
+    send_and_check(0, report_record(silent.alloc_id(), 500, frame), 0, 1, "report for a non-reporting Alloc-ID");
+    send_and_check(0, usage_record(alloc_id_of(0, 301), 120, 8, frame), 0, 0, "usage for an inactive Alloc-ID");
+    send_and_check(0, report_record(assured.alloc_id(), 500, env.framer[0].last_frame), 0, 0,
+                   "report for a reporting assured Alloc-ID");
+
+    // Framed before the activation while the guard is set
+    late = make_spec(0, 20, 20, SVC_BEST_EFFORT, 1, 200, 8, 1_000, 1);
+    fresh[0].push_back(late);
+    provision_ports(NUM_PORTS'(1), fresh);
+    frame = env.model.last_target[0];
+    send_and_check(0, report_record(late.alloc_id(), 500, frame - 1'b1), 0, 1, "report framed before the activation");
+    send_and_check(0, usage_record(late.alloc_id(), 100, 0, frame - 2'd2), 0, 1, "usage framed before the activation");
+
+    // The first accepted usage record clears the guard, so an older frame passes afterwards
+    send_and_check(0, usage_record(late.alloc_id(), 0, 0, frame), 0, 0, "usage of the activation frame");
+    send_and_check(0, report_record(late.alloc_id(), 500, frame - 2'd3), 0, 0, "report framed before, guard clear");
+
+    wait_ticks(0, 4);
+    env.finish(16);
+    if (env.framer[0].reports_taken == 0) fail("no report taken");
+    $display("INFO: ERR_MALFORMED %0d ERR_DROPPED %0d expected by the test", expected_malformed, expected_dropped);
+  endtask
+endclass
+
+// INGEST_BACKTOBACK
+// Every port offers usage records and reports on both streams in every cycle it can, first with no gaps and
+// the grant streams always ready, then with gaps on both sides.
+class sgn_test_ingest_backtoback extends sgn_ingest_test;
+  function new(sgn_env env);
+    super.new("ingest_backtoback", env);
+    period = 30_000;
+    frames_from_plusarg(24);
+    cycle_limit = longint'(frames + 40) * period + 2_000_000;
+  endfunction
+
+  virtual task run();
+    sgn_alloc_spec specs[NUM_PORTS][$];
+    bit [FRAME_W-1:0] first[NUM_PORTS];
+    int unsigned start_tick;
+
+    env.start();
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      port_cfg_t cfg;
+      cfg = plain_cfg(12_000, 20_000);
+      cfg.loop_delay = 2;
+      env.write_port_cfg(p, cfg, 1);
+      for (int unsigned i = 0; i < 160; i++) begin
+        sgn_alloc_spec spec;
+        sgn_traffic_cbr source;
+        spec = make_spec(p, i, i / 2, (i % 4 == 0) ? SVC_FIXED : SVC_ASSURED, 1, 200, 1 + i % 3, 0, 1);
+        source = new(real'($urandom_range(400, 20)));
+        spec.source = source;
+        specs[p].push_back(spec);
+      end
+      attach_specs(p, specs[p]);
+      loop_on(p, cfg.loop_delay);
+      env.framer[p].report_lag = 1;
+      env.scoreboard.miss_target_zero[p] = 1;
+      first[p] = FRAME_W'($urandom);
+    end
+    start_ports('1, period / NUM_PORTS, first);
+    provision_ports('1, specs);
+    start_tick = env.framer[0].ticks_sent;
+
+    while (env.framer[0].ticks_sent < start_tick + frames / 2) @(env.ctrl.cb);
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      env.framer[p].offer_percent = $urandom_range(70, 30);
+      env.framer[p].ready_percent = $urandom_range(80, 30);
+    end
+    $display("INFO: gaps on from port 0 tick %0d", env.framer[0].ticks_sent);
+    while (env.framer[0].ticks_sent < start_tick + frames) @(env.ctrl.cb);
+    env.finish(16);
+
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      expect_ingest(p, 1, 1);
+      report_loop(p);
+      if (env.framer[p].both_taken == 0) fail($sformatf("port %0d: never took a usage record and a report together", p));
+    end
+  endtask
+endclass
+
+// INGEST_RESET
+// A reset while records are on the streams, a record offered in the first cycle after reset and one in the
+// first cycle after the initialisation sweep.
+class sgn_test_ingest_reset extends sgn_ingest_test;
+  function new(sgn_env env);
+    super.new("ingest_reset", env);
+    period = 16_000;
+    cycle_limit = 6_000_000;
+  endfunction
+
+  task traffic(int unsigned round, output sgn_alloc_spec specs[NUM_PORTS][$]);
+    bit [FRAME_W-1:0] first[NUM_PORTS];
+    for (int unsigned p = 0; p < 2; p++) begin
+      port_cfg_t cfg;
+      cfg = plain_cfg(4_000 + 6_000 * p, 12_000 + 2_000 * p);
+      cfg.loop_delay = 2;
+      env.write_port_cfg(p, cfg, 1);
+      specs[p].delete();
+      for (int unsigned i = 0; i < 40; i++) begin
+        sgn_alloc_spec spec;
+        sgn_traffic_cbr source;
+        spec = make_spec(p, i, i, (i % 3 == 0) ? SVC_FIXED : SVC_ASSURED, 1, 150, 1 + i % 2, 0, 1);
+        source = new(real'($urandom_range(300, 20)));
+        spec.source = source;
+        specs[p].push_back(spec);
+      end
+      env.framer[p].onus.delete();
+      foreach (env.framer[p].owner[a]) env.framer[p].owner[a] = null;
+      attach_specs(p, specs[p]);
+      loop_on(p, cfg.loop_delay);
+      env.framer[p].offer_percent = 60;
+      env.scoreboard.miss_target_zero[p] = 1;
+      first[p] = FRAME_W'($urandom);
+    end
+    start_ports(NUM_PORTS'(3), 0, first);
+    provision_ports(NUM_PORTS'(3), specs);
+  endtask
+
+  virtual task run();
+    sgn_alloc_spec specs[NUM_PORTS][$];
+    longint unsigned released;
+    longint unsigned init_seen;
+    longint unsigned ready_seen;
+    bit [AXI_DATA_W-1:0] status;
+    ingest_record_t early;
+
+    env.start();
+    traffic(0, specs);
+    wait_ticks(0, 6);
+
+    // Reset while records are offered on port 0
+    while (!(env.framer[0].usage_valid || env.framer[0].report_valid)) @(env.ctrl.cb);
+    $display("INFO: reset at cycle %0d with %0d records waiting on port 0", env.now(), env.framer[0].waiting());
+    env.ctrl.rst_n <= 1'b0;
+    foreach (env.framer[p]) env.framer[p].reset();
+    @(env.ctrl.cb);
+    #1;
+    foreach (env.framer[p]) env.framer[p].reset();
+    repeat (7) @(env.ctrl.cb);
+    env.model.reset();
+    env.scoreboard.reset();
+    env.enabled = '0;
+
+    // Offered in the same cycle that reset ends: nothing may be taken before the sweep has ended
+    early = report_record(alloc_id_of(0, 5), 1_000, 16'd0);
+    env.framer[0].inject(early);
+    env.framer[0].inject(usage_record(alloc_id_of(0, 5), 100, 0, 16'd0));
+    env.ctrl.rst_n <= 1'b1;
+    @(env.ctrl.cb);
+    released = env.now();
+    init_seen = 0;
+    ready_seen = 0;
+    fork
+      begin
+        do begin
+          env.read_reg(REG_STATUS, status);
+        end while (!status[0]);
+        init_seen = env.now();
+      end
+      begin
+        while (init_seen == 0) begin
+          if (ready_seen == 0 && (env.port_vif[0].cb.rpt_ready === 1'b1 || env.port_vif[0].cb.usg_ready === 1'b1))
+            ready_seen = env.now();
+          @(env.ctrl.cb);
+        end
+      end
+    join
+
+    // The first read that saw INIT_DONE can trail the sweep by one AXI read
+    if (ready_seen != 0 && ready_seen + 16 < init_seen)
+      fail($sformatf("ready high at cycle %0d, %0d cycles before INIT_DONE was read", ready_seen, init_seen - ready_seen));
+    if (env.framer[0].first_take_cycle != 0 && env.framer[0].first_take_cycle < released + 2)
+      fail($sformatf("record taken at cycle %0d, in the first cycles after reset", env.framer[0].first_take_cycle));
+    wait_taken(0);
+    $display("INFO: reset released at cycle %0d, INIT_DONE read at %0d, first record taken at %0d",
+             released, init_seen, env.framer[0].first_take_cycle);
+
+    // Right after the sweep, a report for an Alloc-ID the sweep cleared
+    env.framer[1].inject(report_record(alloc_id_of(1, 7), 800, 16'd0));
+    wait_taken(1);
+
+    // Traffic again on the cleared block
+    traffic(1, specs);
+    wait_ticks(0, 10);
+    env.finish(16);
+    expect_ingest(0, 1, 1);
+    expect_ingest(1, 1, 1);
+  endtask
+endclass
+
+// ACTIVITY_SPARSE
+// Every port full of provisioned Alloc-IDs with their SImax events running and 5% of them reporting. SRAM
+// accesses are compared in total with 4 per due or reporting Alloc-ID plus 64 per port and frame, and the
+// engine clock enables with 85% off.
+class sgn_test_activity_sparse extends sgn_ingest_test;
+  localparam int unsigned REPORTING = 26;  // 5% of 512
+  int unsigned allocs_per_port = ALLOCS_PER_PORT;
+  int unsigned measured_frames;
+
+  function new(sgn_env env);
+    super.new("activity_sparse", env);
+    period = 60_000;
+    frames_from_plusarg(8);
+    measured_frames = frames;
+    cycle_limit = longint'(frames + 48) * period + 2_000_000;
+  endfunction
+
+  virtual task run();
+    sgn_alloc_spec specs[NUM_PORTS][$];
+    bit [FRAME_W-1:0] first[NUM_PORTS];
+    longint unsigned window_start;
+    longint unsigned window_end;
+    longint unsigned accesses;
+    longint unsigned allowance;
+    longint unsigned due_total;
+    int unsigned frames_counted;
+    real worst_off;
+    string worst_gate;
+    longint unsigned per_unit[string];
+
+    env.start();
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      port_cfg_t cfg;
+      cfg = plain_cfg(12_000, 20_000);
+      cfg.loop_delay = 4;
+      env.write_port_cfg(p, cfg, 1);
+      for (int unsigned i = 0; i < allocs_per_port; i++) begin
+        sgn_alloc_spec spec;
+        int unsigned si_max;
+        si_max = $urandom_range(512, 16);
+        if (i < REPORTING) begin
+          sgn_traffic_cbr source;
+          spec = make_spec(p, i, i / 2, service_e'(1 + i % 3), 1, 100, $urandom_range(16, 4), 300, 4);
+          source = new(real'($urandom_range(200, 10)));
+          spec.source = source;
+        end else begin
+          spec = make_spec(p, i, i / 2, SVC_FIXED, 0, 64, si_max);
+        end
+        specs[p].push_back(spec);
+      end
+      attach_specs(p, specs[p]);
+      loop_on(p, cfg.loop_delay);
+      env.scoreboard.miss_target_zero[p] = 1;
+      first[p] = FRAME_W'($urandom);
+    end
+    start_ports('1, period / NUM_PORTS, first);
+    provision_ports('1, specs);
+    wait_ticks(0, 4);
+
+    // Measurement window of whole frames on port 0
+    wait_ticks(0, 1);
+    window_start = env.framer[0].last_tick_cycle;
+    sgn_activity_counter::clear();
+    sgn_activity_counter::counting = 1;
+    wait_ticks(0, measured_frames);
+    sgn_activity_counter::counting = 0;
+    window_end = env.framer[0].last_tick_cycle;
+    env.finish(16);
+
+    // Allowance over the frames whose tick fell in the window
+    allowance = 0;
+    due_total = 0;
+    frames_counted = 0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      foreach (env.model.activity[p][i]) begin
+        frame_activity_t item;
+        item = env.model.activity[p][i];
+        if (item.tick_cycle < window_start || item.tick_cycle >= window_end) continue;
+        allowance += 4 * item.due_or_reporting + 64;
+        due_total += item.due_or_reporting;
+        frames_counted++;
+      end
+    end
+
+    accesses = 0;
+    foreach (sgn_activity_counter::rams[i]) begin
+      string path;
+      string unit;
+      sgn_activity_counter counter;
+      counter = sgn_activity_counter::rams[i];
+      accesses += counter.count;
+      path = counter.path;
+      unit = path.substr(0, path.len() - 1);
+      for (int c = 12; c < path.len(); c++) begin
+        if (path[c] == ".") begin
+          unit = path.substr(0, c - 1);
+          break;
+        end
+      end
+      if (per_unit.exists(unit)) per_unit[unit] += counter.count;
+      else per_unit[unit] = counter.count;
+      if (counter.count != 0)
+        $display("INFO: RAM %s accesses %0d", path.substr(0, path.len() - 18), counter.count);
+    end
+    foreach (per_unit[unit]) $display("INFO: RAM accesses in %s %0d", unit, per_unit[unit]);
+    $display("INFO: SRAM accesses %0d in %0d cycles over %0d port frames, allowance %0d (%0d due or reporting, %0.1f per port frame), %0.1f accesses per port frame",
+             accesses, sgn_activity_counter::cycles, frames_counted, allowance, due_total,
+             real'(due_total) / real'((frames_counted == 0) ? 1 : frames_counted),
+             real'(accesses) / real'((frames_counted == 0) ? 1 : frames_counted));
+    if (sgn_activity_counter::rams.size() == 0) fail("no RAM probe bound");
+    if (frames_counted < NUM_PORTS * (measured_frames - 1))
+      fail($sformatf("%0d port frames in the window, expected about %0d", frames_counted, NUM_PORTS * measured_frames));
+    if (accesses >= allowance)
+      fail($sformatf("SRAM accesses %0d, not under the allowance %0d", accesses, allowance));
+
+    // Clock enables over the same window
+    worst_off = 100.0;
+    worst_gate = "";
+    foreach (sgn_activity_counter::gates[i]) begin
+      real off;
+      string path;
+      path = sgn_activity_counter::gates[i].path;
+      off = 100.0 * (1.0 - real'(sgn_activity_counter::gates[i].count) / real'(sgn_activity_counter::cycles));
+      $display("INFO: clock enable of %s off %0.1f%% of %0d cycles", path.substr(0, path.len() - 16), off,
+               sgn_activity_counter::cycles);
+      if (off < worst_off) begin
+        worst_off = off;
+        worst_gate = path;
+      end
+    end
+    if (sgn_activity_counter::gates.size() == 0) fail("no clock-gate probe bound");
+    if (worst_off < 85.0) fail($sformatf("clock enable of %s off only %0.1f%% of cycles", worst_gate, worst_off));
+    for (int unsigned p = 0; p < NUM_PORTS; p++) expect_ingest(p, 1, 1);
+  endtask
+endclass
