@@ -119,6 +119,10 @@ virtual class sgn_ingest_test extends sgn_fixed_test;
       plan.si_weight = '{20, 50, 24, 4, 2};
     end
     plan.build();
+
+    // Short SImin, so surplus comes round often enough to see
+    foreach (plan.allocs[i])
+      if (plan.allocs[i].ctx.service != SVC_FIXED) plan.allocs[i].ctx.si_min = SI_W'($urandom_range(8, 1));
     return plan;
   endfunction
 
@@ -246,7 +250,7 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
 
   function new(sgn_env env);
     super.new("ingest_guarantee", env);
-    period = 6_000;
+    period = 4_000;
     frames_from_plusarg(2_000);
     cycle_limit = longint'(frames + 80) * period + 2_000_000;
   endfunction
@@ -333,7 +337,7 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
 
     env.start();
     port = $urandom_range(NUM_PORTS - 1);
-    cfg = random_cfg(2_400, 5_000);
+    cfg = random_cfg(1_600, 3_600);
     cfg.capacity = BYTES_W'($urandom_range(MAX_CAPACITY, 60_000));
     cfg.gtd_budget = BYTES_W'(cfg.capacity * 9 / 10);
     cfg.loop_delay = LOOP_DELAY_W'($urandom_range(8, 2));
@@ -344,7 +348,7 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
     plan = new(port, cfg);
     plan.admission = ADMIT_AVERAGE;
     plan.load_limit = load_limit;
-    plan.max_allocs = 400;
+    plan.max_allocs = 300;
     plan.max_ab_min = 6_000;
     plan.max_rate = 1_500.0;
     plan.si_weight = '{10, 45, 27, 10, 8};

@@ -631,8 +631,8 @@ class sgn_ref_model;
           simin[port][a].slot = slot_of(simin[port][a].wanted);
         end else begin
           simin[port][a].linked = 0;
-          maps[port][MAP_ELIGIBLE_NA][a] = 1;
-          maps[port][MAP_ELIGIBLE_BE][a] = 1;
+          if (ctx[port][a].service == SVC_NON_ASSURED) maps[port][MAP_ELIGIBLE_NA][a] = 1;
+          if (ctx[port][a].service == SVC_BEST_EFFORT) maps[port][MAP_ELIGIBLE_BE][a] = 1;
         end
       end
     end
