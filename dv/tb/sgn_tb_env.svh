@@ -32,6 +32,7 @@ class sgn_env;
     axi = new(axil);
     model = new();
     scoreboard = new(model, test_name, seed);
+    void'($value$plusargs("MAX_FAILURES=%d", scoreboard.max_failures));
     stage_lock = new(1);
     foreach (framer[p]) begin
       framer[p] = new(p, port_vif[p], model, scoreboard);

@@ -737,8 +737,8 @@ class sgn_test_ingest_drops extends sgn_ingest_test;
                      seen_dropped, expected_malformed, expected_dropped));
     if (env.ctrl.irq !== irq_wanted) fail($sformatf("%s: irq %b, expected %b", what, env.ctrl.irq, irq_wanted));
 
-    // Clear the status so the next cause raises the interrupt again
-    env.write_reg(port_reg(port, PREG_ERR_STATUS), {NUM_ERRS{1'b1}});
+    // Clear the two status bits so the next cause raises the interrupt again
+    env.write_reg(port_reg(port, PREG_ERR_STATUS), (1 << ERR_MALFORMED) | (1 << ERR_DROPPED));
     env.wait_cycles(4);
     if (env.ctrl.irq !== 1'b0) fail($sformatf("%s: irq still set after ERR_STATUS was cleared", what));
   endtask
@@ -792,6 +792,13 @@ class sgn_test_ingest_drops extends sgn_ingest_test;
     send_and_check(0, usage_record(late.alloc_id(), 0, 0, frame), 0, 0, "usage of the activation frame");
     send_and_check(0, report_record(late.alloc_id(), 500, frame - 2'd3), 0, 0, "report framed before, guard clear");
 
+    // Both status bits set again, as the closing check expects from nonzero counters
+    wait_after_tick(0, 800);
+    env.framer[0].inject(report_record(alloc_id_of(1, 0), 500, frame));
+    env.framer[0].inject(report_record(alloc_id_of(0, 302), 500, frame));
+    wait_taken(0);
+    expected_malformed++;
+    expected_dropped++;
     wait_ticks(0, 4);
     env.finish(16);
     if (env.framer[0].reports_taken == 0) fail("no report taken");
