@@ -233,7 +233,9 @@ class sgn_scoreboard;
         fail($sformatf("%s record %0d: alloc 0x%03h of another port", where, i, rec.alloc_id));
       if (alloc_seen[a]) fail($sformatf("%s alloc 0x%03h: two records", where, rec.alloc_id));
       alloc_seen[a] = 1;
-      if (rec.size < cfg.min_grant)
+      if (rec.size == 0 && !rec.report)
+        fail($sformatf("%s alloc 0x%03h: zero-byte record without the report flag", where, rec.alloc_id));
+      else if (rec.size != 0 && rec.size < cfg.min_grant)
         fail($sformatf("%s alloc 0x%03h: %0d bytes, under the minimum grant %0d", where, rec.alloc_id, rec.size,
                        cfg.min_grant));
       if (round_down_granule(rec.size, cfg.granule_log) != rec.size)
