@@ -1108,3 +1108,84 @@ class sgn_test_activity_sparse extends sgn_ingest_test;
     for (int unsigned p = 0; p < NUM_PORTS; p++) expect_ingest(p, 1, 1);
   endtask
 endclass
+
+// COLORLESS_COMPANION
+// A predictive Alloc-ID whose companion is deactivated, reactivated on another ONU and moved back.
+class sgn_test_colorless_companion extends sgn_ingest_test;
+  function new(sgn_env env);
+    super.new("colorless_companion", env);
+    period = 16_000;
+    cycle_limit = 4_000_000;
+  endfunction
+
+  virtual task run();
+    sgn_alloc_spec specs[NUM_PORTS][$];
+    sgn_alloc_spec predictive;
+    sgn_alloc_spec companion;
+    sgn_alloc_spec stranger;
+    bit [FRAME_W-1:0] first[NUM_PORTS];
+    port_cfg_t cfg;
+    sgn_traffic_cbr source;
+    int unsigned earlier;
+
+    env.start();
+    cfg = plain_cfg();
+    cfg.loop_delay = 3;
+    cfg.granule_log = 2;
+    env.write_port_cfg(0, cfg, 1);
+
+    // The companion fills every grant, so its rate estimate climbs to its cap
+    predictive = make_spec(0, 1, 1, SVC_ASSURED, 1, 200, 2);
+    predictive.ctx.predictive = 1;
+    predictive.ctx.companion = 2;
+    predictive.ctx.pred_cap = 3_000;
+    source = new(150.0);
+    predictive.source = source;
+    companion = make_spec(0, 2, 1, SVC_FIXED, 0, 100, 1);
+    companion.ctx.pred_cap = 1_200;
+    source = new(5_000.0);
+    companion.source = source;
+
+    // A second predictive Alloc-ID names a companion on another ONU
+    stranger = make_spec(0, 3, 3, SVC_ASSURED, 1, 200, 2);
+    stranger.ctx.predictive = 1;
+    stranger.ctx.companion = 4;
+    stranger.ctx.pred_cap = 3_000;
+    source = new(150.0);
+    stranger.source = source;
+    specs[0] = '{predictive, companion, stranger, make_spec(0, 4, 4, SVC_FIXED, 0, 100, 1)};
+    specs[0][3].ctx.pred_cap = 1_200;
+    source = new(5_000.0);
+    specs[0][3].source = source;
+    attach_specs(0, specs[0]);
+    loop_on(0, cfg.loop_delay);
+    env.scoreboard.miss_target_zero[0] = 1;
+    first = '{default: 0};
+    first[0] = FRAME_W'($urandom);
+    start_ports(NUM_PORTS'(1), 0, first);
+    provision_ports(NUM_PORTS'(1), specs);
+    wait_ticks(0, 12);
+    earlier = env.model.colorless_grants[0];
+
+    // Companion gone while the predictive Alloc-ID goes on
+    wait_after_tick(0, 800);
+    env.deactivate(companion.alloc_id(), 2);
+    wait_ticks(0, 8);
+
+    // Back on another ONU: no colorless grant may land inside the predictive Alloc-ID's burst
+    wait_after_tick(0, 800);
+    companion.ctx.onu_id = 9;
+    env.activate(companion, 2);
+    wait_ticks(0, 8);
+
+    // Back on the same ONU
+    wait_after_tick(0, 800);
+    companion.ctx.onu_id = 1;
+    env.modify(companion, 2);
+    wait_ticks(0, 10);
+    env.finish(16);
+    expect_ingest(0, 1, 1);
+    if (earlier == 0) fail("no colorless grant before the companion was deactivated");
+    $display("INFO: colorless grants %0d, %0d of them before the deactivation", env.model.colorless_grants[0], earlier);
+  endtask
+endclass

@@ -265,6 +265,10 @@ module tb_top;
         sgn_test_activity_sparse chosen = new(env);
         return chosen;
       end
+      "colorless_companion": begin
+        sgn_test_colorless_companion chosen = new(env);
+        return chosen;
+      end
       default: return null;
     endcase
   endfunction
