@@ -1066,7 +1066,7 @@ class sgn_test_activity_sparse extends sgn_ingest_test;
       accesses += counter.count;
       path = counter.path;
       unit = path.substr(0, path.len() - 1);
-      for (int c = 12; c < path.len(); c++) begin
+      for (int c = 13; c < path.len(); c++) begin
         if (path[c] == ".") begin
           unit = path.substr(0, c - 1);
           break;
