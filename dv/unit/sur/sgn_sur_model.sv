@@ -1,0 +1,290 @@
+// LEDGER OF ONE JOB
+class sgn_sur_ledger;
+  int unsigned capacity;
+  int unsigned min_grant;
+  int unsigned granule_log;
+  int unsigned report_bytes;
+  int unsigned overhead[NUM_PROFILES];
+
+  int unsigned used;
+  int unsigned records;
+  bit [ALLOCS_PER_PORT-1:0] alloc_present;
+  bit [ALLOCS_PER_PORT-1:0] flagged;
+  bit [NUM_ONUS-1:0] onu_present;
+  int unsigned size[ALLOCS_PER_PORT];
+
+  function void start(port_cfg_t cfg);
+    capacity = int'(cfg.capacity);
+    min_grant = int'(cfg.min_grant);
+    granule_log = int'(cfg.granule_log);
+    report_bytes = int'(cfg.report_bytes);
+    foreach (overhead[i]) overhead[i] = int'(cfg.overhead[i]);
+    used = 0;
+    records = 0;
+    alloc_present = '0;
+    flagged = '0;
+    onu_present = '0;
+    foreach (size[a]) size[a] = 0;
+  endfunction
+
+  function sgn_sur_ledger copy();
+    sgn_sur_ledger twin;
+    twin = new();
+    twin.capacity = capacity;
+    twin.min_grant = min_grant;
+    twin.granule_log = granule_log;
+    twin.report_bytes = report_bytes;
+    twin.overhead = overhead;
+    twin.used = used;
+    twin.records = records;
+    twin.alloc_present = alloc_present;
+    twin.flagged = flagged;
+    twin.onu_present = onu_present;
+    twin.size = size;
+    return twin;
+  endfunction
+
+  function int unsigned floor_granule(longint unsigned bytes);
+    return int'((bytes >> granule_log) << granule_log);
+  endfunction
+
+  // Data request, answered with the granted bytes.
+  function bit request(int unsigned local_index, int unsigned onu, int unsigned profile, int unsigned bytes,
+                       bit report, bit whole, output int unsigned granted);
+    int unsigned charge;
+    int unsigned room;
+    int unsigned avail;
+    int unsigned take;
+    bit new_onu;
+    bit new_alloc;
+    granted = 0;
+    new_onu = !onu_present[onu];
+    new_alloc = !alloc_present[local_index];
+    charge = (new_onu ? overhead[profile] : 0) + ((report && !flagged[local_index]) ? report_bytes : 0);
+    room = capacity - used;
+    if (new_alloc && records == MAX_RECORDS) return 0;
+    if (new_onu && room < charge + min_grant) return 0;
+    if (room < charge) return 0;
+    avail = room - charge;
+    if (whole) begin
+      if (bytes > avail || (bytes != 0 && bytes < min_grant)) return 0;
+      take = bytes;
+    end else begin
+      take = floor_granule((bytes < avail) ? bytes : avail);
+      if (bytes > 0 && take < min_grant) return 0;
+    end
+    used += charge + take;
+    size[local_index] += take;
+    if (report) flagged[local_index] = 1;
+    if (new_alloc) begin
+      alloc_present[local_index] = 1;
+      records++;
+    end
+    onu_present[onu] = 1;
+    granted = take;
+    return 1;
+  endfunction
+endclass
+
+// EXPECTED TRAFFIC OF ONE SURPLUS PHASE
+typedef struct {
+  int unsigned local_index;
+  int unsigned onu;
+  int unsigned profile;
+  int unsigned bytes;
+  bit report;
+} sur_request_t;
+
+typedef struct {
+  int unsigned local_index;
+  request_t word;
+} sur_write_t;
+
+class sgn_sur_plan;
+  sur_request_t requests[$];
+  sur_write_t writes[$];
+  int unsigned inserts[$];  // local indices given an SImin event
+  int unsigned received[ALLOCS_PER_PORT];
+  bit overloaded[2];
+  longint unsigned ceiling[2];
+  int unsigned room[2];
+  int unsigned final_bytes;
+  int unsigned leftover_bytes;
+  int unsigned contenders[2];
+endclass
+
+// SURPLUS MODEL
+// Ceilings are found by walking the steps of the tier total upward, one share change at a time, which is
+// slow on huge ceilings and independent of the bisection the design uses.
+class sgn_sur_model;
+  localparam longint unsigned TOP = (1 << BYTES_W) - 1;
+
+  int unsigned pointer[NUM_PORTS][2];
+
+  function void clear();
+    foreach (pointer[p]) pointer[p] = '{0, 0};
+  endfunction
+
+  function int unsigned share(sgn_sur_ledger ledger, visit_t item, longint unsigned level);
+    longint unsigned part;
+    int unsigned rounded;
+    part = level * longint'(item.weight);
+    if (part > longint'(item.demand)) part = longint'(item.demand);
+    rounded = ledger.floor_granule(part);
+    return (rounded < ledger.min_grant) ? 0 : rounded;
+  endfunction
+
+  function longint unsigned tier_total(sgn_sur_ledger ledger, visit_t tier[$], int unsigned cost[$],
+                                       longint unsigned level);
+    longint unsigned sum;
+    sum = 0;
+    foreach (tier[i]) begin
+      int unsigned part;
+      part = share(ledger, tier[i], level);
+      if (part > 0) sum += part + cost[i];
+    end
+    return sum;
+  endfunction
+
+  // Next ceiling above level where the share of item grows, or TOP + 1 when it never does.
+  function longint unsigned next_step(sgn_sur_ledger ledger, visit_t item, longint unsigned level);
+    longint unsigned granule;
+    longint unsigned target;
+    int unsigned now;
+    granule = longint'(1) << ledger.granule_log;
+    now = share(ledger, item, level);
+    if (now >= share(ledger, item, TOP)) return TOP + 1;
+    if (now == 0) begin
+      target = (ledger.min_grant > granule) ? longint'(ledger.min_grant) : granule;
+      target = (target + granule - 1) / granule * granule;
+    end else begin
+      target = longint'(now) + granule;
+    end
+    return (target + longint'(item.weight) - 1) / longint'(item.weight);
+  endfunction
+
+  function longint unsigned ceiling(sgn_sur_ledger ledger, visit_t tier[$], int unsigned cost[$], int unsigned room);
+    longint unsigned level;
+    level = 0;
+    forever begin
+      longint unsigned next;
+      next = TOP + 1;
+      foreach (tier[i]) begin
+        longint unsigned step;
+        step = next_step(ledger, tier[i], level);
+        if (step < next) next = step;
+      end
+      if (next > TOP) return TOP;
+      if (tier_total(ledger, tier, cost, next) > room) return next - 1;
+      level = next;
+    end
+  endfunction
+
+  function void settle(sgn_sur_ledger ledger, visit_t tier[$], int unsigned which, sgn_sur_plan plan);
+    int unsigned cost[$];
+    bit onu_taken[NUM_ONUS];
+    int unsigned room;
+    room = ledger.capacity - ledger.used;
+    plan.room[which] = room;
+    plan.contenders[which] = tier.size();
+    if (tier.size() == 0) return;
+
+    // Costs against the ledger at the tier start
+    foreach (tier[i]) begin
+      int unsigned amount;
+      amount = 0;
+      if (!ledger.onu_present[tier[i].onu_id] && !onu_taken[tier[i].onu_id]) amount += ledger.overhead[tier[i].profile];
+      onu_taken[tier[i].onu_id] = 1;
+      if (tier[i].reporting && !ledger.flagged[tier[i].local_index]) amount += ledger.report_bytes;
+      cost.push_back(amount);
+    end
+
+    plan.overloaded[which] = tier_total(ledger, tier, cost, TOP) > room;
+    plan.ceiling[which] = plan.overloaded[which] ? ceiling(ledger, tier, cost, room) : TOP;
+
+    foreach (tier[i]) begin
+      sur_request_t item;
+      int unsigned granted;
+      item.bytes = share(ledger, tier[i], plan.ceiling[which]);
+      if (item.bytes == 0) continue;
+      item.local_index = tier[i].local_index;
+      item.onu = tier[i].onu_id;
+      item.profile = tier[i].profile;
+      item.report = tier[i].reporting;
+      plan.requests.push_back(item);
+      if (ledger.request(item.local_index, item.onu, item.profile, item.bytes, item.report, 0, granted)) begin
+        plan.received[item.local_index] += granted;
+        plan.final_bytes += granted;
+      end
+    end
+  endfunction
+
+  function void leftover(sgn_sur_ledger ledger, int unsigned port, visit_t tier[$], int unsigned which,
+                         sgn_sur_plan plan);
+    visit_t ordered[$];
+    int last;
+    if (tier.size() == 0) return;
+    ordered = tier;
+    ordered.sort() with (item.local_index);
+    while (ordered[0].local_index < pointer[port][which] && ordered[$].local_index >= pointer[port][which])
+      ordered.push_back(ordered.pop_front());
+    last = -1;
+    foreach (ordered[k]) begin
+      sur_request_t item;
+      int unsigned granted;
+      if (plan.received[ordered[k].local_index] >= ordered[k].demand) continue;
+      item.local_index = ordered[k].local_index;
+      item.onu = ordered[k].onu_id;
+      item.profile = ordered[k].profile;
+      item.report = ordered[k].reporting;
+      item.bytes = ordered[k].demand - plan.received[item.local_index];
+      plan.requests.push_back(item);
+      if (ledger.request(item.local_index, item.onu, item.profile, item.bytes, item.report, 0, granted) &&
+          granted > 0) begin
+        plan.received[item.local_index] += granted;
+        plan.leftover_bytes += granted;
+        last = int'(item.local_index);
+      end
+    end
+    if (last >= 0) pointer[port][which] = (last + 1) % ALLOCS_PER_PORT;
+  endfunction
+
+  // Whole surplus phase of one job against a ledger, which it changes as the design's requests would.
+  function sgn_sur_plan run(sgn_sur_ledger ledger, int unsigned port, visit_t visits[$]);
+    sgn_sur_plan plan;
+    visit_t tier[2][$];
+    plan = new();
+    foreach (plan.received[a]) plan.received[a] = 0;
+    plan.final_bytes = 0;
+    plan.leftover_bytes = 0;
+    plan.overloaded = '{0, 0};
+    plan.ceiling = '{0, 0};
+    plan.room = '{0, 0};
+    foreach (visits[i]) begin
+      if (!visits[i].contender) continue;
+      if (visits[i].service == SVC_NON_ASSURED) tier[0].push_back(visits[i]);
+      else if (visits[i].service == SVC_BEST_EFFORT) tier[1].push_back(visits[i]);
+    end
+
+    settle(ledger, tier[0], 0, plan);
+    if (!plan.overloaded[0]) settle(ledger, tier[1], 1, plan);
+    leftover(ledger, port, tier[0], 0, plan);
+    if (!plan.overloaded[0]) leftover(ledger, port, tier[1], 1, plan);
+
+    // Write-back in visit order
+    foreach (visits[i]) begin
+      sur_write_t write;
+      int unsigned got;
+      got = plan.received[visits[i].local_index];
+      write.local_index = visits[i].local_index;
+      write.word = visits[i].request;
+      write.word.request = (visits[i].request.request > got) ? visits[i].request.request - got : '0;
+      if (got > 0 && visits[i].si_min > 1) begin
+        write.word.eligible = 1'b0;
+        plan.inserts.push_back(visits[i].local_index);
+      end
+      plan.writes.push_back(write);
+    end
+    return plan;
+  endfunction
+endclass

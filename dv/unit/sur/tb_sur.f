@@ -1,0 +1,15 @@
++incdir+dv/unit/sur
+rtl/sgn_pkg.sv
+rtl/if/sgn_cfg_if.sv
+rtl/if/sgn_job_if.sv
+rtl/if/sgn_visit_if.sv
+rtl/if/sgn_ledger_if.sv
+rtl/if/sgn_ctx_if.sv
+rtl/if/sgn_alloc_if.sv
+rtl/if/sgn_bitmap_if.sv
+rtl/if/sgn_insert_if.sv
+rtl/sgn_ram_sp.sv
+rtl/sgn_ram_1r1w.sv
+rtl/sgn_clock_gate.sv
+rtl/sgn_sur.sv
+dv/unit/sur/tb_sur.sv
