@@ -222,12 +222,15 @@ class sgn_sur_model;
   function void leftover(sgn_sur_ledger ledger, int unsigned port, visit_t tier[$], int unsigned which,
                          sgn_sur_plan plan);
     visit_t ordered[$];
+    int shift;
     int last;
     if (tier.size() == 0) return;
     ordered = tier;
     ordered.sort() with (item.local_index);
-    while (ordered[0].local_index < pointer[port][which] && ordered[$].local_index >= pointer[port][which])
-      ordered.push_back(ordered.pop_front());
+    shift = 0;
+    while (shift < ordered.size() && ordered[shift].local_index < pointer[port][which]) shift++;
+    if (shift == ordered.size()) shift = 0;
+    repeat (shift) ordered.push_back(ordered.pop_front());
     last = -1;
     foreach (ordered[k]) begin
       sur_request_t item;
