@@ -17,7 +17,7 @@ TB_F := dv/tb/tb.f
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
           -O2 --output-split 20000 -CFLAGS -O1 -MAKEFLAGS -j4
 
-UNIT_TBS := ctx cal stat grant
+UNIT_TBS := ctx cal stat grant sur
 
 .PHONY: all lint test elab mutants mutants-draw clean
 

@@ -299,20 +299,29 @@ class sgn_test_surplus_fairness extends sgn_surplus_test;
     wait_ticks(0, measured_frames + 12);
     env.finish(64);
 
-    // Guaranteed bytes are the same for all: one base grant every fourth frame
+    // Surplus is what a list gives beyond the base grant of a poll
     foreach (total[a]) total[a] = 0;
     for (bit [FRAME_W-1:0] frame = from; frame != from + FRAME_W'(measured_frames); frame++) begin
       sgn_grant_list list;
       list = list_of(0, frame);
       if (list == null) continue;
-      foreach (specs[0][i]) total[specs[0][i].local_index] += bytes_in(list, specs[0][i].local_index);
+      foreach (specs[0][i]) begin
+        int unsigned bytes;
+        bytes = bytes_in(list, specs[0][i].local_index);
+        if (polled_in(0, specs[0][i], frame)) begin
+          if (bytes < base) fail($sformatf("port 0 frame %0d alloc %0d: poll of %0d bytes, base grant %0d", frame,
+                                           specs[0][i].local_index, bytes, base));
+          else bytes -= base;
+        end
+        total[specs[0][i].local_index] += bytes;
+      end
     end
     fewest = '1;
     most = 0;
     mean = 0.0;
     foreach (specs[0][i]) begin
       longint unsigned surplus;
-      surplus = total[specs[0][i].local_index] - longint'(measured_frames / 4) * base;
+      surplus = total[specs[0][i].local_index];
       if (surplus < fewest) fewest = surplus;
       if (surplus > most) most = surplus;
       mean += real'(surplus) / 64.0;

@@ -11,5 +11,14 @@ rtl/if/sgn_insert_if.sv
 rtl/sgn_ram_sp.sv
 rtl/sgn_ram_1r1w.sv
 rtl/sgn_clock_gate.sv
+rtl/sgn_fifo.sv
+rtl/sgn_sur_pkg.sv
+rtl/sgn_sur_fill.sv
+rtl/sgn_sur_pass.sv
+rtl/sgn_sur_write.sv
 rtl/sgn_sur.sv
+dv/checkers/sgn_fifo_chk.sv
+dv/checkers/sgn_fifo_bind.sv
+dv/checkers/sgn_sur_chk.sv
+dv/checkers/sgn_sur_bind.sv
 dv/unit/sur/tb_sur.sv

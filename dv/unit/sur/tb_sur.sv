@@ -940,14 +940,14 @@ module tb_sur;
       shape.count = ALLOCS_PER_PORT;
       shape.contender_percent = 100;
       shape.per_onu = 4;
-      shape.weight_mode = 1;
+      shape.weight_mode = (kind == 2) ? 3 : 1;
       shape.demand_mode = (kind == 2) ? 1 : 2;
       shape.be_percent = (kind == 0) ? 100 : (kind == 1) ? 0 : 50;
       shape.load_percent = 60;
       shape.si_min_percent = 50;
       build_job(3, shape, visits, fixed_grants, colorless_grants);
       if (kind == 2) begin
-        // Room for every non-assured demand with its costs and about half of the best-effort demands
+        // Room for every non-assured demand with its costs and 60% of the best-effort demands with theirs
         longint unsigned room;
         fixed_grants.delete();
         colorless_grants.delete();
@@ -956,7 +956,7 @@ module tb_sur;
         room = 0;
         foreach (visits[i]) begin
           if (visits[i].service == SVC_NON_ASSURED) room += visits[i].demand + 68;
-          else room += visits[i].demand / 2;
+          else room += (visits[i].demand + 68) * 6 / 10;
         end
         port_cfg[3].capacity = BYTES_W'((room > MAX_CAPACITY) ? MAX_CAPACITY : room);
       end
