@@ -69,7 +69,7 @@ virtual class sgn_surplus_test extends sgn_ingest_test;
     return int'(since) % int'(spec.ctx.si_max) == 0;
   endfunction
 
-  // Lists of the port from the one after the given frame, waiting for each as it arrives.
+  // Waits for the list of the given frame.
   task wait_list(int unsigned port, bit [FRAME_W-1:0] frame);
     longint unsigned give_up;
     give_up = env.now() + 4 * period + 100_000;
@@ -261,7 +261,7 @@ class sgn_test_surplus_fairness extends sgn_surplus_test;
 
   function new(sgn_env env);
     super.new("surplus_fairness", env);
-    period = 5_000;
+    period = 4_000;
     if (!$value$plusargs("FRAMES=%d", measured_frames)) measured_frames = 1_000;
     cycle_limit = longint'(measured_frames + 60) * period + 2_000_000;
   endfunction
@@ -280,7 +280,7 @@ class sgn_test_surplus_fairness extends sgn_surplus_test;
 
     env.start();
     env.scoreboard.keep_history = 1;
-    cfg = surplus_cfg(MAX_CAPACITY, 2, 16, 100, 2_000, 4_800);
+    cfg = surplus_cfg(MAX_CAPACITY, 2, 16, 100, 1_500, 3_800);
     env.write_port_cfg(0, cfg, 1);
     for (int unsigned a = 0; a < 64; a++)
       specs[0].push_back(contender(0, 2 * a + 1, 40 + a / 4, 0, SVC_BEST_EFFORT, 0, 64, 4, 8_000, 3, 1));
@@ -497,7 +497,7 @@ class sgn_test_surplus_simin extends sgn_surplus_test;
 
   function new(sgn_env env);
     super.new("surplus_simin", env);
-    period = 3_500;
+    period = 2_500;
     cycle_limit = longint'(measured_frames + 60) * period + 2_000_000;
   endfunction
 
@@ -511,7 +511,7 @@ class sgn_test_surplus_simin extends sgn_surplus_test;
 
     env.start();
     env.scoreboard.keep_history = 1;
-    cfg = surplus_cfg(MAX_CAPACITY, 0, 16, 40, 1_500, 3_300);
+    cfg = surplus_cfg(MAX_CAPACITY, 0, 16, 40, 1_000, 2_400);
     env.write_port_cfg(0, cfg, 1);
 
     // SImax and SImin pairs
@@ -684,7 +684,7 @@ class sgn_test_surplus_colorless extends sgn_surplus_test;
     end
     start_ports(8'h07, 4_000, first);
     provision_ports(8'h07, specs);
-    for (int unsigned p = 0; p < 3; p++) steady[p] = env.model.list_frame[p] + 12;
+    for (int unsigned p = 0; p < 3; p++) steady[p] = env.model.list_frame[p] + 30;
     wait_list_frame(0, steady[0] + FRAME_W'(phase_frames));
 
     // S3: the companion goes while the predictive Alloc-ID stays

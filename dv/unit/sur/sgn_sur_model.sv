@@ -12,6 +12,7 @@ class sgn_sur_ledger;
   bit [ALLOCS_PER_PORT-1:0] flagged;
   bit [NUM_ONUS-1:0] onu_present;
   int unsigned size[ALLOCS_PER_PORT];
+  int unsigned full_refusals;  // requests refused because the list had no record left
 
   function void start(port_cfg_t cfg);
     capacity = int'(cfg.capacity);
@@ -21,6 +22,7 @@ class sgn_sur_ledger;
     foreach (overhead[i]) overhead[i] = int'(cfg.overhead[i]);
     used = 0;
     records = 0;
+    full_refusals = 0;
     alloc_present = '0;
     flagged = '0;
     onu_present = '0;
@@ -48,6 +50,14 @@ class sgn_sur_ledger;
     return int'((bytes >> granule_log) << granule_log);
   endfunction
 
+  // Quiet window: no overhead and no report field, one record.
+  function bit window(int unsigned bytes);
+    if (bytes > capacity - used || records >= MAX_RECORDS) return 0;
+    used += bytes;
+    records++;
+    return 1;
+  endfunction
+
   // Data request, answered with the granted bytes.
   function bit request(int unsigned local_index, int unsigned onu, int unsigned profile, int unsigned bytes,
                        bit report, bit whole, output int unsigned granted);
@@ -62,7 +72,10 @@ class sgn_sur_ledger;
     new_alloc = !alloc_present[local_index];
     charge = (new_onu ? overhead[profile] : 0) + ((report && !flagged[local_index]) ? report_bytes : 0);
     room = capacity - used;
-    if (new_alloc && records == MAX_RECORDS) return 0;
+    if (new_alloc && records == MAX_RECORDS) begin
+      full_refusals++;
+      return 0;
+    end
     if (new_onu && room < charge + min_grant) return 0;
     if (room < charge) return 0;
     avail = room - charge;

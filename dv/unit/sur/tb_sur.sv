@@ -80,6 +80,9 @@ module tb_sur;
   int unsigned alloc_latency_max;
   int unsigned ctx_ready_percent;
   int unsigned insert_ready_percent;
+  bit ledger_lag;
+  bit lagging;
+  answer_t lagged;
 
   // Running job
   int unsigned phase;  // 0 idle, 1 hand-over, 2 surplus, 3 passes done
@@ -87,6 +90,7 @@ module tb_sur;
   bit [FRAME_W-1:0] job_frame;
   visit_t job_visits[$];
   sgn_sur_plan plan;
+  int unsigned windows[$];  // window sizes granted ahead of the next job's data
   int unsigned request_index;
   int unsigned write_index;
   int unsigned inserts_due[int unsigned];
@@ -182,16 +186,29 @@ module tb_sur;
       answers.push_back(answer);
     end
 
+    // The ledger state follows its answer in the same cycle, or one cycle later with ledger_lag set
+    if (lagging) begin
+      ledger.used <= BYTES_W'(lagged.used);
+      ledger.records <= RECORD_CNT_W'(lagged.records);
+      ledger.onu_present <= lagged.onu_present;
+      ledger.alloc_flagged <= lagged.flagged;
+      lagging = 0;
+    end
     if (answers.size() > 0 && answers[0].due <= cycle) begin
       answer_t answer;
       answer = answers.pop_front();
       alloc.rsp_valid <= 1'b1;
       alloc.rsp_granted <= answer.granted;
       alloc.rsp_bytes <= BYTES_W'(answer.bytes);
-      ledger.used <= BYTES_W'(answer.used);
-      ledger.records <= RECORD_CNT_W'(answer.records);
-      ledger.onu_present <= answer.onu_present;
-      ledger.alloc_flagged <= answer.flagged;
+      if (ledger_lag) begin
+        lagged = answer;
+        lagging = 1;
+      end else begin
+        ledger.used <= BYTES_W'(answer.used);
+        ledger.records <= RECORD_CNT_W'(answer.records);
+        ledger.onu_present <= answer.onu_present;
+        ledger.alloc_flagged <= answer.flagged;
+      end
     end else begin
       alloc.rsp_valid <= 1'b0;
       alloc.rsp_granted <= 1'($urandom);
@@ -409,7 +426,7 @@ module tb_sur;
     end
   endfunction
 
-  // A whole job seen from sgn_sur: start, hand-over of the visits, earlier_bytes grants, colorless_done, passes.
+  // A whole job seen from sgn_sur: start, hand-over of the visits, earlier grants, colorless_done, passes.
   // Earlier grants are given to the ledger in two parts, before the start and after the hand-over, so
   // costs read before the surplus phase starts come out wrong.
   task automatic run_job(int unsigned port, visit_t visits[$], sur_request_t fixed_grants[$], sur_request_t colorless_grants[$],
@@ -423,6 +440,8 @@ module tb_sur;
     // Fixed and demand passes as far as the ledger sees them
     live = new();
     live.start(port_cfg[port]);
+    foreach (windows[i]) void'(live.window(windows[i]));
+    windows.delete();
     foreach (fixed_grants[i])
       void'(live.request(fixed_grants[i].local_index, fixed_grants[i].onu, fixed_grants[i].profile, fixed_grants[i].bytes, fixed_grants[i].report, 1,
                          granted));
@@ -593,7 +612,7 @@ module tb_sur;
     return shape;
   endfunction
 
-  // Builds the visits of one job and its earlier_bytes grants, and sets the port capacity for the wanted load.
+  // Builds the visits of one job and its earlier grants, and sets the port capacity for the wanted load.
   task automatic build_job(int unsigned port, shape_t shape, output visit_t visits[$], output sur_request_t fixed_grants[$],
                            output sur_request_t colorless_grants[$]);
     int unsigned locals[$];
@@ -636,7 +655,7 @@ module tb_sur;
         end
         left_on_onu--;
         pick = locals[$urandom_range(i)];
-        // Some Alloc-IDs join an ONU seen earlier_bytes, so one ONU spreads over the contender list
+        // Some Alloc-IDs join an ONU seen earlier, so one ONU spreads over the contender list
         if (i > 0 && $urandom_range(5) == 0) begin
           onu_of[locals[i]] = onu_of[pick];
           profile_of[locals[i]] = ($urandom_range(4) == 0) ? $urandom_range(NUM_PROFILES - 1) : profile_of[pick];
@@ -726,7 +745,14 @@ module tb_sur;
       earlier_bytes += item.bytes + 100;
     end
 
-    // Capacity for the wanted load on what the earlier_bytes grants leave
+    // Quiet windows, which also take records, so a full list of Alloc-IDs can run out of them
+    windows.delete();
+    if ($urandom_range(9) == 0) begin
+      repeat ($urandom_range(2, 1)) windows.push_back($urandom_range(3_000, 100));
+      foreach (windows[i]) earlier_bytes += windows[i];
+    end
+
+    // Capacity for the wanted load on what the earlier grants leave
     begin
       longint unsigned wanted;
       wanted = longint'(earlier_bytes) + demand_sum * shape.load_percent / 100 + longint'(visits.size()) * 20;
@@ -885,6 +911,7 @@ module tb_sur;
         alloc_latency_max = $urandom_range(4, 1);
         ctx_ready_percent = $urandom_range(100, 30);
         insert_ready_percent = $urandom_range(100, 20);
+        ledger_lag = $urandom_range(1);
       end
       port = $urandom_range(NUM_PORTS - 1);
       build_job(port, random_shape(), visits, fixed_grants, colorless_grants);
@@ -969,6 +996,29 @@ module tb_sur;
       fail($sformatf("surplus phase of 512 contenders took %0d cycles, budget %0d", most_cycles, SURPLUS_BUDGET));
   endtask
 
+  // 512 contenders behind two quiet windows: the list runs out of records before the last contenders.
+  task automatic phase_records();
+    shape_t shape;
+    visit_t visits[$];
+    sur_request_t fixed_grants[$];
+    sur_request_t colorless_grants[$];
+    int unsigned cycles_taken;
+    shape = random_shape();
+    shape.count = ALLOCS_PER_PORT;
+    shape.contender_percent = 100;
+    shape.demand_mode = 1;
+    shape.load_percent = 150;
+    build_job(6, shape, visits, fixed_grants, colorless_grants);
+    fixed_grants.delete();
+    colorless_grants.delete();
+    for (int unsigned i = 0; i < NUM_PROFILES; i++) port_cfg[6].overhead[i] = 16;
+    port_cfg[6].capacity = MAX_CAPACITY;
+    windows = '{200, 300};
+    run_job(6, visits, fixed_grants, colorless_grants, 0, cycles_taken);
+    if (live.full_refusals == 0) fail("no request met a full list");
+    $display("tb_sur: %0d requests refused for want of a record after two windows", live.full_refusals);
+  endtask
+
   // Reset in the hand-over, in the middle of the surplus phase and in its write-back, then a job in the first
   // cycle after reset. Pointers start again from 0.
   task automatic phase_reset();
@@ -1028,6 +1078,8 @@ module tb_sur;
     alloc_latency_max = 1;
     ctx_ready_percent = 100;
     insert_ready_percent = 100;
+    ledger_lag = 0;
+    lagging = 0;
     foreach (port_cfg[port]) port_cfg[port] = make_cfg(MAX_CAPACITY, 16, 0, 4, 0, 0, 0, 0);
     for (int unsigned p = 0; p < NUM_PORTS; p++)
       for (int unsigned m = 0; m < NUM_MAPS; m++)
@@ -1053,6 +1105,7 @@ module tb_sur;
     phase_hand();
     phase_timing();
     phase_ties(40);
+    phase_records();
     phase_random(300);
     phase_reset();
 
