@@ -628,11 +628,15 @@ module tb_sur;
     logic [159:0] bits_now;
     port_cfg_t value;
 
-    value = make_cfg(MAX_CAPACITY, ($urandom_range(9) == 0) ? $urandom_range(4, 1) : $urandom_range(96, 8),
+    case ($urandom_range(9))
+      0: min_grant = 0;
+      1: min_grant = $urandom_range(4, 1);
+      default: min_grant = $urandom_range(96, 8);
+    endcase
+    value = make_cfg(MAX_CAPACITY, min_grant,
                      $urandom_range(MAX_GRANULE_LOG), $urandom_range(15), $urandom_range(320), $urandom_range(320),
                      $urandom_range(160), ($urandom_range(4) == 0) ? $urandom_range(4095) : $urandom_range(64));
     granule = 1 << value.granule_log;
-    min_grant = value.min_grant;
 
     // Alloc-IDs over ONUs, in ascending local index as the demand scan visits them
     for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) locals.push_back(a);
