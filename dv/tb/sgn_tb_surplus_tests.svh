@@ -524,9 +524,15 @@ class sgn_test_surplus_simin extends sgn_surplus_test;
     cases.push_back(contender(0, 4, 14, 0, SVC_BEST_EFFORT, 0, 40, WHEEL_SLOTS, 300, 1, 1));
     names.push_back("SImax = wheel length");
     cases.push_back(contender(0, 5, 15, 0, SVC_NON_ASSURED, 0, 40, 3, 300, 1, 5));
-    names.push_back("SImin 5 above SImax 3");
+    names.push_back("non-assured SImin 5 above SImax 3");
     cases.push_back(contender(0, 6, 16, 0, SVC_NON_ASSURED, 0, 40, WHEEL_SLOTS, 300, 1, WHEEL_SLOTS));
     names.push_back("SImin = SImax = wheel length");
+    cases.push_back(contender(0, 7, 17, 0, SVC_NON_ASSURED, 0, 40, 8, 300, 1, 8));
+    names.push_back("non-assured SImin = SImax = 8");
+    cases.push_back(contender(0, 8, 18, 0, SVC_BEST_EFFORT, 0, 40, 3, 300, 1, 5));
+    names.push_back("best-effort SImin 5 above SImax 3");
+    cases.push_back(contender(0, 9, 19, 0, SVC_NON_ASSURED, 0, 40, 1, 300, 1, 1));
+    names.push_back("non-assured SImin 1");
     specs[0] = cases;
 
     env.framer[0].usage_enable = 1;
