@@ -610,24 +610,28 @@ class sgn_test_surplus_colorless extends sgn_surplus_test;
     cycle_limit = longint'(4 * phase_frames + 80) * period + 3_000_000;
   endfunction
 
-  // Colorless bytes of a companion in one list: all of its bytes outside its own polls.
-  function int unsigned colorless_in(int unsigned port, sgn_alloc_spec spec, bit [FRAME_W-1:0] frame);
+  // Colorless bytes of a companion in one list: all of its bytes outside its own polls, which fall every
+  // SImax frames from the list frame that activated it.
+  function int unsigned colorless_in(int unsigned port, sgn_alloc_spec spec, bit [FRAME_W-1:0] activated,
+                                     bit [FRAME_W-1:0] frame);
     int unsigned bytes;
     bytes = bytes_in(list_of(port, frame), spec.local_index);
-    if (polled_in(port, spec, frame)) bytes = (bytes > base_grant(spec, cfg[port])) ? bytes - base_grant(spec, cfg[port]) : 0;
+    if (int'(FRAME_W'(frame - activated)) % int'(spec.ctx.si_max) == 0)
+      bytes = (bytes > base_grant(spec, cfg[port])) ? bytes - base_grant(spec, cfg[port]) : 0;
     return bytes;
   endfunction
 
   // Counts colorless grants and checks the cap over a run of frames.
-  function int unsigned count_colorless(int unsigned port, sgn_alloc_spec spec, int unsigned cap,
-                                        bit [FRAME_W-1:0] from, int unsigned count, output int unsigned most);
+  function int unsigned count_colorless(int unsigned port, sgn_alloc_spec spec, bit [FRAME_W-1:0] activated,
+                                        int unsigned cap, bit [FRAME_W-1:0] from, int unsigned count,
+                                        output int unsigned most);
     int unsigned grants;
     grants = 0;
     most = 0;
     for (bit [FRAME_W-1:0] frame = from; frame != from + FRAME_W'(count); frame++) begin
       int unsigned bytes;
       if (!env.scoreboard.history[port].exists(frame)) continue;
-      bytes = colorless_in(port, spec, frame);
+      bytes = colorless_in(port, spec, activated, frame);
       if (bytes > cap)
         fail($sformatf("port %0d frame %0d alloc %0d: %0d colorless bytes over PRED_CAP %0d", port, frame,
                        spec.local_index, bytes, cap));
@@ -647,6 +651,8 @@ class sgn_test_surplus_colorless extends sgn_surplus_test;
     bit [FRAME_W-1:0] steady[3];
     bit [FRAME_W-1:0] changed;
     bit [FRAME_W-1:0] moved;
+    bit [FRAME_W-1:0] activated[3];
+    bit [FRAME_W-1:0] reactivated;
     int unsigned grants;
     int unsigned most;
 
@@ -690,7 +696,10 @@ class sgn_test_surplus_colorless extends sgn_surplus_test;
     end
     start_ports(8'h07, 4_000, first);
     provision_ports(8'h07, specs);
-    for (int unsigned p = 0; p < 3; p++) steady[p] = env.model.list_frame[p] + 30;
+    for (int unsigned p = 0; p < 3; p++) begin
+      activated[p] = env.model.last_target[p];
+      steady[p] = env.model.list_frame[p] + 30;
+    end
     wait_list_frame(0, steady[0] + FRAME_W'(phase_frames));
 
     // S3: the companion goes while the predictive Alloc-ID stays
@@ -704,6 +713,7 @@ class sgn_test_surplus_colorless extends sgn_surplus_test;
     // The companion comes back on another ONU
     companion[0].ctx.onu_id = ONU_W'(71);
     env.activate(companion[0], 2);
+    reactivated = env.model.last_target[0];
     wait_list_frame(0, changed + FRAME_W'(2 * phase_frames + 4));
     env.finish(16);
 
@@ -711,8 +721,8 @@ class sgn_test_surplus_colorless extends sgn_surplus_test;
     for (int unsigned p = 0; p < 3; p++) begin
       int unsigned slow_grants;
       int unsigned slow_most;
-      grants = count_colorless(p, companion[p], caps[p], steady[p], phase_frames, most);
-      slow_grants = count_colorless(p, slow_companion[p], caps[p], steady[p], phase_frames, slow_most);
+      grants = count_colorless(p, companion[p], activated[p], caps[p], steady[p], phase_frames, most);
+      slow_grants = count_colorless(p, slow_companion[p], activated[p], caps[p], steady[p], phase_frames, slow_most);
       $display("INFO: colorless port %0d loop delay %0d: fast companion %0d grants of at most %0d bytes, slow companion %0d grants of at most %0d bytes, PRED_CAP %0d",
                p, delays[p], grants, most, slow_grants, slow_most, caps[p]);
       if (grants < phase_frames / 2)
@@ -734,9 +744,10 @@ class sgn_test_surplus_colorless extends sgn_surplus_test;
       if (onu_in(list, companion[0].local_index) == 50)
         fail($sformatf("port 0 frame %0d: companion granted inside the burst of its old ONU", frame));
     end
-    grants = count_colorless(0, companion[0], caps[0], changed + FRAME_W'(phase_frames + 4), phase_frames, most);
+    grants = count_colorless(0, companion[0], reactivated, caps[0], changed + FRAME_W'(phase_frames + 4), phase_frames,
+                             most);
     if (grants != 0) fail($sformatf("port 0: %0d colorless grants to a companion reactivated on another ONU", grants));
-    grants = count_colorless(1, companion[1], caps[1], moved, 2 * phase_frames, most);
+    grants = count_colorless(1, companion[1], activated[1], caps[1], moved, 2 * phase_frames, most);
     if (grants != 0) fail($sformatf("port 1: %0d colorless grants to a companion moved to another ONU", grants));
     for (bit [FRAME_W-1:0] frame = moved; frame != moved + FRAME_W'(2 * phase_frames); frame++)
       if (env.scoreboard.history[1].exists(frame) && onu_in(env.scoreboard.history[1][frame], companion[1].local_index) == 50)
