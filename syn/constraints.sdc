@@ -3,21 +3,51 @@
 set clk_period 2083
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# INPUTS AND OUTPUTS
-# Every port faces a neighbour on the same clock (framer, interconnect or, for a unit laid out alone,
-# another unit) that launches and captures from flops. The maximum delays give that side 30% of the
-# period for its clock-to-output or setup time and the wire across. The minimum input delay of 20 ps is
-# below any fast-corner clock-to-output, with no wire. The minimum output delay asks for 50 ps of hold
-# at the receiver, which covers its hold time and the clock skew between the two sides.
-set io_max_delay [expr {0.3 * $clk_period}]
-set input_min_delay 20
-set output_min_delay -50
-set data_inputs [all_inputs -no_clocks]
+# NEIGHBOUR FLOPS
+# Every neighbour of the block (framer, interconnect, interrupt controller, reset synchronizer)
+# launches and captures on clk with flops of the same library. At the fast corner a DFFHQNx1
+# switches 32 ps after its clock and needs at most 16 ps of hold, and we allow 15 ps of skew
+# between the two clock trees. An input can therefore change 17 ps after the edge at the earliest,
+# and an output must hold for 31 ps after it.
+set launch_min 32
+set capture_hold 16
+set clock_skew 15
+set input_min [expr {$launch_min - $clock_skew}]
+set output_min [expr {-($capture_hold + $clock_skew)}]
 
-set_input_delay -clock clk -max $io_max_delay $data_inputs
-set_input_delay -clock clk -min $input_min_delay $data_inputs
-set_output_delay -clock clk -max $io_max_delay [all_outputs]
-set_output_delay -clock clk -min $output_min_delay [all_outputs]
+proc port_delays {ports input_max output_max} {
+  global input_min output_min
+  set inputs [get_ports -quiet $ports -filter "direction == input"]
+  set outputs [get_ports -quiet $ports -filter "direction == output"]
+  if {[llength $inputs] > 0} {
+    set_input_delay -clock clk -max $input_max $inputs
+    set_input_delay -clock clk -min $input_min $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -clock clk -max $output_max $outputs
+    set_output_delay -clock clk -min $output_min $outputs
+  }
+}
+
+# UNIT PORTS
+# A unit laid out alone faces another unit, which gives each side 30% of the period for its
+# clock-to-output or setup and the wire across.
+set data_inputs [all_inputs -no_clocks]
+port_delays [concat $data_inputs [all_outputs]] [expr {0.3 * $clk_period}] [expr {0.3 * $clk_period}]
+
+# TOP-LEVEL PORTS
+# Reset comes straight from a synchronizer flop, so most of the period is left for the reset tree.
+port_delays {rst_n} [expr {0.15 * $clk_period}] 0
+
+# The interconnect decodes and multiplexes on its side of the AXI4-Lite port, and the interrupt
+# controller samples irq behind its own mask logic.
+port_delays {s_axi_* irq} [expr {0.35 * $clk_period}] [expr {0.35 * $clk_period}]
+
+# The framer registers ticks, reports, usage and grants at its edge, except gnt_tready, which
+# comes from the fill level of its list FIFO.
+port_delays {tick_* rpt_* usg_* gnt_tvalid gnt_tdata gnt_tlast gnt_tuser} \
+  [expr {0.25 * $clk_period}] [expr {0.25 * $clk_period}]
+port_delays {gnt_tready} [expr {0.35 * $clk_period}] 0
 
 # DRIVE AND LOAD
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
