@@ -70,6 +70,17 @@ export -f mutate
 run_row() {
   local root=$1 id=$2 unit=$3 file=$4 line=$5 old=$7 new=$8 test=$9 waiver=${10:-}
   local copy=$root/$id
+
+  # A row waived as equivalent is settled by its eqy proof, which runs beside these rows.
+  if [[ "$waiver" == equivalent* ]]; then
+    if [ "$(sed -n "${line}p" "$file")" != "$old" ]; then
+      echo "$id $unit: BROKEN, line $file:$line no longer holds the drawn text"
+    else
+      echo "$id $unit: WAIVED, $waiver"
+    fi
+    return
+  fi
+
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl dv syn Makefile scripts "$copy"/
@@ -127,7 +138,7 @@ run() {
 # Rows waived as equivalent are proved so with eqy on the module that holds the line. The module
 # goes into one partition, which proves far faster than one partition per net.
 equiv() {
-  local build=$1
+  local build=$1 jobs=$2
   local root=$build/mutants_equiv
   mkdir -p "$root"
   local proved=0 failed=0
@@ -163,7 +174,7 @@ group *
 [strategy sat]
 use sat
 END
-    if (cd "$dir" && timeout 1800 eqy -j "$(nproc)" -f proof.eqy > eqy.log 2>&1) && grep -q "Successfully proved designs equivalent" "$dir/proof/logfile.txt" 2>/dev/null; then
+    if (cd "$dir" && timeout 1800 eqy -j "$jobs" -f proof.eqy > eqy.log 2>&1) && grep -q "Successfully proved designs equivalent" "$dir/proof/logfile.txt" 2>/dev/null; then
       echo "$id $unit: equivalent, proved by eqy"
       proved=$((proved + 1))
     else
@@ -178,6 +189,6 @@ END
 case "${1:-}" in
   draw) draw "$2" "$3" "$4" "$5" ;;
   run) run "${2:-build}" "${3:-2}" ;;
-  equiv) equiv "${2:-build}" ;;
-  *) echo "usage: $0 draw UNIT COUNT control|data TEST | run [BUILD] [JOBS] | equiv [BUILD]"; exit 2 ;;
+  equiv) equiv "${2:-build}" "${3:-2}" ;;
+  *) echo "usage: $0 draw UNIT COUNT control|data TEST | run [BUILD] [JOBS] | equiv [BUILD] [JOBS]"; exit 2 ;;
 esac
