@@ -1,0 +1,162 @@
+module sgn_formal_cal_chk
+  import sgn_pkg::*;
+  import sgn_cal_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // WALK
+    input logic                 walk_valid,
+    input logic                 walk_ready,
+    input logic [   PORT_W-1:0] walk_port,
+    input logic [  FRAME_W-1:0] walk_first_frame,
+    input logic [CATCHUP_W-1:0] walk_count,
+    input logic                 walk_done,
+
+    // INSERT
+    input logic                       insert_valid,
+    input logic                       insert_ready,
+    input insert_kind_e               insert_kind,
+    input logic         [ PORT_W-1:0] insert_port,
+    input logic         [LOCAL_W-1:0] insert_local,
+    input logic         [FRAME_W-1:0] insert_frame,
+    input logic         [   SI_W-1:0] insert_si_max,
+    input logic         [   SI_W-1:0] insert_offset,
+
+    // COMMIT
+    input logic                     commit_valid,
+    input logic                     commit_ready,
+    input commit_op_e               commit_op,
+    input logic       [ PORT_W-1:0] commit_port,
+    input logic       [LOCAL_W-1:0] commit_local,
+    input logic       [FRAME_W-1:0] commit_frame,
+    input logic       [   SI_W-1:0] commit_si_max,
+    input logic       [   SI_W-1:0] commit_offset,
+
+    // BITMAPS
+    // Only the due maps matter here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                  bits_valid,
+    input logic                  bits_set,
+    input logic     [PORT_W-1:0] bits_port,
+    input logic     [LOCAL_W-1:0] bits_local,
+    input map_mask_t             bits_maps
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // The model follows the SImax event of every Alloc-ID from its channels alone. Due is set by the
+  // walk, and only a served or carried insert of a due event links it again, as the calendar
+  // ignores the others.
+  typedef enum logic [1:0] {
+    EVENT_IDLE,
+    EVENT_LINKED,
+    EVENT_DUE
+  } event_e;
+
+  event_e             event_state[NUM_PORTS][ALLOCS_PER_PORT];
+  logic [FRAME_W-1:0] prev_service[NUM_PORTS][ALLOCS_PER_PORT];
+  logic [FRAME_W-1:0] latest_frame[NUM_PORTS][ALLOCS_PER_PORT];  // last frame whose walk must mark it
+  logic [SI_W-1:0]    event_si_max[NUM_PORTS][ALLOCS_PER_PORT];
+  logic [SI_W-1:0]    event_offset[NUM_PORTS][ALLOCS_PER_PORT];
+
+  logic walk_accept;
+  logic insert_accept;
+  logic commit_accept;
+  logic due_mark;
+  logic mark_linked;
+  logic late_found;
+  logic [PORT_W-1:0] walked_port;
+  logic [FRAME_W-1:0] walked_first;
+  logic [CATCHUP_W-1:0] walked_count;
+
+  assign walk_accept = walk_valid && walk_ready;
+  assign insert_accept = insert_valid && insert_ready;
+  assign commit_accept = commit_valid && commit_ready;
+  assign due_mark = bits_valid && bits_set
+      && (bits_maps[MAP_DUE_CARRY] || bits_maps[MAP_DUE_FIXED] || bits_maps[MAP_DUE_OTHER]);
+  assign mark_linked = event_state[bits_port][bits_local] == EVENT_LINKED;
+
+  always_ff @(posedge clk) begin
+    if (walk_accept) begin
+      walked_port  <= walk_port;
+      walked_first <= walk_first_frame;
+      walked_count <= walk_count;
+    end
+  end
+
+  // A linked event whose last frame lies in the walked range has been lost or placed too late.
+  always_comb begin
+    late_found = 1'b0;
+    if (walk_done) begin
+      for (int unsigned index = 0; index < ALLOCS_PER_PORT; index++) begin
+        if (event_state[walked_port][index] == EVENT_LINKED
+            && 32'(FRAME_W'(latest_frame[walked_port][index] - walked_first)) < 32'(walked_count)) begin
+          late_found = 1'b1;
+        end
+      end
+    end
+  end
+
+  // EVENT MODEL
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        for (int unsigned index = 0; index < ALLOCS_PER_PORT; index++) begin
+          event_state[port][index] <= EVENT_IDLE;
+        end
+      end
+    end else begin
+      if (commit_accept) begin
+        case (commit_op)
+          COMMIT_ACTIVATE: begin
+            event_state[commit_port][commit_local]  <= EVENT_LINKED;
+            prev_service[commit_port][commit_local] <= commit_frame - FRAME_W'(commit_offset);
+            latest_frame[commit_port][commit_local] <= commit_frame - FRAME_W'(commit_offset)
+                + FRAME_W'(commit_si_max);
+            event_si_max[commit_port][commit_local] <= commit_si_max;
+            event_offset[commit_port][commit_local] <= commit_offset;
+          end
+          COMMIT_MODIFY: begin
+            if (event_state[commit_port][commit_local] != EVENT_IDLE) begin
+              event_si_max[commit_port][commit_local] <= commit_si_max;
+              event_offset[commit_port][commit_local] <= commit_offset;
+            end
+            if (event_state[commit_port][commit_local] == EVENT_LINKED
+                && (commit_si_max != event_si_max[commit_port][commit_local]
+                    || commit_offset != event_offset[commit_port][commit_local])) begin
+              latest_frame[commit_port][commit_local] <= frame_max(
+                  frame_add(prev_service[commit_port][commit_local], commit_offset), commit_frame);
+            end
+          end
+          default: event_state[commit_port][commit_local] <= EVENT_IDLE;
+        endcase
+      end
+
+      if (insert_accept && event_state[insert_port][insert_local] == EVENT_DUE) begin
+        if (insert_kind == INSERT_SERVED) begin
+          event_state[insert_port][insert_local]  <= EVENT_LINKED;
+          prev_service[insert_port][insert_local] <= insert_frame;
+          latest_frame[insert_port][insert_local] <= frame_add(insert_frame, insert_si_max);
+          event_si_max[insert_port][insert_local] <= insert_si_max;
+          event_offset[insert_port][insert_local] <= insert_offset;
+        end else if (insert_kind == INSERT_CARRY) begin
+          event_state[insert_port][insert_local]  <= EVENT_LINKED;
+          latest_frame[insert_port][insert_local] <= insert_frame + 1'b1;
+        end
+      end
+
+      if (due_mark) event_state[bits_port][bits_local] <= EVENT_DUE;
+    end
+  end
+
+  // PROPERTIES
+  // The formal harness states the same two properties as single expressions.
+`ifndef FORMAL
+  cal_due_once :
+  assert property (@(posedge clk) disable iff (!rst_n) due_mark |-> mark_linked);
+
+  cal_due_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_done |-> !late_found);
+`endif
+
+endmodule

@@ -1,0 +1,238 @@
+module sgn_formal_cal
+  import sgn_pkg::*;
+  import sgn_cal_pkg::*;
+(
+    input logic clk,
+
+    // FREE INPUTS
+    input logic                         walk_offer,
+    input logic         [SLOT_W-1:0]    walk_extra,
+    input logic                         insert_offer,
+    input insert_kind_e                 insert_kind,
+    input logic         [ PORT_W-1:0]   insert_port,
+    input logic         [LOCAL_W-1:0]   insert_local,
+    input logic         [   SI_W-1:0]   insert_si_max,
+    input logic         [   SI_W-1:0]   insert_si_min,
+    input logic         [   SI_W-1:0]   insert_offset,
+    input logic         [RANGE_W-1:0]   insert_range,
+    input logic         [BYTES_W-1:0]   insert_booking,
+    input logic                         commit_offer,
+    input commit_op_e                   commit_op,
+    input logic         [ PORT_W-1:0]   commit_port,
+    input logic         [LOCAL_W-1:0]   commit_local,
+    input logic                         commit_fixed_like,
+    input logic         [   SI_W-1:0]   commit_si_max,
+    input logic         [   SI_W-1:0]   commit_offset,
+    input logic         [RANGE_W-1:0]   commit_range,
+    input logic         [BYTES_W-1:0]   commit_booking,
+    input logic         [ PORT_W-1:0]   walk_port,
+    input logic                         stat_ready
+);
+
+  // RESET
+  // The block is reset in the first cycle only and starts from an unknown state.
+  logic rst_n = 1'b0;
+
+  always_ff @(posedge clk) rst_n <= 1'b1;
+
+  // CHANNELS
+  sgn_cfg_if cfg ();
+  sgn_walk_if walk ();
+  sgn_insert_if insert ();
+  sgn_commit_if commit ();
+  sgn_bitmap_if bits ();
+  sgn_stat_if stat ();
+  sgn_err_if err ();
+  logic init_done;
+
+  sgn_cal u_cal (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg      (cfg),
+      .walk     (walk),
+      .insert   (insert),
+      .commit   (commit),
+      .bits     (bits),
+      .stat     (stat),
+      .err      (err),
+      .init_done(init_done)
+  );
+
+  // CONFIGURATION
+  // Held registers without reset give every port an arbitrary constant budget.
+  logic [NUM_PORTS-1:0][BYTES_W-1:0] budget;
+
+  always_ff @(posedge clk) budget <= budget;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_cfg
+    always_comb begin
+      cfg.port_cfg[port] = '0;
+      cfg.port_cfg[port].gtd_budget = budget[port];
+    end
+  end
+
+  assign cfg.init_done = init_done;
+  assign cfg.sn_restart = '0;
+  assign cfg.ranging_restart = '0;
+  assign stat.ready = stat_ready;
+
+  // FRAMES
+  // Each port walks consecutive frames. Commits target the next frame to
+  // be walked and inserts the last frame walked, as the sequencer orders them.
+  localparam logic [FRAME_W-1:0] FIRST_FRAME = 16'hFFFC;
+
+  logic [NUM_PORTS-1:0][FRAME_W-1:0] next_frame;
+  logic walk_accept;
+  logic commit_accept;
+  logic insert_accept;
+  logic commit_open;
+
+  assign walk_accept = walk.valid && walk.ready;
+  assign commit_accept = commit.valid && commit.ready;
+  assign insert_accept = insert.valid && insert.ready;
+
+  // The first frame sits just below the wrap of the frame number, so every run crosses it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_frame <= {NUM_PORTS{FIRST_FRAME}};
+    end else if (walk_accept) begin
+      next_frame[walk.port] <= next_frame[walk.port] + FRAME_W'(walk.count);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) commit_open <= 1'b0;
+    else if (commit_accept) commit_open <= 1'b1;
+    else if (commit.done) commit_open <= 1'b0;
+  end
+
+  // SOURCES
+  // A request is held with its payload until it is taken.
+  logic walk_hold;
+  logic insert_hold;
+  logic commit_hold;
+  logic [PORT_W-1:0] held_walk_port;
+  logic [FRAME_W-1:0] held_walk_frame;
+  logic [CATCHUP_W-1:0] held_walk_count;
+  logic [1:0] held_insert_kind;
+  logic [PORT_W-1:0] held_insert_port;
+  logic [LOCAL_W-1:0] held_insert_local;
+  logic [FRAME_W-1:0] held_insert_frame;
+  logic [SI_W-1:0] held_insert_si_max;
+  logic [SI_W-1:0] held_insert_si_min;
+  logic [SI_W-1:0] held_insert_offset;
+  logic [RANGE_W-1:0] held_insert_range;
+  logic [BYTES_W-1:0] held_insert_booking;
+  logic [1:0] held_commit_op;
+  logic [PORT_W-1:0] held_commit_port;
+  logic [LOCAL_W-1:0] held_commit_local;
+  logic [FRAME_W-1:0] held_commit_frame;
+  logic held_commit_fixed_like;
+  logic [SI_W-1:0] held_commit_si_max;
+  logic [SI_W-1:0] held_commit_offset;
+  logic [RANGE_W-1:0] held_commit_range;
+  logic [BYTES_W-1:0] held_commit_booking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_hold   <= 1'b0;
+      insert_hold <= 1'b0;
+      commit_hold <= 1'b0;
+    end else begin
+      walk_hold   <= walk.valid && !walk.ready;
+      insert_hold <= insert.valid && !insert.ready;
+      commit_hold <= commit.valid && !commit.ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    held_walk_port         <= walk.port;
+    held_walk_frame        <= walk.first_frame;
+    held_walk_count        <= walk.count;
+    held_insert_kind       <= insert.kind;
+    held_insert_port       <= insert.port;
+    held_insert_local      <= insert.local_index;
+    held_insert_frame      <= insert.list_frame;
+    held_insert_si_max     <= insert.si_max;
+    held_insert_si_min     <= insert.si_min;
+    held_insert_offset     <= insert.offset;
+    held_insert_range      <= insert.range;
+    held_insert_booking    <= insert.booking;
+    held_commit_op         <= commit.op;
+    held_commit_port       <= commit.port;
+    held_commit_local      <= commit.local_index;
+    held_commit_frame      <= commit.list_frame;
+    held_commit_fixed_like <= commit.fixed_like;
+    held_commit_si_max     <= commit.si_max;
+    held_commit_offset     <= commit.offset;
+    held_commit_range      <= commit.range;
+    held_commit_booking    <= commit.booking;
+  end
+
+  assign walk.port = walk_hold ? held_walk_port : walk_port;
+  assign walk.first_frame = walk_hold ? held_walk_frame : next_frame[walk_port];
+  assign walk.count = walk_hold ? held_walk_count : CATCHUP_W'(walk_extra) + 1'b1;
+
+  assign insert.kind = insert_kind_e'(insert_hold ? held_insert_kind : insert_kind);
+  assign insert.port = insert_hold ? held_insert_port : insert_port;
+  assign insert.local_index = insert_hold ? held_insert_local : insert_local;
+  assign insert.service = SVC_FIXED;
+  assign insert.list_frame = insert_hold ? held_insert_frame : next_frame[insert_port] - 1'b1;
+  assign insert.si_max = insert_hold ? held_insert_si_max : insert_si_max;
+  assign insert.si_min = insert_hold ? held_insert_si_min : insert_si_min;
+  assign insert.offset = insert_hold ? held_insert_offset : insert_offset;
+  assign insert.range = insert_hold ? held_insert_range : insert_range;
+  assign insert.booking = insert_hold ? held_insert_booking : insert_booking;
+
+  assign commit.op = commit_op_e'(commit_hold ? held_commit_op : commit_op);
+  assign commit.port = commit_hold ? held_commit_port : commit_port;
+  assign commit.local_index = commit_hold ? held_commit_local : commit_local;
+  assign commit.service = SVC_FIXED;
+  assign commit.list_frame = commit_hold ? held_commit_frame : next_frame[commit_port];
+  assign commit.fixed_like = commit_hold ? held_commit_fixed_like : commit_fixed_like;
+  assign commit.si_max = commit_hold ? held_commit_si_max : commit_si_max;
+  assign commit.offset = commit_hold ? held_commit_offset : commit_offset;
+  assign commit.range = commit_hold ? held_commit_range : commit_range;
+  assign commit.booking = commit_hold ? held_commit_booking : commit_booking;
+
+  // Inserts come from a job, which never runs beside a commit, and a walk waits for them.
+  assign commit.valid = rst_n && (commit_hold || (commit_offer && !insert_hold));
+  assign insert.valid = rst_n && (insert_hold || (insert_offer && !commit_open && !commit.valid));
+  assign walk.valid = rst_n && (walk_hold || (walk_offer && !insert.valid));
+
+  // LEGAL PARAMETERS
+  always_comb begin
+    assume (insert_kind != 2'd3);
+    assume (commit_op != 2'd3);
+    assume (insert_si_max >= 1 && insert_si_max <= WHEEL_SLOTS);
+    assume (insert_si_min >= 1 && insert_si_min <= WHEEL_SLOTS);
+    assume (insert_offset >= 1 && 32'(insert_offset) + 32'(insert_range) <= 32'(insert_si_max));
+    assume (commit_si_max >= 1 && commit_si_max <= WHEEL_SLOTS);
+    assume (commit_offset >= 1 && 32'(commit_offset) + 32'(commit_range) <= 32'(commit_si_max));
+
+    // Small bookings and budgets still reach every outcome of the placement and keep the
+    // solver away from wide sums.
+    assume (insert_booking < 8 && commit_booking < 8);
+    for (int unsigned port = 0; port < NUM_PORTS; port++) assume (budget[port] < 16);
+  end
+
+  // PROPERTIES
+`ifndef REACH
+  always_comb begin
+    if (rst_n) begin
+      cal_due_once : assert (!u_cal.u_formal_cal_chk.due_mark || u_cal.u_formal_cal_chk.mark_linked);
+      cal_due_in_time : assert (!u_cal.u_formal_cal_chk.walk_done || !u_cal.u_formal_cal_chk.late_found);
+    end
+  end
+`else
+  // REACH
+  // The reach task expects this to fail, which shows that within the proof depth an activated
+  // event is placed and then found by a walk.
+  always_comb begin
+    if (rst_n) begin
+      cal_event_walked : assert (!u_cal.u_formal_cal_chk.due_mark);
+    end
+  end
+`endif
+
+endmodule
