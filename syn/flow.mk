@@ -2,7 +2,7 @@
 # Paths are relative to the repository root, where the top Makefile runs.
 SYN_WORK ?= $(abspath $(or $(BUILD),build)/syn)
 SYN_CORES ?= 3
-SYN_UNITS ?= sgn_seq sgn_rpt sgn_regs sgn_ctx sgn_cal sgn_gtd sgn_grant sgn_stat
+SYN_UNITS ?= sgn_seq sgn_rpt sgn_regs sgn_ctx sgn_cal sgn_gtd sgn_act sgn_pred sgn_sur sgn_grant sgn_stat
 SYN_FILES = $(abspath $(shell cat rtl/sgn.f))
 
 SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
