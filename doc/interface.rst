@@ -530,8 +530,8 @@ previous service, so a grant made when the event fires keeps the SImax guarantee
 event is wanted at *L* + ``SI_MIN``. An idle SImin event is linked there. A linked one is never
 moved. When it fires, it is linked again at the wanted frame if that frame is still ahead, and
 otherwise it makes the Alloc-ID eligible. With ``SI_MIN`` = 1 no event is posted and the Alloc-ID
-stays eligible. A deactivation leaves a linked SImin event in place. When it fires it only sets an
-eligible bit, which grants nothing without a nonzero request.
+stays eligible. A deactivation leaves a linked SImin event in place. When it fires it sets no bit,
+and a later activation makes the Alloc-ID eligible on its own.
 
 **Walk.** Walking frame *f* empties slot *f* mod ``WHEEL_SLOTS``. Each SImax event found there
 becomes due. A fixed-like Alloc-ID is urgent when its missed flag is set or its deadline modulo
@@ -924,9 +924,8 @@ testbench counts the cycles in which its enable is on.
 Implementation status
 ---------------------
 
-The current RTL implements registers, contexts, the sequencer, the calendar, the bitmaps, the fixed
-pass, the burst builder, statistics and the grant streams for all eight ports. Report and usage
-ingest, the demand pass, the colorless pass, surplus with the water-fill and leftover pass, and
-quiet windows are specified above and not yet built. Until they are, ``rpt_ready`` and
-``usg_ready`` stay low, the due bits of reporting Alloc-IDs are set by the walk and never served,
-and the window and loop-delay registers are held without effect.
+Every unit described here is built and runs at the top level: registers, contexts, the sequencer,
+the calendar, report and usage ingest with the bitmaps, the fixed and demand passes, quiet windows,
+the colorless pass, surplus with the water-fill and leftover pass, the burst builder, statistics
+and the grant streams, for all eight ports. The README lists what is measured against the targets
+and the known issues.
