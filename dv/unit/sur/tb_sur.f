@@ -21,4 +21,6 @@ dv/checkers/sgn_fifo_chk.sv
 dv/checkers/sgn_fifo_bind.sv
 dv/checkers/sgn_sur_chk.sv
 dv/checkers/sgn_sur_bind.sv
+dv/checkers/sgn_sur_idle_chk.sv
+dv/checkers/sgn_sur_idle_bind.sv
 dv/unit/sur/tb_sur.sv
