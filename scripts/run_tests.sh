@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Runs every test of dv/tests/regress.txt and prints one line per test and a closing count.
+# With COVERAGE_DIR set, each run writes its coverage data there as TEST.SEED.dat.
 set -u
 build=${1:-build}
 jobs=${2:-2}
@@ -18,7 +19,9 @@ run_one() {
     echo "FAIL $test $seed (no binary $exe)"
     return
   fi
-  "$exe" +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" "$@" > "$log" 2>&1
+  local coverage=()
+  [ -n "${COVERAGE_DIR:-}" ] && coverage=(+verilator+coverage+file+"$COVERAGE_DIR/$test.$seed.dat")
+  "$exe" +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" "${coverage[@]}" "$@" > "$log" 2>&1
   local status=$?
   if [ $status -eq 0 ] && grep -q "^TEST PASSED: $test\b" "$log"; then
     echo "PASS $test $seed"

@@ -40,10 +40,12 @@ It runs on one 480 MHz clock and targets ASAP7. The specification is `doc/interf
 | `rtl/if/` | the interfaces between units |
 | `dv/tb/` | the class-based top-level testbench, reference model and scoreboard |
 | `dv/unit/` | unit testbenches of `sgn_ctx`, `sgn_cal` and `sgn_stat` |
-| `dv/checkers/` | bound checker modules with the concurrent assertions |
+| `dv/checkers/` | bound checker modules with the concurrent assertions and the test plan's cover points |
+| `dv/formal/` | SymbiYosys harnesses of the bounded proofs at the small build |
+| `dv/coverage/` | coverage exclusions with their reasons |
 | `dv/tests/` | the regression list, known failures and test inputs (`cases/`) |
 | `dv/mutants/` | the table of deliberate one-line test bugs |
-| `doc/` | the specification (`interface.rst`) and the design review table |
+| `doc/` | the specification (`interface.rst`), the design review table and the test plan |
 | `sw/` | the C register header |
 | `syn/` | elaboration, synthesis and layout set-up for ASAP7 |
 
@@ -65,7 +67,19 @@ make lint test elab mutants
   combinational loop, undriven or multiply driven net.
 - `make mutants` applies each row of `dv/mutants/mutants.tsv` whose unit is listed in
   `dv/mutants/units_in_ci.txt` to a copy of the RTL and runs the row's test. The rows are deliberate
-  test bugs, never applied to the product.
+  test bugs, never applied to the product. A row whose unit has its own testbench runs against it
+  when that testbench kills the fault, and rows waived as equivalent are settled by their eqy proof
+  alone. Builds go through ccache when it is installed, so a copy recompiles only the objects that
+  its fault changes.
+
+Two more targets run outside continuous integration for now:
+
+- `make formal` runs the bounded SymbiYosys proofs of `dv/formal/` at the small build. Each proof
+  states its depth in its `.sby` file, and a reach task beside it shows that the scenario fits in
+  that depth. `doc/test_plan.rst` lists the properties.
+- `make coverage` rebuilds the testbenches with Verilator line and branch coverage, runs the
+  regression, merges the data and lists each RTL file against the 90% goal, followed by the test
+  plan's cover points and the tests that reach them. It needs `lcov` besides Verilator.
 
 `make synth` synthesizes the full design with the OpenROAD flow scripts for ASAP7 (`syn/config.mk`,
 `syn/constraints.sdc`) and times the netlist at the slow and fast corners. `make pnr` lays out each
@@ -107,6 +121,8 @@ figures.
 | SImax misses, one port, 2,000 frames, 90% admitted fixed load | 0 | 0 | `make test`, `fixed_guarantee` |
 | SImax misses, 512 fixed Alloc-IDs, overhead 300, SImax 2 | 0 | 0 | `make test`, `overhead_booking` |
 | engine clock enables off, eight ports of fixed traffic | 88.8% (`u_cal`) to 97.4% (`u_ctx`) | 85% with 5% reporting | `make test`, `fixed_eight_ports` |
+| line coverage of the RTL, lowest file | 95.7% (`sgn_grant.sv`) | 90% per file | `make coverage` |
+| branch coverage of the RTL, lowest file | 90.5% (`sgn_regs_shadow.sv`) | 90% per file | `make coverage` |
 
 Synthesis of the full design (`make synth`, before placement, ideal clocks, 2,083 ps period):
 
@@ -130,7 +146,9 @@ target needs report ingest.
 - Timing is checked only before placement: `make synth` meets setup at both corners, hold at the fast corner is 2.8 ps short on flop-to-output paths timed with ideal clocks, and `make pnr` has not been run.
 - `sgn_rpt` keeps 28,672 bitmap flops and is too large to lay out on its own at full size.
 - The coverage and formal targets are not in continuous integration yet, because they start once every unit runs at the top level.
-- Continuous integration takes about 14 minutes on 8 cores against the 10-minute aim, mostly full testbench builds of the mutant copies.
-- Mutants M07 and M15 are waived as equivalent, and `make mutants` proves both with eqy on every run.
+- Continuous integration has not been timed on an idle machine since the mutant changes. On 4 shared cores under heavy load, `make mutants` took 37 minutes, of which 29 went to the simulated rows, so the 10-minute aim is not shown to be met.
+- Mutants M07 and M15 are waived as equivalent, and `make mutants` proves both with eqy on every run. Under heavy load the proof of M07 ran past its 30-minute limit, which fails `make mutants`, while M15 was proved in 7 minutes.
+- The formal proofs are shallow: the calendar proof ends 4 cycles after the first walk marks an event due, and the capacity proof covers lists of one burst. The same properties run at full size in every top-level test.
+- Coverage measures only the RTL that exists. Ingest, the demand pass, windows, prediction and surplus add their own files and their share of the 90% goal as they land.
 - The 48-bit wrap of the statistics counters is not exercised.
 - No power figure is recorded yet from the saturation test, which needs the surplus phase.
