@@ -146,8 +146,8 @@ target needs report ingest.
 - Timing is checked only before placement: `make synth` meets setup at both corners, hold at the fast corner is 2.8 ps short on flop-to-output paths timed with ideal clocks, and `make pnr` has not been run.
 - `sgn_rpt` keeps 28,672 bitmap flops and is too large to lay out on its own at full size.
 - The coverage and formal targets are not in continuous integration yet, because they start once every unit runs at the top level.
-- Continuous integration misses the 10-minute aim because of the eqy proof of mutant M07. On 4 cores of a shared machine, lint, test, elab and the 24 simulated mutant rows took 11.5 minutes (test 6.7, mutant rows 4.7), while the M07 proof, which runs beside the rows, takes tens of minutes.
-- Mutants M07 and M15 are waived as equivalent, and `make mutants` proves both with eqy on every run. The proof of M07 treats `sgn_regs` as one partition and ran past its 30-minute limit under heavy load, which fails `make mutants`, while M15 was proved in 7 minutes.
+- Continuous integration misses the 10-minute aim. On 4 cores of a shared machine the README's command took 23.3 minutes: test 6.7, the 24 simulated mutant rows 4.7, and the eqy proofs of M07 (12.2) and M15 (4.4), which run one after the other beside the rows and set the length of `make mutants`.
+- Mutants M07 and M15 are waived as equivalent, and `make mutants` proves both with eqy on every run. The proof of M07 treats `sgn_regs` as one partition and has also run past its 30-minute limit under heavy load, which fails `make mutants`.
 - The formal proofs are shallow: the calendar proof ends 4 cycles after the first walk marks an event due, and the capacity proof covers lists of one burst. The same properties run at full size in every top-level test.
 - Coverage measures only the RTL that exists. Ingest, the demand pass, windows, prediction and surplus add their own files and their share of the 90% goal as they land.
 - The 48-bit wrap of the statistics counters is not exercised.
