@@ -1,3 +1,4 @@
+// Calendar event checks: an event is marked due only while linked, and by the walk of its deadline frame.
 module sgn_formal_cal_chk
   import sgn_pkg::*;
   import sgn_cal_pkg::*;

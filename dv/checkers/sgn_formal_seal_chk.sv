@@ -1,3 +1,4 @@
+// Record-order checks of the seal: no overlap with burst overhead, and every record within CAPACITY.
 module sgn_formal_seal_chk
   import sgn_pkg::*;
 (
@@ -20,6 +21,7 @@ module sgn_formal_seal_chk
   logic [REPORT_BYTES_W-1:0] report_bytes;
   logic [NUM_PROFILES-1:0][OVERHEAD_W-1:0] overhead;
   logic first_record;
+  logic last_data;  // the previous record of the list is a data record
   logic [ONU_W-1:0] last_onu;
   logic [SPAN_W-1:0] last_end;
   logic new_burst;
@@ -38,7 +40,9 @@ module sgn_formal_seal_chk
   end
 
   // RECORDS IN LIST ORDER
-  assign new_burst = first_record || list_record.onu_id != last_onu;
+  // Quiet windows come first and pay no overhead, so the first data record after them opens a burst.
+  assign new_burst = (list_record.kind == REC_DATA) &&
+      (first_record || !last_data || list_record.onu_id != last_onu);
   assign lead = new_burst ? SPAN_W'(overhead[list_record.profile]) : '0;
   assign record_end = SPAN_W'(list_record.start) + SPAN_W'(list_record.size)
       + SPAN_W'(list_record.report ? report_bytes : '0);
@@ -48,9 +52,11 @@ module sgn_formal_seal_chk
   always_ff @(posedge clk) begin
     if (!rst_n || job_start) begin
       first_record <= 1'b1;
+      last_data    <= 1'b0;
       last_end     <= '0;
     end else if (list_write) begin
       first_record <= 1'b0;
+      last_data    <= list_record.kind == REC_DATA;
       last_end     <= record_end;
       last_onu     <= list_record.onu_id;
     end

@@ -31,6 +31,7 @@ module sgn_formal_seal
   sgn_job_if job ();
   sgn_alloc_if alloc ();
   sgn_stat_if stat ();
+  sgn_ledger_if ledger ();
 
   logic [NUM_PORTS-1:0]                    gnt_tvalid;
   logic [NUM_PORTS-1:0][GRANT_TDATA_W-1:0] gnt_tdata;
@@ -43,6 +44,7 @@ module sgn_formal_seal
       .cfg       (cfg),
       .job       (job),
       .alloc     (alloc),
+      .ledger    (ledger),
       .stat      (stat),
       .gnt_tvalid(gnt_tvalid),
       .gnt_tready(gnt_tready),
