@@ -57,7 +57,6 @@ module tb_stat;
     forever #HALF_PERIOD clk = ~clk;
   end
 
-
   logic bus_valid[NUM_SOURCES];
   logic bus_ready[NUM_SOURCES];
   logic bus_rsp_valid[NUM_SOURCES];
@@ -136,6 +135,8 @@ module tb_stat;
   bit register_address[logic [AXI_ADDR_W-1:0]];
   longint responses_checked;
   longint register_reads_checked;
+  bit capture_reads;  // keep the register source's answers for the exact wrap
+  stat_word_t captured[$];
 
   function automatic void fail(string reason);
     $display("TEST FAILED: tb_stat: %s", reason);
@@ -476,6 +477,7 @@ module tb_stat;
                )
                ));
         end
+        if (capture_reads && (source == SOURCE_REGS)) captured.push_back(bus_rsp_data[source]);
         void'(expected_rsp[source].pop_front());
         responses_checked++;
       end
@@ -780,6 +782,76 @@ module tb_stat;
     drain(64, "read after misses");
   endtask
 
+  // EXACT WRAP
+  // Each counter is summed 64 bits wide and reduced modulo 2^48 on its own, and every read is
+  // compared as the five IND_DATA registers show it, with each field placed by its bit numbers.
+  localparam longint COUNTER_SPAN = longint'(1) << COUNTER_W;
+  localparam int unsigned DATA_REGISTERS = 5;
+  localparam int unsigned GRANTED_LSB = 112;
+  localparam int unsigned USED_LSB = 64;
+  localparam int unsigned IDLE_LSB = 16;
+  localparam int unsigned MISSES_LSB = 0;
+  localparam int unsigned IDLE_STEP = 1 << 17;
+
+  typedef struct {
+    longint granted;
+    longint used;
+    longint idle;
+    int unsigned misses;
+  } exact_count_t;
+
+  typedef logic [DATA_REGISTERS*AXI_DATA_W-1:0] ind_image_t;
+
+  function automatic exact_count_t exact_of(stat_word_t word);
+    exact_count_t count;
+    count.granted = longint'(word.granted);
+    count.used = longint'(word.used);
+    count.idle = longint'(word.idle);
+    count.misses = int'(word.misses);
+    return count;
+  endfunction
+
+  function automatic exact_count_t exact_next(exact_count_t count, stat_event_t item);
+    exact_count_t next;
+    next = count;
+    case (item.kind)
+      STAT_GRANT: next.granted = (count.granted + longint'(item.bytes)) % COUNTER_SPAN;
+      STAT_USAGE: begin
+        next.used = (count.used + longint'(item.bytes)) % COUNTER_SPAN;
+        next.idle = (count.idle + longint'(item.idle_bytes)) % COUNTER_SPAN;
+      end
+      STAT_MISS: if (count.misses < MISS_MAX) next.misses = count.misses + 1;
+      default: ;
+    endcase
+    return next;
+  endfunction
+
+  function automatic ind_image_t image_of(exact_count_t count);
+    ind_image_t image;
+    image = '0;
+    image[GRANTED_LSB+:COUNTER_W] = count.granted[COUNTER_W-1:0];
+    image[USED_LSB+:COUNTER_W] = count.used[COUNTER_W-1:0];
+    image[IDLE_LSB+:COUNTER_W] = count.idle[COUNTER_W-1:0];
+    image[MISSES_LSB+:MISS_W] = count.misses[MISS_W-1:0];
+    return image;
+  endfunction
+
+  function automatic void check_image(stat_word_t word, exact_count_t count, string what);
+    ind_image_t seen;
+    ind_image_t image;
+    seen  = ind_image_t'(word);
+    image = image_of(count);
+    for (int index = 0; index < DATA_REGISTERS; index++) begin
+      logic [AXI_DATA_W-1:0] reads;
+      logic [AXI_DATA_W-1:0] expected;
+      reads = seen[index*AXI_DATA_W+:AXI_DATA_W];
+      expected = image[index*AXI_DATA_W+:AXI_DATA_W];
+      if (reads !== expected) begin
+        fail($sformatf("%s: IND_DATA%0d reads %h, expected %h", what, index, reads, expected));
+      end
+    end
+  endfunction
+
   // Reaching 2^48 with 18-bit events would take about 2^30 of them, so a few words are preloaded
   // near the top into the bank RAM and the model alike, and the wrap itself comes from events.
   localparam int unsigned WRAP_BANK = 1 % NUM_PORTS;
@@ -789,6 +861,7 @@ module tb_stat;
   task automatic phase_counter_wrap();
     stat_word_t preload[WRAP_IDS];
     int unsigned local_index[WRAP_IDS];
+    exact_count_t total[WRAP_IDS];
 
     quiet();
     drain(4 * STAT_QUEUE_DEPTH + 64, "traffic before the preload");
@@ -801,6 +874,7 @@ module tb_stat;
       preload[id].misses = MISS_W'(MISS_MAX - id);
       u_dut.g_bank[WRAP_BANK].u_ram.mem[local_index[id]] = preload[id];
       model_word[alloc_of(WRAP_BANK, local_index[id])] = preload[id];
+      total[id] = exact_of(preload[id]);
     end
 
     // Grants, usage and misses from three sources, with reads from the other two in between
@@ -832,6 +906,15 @@ module tb_stat;
         end
       end
     end
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      foreach (script[source][index]) begin
+        for (int id = 0; id < WRAP_IDS; id++) begin
+          if (script[source][index].local_index == local_index[id]) begin
+            total[id] = exact_next(total[id], script[source][index]);
+          end
+        end
+      end
+    end
     drain(8 * WRAP_EVENTS * WRAP_IDS + 64, "counter wrap");
     for (int id = 0; id < WRAP_IDS; id++) begin
       script[SOURCE_RPT].push_back(make_event(STAT_READ, WRAP_BANK, local_index[id], 0, 0));
@@ -847,8 +930,94 @@ module tb_stat;
         fail($sformatf("counters of local %0d did not wrap: %s", local_index[id], word_text(word)));
       end
       if (word.misses != MISS_W'(MISS_MAX)) fail("misses did not saturate at the wrap test");
+      check_image(word, total[id], $sformatf("sums of local %0d", local_index[id]));
     end
     $display("tb_stat: granted, used and idle wrapped past 2^48 on %0d Alloc-IDs", WRAP_IDS);
+  endtask
+
+  // Steps of the exact wrap
+  function automatic void wrap_steps(int unsigned port, int unsigned local_index,
+                                     ref stat_event_t steps[$]);
+    steps.delete();
+    steps.push_back(make_event(STAT_READ, port, local_index, 0, 0));
+    steps.push_back(make_event(STAT_GRANT, port, local_index, 4, 0));
+    steps.push_back(make_event(STAT_GRANT, port, local_index, 1, 0));
+    steps.push_back(make_event(STAT_USAGE, port, local_index, 3, IDLE_STEP));
+    steps.push_back(make_event(STAT_MISS, port, local_index, 0, 0));
+    steps.push_back(make_event(STAT_MISS, port, local_index, 0, 0));
+    steps.push_back(make_event(STAT_GRANT, port, local_index, (1 << BYTES_W) - 1, 0));
+    steps.push_back(make_event(STAT_USAGE, port, local_index, (1 << BYTES_W) - 1, 0));
+  endfunction
+
+  // Each step is an event and a read of the Alloc-ID from the register source.
+  function automatic void push_step(stat_event_t item);
+    script[SOURCE_REGS].push_back(item);
+    if (item.kind != STAT_READ) begin
+      script[SOURCE_REGS].push_back(make_event(STAT_READ, item.port, item.local_index, 0, 0));
+    end
+  endfunction
+
+  // The first word goes through the bank one step at a time and lands exactly on 2^48 - 1 and 0.
+  // The second takes the same steps back to back, so the wraps meet the forwarding paths.
+  localparam int unsigned EXACT_BANK = 2 % NUM_PORTS;
+
+  task automatic phase_exact_wrap();
+    int unsigned port;
+    int unsigned local_index[2];
+    stat_word_t preload[2];
+    exact_count_t count;
+    stat_event_t steps[$];
+
+    quiet();
+    drain(4 * STAT_QUEUE_DEPTH + 64, "traffic before the exact wrap");
+    run(8);
+    port = EXACT_BANK;
+    local_index = '{200 % ALLOCS_PER_PORT, 201 % ALLOCS_PER_PORT};
+
+    // Granted five below the top, used two below a 32-bit carry, idle one step below the top
+    preload[0].granted = COUNTER_W'(COUNTER_SPAN - 5);
+    preload[0].used = COUNTER_W'((longint'(1) << 32) - 2);
+    preload[0].idle = COUNTER_W'(COUNTER_SPAN - IDLE_STEP);
+    preload[0].misses = MISS_W'(MISS_MAX - 1);
+
+    // All ones in granted, used two below the top, idle one below a 32-bit carry, no misses
+    preload[1].granted = COUNTER_W'(COUNTER_SPAN - 1);
+    preload[1].used = COUNTER_W'(COUNTER_SPAN - 2);
+    preload[1].idle = COUNTER_W'((longint'(1) << 32) - 1);
+    preload[1].misses = '0;
+
+    for (int id = 0; id < 2; id++) begin
+      u_dut.g_bank[EXACT_BANK].u_ram.mem[local_index[id]] = preload[id];
+      model_word[alloc_of(port, local_index[id])] = preload[id];
+    end
+    captured.delete();
+    capture_reads = 1'b1;
+
+    // Through the bank
+    count = exact_of(preload[0]);
+    wrap_steps(port, local_index[0], steps);
+    foreach (steps[index]) begin
+      push_step(steps[index]);
+      drain(64, "exact wrap step");
+      count = exact_next(count, steps[index]);
+      if (captured.size() != 1) fail("exact wrap step gave no single read");
+      check_image(captured.pop_front(), count, $sformatf("step %0d through the bank", index));
+      if ((index == 1) && (count.granted != COUNTER_SPAN - 1)) fail("granted missed 2^48 - 1");
+      if ((index == 2) && (count.granted != 0)) fail("granted missed 0");
+    end
+
+    // Back to back
+    count = exact_of(preload[1]);
+    wrap_steps(port, local_index[1], steps);
+    foreach (steps[index]) push_step(steps[index]);
+    drain(8 * steps.size() + 64, "exact wrap back to back");
+    if (captured.size() != steps.size()) fail("back-to-back wrap lost a read");
+    foreach (steps[index]) begin
+      count = exact_next(count, steps[index]);
+      check_image(captured.pop_front(), count, $sformatf("step %0d back to back", index));
+    end
+    capture_reads = 1'b0;
+    $display("tb_stat: exact wrap of granted, used and idle read back through IND_DATA0 to 4");
   endtask
 
   task automatic phase_error_saturation();
@@ -921,6 +1090,7 @@ module tb_stat;
     responses_checked = 0;
     register_reads_checked = 0;
     forced_pulse = 1'b0;
+    capture_reads = 1'b0;
     for (int source = 0; source < NUM_SOURCES; source++) begin
       offered[source] = 1'b0;
       accepted[source] = 1'b0;
@@ -954,6 +1124,7 @@ module tb_stat;
     phase_full_queue();
     phase_miss_saturation();
     phase_counter_wrap();
+    phase_exact_wrap();
     phase_error_saturation();
     phase_random(10_000, 1'b0);
     read_all("final read-back");
