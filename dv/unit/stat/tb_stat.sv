@@ -24,10 +24,7 @@ module tb_stat;
   logic irq;
   logic init_done;
 
-  sgn_stat_if regs_stat ();
-  sgn_stat_if cal_stat ();
-  sgn_stat_if grant_stat ();
-  sgn_stat_if rpt_stat ();
+  sgn_stat_if source_bus[NUM_SOURCES] ();
   sgn_err_if regs_err ();
   sgn_err_if seq_err ();
   sgn_err_if cal_err ();
@@ -38,10 +35,10 @@ module tb_stat;
   sgn_stat u_dut (
       .clk       (clk),
       .rst_n     (rst_n),
-      .regs_port (regs_stat.sink),
-      .cal_port  (cal_stat.sink),
-      .grant_port(grant_stat.sink),
-      .rpt_port  (rpt_stat.sink),
+      .regs_port (source_bus[SOURCE_REGS].sink),
+      .cal_port  (source_bus[SOURCE_CAL].sink),
+      .grant_port(source_bus[SOURCE_GRANT].sink),
+      .rpt_port  (source_bus[SOURCE_RPT].sink),
       .regs_err  (regs_err.sink),
       .seq_err   (seq_err.sink),
       .cal_err   (cal_err.sink),
@@ -57,26 +54,6 @@ module tb_stat;
     forever #HALF_PERIOD clk = ~clk;
   end
 
-  logic bus_valid[NUM_SOURCES];
-  logic bus_ready[NUM_SOURCES];
-  logic bus_rsp_valid[NUM_SOURCES];
-  stat_word_t bus_rsp_data[NUM_SOURCES];
-
-  assign bus_valid = '{regs_stat.valid, cal_stat.valid, grant_stat.valid, rpt_stat.valid};
-  assign bus_ready = '{regs_stat.ready, cal_stat.ready, grant_stat.ready, rpt_stat.ready};
-  assign bus_rsp_valid = '{
-          regs_stat.rsp_valid,
-          cal_stat.rsp_valid,
-          grant_stat.rsp_valid,
-          rpt_stat.rsp_valid
-      };
-  assign bus_rsp_data = '{
-          regs_stat.rsp_data,
-          cal_stat.rsp_data,
-          grant_stat.rsp_data,
-          rpt_stat.rsp_data
-      };
-
   // TEST STATE
   typedef struct {
     stat_kind_e  kind;
@@ -85,6 +62,25 @@ module tb_stat;
     int unsigned bytes;
     int unsigned idle_bytes;
   } stat_event_t;
+
+  // SOURCE BUSES
+  logic bus_valid[NUM_SOURCES];
+  stat_event_t bus_event[NUM_SOURCES];
+  logic bus_ready[NUM_SOURCES];
+  logic bus_rsp_valid[NUM_SOURCES];
+  stat_word_t bus_rsp_data[NUM_SOURCES];
+
+  for (genvar source = 0; source < NUM_SOURCES; source++) begin : g_bus
+    assign source_bus[source].valid = bus_valid[source];
+    assign source_bus[source].kind = bus_event[source].kind;
+    assign source_bus[source].port = PORT_W'(bus_event[source].port);
+    assign source_bus[source].local_index = LOCAL_W'(bus_event[source].local_index);
+    assign source_bus[source].bytes = BYTES_W'(bus_event[source].bytes);
+    assign source_bus[source].idle_bytes = BYTES_W'(bus_event[source].idle_bytes);
+    assign bus_ready[source] = source_bus[source].ready;
+    assign bus_rsp_valid[source] = source_bus[source].rsp_valid;
+    assign bus_rsp_data[source] = source_bus[source].rsp_data;
+  end
 
   longint cycle;
   int unsigned seed;
@@ -337,40 +333,8 @@ module tb_stat;
   endfunction
 
   function automatic void drive_bus(int unsigned source, logic valid, stat_event_t item);
-    case (source)
-      SOURCE_REGS: begin
-        regs_stat.valid = valid;
-        regs_stat.kind = item.kind;
-        regs_stat.port = PORT_W'(item.port);
-        regs_stat.local_index = LOCAL_W'(item.local_index);
-        regs_stat.bytes = BYTES_W'(item.bytes);
-        regs_stat.idle_bytes = BYTES_W'(item.idle_bytes);
-      end
-      SOURCE_CAL: begin
-        cal_stat.valid = valid;
-        cal_stat.kind = item.kind;
-        cal_stat.port = PORT_W'(item.port);
-        cal_stat.local_index = LOCAL_W'(item.local_index);
-        cal_stat.bytes = BYTES_W'(item.bytes);
-        cal_stat.idle_bytes = BYTES_W'(item.idle_bytes);
-      end
-      SOURCE_GRANT: begin
-        grant_stat.valid = valid;
-        grant_stat.kind = item.kind;
-        grant_stat.port = PORT_W'(item.port);
-        grant_stat.local_index = LOCAL_W'(item.local_index);
-        grant_stat.bytes = BYTES_W'(item.bytes);
-        grant_stat.idle_bytes = BYTES_W'(item.idle_bytes);
-      end
-      default: begin
-        rpt_stat.valid = valid;
-        rpt_stat.kind = item.kind;
-        rpt_stat.port = PORT_W'(item.port);
-        rpt_stat.local_index = LOCAL_W'(item.local_index);
-        rpt_stat.bytes = BYTES_W'(item.bytes);
-        rpt_stat.idle_bytes = BYTES_W'(item.idle_bytes);
-      end
-    endcase
+    bus_valid[source] = valid;
+    bus_event[source] = item;
   endfunction
 
   function automatic void drive_sources();
