@@ -851,7 +851,9 @@ class sgn_ref_model;
 
     // Quiet windows
 `ifdef SGN_TB_ALLOC_MODEL
-    if (window_model[port].job(ledger, cfg[port])) err_count[port][ERR_WINDOW]++;
+    // Each window that reaches its period of deferrals is one ERR_WINDOW pulse, so both in one job count two
+    void'(window_model[port].job(ledger, cfg[port]));
+    err_count[port][ERR_WINDOW] += window_model[port].last_flags;
 `endif
 
     demand_pass(port, frame, visits, na, be, noted);

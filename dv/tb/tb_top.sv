@@ -269,7 +269,7 @@ module tb_top;
         sgn_test_colorless_companion chosen = new(env);
         return chosen;
       end
-      default: return make_surplus_test(name, env);
+      default: return make_window_test(name, env);
     endcase
   endfunction
 
