@@ -12,6 +12,7 @@ virtual class sgn_window_test extends sgn_ingest_test;
 
   port_cfg_t cfg[NUM_PORTS];
   window_setting_t settings[NUM_PORTS][2][$];
+  bit skipped[NUM_PORTS][bit [FRAME_W-1:0]];  // list frames whose job was skipped
 
   function new(string name, sgn_env env);
     super.new(name, env);
@@ -63,6 +64,22 @@ virtual class sgn_window_test extends sgn_ingest_test;
     return settings[port][which][$].from;
   endfunction
 
+  // Frames that never gave a list, once the test has drained.
+  function void note_skips();
+    foreach (skipped[p]) begin
+      skipped[p].delete();
+      foreach (env.scoreboard.skipped_frames[p][i]) skipped[p][env.scoreboard.skipped_frames[p][i]] = 1;
+    end
+  endfunction
+
+  // Jobs run from one list frame to another, both included. A skipped job touches no window counter.
+  function int unsigned jobs_between(int unsigned port, bit [FRAME_W-1:0] from, bit [FRAME_W-1:0] frame);
+    int unsigned jobs;
+    jobs = 0;
+    for (bit [FRAME_W-1:0] f = from; f != frame + 1'b1; f++) if (!skipped[port].exists(f)) jobs++;
+    return jobs;
+  endfunction
+
   // Windows due in a frame when every window fits: the job counter reaches the period in every
   // period-th job after a restart, and a granted window starts counting again.
   function void due_windows(int unsigned port, bit [FRAME_W-1:0] frame, ref record_kind_e kinds[$],
@@ -80,7 +97,7 @@ virtual class sgn_window_test extends sgn_ingest_test;
           found = 1;
         end
       if (!found || setting.size == 0 || setting.period == 0) continue;
-      jobs = int'(FRAME_W'(frame - setting.from)) + 1;
+      jobs = jobs_between(port, setting.from, frame);
       if (jobs % setting.period != 0) continue;
       kinds.push_back((which == SN) ? REC_SN_WINDOW : REC_RANGING_WINDOW);
       sizes.push_back(setting.size);
@@ -169,9 +186,13 @@ endclass
 // WINDOW_SIZES
 // Serial-number and ranging windows of several sizes and periods on all eight ports, over light fixed load so
 // that every due window fits. Three rounds of register writes turn windows on and off, change one field, or
-// rewrite an unchanged value, and each list is checked against a schedule counted from the restarts.
+// rewrite an unchanged value, and each list is checked against a schedule counted in jobs from the restarts.
+// One port stops draining its grant stream for a few frames in the second round, and its skipped jobs must
+// leave the window counters alone.
 class sgn_test_window_sizes extends sgn_window_test;
   int unsigned phase_frames = 24;
+  int unsigned stalled = 1;  // its framer stops draining in the second round, so jobs are skipped
+  int unsigned stall_frames = 4;
   sgn_alloc_spec specs[NUM_PORTS][$];
 
   // Serial-number size and period, ranging size and period, per round and port
@@ -224,6 +245,16 @@ class sgn_test_window_sizes extends sgn_window_test;
     end
   endfunction
 
+  // Stops in the middle of a list, so both list buffers fill and the jobs behind them are skipped.
+  task stall(int unsigned port);
+    wait_ticks(port, 3);
+    while (!(env.framer[port].in_list() && env.framer[port].current.records.size() > 0)) @(env.ctrl.cb);
+    env.framer[port].stopped = 1;
+    wait_ticks(port, stall_frames);
+    env.wait_until(env.framer[port].last_tick_cycle + 500);
+    env.framer[port].stopped = 0;
+  endtask
+
   virtual task run();
     bit [FRAME_W-1:0] first[NUM_PORTS];
     bit [FRAME_W-1:0] start_frame[NUM_PORTS];
@@ -243,7 +274,8 @@ class sgn_test_window_sizes extends sgn_window_test;
       cfg[p].gtd_budget = BYTES_W'(cfg[p].capacity - largest_windows(p));
       env.write_port_cfg(p, cfg[p], 1);
       light_load(p);
-      env.scoreboard.miss_target_zero[p] = 1;
+      env.scoreboard.miss_target_zero[p] = (p != stalled);
+      env.scoreboard.allow_skip[p] = (p == stalled);
       first[p] = FRAME_W'($urandom);
     end
     start_ports('1, period / NUM_PORTS, first);
@@ -263,6 +295,7 @@ class sgn_test_window_sizes extends sgn_window_test;
                             force_table[round][port][RANGING]);
                 if (round == 0) start_frame[port] = env.framer[port].last_frame + 1'b1;
                 end_frame[port] = env.framer[port].last_frame + FRAME_W'(phase_frames);
+                if (round == 1 && port == stalled) stall(port);
                 wait_list(port, end_frame[port]);
               end
             join_none
@@ -272,6 +305,8 @@ class sgn_test_window_sizes extends sgn_window_test;
       join
     end
     env.finish(16);
+    note_skips();
+    if (skipped[stalled].size() == 0) fail($sformatf("port %0d: no job skipped while the stream was stopped", stalled));
 
     // Each list against the schedule counted from the restarts
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
@@ -279,18 +314,19 @@ class sgn_test_window_sizes extends sgn_window_test;
       for (bit [FRAME_W-1:0] frame = start_frame[p]; frame != end_frame[p] + 1'b1; frame++) begin
         record_kind_e kinds[$];
         int unsigned sizes[$];
+        if (skipped[p].exists(frame)) continue;
         due_windows(p, frame, kinds, sizes);
         expect_windows(p, frame, kinds, sizes);
         foreach (kinds[i]) granted[p][(kinds[i] == REC_SN_WINDOW) ? SN : RANGING]++;
         expect_fixed_served(p, frame, specs[p]);
       end
-      $display("INFO: windows port %0d: %0d serial-number and %0d ranging windows in list frames %0d to %0d, capacity %0d, granule %0d",
-               p, granted[p][SN], granted[p][RANGING], start_frame[p], end_frame[p], cfg[p].capacity,
-               1 << cfg[p].granule_log);
+      $display("INFO: windows port %0d: %0d serial-number and %0d ranging windows in list frames %0d to %0d, %0d jobs skipped, capacity %0d, granule %0d",
+               p, granted[p][SN], granted[p][RANGING], start_frame[p], end_frame[p], skipped[p].size(),
+               cfg[p].capacity, 1 << cfg[p].granule_log);
       if (granted[p][SN] == 0 && p != 3) fail($sformatf("port %0d: no serial-number window", p));
       if (granted[p][RANGING] == 0) fail($sformatf("port %0d: no ranging window", p));
       expect_error_count(p, ERR_WINDOW, 0, "with room for every window");
-      expect_error_count(p, ERR_MISS, 0, "at the end");
+      if (p != stalled) expect_error_count(p, ERR_MISS, 0, "at the end");
     end
   endtask
 endclass
