@@ -1,36 +1,84 @@
 # Seginus-DBA
 
 Seginus-DBA is the upstream dynamic bandwidth assignment engine of an eight-port 10-Gb/s TDM-PON OLT
-line card. Once per 125 µs frame and per port it turns provisioned service contracts (and, in later
-releases, queue reports and burst usage) for 4,096 Alloc-IDs into a grant list of up to 512 allocations.
-It runs on one 480 MHz clock and targets ASAP7. The specification is `doc/interface.rst`.
+line card. Once per 125 µs frame and per port it turns the service contracts, queue reports and
+burst usage of 4,096 Alloc-IDs into a grant list of up to 512 allocations, which the port's framer
+encodes into the bandwidth map. The eight ports tick on their own, so their frames are staggered,
+and they share one set of scheduling engines that run one job at a time from each port's report
+cutoff. The block runs on one 480 MHz clock and targets ASAP7. The specification is
+`doc/interface.rst`.
 
 ```
-            AXI4-Lite                         frame ticks (8)
-                |                                  |
-          +-----v------+    commit     +-----------v-----------+
-          |  sgn_regs  |-------------->|        sgn_seq        |
-          | shadow FIFO|<--------------| ticks, cutoffs, jobs  |
-          +--+------+--+   trigger     +--+--------+--------+--+
-             |      |                     | walk   | job    |
-     context |      | commit ops          |        |        |
-          +--v------+--+   +--------------v--+  +--v------+  |
-          |  sgn_ctx   |   |     sgn_cal     |  | sgn_gtd |  |
-          | ctx + req  |<--| wheels, links,  |  |  fixed  |  |
-          | 8 x 512    |   | booking, queue  |  |  pass   |  |
-          +-----^------+   +--------+--------+  +-+--+--+-+  |
-                |                   | set/clear   |  |  |    |
-                +-------------------+-------------+  |  |    |
-                                    |   find-first   |  | inserts
-                               +----v----+<-----------+  |
-                               | sgn_rpt |   bitmaps     |
-                               +---------+        alloc  |
-                                               +---------v------+
-               +-----------+   granted bytes   |   sgn_grant    |
-     irq <-----| sgn_stat  |<------------------| ledger, seal,  |---> grant streams (8)
-               | counters  |   misses, errors  | list buffers   |     AXI4-Stream
-               +-----------+                   +----------------+
+      frame ticks (8)            report and usage streams (8)         AXI4-Lite
+            |                                |                            |
+     +------v-------+        tick            |                    +-------v-------+
+     |   sgn_seq    |------------------------|------------------->|   sgn_regs    |
+     | timelines,   |                        |                    | registers,    |
+     | job queue    |--------------+         |          +---------| shadow FIFOs  |
+     +--+--------+--+       ingest |         |          | commit  +-------+-------+
+        |        |            hold |         |          |                 | commit,
+    job |   walk |                 v         v          |                 | indirect reads
+        | +------v-------+      +------------------+    |         +-------v-------+
+        | |   sgn_cal    | bits |     sgn_rpt      |    |         |    sgn_ctx    |
+        | | wheels,      |----->| ingest, bitmaps, |----|-------->| context and   |
+        | | booking,     |      | find-first-set   |    |   ctx   | request RAMs  |
+        | | insert queue |      +--^-----------+---+    |         +-------^-------+
+        | +--^--------^--+         |           |        |                 |
+        |    |        +------------|-----------|--------+                 |
+        |    |                     |           |                          |
+        | insert join         bitmap join      | find-first-set       ctx join
+        |    |                     |           v                          |
+     +--v----+---------------------+--------------------------------------+----+
+     | sgn_gtd fixed pass  ->  sgn_act quiet windows  ->  sgn_gtd demand pass  |
+     | ->  sgn_pred colorless grants  ->  sgn_sur surplus and leftover pass    |
+     +-------------------------------+----------------------------^------------+
+                                     | alloc join                 | ledger state
+                              +------v----------------------------+------+
+                              |  sgn_grant: ledger, seal, list buffers   |---> grant streams (8)
+                              +------+-----------------------------------+
+                                     | granted bytes
+     +--------------+                |
+     |   sgn_stat   |<---------------+
+     | counters,    |<--- usage, misses, reads and errors of the other units
+     | errors       |
+     +------+-------+
+            v irq
 ```
+
+The passes of a job run one after another, so four joins (`sgn_ctx_mux`, `sgn_insert_mux`,
+`sgn_bitmap_mux` and `sgn_alloc_mux`) put them on the one context port, insert channel, bitmap
+channel and ledger channel, and route every answer back to the pass that asked. The demand pass
+hands its visits to `sgn_sur` and its predictive Alloc-IDs to `sgn_pred` in visit order. Every unit
+sends its statistics events and error pulses to `sgn_stat`.
+
+## Features
+
+- Eight ports end to end, with per-port cutoffs and deadlines, jobs in cutoff order, and errors for
+  tick jumps, overruns, skipped jobs, late lists and cutoffs spaced too closely.
+- Context writes staged per port and committed at a named list frame (activation, parameter change,
+  deactivation), with every staging check of the specification, and indirect reads of context,
+  request and statistics words.
+- Calendar wheels of 1,024 slots per port holding SImax deadlines and SImin eligibility events, with
+  flexible-interval placement, booking that includes burst overhead and the report field, SImax-miss
+  counting and a catch-up walk after a tick whose number jumps.
+- Report and usage ingest through per-port input FIFOs. A report is reduced by the bytes still
+  outstanding, records from before an activation are dropped behind a guard bit, and the queue of
+  a non-reporting Alloc-ID is inferred from a full or short burst.
+- The guaranteed phase: unconditional fixed grants, then the demand pass, which validates assured
+  grants by reports and raises a small request to the minimum grant.
+- Serial-number and ranging quiet windows of programmed size and period, placed after the fixed
+  grants and deferred when they do not fit.
+- Predictive colorless grants sized from the companion's rate estimate and the report age, made
+  only while the companion is active on the same ONU.
+- Surplus in two tiers, non-assured before best effort, with SImin policing. An overloaded tier is
+  water-filled by a ceiling search over a contender list read eight lanes per cycle, burst overheads
+  are settled once per ONU, and a leftover pass hands out the ledger's real remainder in
+  round-robin order.
+- The burst builder: one overhead per ONU burst, report-field bytes, the minimum-grant and
+  512-record rules, start times, two list buffers per port, the empty-list marker and the late flag.
+- Per-Alloc-ID statistics (48-bit granted, used and idle bytes, SImax misses), error status and
+  counters, and the interrupt.
+- A clock gate on every engine, and every RAM behind a wrapper that maps onto the ASAP7 macros.
 
 ## Layout
 
@@ -39,11 +87,11 @@ It runs on one 480 MHz clock and targets ASAP7. The specification is `doc/interf
 | `rtl/` | the design, one module per file, listed in `rtl/sgn.f` |
 | `rtl/if/` | the interfaces between units |
 | `dv/tb/` | the class-based top-level testbench, reference model and scoreboard |
-| `dv/unit/` | unit testbenches of `sgn_ctx`, `sgn_cal` and `sgn_stat` |
+| `dv/unit/` | unit testbenches of `sgn_ctx`, `sgn_cal`, `sgn_stat`, `sgn_grant`, `sgn_rpt`, `sgn_sur`, `sgn_act` and `sgn_pred` |
 | `dv/checkers/` | bound checker modules with the concurrent assertions and the test plan's cover points |
 | `dv/formal/` | SymbiYosys harnesses of the bounded proofs at the small build |
 | `dv/coverage/` | coverage exclusions with their reasons |
-| `dv/tests/` | the regression list, known failures and test inputs (`cases/`) |
+| `dv/tests/` | the regression list and the known failures |
 | `dv/mutants/` | the table of deliberate one-line test bugs |
 | `doc/` | the specification (`interface.rst`), the design review table and the test plan |
 | `sw/` | the C register header |
@@ -51,102 +99,72 @@ It runs on one 480 MHz clock and targets ASAP7. The specification is `doc/interf
 
 ## Building and testing
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, and GNU make. The test command, which
-continuous integration runs through `.ci/run`, is:
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy, SymbiYosys, lcov and GNU make. The
+test command, which continuous integration runs through `.ci/run`, is:
 
 ```
 make lint test elab mutants
 ```
 
 - `make lint` runs Verilator `-Wall` and slang on the full-size build and on the small build
-  (`SGN_SMALL`: 2 ports, 8 Alloc-IDs, an 8-slot wheel). Every waiver in the RTL carries its reason.
+  (`SGN_SMALL`: 2 ports, 8 Alloc-IDs, an 8-slot wheel). Every waiver carries its reason.
 - `make test` builds the unit and top-level testbenches with assertions on and runs every entry of
-  `dv/tests/regress.txt` from random initial state on fixed seeds. It closes with a count of passed
-  and failed tests. Tests listed in `dv/tests/known_failures.txt` do not fail the run.
-- `make elab` reads the synthesis view of the whole design in Yosys and fails on any latch,
-  combinational loop, undriven or multiply driven net.
-- `make mutants` applies each row of `dv/mutants/mutants.tsv` whose unit is listed in
-  `dv/mutants/units_in_ci.txt` to a copy of the RTL and runs the row's test. The rows are deliberate
-  test bugs, never applied to the product. A row whose unit has its own testbench runs against it
-  when that testbench kills the fault, and rows waived as equivalent are settled by their eqy proof
-  alone. Builds go through ccache when it is installed, so a copy recompiles only the objects that
-  its fault changes.
+  `dv/tests/regress.txt` from random initial state on fixed seeds. It ends with a count of passed
+  and failed tests. A test listed in `dv/tests/known_failures.txt` does not fail the run.
+- `make elab` reads the whole design in Yosys and fails on any latch, combinational loop, undriven
+  or multiply driven net.
+- `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the
+  row's test, which must fail. The two rows waived as equivalent are settled by their eqy proofs.
+- `make formal` runs the bounded SymbiYosys proofs of `dv/formal/` at the small build.
+- `make coverage` rebuilds the testbenches with line and branch coverage, runs the regression and
+  lists every RTL file against the 90% goal, followed by the test plan's cover points.
 
-Two more targets run outside continuous integration for now:
-
-- `make formal` runs the bounded SymbiYosys proofs of `dv/formal/` at the small build. Each proof
-  states its depth in its `.sby` file, and a reach task beside it shows that the scenario fits in
-  that depth. `doc/test_plan.rst` lists the properties.
-- `make coverage` rebuilds the testbenches with Verilator line and branch coverage, runs the
-  regression, merges the data and lists each RTL file against the 90% goal, followed by the test
-  plan's cover points and the tests that reach them. It needs `lcov` besides Verilator.
-
-`make synth` synthesizes the full design with the OpenROAD flow scripts for ASAP7 (`syn/config.mk`,
-`syn/constraints.sdc`) and times the netlist at the slow and fast corners. `make pnr` lays out each
-unit on its own from the same config and SDC, because the whole block is far past the size that
-routes in reasonable time. Neither runs in continuous integration.
-
-## What works in this release
-
-- All eight ports end to end with fixed grants: staggered frame ticks, per-port cutoffs and
-  deadlines, the job queue in cutoff order, and grant lists streamed on the AXI4-Stream outputs.
-- Non-reporting assured, non-assured and best-effort Alloc-IDs are polled in the fixed pass with
-  their base grant, like fixed ones.
-- Shadowed context writes with commits at a named list frame (activation, parameter change,
-  deactivation), with every staging check of the specification, and indirect reads of context,
-  request and statistics words.
-- Calendar wheels of 1,024 slots per port with flexible-interval placement, booking that includes
-  burst overhead and the report field, service in deadline order within a list, SImax-miss
-  counting, and the catch-up walk after a tick whose number jumps.
-- The burst builder: one burst overhead per ONU, report-field bytes, the minimum-grant and
-  512-record rules, start times, two list buffers per port, the empty-list marker and the late flag.
-- Per-Alloc-ID statistics (granted, used and idle bytes, SImax misses), error status, counters and
-  the interrupt for every error cause.
-- Clock gates on every engine, RAMs behind wrappers that map onto the ASAP7 macros.
-
-Report and usage ingest, the demand pass, colorless grants, quiet windows and the surplus phase
-with its water-fill are specified in `doc/interface.rst` and are not built yet, so `rpt_ready` and
-`usg_ready` stay low.
+`BUILD` names the build folder and `JOBS` the number of tests run at once, for example
+`make BUILD=build JOBS=2 test`. One test runs on its own as `build/tb/Vtb_top +TEST=frame_wrap +SEED=1`,
+or `build/unit_sur/Vtb +TEST=tb_sur +SEED=1` for a unit testbench.
 
 ## Measured results
 
-Each figure comes from one run of the named make target on seed 1. Targets are the requirements'
-figures.
+Targets are the requirements' figures. Every figure below comes from one run of the named make
+target on the seeds of `dv/tests/regress.txt`.
 
 | quantity | measured | target | measured by |
 | --- | --- | --- | --- |
-| 512 due fixed Alloc-IDs on one port, cutoff to seal | 1,057 cycles | 3,750 cycles | `make test`, `fixed_512` |
-| seal of 512 records on 512 ONUs | 521 cycles | 560 cycles (plan budget) | `make test`, `tb_grant` |
-| wheel walk of 512 SImax and 512 SImin events in one slot | 1,031 cycles | about 1,150 cycles (plan budget) | `make test`, `tb_cal` |
-| SImax misses, one port, 2,000 frames, 90% admitted fixed load | 0 | 0 | `make test`, `fixed_guarantee` |
-| SImax misses, 512 fixed Alloc-IDs, overhead 300, SImax 2 | 0 | 0 | `make test`, `overhead_booking` |
-| engine clock enables off, eight ports of fixed traffic | 88.8% (`u_cal`) to 97.4% (`u_ctx`) | 85% with 5% reporting | `make test`, `fixed_eight_ports` |
-| line coverage of the RTL, lowest file | 95.7% (`sgn_grant.sv`) | 90% per file | `make coverage` |
-| branch coverage of the RTL, lowest file | 90.5% (`sgn_regs_shadow.sv`) | 90% per file | `make coverage` |
+| cutoff to seal, 512 reporting Alloc-IDs and 512 records on each of the 8 ports, worst job | 2,500 cycles | 3,750 cycles | `make test`, `surplus_headroom` |
+| cutoff to seal, 512 due fixed Alloc-IDs on one port | about 1,068 cycles | 3,750 cycles | `make test`, `fixed_512` |
+| surplus phase of 512 contenders, worst job | 1,953 cycles | 2,000 cycles (its budget within the 3,750) | `make test`, `tb_sur` |
+| unassigned bytes per saturated list, 200 frames | worst 28, mean 5.2 | below 288 (one burst overhead plus the minimum grant) | `make test`, `surplus_saturation` |
+| surplus spread of 64 equal-weight best-effort Alloc-IDs, 1,000 frames | 0.003% | within 1% | `make test`, `surplus_fairness` |
+| SImax misses, 2,000 frames at 90% admitted guaranteed load | not recorded for this release | 0 | `make test`, `fixed_guarantee`, `ingest_guarantee`, `surplus_random` |
+| SRAM accesses with 5% of Alloc-IDs reporting, 64 port frames | 20,918 (326.8 per port frame), missed, to be measured again | below 6,576 (4 per due or reporting Alloc-ID plus 64 per port frame) | `make test`, `activity_sparse` |
+| engine clock enables off, same run | 95.8% to 99.9% | at least 85% | `make test`, `activity_sparse` |
+| line and branch coverage of the RTL | not yet measured on the complete design | 90% per file | `make coverage` |
 
-Synthesis of the full design (`make synth`, before placement, ideal clocks, 2,083 ps period):
+`make formal` proves each property at the small build to a bounded depth:
 
-| quantity | value |
-| --- | --- |
-| standard cells | 258,348 |
-| RAM macros | 599 (404 fakeram7_256x32, 195 fakeregfile_128x64) |
-| worst setup slack, slow corner (WC) | +233 ps, `sgn_grant` seal to list buffer |
-| worst setup slack, fast corner (BC) | +1,237 ps |
-| worst hold slack, WC / BC | +32 ps / -2.8 ps |
+| property | depth (cycles) | result |
+| --- | --- | --- |
+| `cal_due_once` | 38 | pass |
+| `cal_due_in_time` | 38 | pass |
+| `seal_no_overlap` | 18 | pass |
+| `seal_within_capacity` | 14 | pass |
 
-The fixed pass is about 536 of the 1,057 cycles of `fixed_512`, the rest being the seal. The
-clock-enable figure is measured under fixed traffic only, because the 5% reporting load of the
-target needs report ingest.
+## Synthesis
+
+`make synth` synthesizes the full design with the OpenROAD flow scripts for ASAP7 (`syn/config.mk`,
+`syn/constraints.sdc`, 2,083 ps period) and times the netlist at the slow (WC) and fast (BC)
+corners. `make pnr` lays out each unit on its own from the same config and SDC, because the whole
+block is far past the size that routes in reasonable time. Both need `FLOW_HOME` and run outside
+continuous integration.
+
+Not yet measured on the complete design.
 
 ## Known issues
 
-- Report and usage ingest, the demand pass, colorless grants, quiet windows and the surplus phase are not built, so `rpt_ready` and `usg_ready` stay low and the fairness and saturation targets cannot be measured.
-- The SRAM activity target is not measured, because it is defined with 5% of Alloc-IDs reporting and needs report ingest.
-- Timing is checked only before placement: `make synth` meets setup at both corners, hold at the fast corner is 2.8 ps short on flop-to-output paths timed with ideal clocks, and `make pnr` has not been run.
+- `activity_sparse` fails and is a known failure, because the SRAM activity target is missed: 326.8 accesses per port frame against an allowance of 102.8. A second design of the access pattern is under way, and the figure will be measured again.
+- Synthesis, timing and layout of the complete design have not been run, so there is no timing result and no power figure from the saturation test.
 - `sgn_rpt` keeps 28,672 bitmap flops and is too large to lay out on its own at full size.
-- The coverage and formal targets are not in continuous integration yet, because they start once every unit runs at the top level.
-- Continuous integration misses the 10-minute aim. On 4 cores of a shared machine the README's command took 23.3 minutes: test 6.7, the 24 simulated mutant rows 4.7, and the eqy proofs of M07 (12.2) and M15 (4.4), which run one after the other beside the rows and set the length of `make mutants`.
-- Mutants M07 and M15 are waived as equivalent, and `make mutants` proves both with eqy on every run. The proof of M07 treats `sgn_regs` as one partition and has also run past its 30-minute limit under heavy load, which fails `make mutants`.
+- Continuous integration does not run `make coverage` and `make formal` yet, although every unit now runs at the top level.
+- Continuous integration missed its 10-minute aim when it was last timed, at 23.3 minutes on 4 cores, because the eqy proofs of mutants M07 and M15 run beside the simulated rows. That run predates the new engines and their tests and mutant rows, and the complete design has not been timed.
+- The eqy proof of mutant M07 treats `sgn_regs` as one partition and has run past its 30-minute limit under heavy load, which fails `make mutants`.
 - The formal proofs are shallow: the calendar proof ends 4 cycles after the first walk marks an event due, and the capacity proof covers lists of one burst. The same properties run at full size in every top-level test.
-- Coverage measures only the RTL that exists. Ingest, the demand pass, windows, prediction and surplus add their own files and their share of the 90% goal as they land.
-- No power figure is recorded yet from the saturation test, which needs the surplus phase.
