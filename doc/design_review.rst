@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed before design work by working concrete cases through it. Rows R1 to R12 are
 the faults found in the plan, and rows S1 to S6 are the faults found when the settled rules were
-reviewed again. Each fault is fixed in the specification. A test marked planned belongs to a unit
-that is not built yet and is named as it will be added.
+reviewed again. Each fault is fixed in the specification and in the RTL, and each row names the
+tests of ``dv/tests/regress.txt`` that cover it. The activity rows R10 and S6 are measured by
+``activity_sparse``, which misses its target and is listed as a known failure.
 
 .. list-table::
    :header-rows: 1
@@ -31,7 +32,7 @@ that is not built yet and is named as it will be added.
      - A job without a free list buffer at its cutoff is skipped and touches nothing. Records
        framed before the activation list frame are dropped, and an activation writes the whole
        request word.
-     - stall_port, planned: report_ingest (sgn_rpt)
+     - stall_port, ingest_drops, frame_wrap
    * - R3
      - A commit shortened SImax and offset and moved a pending event into a slot already walked,
        so it fired 1,024 frames late.
@@ -44,20 +45,20 @@ that is not built yet and is named as it will be added.
        events were lost or linked twice.
      - high
      - The commit and the walk wait until the port's job has sealed and its inserts have drained.
-     - overrun
+     - overrun, tick_merge
    * - R5
      - Generation-tagged accumulator and ONU tables aliased after reset and after exactly 2^w jobs,
        so a stale match skipped an overhead and lost or overlapped a record at the seal.
      - high
      - Per-job present bits in flops, cleared in one cycle at job start.
-     - min_grant_edge
+     - min_grant_edge, tb_grant
    * - R6
      - With 64 saturated best-effort Alloc-IDs on 16 ONUs the water-fill reserved 64 overheads
        while the ledger charged 16, leaving 48 overheads unassigned in every frame.
      - high
      - Overheads are settled after guaranteed and colorless grants, one per ONU, carried by the
        ONU's first contender. A leftover pass offers the ledger's real remainder.
-     - planned: be_fairness (sgn_sur)
+     - surplus_fairness, tb_sur
    * - R7
      - Two inserts into one slot on consecutive cycles both read the old head, and two placements
        read one booking word before either write landed.
@@ -77,28 +78,28 @@ that is not built yet and is named as it will be added.
      - high
      - Present bits in flops, guaranteed bytes held per contender, inserts queued after the passes,
        and budget lines for windows and colorless grants.
-     - fixed_512, planned: demand_512 (sgn_gtd demand pass)
+     - fixed_512, surplus_headroom
    * - R10
      - 26 reporting best-effort Alloc-IDs per port cost about 11 counted accesses each against an
        allowance of 4, and the plan counted only some RAMs.
      - high
      - Bitmaps in flops, report fields in their own macro, no SImin event for SImin of 1, one head
-       write per run of inserts. Other RAMs are reported beside the figure.
-     - planned: activity (sgn_rpt ingest)
+       write per run of inserts. Every RAM counts, as settled in S6.
+     - activity_sparse (target missed, known failure)
    * - R11
      - Single-bit bitmap writes replaced whole 64-bit words on macros without a write mask, and a
        full walk needed 2,048 accesses, so jobs started with due bits unset.
      - high
      - Bitmaps in clock-gated flops, a job never starts before its walk has ended, and the walk is
        budgeted at about 1,150 cycles.
-     - fixed_512
+     - fixed_512, tb_cal
    * - R12
      - Refusing any grant that would leave a remainder below the minimum grant refused the last
        water-fill allocation and left a whole share unused.
      - medium
      - The ledger refuses only a data grant below the minimum grant and a new burst without room
        for overhead plus the minimum grant.
-     - min_grant_edge
+     - surplus_saturation, min_grant_edge
    * - S1
      - Reports and usage of an Alloc-ID active for more than 4.1 s failed the modulo-2^16
        activation compare and were dropped. A port that staged nothing for 4.1 s had its next
@@ -106,20 +107,20 @@ that is not built yet and is named as it will be added.
      - high
      - A guard bit, set at activation and cleared by the first accepted usage record, limits the
        activation compare. The last-staged check applies only while the FIFO holds entries.
-     - stage_commit, planned: report_ingest (sgn_rpt)
+     - frame_wrap, stage_commit
    * - S2
      - A small remaining request below the minimum grant was refused by the ledger in every frame,
        which silenced an assured Alloc-ID.
      - high
      - A nonzero guaranteed request below the minimum grant is raised to the minimum grant rounded
        up to the granule.
-     - planned: demand_min_grant (sgn_gtd demand pass)
+     - small_request
    * - S3
      - Colorless grants kept going to a companion Alloc-ID after it had been deactivated.
      - high
      - A colorless grant needs the companion's own context active and on the same ONU-ID as the
        predictive Alloc-ID.
-     - tb_pred, planned: colorless_companion (sgn_pred)
+     - colorless_companion, surplus_colorless, tb_pred
    * - S4
      - Booking counted ABmin only, so a slot admitted more fixed load than fits once overheads are
        paid, and admitted fixed Alloc-IDs starved.
@@ -133,7 +134,7 @@ that is not built yet and is named as it will be added.
      - high
      - A tick whose number jumps walks every skipped slot, at most 1,024, before the port's next
        job.
-     - tick_jump
+     - tick_jump, tick_merge
    * - S6
      - At 5% reporting the allowance is 168 accesses per port and frame, while the plan's own table
        gave about 7 per due or reporting Alloc-ID in the context and calendar RAMs alone, and the
@@ -142,4 +143,5 @@ that is not built yet and is named as it will be added.
      - Every RAM wrapper instance is counted and the total is compared with the requirement's
        figure, with the count of each RAM beside it. Bitmaps are flops, and each visit reads the
        context and request word in one access of each RAM.
-     - planned: activity (sgn_rpt ingest)
+     - activity_sparse (target missed, 20,918 accesses against 6,576 over 64 port frames, known
+       failure)
