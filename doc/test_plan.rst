@@ -2,11 +2,174 @@ Test plan
 =========
 
 The regression in ``dv/tests/regress.txt`` runs the top-level testbench and the unit testbenches on
-fixed seeds. Every corner case that the requirements name and every stated target has a test, a
-cover point, or both. Cover points are ``cover property`` statements in bound checkers, labelled
-``plan_*``. ``make coverage`` reads their hit counts from the Verilator coverage data of each test,
-because covergroup ``get_coverage()`` returns 0 in this simulator. It fails when a labelled point in
-the table below is missing from the data or was hit by no test.
+fixed seeds, from random initial state and with every bound checker on. The top-level tests check
+every grant list against the reference model in the scoreboard, and the unit testbenches check
+their unit against a model of their own. A test listed in ``dv/tests/known_failures.txt`` stays in
+the regression and does not fail ``make test``. Cover points are ``cover property`` statements in
+bound checkers, labelled ``plan_*``. ``make coverage`` reads their hit counts from the Verilator
+coverage data of each test, because covergroup ``get_coverage()`` returns 0 in this simulator. It
+fails when a labelled point in the corner-case table below is missing from the data or was hit by
+no test.
+
+Unit testbenches
+----------------
+
+Each unit testbench runs on seeds 1 and 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Test
+     - Checks
+   * - tb_ctx
+     - Context and request banks under random traffic from every client, forwarding between
+       back-to-back operations on one Alloc-ID, stream throughput, sparse traffic behind a closed
+       clock gate, and resets in mid-traffic and during the sweep.
+   * - tb_cal
+     - Commits, walks and queued inserts against the calendar model, a full slot of 512 SImax and
+       512 SImin events walked within the walk budget, flexible-interval edges, booking and commit
+       races, and resets in mid-traffic.
+   * - tb_stat
+     - The ordered statistics queue and banks, a full queue, miss and error counter saturation, the
+       48-bit counter wrap, error status, enables and the interrupt, and a reset with events
+       offered across it.
+   * - tb_grant
+     - Ledger answers, the seal and the grant streams against the list model, for every granule,
+       a list of 512 records sealed within the seal budget, random jobs with stream backpressure,
+       and reset.
+   * - tb_rpt
+     - Report and usage ingest against a reference of the ingest rules, with backpressure, holds,
+       runs on one Alloc-ID and full-rate streams, the bitmaps read back, the demand scan, and no
+       record taken during reset and initialisation.
+   * - tb_sur
+     - Water-fill, final and leftover passes and the write-back against an independent water-fill
+       model, ties, lists that run out of records, a late ledger state, a surplus phase of 512
+       contenders within its 2,000-cycle budget, and reset.
+   * - tb_act
+     - Window timers, granted and deferred windows, ``ERR_WINDOW`` after a period of deferral,
+       restarts by register writes, saturated job counters, and reset.
+   * - tb_pred
+     - Colorless grant sizes against the model, the companion's own context checked before each
+       grant, a colorless pass of 512 notes within 600 cycles, backpressure on context and ledger,
+       and reset.
+
+Top-level tests
+---------------
+
+Each top-level test runs on seed 1, and a few also on seed 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Checks
+   * - fixed_eight_ports
+     - Fixed traffic on all eight ports with activations, modifies and deactivations staged
+       throughout, including invalid ones.
+   * - fixed_512
+     - 512 fixed Alloc-IDs due in every frame on one port, each list of 512 records sealed within
+       the job budget, and ``JOB_CYCLES``.
+   * - commit_race
+     - Commits that move, shorten or remove a pending SImax event at the frame its slot is walked,
+       and the misses they count.
+   * - stall_port
+     - A framer that stops taking beats in mid-list, skipped jobs while both buffers are full, and
+       the port resuming without holding up the others.
+   * - min_grant_edge
+     - Capacity and minimum grant set around the exact total of a full list, lists one byte short
+       and the carried events that follow.
+   * - tick_jump
+     - Lost ticks, a restart with an earlier number, short and long jumps with their catch-up
+       walks, and a repeated number that walks nothing.
+   * - overhead_booking
+     - 512 fixed Alloc-IDs whose booking must include burst overhead and the report field, with no
+       SImax miss.
+   * - cutoff_spacing
+     - Cutoffs 200 cycles apart flag ``ERR_SPACING`` on the later port, and cutoffs exactly one job
+       budget apart flag nothing.
+   * - overrun
+     - A cutoff next to the following tick, so jobs overrun, with commits staged meanwhile.
+   * - regs_reset
+     - Reset values, ``INIT_DONE`` during the sweep, register ranges and strobes, rejected indirect
+       commands, and the error status, counter and interrupt chain.
+   * - regs_axi
+     - AXI4-Lite ordering of AW and W, backpressure on every channel, requests held through reset,
+       ``IND_CMD`` waiting for the sweep, and a read and write of one register in one cycle.
+   * - stage_commit
+     - Random staging commands against the staging and commit rules, every rejection cause alone,
+       and ticks that follow, jump or repeat.
+   * - reset_traffic
+     - A reset in mid-traffic with changes still staged, then a read, a write and a tick offered in
+       the first cycle after reset, and a hand-worked list of the checked port.
+   * - fixed_guarantee
+     - 2,000 frames of fixed-like load admitted up to 90% of capacity with churn, and no SImax miss.
+   * - tick_merge
+     - Cutoffs dropped by the next tick, a tick during a long walk, and two ticks merged into one
+       commit and one walk.
+   * - stat_readback
+     - Statistics words read after every list of each port, and reads that meet a seal or a miss.
+   * - axi_overlap
+     - Reads and writes in flight on both channels at once, with the expected value of every
+       register and of an indirect word.
+   * - job_queue
+     - Cutoffs that queue several jobs behind a running one, which seal and stream in cutoff order.
+   * - ingest_eight_ports
+     - Mixed service types with report and usage traffic on all eight ports, report loops of 2 to
+       8 frames, stream backpressure and churn of activations, deactivations and surplus
+       parameters.
+   * - ingest_guarantee
+     - 2,000 frames of guaranteed load carried mostly by reporting assured Alloc-IDs, and no SImax
+       miss.
+   * - nonreport_full_short
+     - Non-reporting queues fed faster than, exactly at and one byte below their grant, and the
+       queue state inferred from each burst.
+   * - deactivate_race
+     - Deactivations that meet reports taken before, around and after their commit, while every
+       Alloc-ID has an event in each slot.
+   * - frame_wrap
+     - Alloc-IDs kept active across the 16-bit frame wrap and more than 2^15 frames, with late
+       records of an earlier instance still dropped.
+   * - small_request
+     - Reporting assured and non-assured queues below the minimum grant, served at the raised grant.
+   * - ingest_drops
+     - Every drop cause with its counter and interrupt, and the guard bit cleared by the first
+       accepted usage record.
+   * - ingest_backtoback
+     - Usage records and reports on both streams of every port in every cycle, then with gaps.
+   * - ingest_reset
+     - A reset with records on the streams, and records offered in the first cycle after reset and
+       after the sweep.
+   * - activity_sparse
+     - SRAM accesses with 5% of Alloc-IDs reporting, compared in total with the allowance, and the
+       engine clock enables. Known failure, because the SRAM accesses exceed the allowance.
+   * - colorless_companion
+     - A predictive Alloc-ID whose companion is deactivated, reactivated on another ONU and moved
+       back, with no colorless grant outside an active companion on the same ONU.
+   * - surplus_headroom
+     - 512 reporting Alloc-IDs due in every frame on all eight ports, with every list of 512 records
+       sealed within the job budget.
+   * - surplus_saturation
+     - Every class at once with more demand than capacity, and the bytes left unassigned per list.
+   * - surplus_fairness
+     - 64 saturated equal-weight best-effort Alloc-IDs on 16 ONUs over 1,000 frames, and the spread
+       of their surplus.
+   * - surplus_weighted
+     - Overloaded tiers with weights 1 to 64, each share checked against the model's ceiling, and
+       nothing for best effort while the non-assured tier is in overload.
+   * - surplus_simin
+     - Saturated best-effort Alloc-IDs on an underloaded port, each served surplus exactly when
+       SImin makes it eligible.
+   * - surplus_colorless
+     - Colorless grants at report loops of 2, 5 and 8 frames, with the companion deactivated,
+       reactivated on another ONU and modified.
+   * - surplus_windows
+     - Serial-number and ranging windows of several sizes and periods over reported and surplus
+       traffic, and a window deferred on a port full of fixed grants.
+   * - surplus_random
+     - Every phase on all eight ports for 2,000 frames at 90% admitted guaranteed load with surplus
+       on top, no SImax miss, and a reset in mid-traffic.
 
 Line and branch coverage
 ------------------------
@@ -31,49 +194,55 @@ Corner cases
      - Tests
    * - Deactivation racing a pending report and a calendar event
      - ``plan_deactivate_pending_event``, ``plan_deactivate_due_event``
-     - commit_race, fixed_eight_ports, fixed_guarantee, overrun, stage_commit, tick_merge
+     - deactivate_race, commit_race, fixed_eight_ports, fixed_guarantee, overrun, stage_commit,
+       tick_merge
    * - A quiet window in a frame already full of fixed grants
-     - none yet
-     - planned with ``sgn_act``
+     - none, checked by the test
+     - surplus_windows, tb_act
    * - SImax equal to the wheel length
      - ``plan_simax_wheel``
      - fixed_eight_ports, fixed_guarantee
    * - A non-reporting burst that is full versus one byte short
-     - none yet
-     - planned with report and usage ingest in ``sgn_rpt``
+     - none, checked by the test
+     - nonreport_full_short, tb_rpt
    * - Parameters committed in the frame their wheel slot fires
      - ``plan_commit_in_firing_slot``
      - commit_race, fixed_eight_ports, fixed_guarantee, overrun, stage_commit, stall_port
 
-The calendar half of the deactivation race is covered today. The report half needs report ingest,
-which does not take records yet. ``plan_simax_wheel`` counts events served with SImax and offset
-both equal to the wheel length, which land in the slot just walked.
+``deactivate_race`` covers the report half of the deactivation race, and the cover points count
+the calendar half. ``plan_simax_wheel`` counts events served with SImax and offset both equal to
+the wheel length, which land in the slot just walked.
 
 Targets
 -------
+
+The measured figures are in the README, each with the make target that measured it.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
    * - Target
-     - Test
+     - Tests
      - Status
    * - Headroom: each list sealed within 3,750 cycles of its cutoff
-     - fixed_512
-     - fixed grants only until ingest lands
+     - surplus_headroom, fixed_512
+     - met
    * - Guarantees: no SImax miss over 2,000 frames at 90% admitted load
-     - fixed_guarantee, overhead_booking
-     - measured
+     - fixed_guarantee, ingest_guarantee, surplus_random, overhead_booking
+     - checked by each test, which fails on any miss
    * - Guarantees: unassigned bytes at saturation below one overhead plus the minimum grant
-     - none yet
-     - needs the surplus phase
+     - surplus_saturation
+     - met
    * - Fairness: 64 best-effort Alloc-IDs within 1% over 1,000 frames
-     - none yet
-     - needs the surplus phase
-   * - Activity: SRAM accesses and engine clock enables
-     - fixed_eight_ports
-     - clock enables measured, SRAM accesses need ingest
+     - surplus_fairness
+     - met
+   * - Activity: SRAM accesses under 4 per due or reporting Alloc-ID plus 64 per port and frame
+     - activity_sparse
+     - missed, known failure
+   * - Activity: engine clock enables off at least 85% of cycles
+     - activity_sparse
+     - met
 
 Formal properties
 -----------------
