@@ -159,8 +159,8 @@ records is sent as one ``REC_EMPTY`` beat, with every TDATA field 0 and ``gnt_tl
 
 Each port has two list buffers. Lists stream in the order they were sealed, and a sealed list
 waits until the list ahead of it has been sent. A buffer becomes free in the cycle after its
-``gnt_tlast`` beat is taken, so a cutoff in the cycle of that beat still finds it busy. A port whose framer stops taking beats never holds up another port or
-the engines.
+``gnt_tlast`` beat is taken, so a cutoff in the cycle of that beat still finds it busy. A port whose
+framer stops taking beats never holds up another port or the engines.
 
 Ticks, reports and usage
 ------------------------
@@ -390,10 +390,9 @@ flags ``ERR_TICK``. Its walk then covers count = min((*L* - last *L*) mod 2^16, 
 frames, from *L* - count + 1 to *L*, one slot after another, before the port's next job. The
 skipped frames *L* - count + 1 to *L* - 1 are walked before the commit and frame *L* after it, so
 an event that the commit places in a skipped slot waits for its own frame instead of firing early.
-A tick
-that repeats the last number gives count 0 and walks nothing, because slot *L* may already hold an
-event booked ``WHEEL_SLOTS`` frames ahead. The first tick after reset walks one slot and is no
-error.
+A tick that repeats the last number gives count 0 and walks nothing, because slot *L* may already
+hold an event booked ``WHEEL_SLOTS`` frames ahead. The first tick after reset walks one slot and is
+no error.
 
 **Overrun.** A tick that finds the port's previous job queued or running flags ``ERR_OVERRUN``. Its
 commit and walk wait for that job to seal. A tick that comes while an earlier tick's commit or
@@ -600,11 +599,11 @@ Fixed pass
 ~~~~~~~~~~
 
 The fixed pass scans ``MAP_DUE_CARRY`` and then ``MAP_DUE_FIXED``, so Alloc-IDs that must be
-served in this list go before those that can still wait. For each bit it clears the bit and reads the context. An active
-Alloc-ID is asked for its base grant, whole, with the report flag equal to ``REPORTING``. A grant
-posts a served event and a refusal posts a carry event. The base grant of an Alloc-ID never falls
-below ``MIN_GRANT``, and booking reserves it with its overhead and report field, so admitted fixed
-load fits as booked. The fixed pass writes no request word.
+served in this list go before those that can still wait. For each bit it clears the bit and reads
+the context. An active Alloc-ID is asked for its base grant, whole, with the report flag equal to
+``REPORTING``. A grant posts a served event and a refusal posts a carry event. The base grant of
+an Alloc-ID never falls below ``MIN_GRANT``, and booking reserves it with its overhead and report
+field, so admitted fixed load fits as booked. The fixed pass writes no request word.
 
 Placement serves an Alloc-ID about every ``OFFSET`` frames, not every ``SI_MAX`` frames, so
 software admits guaranteed load by the sum over the port's guaranteed Alloc-IDs of the booking
