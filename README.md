@@ -47,7 +47,8 @@ cutoff. The block runs on one 480 MHz clock and targets ASAP7. The specification
 
 The passes of a job run one after another, so four joins (`sgn_ctx_mux`, `sgn_insert_mux`,
 `sgn_bitmap_mux` and `sgn_alloc_mux`) put them on the one context port, insert channel, bitmap
-channel and ledger channel, and route every answer back to the pass that asked. The demand pass
+channel and ledger channel. The context and ledger joins route every answer back to the pass that
+asked. The demand pass
 hands its visits to `sgn_sur` and its predictive Alloc-IDs to `sgn_pred` in visit order. Every unit
 sends its statistics events and error pulses to `sgn_stat`.
 
