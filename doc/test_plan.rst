@@ -164,6 +164,12 @@ Each top-level test runs on seed 1, and a few also on seed 2.
    * - surplus_colorless
      - Colorless grants at report loops of 2, 5 and 8 frames, with the companion deactivated,
        reactivated on another ONU and modified.
+   * - window_sizes
+     - Serial-number and ranging windows of sizes from 1 byte to most of a frame and periods of 1
+       to 16 jobs on all eight ports, rewritten in rounds, with skipped jobs on one port.
+   * - window_full_frame
+     - A window on each port of frames full of fixed grants: deferred without pushing out a fixed
+       grant, ``ERR_WINDOW`` once a period of deferrals, both windows flagging in one job.
    * - surplus_windows
      - Serial-number and ranging windows of several sizes and periods over reported and surplus
        traffic, and a window deferred on a port full of fixed grants.
@@ -198,7 +204,7 @@ Corner cases
        tick_merge
    * - A quiet window in a frame already full of fixed grants
      - none, checked by the test
-     - surplus_windows, tb_act
+     - window_full_frame, surplus_windows, tb_act
    * - SImax equal to the wheel length
      - ``plan_simax_wheel``
      - fixed_eight_ports, fixed_guarantee
