@@ -682,15 +682,25 @@ The non-assured tier is settled first and the best-effort tier second, each agai
 remainder *R* = ``CAPACITY`` - *U* at the start of the tier. Contender *i* of a tier has demand
 *d*\ :sub:`i`, weight *w*\ :sub:`i` and a fixed cost *c*\ :sub:`i`. The cost is the overhead of its
 profile when its ONU is not yet present in the ledger and it is the first contender of that ONU in
-the tier, plus ``REPORT_BYTES`` when it is reporting and not yet flagged.
+the tier, plus ``REPORT_BYTES`` when it is reporting and not yet flagged. When that ONU has more
+than one contender in the tier, the overhead is also held, *h*\ :sub:`i` = overhead. Otherwise
+*h*\ :sub:`i` = 0.
 
 For a ceiling *C* the share of contender *i* is s\ :sub:`i`\ (*C*) = round_down(min(*d*\ :sub:`i`,
-*C* × *w*\ :sub:`i`)), set to 0 when it is below ``MIN_GRANT``. The total is the sum of
-s\ :sub:`i`\ (*C*) + *c*\ :sub:`i` over the contenders with a nonzero share, so a dropped share
-drops the cost it carries. The total never decreases as *C* grows. The tier uses the largest *C* in
-0 to 2^18 - 1 whose total is at most *R*, found by bisection. At *C* = 2^18 - 1 every share equals
-its demand. A tier whose total at that ceiling exceeds *R* is in overload, and when the non-assured
-tier is in overload the best-effort tier gets nothing in that job, the leftover pass included.
+*C* × *w*\ :sub:`i`)), set to 0 when it is below ``MIN_GRANT``. The total is the sum over the
+contenders of s\ :sub:`i`\ (*C*) + *c*\ :sub:`i` when the share is nonzero and of
+*h*\ :sub:`i` when it is 0. A dropped share thus drops its report field, and it drops its overhead
+only when no other contender of the tier can open the burst. The ledger charges an ONU's overhead
+to the first of its contenders whose share survives, which need not be the one that carries it
+here, and the total counts the overhead whenever the ledger can charge it. The final pass is
+therefore never cut short for want of bytes. An overhead held for an ONU whose shares all drop
+stays unused by the tier and goes to the leftover pass.
+
+The total never decreases as *C* grows. The tier uses the largest *C* in 0 to 2^18 - 1 whose total
+is at most *R*, found by bisection, or 0 when even the total at 0 exceeds *R*. At *C* = 2^18 - 1
+every share equals its demand. A tier whose total at that ceiling exceeds *R* is in overload, and
+when the non-assured tier is in overload the best-effort tier gets nothing in that job, the leftover
+pass included.
 
 The tier's final pass then sends, in contender order, a partial request with the report flag equal
 to ``REPORTING`` for every contender with a nonzero share.

@@ -90,6 +90,7 @@ module sgn_sur
   logic [SWEEP_W-1:0] push_sweeps;
   logic [COUNT_W-1:0] visit_count;
   logic [NUM_TIERS-1:0][NUM_ONUS-1:0] onu_seen;
+  logic [NUM_TIERS-1:0][NUM_ONUS-1:0] onu_shared;  // more than one contender in the tier
   line_t [NUM_TIERS-1:0] assembly;
   lane_t push_lane;
   logic [LANE_W-1:0] push_lane_index;
@@ -138,6 +139,7 @@ module sgn_sur
       tier_sweeps <= '0;
       visit_count <= '0;
       onu_seen <= '0;
+      onu_shared <= '0;
     end else if (push_valid) begin
       visit_count <= visit_count + 1'b1;
       if (push_entry.contender) begin
@@ -146,6 +148,9 @@ module sgn_sur
           before_pointer[push_tier] <= before_pointer[push_tier] + 1'b1;
         end
         onu_seen[push_tier][ONU_IDX_W'(push_entry.onu_id)] <= 1'b1;
+        if (onu_seen[push_tier][ONU_IDX_W'(push_entry.onu_id)]) begin
+          onu_shared[push_tier][ONU_IDX_W'(push_entry.onu_id)] <= 1'b1;
+        end
         if (push_sweeps > tier_sweeps[push_tier]) tier_sweeps[push_tier] <= push_sweeps;
       end
     end
@@ -431,6 +436,7 @@ module sgn_sur
       .report_bytes (report_bytes),
       .overhead     (overhead),
       .onu_present  (ledger.onu_present),
+      .onu_shared   (onu_shared[tier]),
       .alloc_flagged(ledger.alloc_flagged),
       .search_start (search_start),
       .share_start  (share_start),

@@ -12,6 +12,7 @@ module sgn_sur_fill
     input logic [ REPORT_BYTES_W-1:0]                 report_bytes,
     input logic [   NUM_PROFILES-1:0][OVERHEAD_W-1:0] overhead,
     input logic [       NUM_ONUS-1:0]                 onu_present,
+    input logic [       NUM_ONUS-1:0]                 onu_shared,
     input logic [ALLOCS_PER_PORT-1:0]                 alloc_flagged,
 
     // TIER
@@ -234,6 +235,7 @@ module sgn_sur_fill
   logic [LANES-1:0][PRODUCT_W-1:0] product;
   logic [LANES-1:0][CANDIDATES-1:1][MULTIPLE_W-1:0] multiple;
   logic [LANES-1:0] charge_overhead;
+  logic [LANES-1:0] hold_overhead;
   logic [LANES-1:0] charge_report;
   logic [LANES-1:0][PROFILE_W-1:0] product_profile;
   logic [LANES-1:0][BYTES_W-1:0] product_demand;
@@ -251,6 +253,7 @@ module sgn_sur_fill
       end
       charge_overhead[lane] <= line_lanes[lane].opener &&
           !onu_present[ONU_IDX_W'(line_lanes[lane].onu_id)];
+      hold_overhead[lane] <= onu_shared[ONU_IDX_W'(line_lanes[lane].onu_id)];
       charge_report[lane] <= line_lanes[lane].reporting &&
           !alloc_flagged[line_lanes[lane].local_index];
       product_profile[lane] <= line_lanes[lane].profile;
@@ -271,6 +274,7 @@ module sgn_sur_fill
   // Candidate 0 is the prefix itself, or the top ceiling in the first sweep, which tells overload.
   caps_t [LANES-1:0] cap;
   logic [LANES-1:0][COST_W-1:0] cap_cost;
+  logic [LANES-1:0][OVERHEAD_W-1:0] cap_held;  // overhead counted even when the share drops
   logic [LANES-1:0][BYTES_W-1:0] cap_demand;
   logic [LANES-1:0] cap_mask;
   lane_tag_t [LANES-1:0] cap_tags;
@@ -285,6 +289,8 @@ module sgn_sur_fill
       end
       cap_cost[lane] <= (charge_overhead[lane] ? COST_W'(overhead[product_profile[lane]]) : '0) +
           (charge_report[lane] ? COST_W'(report_bytes) : '0);
+      cap_held[lane] <= (product_mask[lane] && charge_overhead[lane] && hold_overhead[lane]) ?
+          overhead[product_profile[lane]] : '0;
     end
     cap_demand <= product_demand;
     cap_mask   <= product_mask;
@@ -295,6 +301,7 @@ module sgn_sur_fill
   // MINIMUM WITH DEMAND
   shares_t [LANES-1:0] raw;
   logic [LANES-1:0][COST_W-1:0] raw_cost;
+  logic [LANES-1:0][OVERHEAD_W-1:0] raw_held;
   lane_tag_t [LANES-1:0] raw_tags;
   logic [LINE_ADDR_W-1:0] raw_addr;
   logic [LANES-1:0] raw_whole;  // share at the ceiling is the whole demand
@@ -313,6 +320,7 @@ module sgn_sur_fill
       raw_whole[lane] <= !cap_mask[lane] || cap[lane][0] >= CAP_W'(cap_demand[lane]);
     end
     raw_cost <= cap_cost;
+    raw_held <= cap_held;
     raw_tags <= cap_tags;
     raw_addr <= cap_addr;
   end
@@ -320,6 +328,7 @@ module sgn_sur_fill
   // ROUNDING
   shares_t [LANES-1:0] rounded;
   logic [LANES-1:0][COST_W-1:0] rounded_cost;
+  logic [LANES-1:0][OVERHEAD_W-1:0] rounded_held;
   lane_tag_t [LANES-1:0] rounded_tags;
   logic [LINE_ADDR_W-1:0] rounded_addr;
   logic [LANES-1:0] rounded_whole;
@@ -332,6 +341,7 @@ module sgn_sur_fill
     end
     rounded_whole <= raw_whole;
     rounded_cost  <= raw_cost;
+    rounded_held  <= raw_held;
     rounded_tags  <= raw_tags;
     rounded_addr  <= raw_addr;
   end
@@ -340,6 +350,7 @@ module sgn_sur_fill
   shares_t [LANES-1:0] kept;
   logic [LANES-1:0][CANDIDATES-1:0] keep;
   logic [LANES-1:0][COST_W-1:0] kept_cost;
+  logic [LANES-1:0][OVERHEAD_W-1:0] kept_held;
   lane_tag_t [LANES-1:0] kept_tags;
   logic [LINE_ADDR_W-1:0] kept_addr;
   logic [LANES-1:0] kept_whole;
@@ -354,20 +365,23 @@ module sgn_sur_fill
     kept <= rounded;
     kept_whole <= rounded_whole;
     kept_cost <= rounded_cost;
+    kept_held <= rounded_held;
     kept_tags <= rounded_tags;
     kept_addr <= rounded_addr;
   end
 
   // TERMS
-  // A dropped share drops the cost it carries. A lane is full when its request is its demand, or
-  // when there is nothing to ask for, so the leftover pass has nothing to offer it.
+  // A dropped share drops the cost it carries, except the overhead of an ONU with other contenders
+  // in the tier. One of those can still open the burst, and the ledger then charges it the overhead.
+  // A lane is full when its request is its demand, or when there is nothing to ask for, so the
+  // leftover pass has nothing to offer it.
   logic [LANES-1:0][CANDIDATES-1:0][TERM_W-1:0] term;
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < int'(LANES); lane++) begin
       for (int candidate = 0; candidate < int'(CANDIDATES); candidate++) begin
         term[lane][candidate] <= keep[lane][candidate] ?
-            TERM_W'(kept[lane][candidate]) + TERM_W'(kept_cost[lane]) : '0;
+            TERM_W'(kept[lane][candidate]) + TERM_W'(kept_cost[lane]) : TERM_W'(kept_held[lane]);
       end
       share_bytes[lane] <= keep[lane][0] ? kept[lane][0] : '0;
       share_full[lane]  <= kept_whole[lane] && (keep[lane][0] || kept[lane][0] == '0);

@@ -119,18 +119,29 @@ class sgn_surplus_model;
     end
   endfunction
 
-  // Fixed cost of each contender, against the ledger as it stands at the tier start.
-  protected function void settle_costs(sgn_ledger ledger, sgn_contender_t tier[$], ref int unsigned cost[$]);
+  // Fixed cost of each contender, against the ledger as it stands at the tier start. The first contender
+  // of a new ONU carries the overhead. It holds the overhead when its share drops and the ONU has other
+  // contenders in the tier, because one of them can still open the burst.
+  protected function void settle_costs(sgn_ledger ledger, sgn_contender_t tier[$], ref int unsigned cost[$],
+                                       ref int unsigned held[$]);
     bit onu_seen[int unsigned];
+    int unsigned onu_count[int unsigned];
     cost.delete();
+    held.delete();
+    foreach (tier[i]) onu_count[tier[i].onu] = onu_count.exists(tier[i].onu) ? onu_count[tier[i].onu] + 1 : 1;
     foreach (tier[i]) begin
       int unsigned amount;
+      int unsigned kept;
       amount = 0;
-      if (!ledger.onu_present[tier[i].onu] && !onu_seen.exists(tier[i].onu))
+      kept = 0;
+      if (!ledger.onu_present[tier[i].onu] && !onu_seen.exists(tier[i].onu)) begin
         amount += int'(ledger.cfg.overhead[tier[i].profile]);
+        if (onu_count[tier[i].onu] > 1) kept = int'(ledger.cfg.overhead[tier[i].profile]);
+      end
       onu_seen[tier[i].onu] = 1;
       if (tier[i].reporting && !ledger.flagged[tier[i].local_index]) amount += int'(ledger.cfg.report_bytes);
       cost.push_back(amount);
+      held.push_back(kept);
     end
   endfunction
 
@@ -144,21 +155,21 @@ class sgn_surplus_model;
   endfunction
 
   protected function longint unsigned total(port_cfg_t cfg, sgn_contender_t tier[$], int unsigned cost[$],
-                                            longint unsigned level);
+                                            int unsigned held[$], longint unsigned level);
     longint unsigned sum;
     sum = 0;
     foreach (tier[i]) begin
       int unsigned part;
       part = share(cfg, tier[i], level);
-      if (part != 0) sum += longint'(part) + longint'(cost[i]);
+      sum += (part != 0) ? longint'(part) + longint'(cost[i]) : longint'(held[i]);
     end
     return sum;
   endfunction
 
-  // Largest ceiling whose total fits the remainder. The total never falls as the ceiling grows, and in
-  // overload it fits at 0 and not at the top, so a bisection keeps that pair of bounds.
+  // Largest ceiling whose total fits the remainder, or 0 when none does. The total never falls as the
+  // ceiling grows and in overload it does not fit at the top, so a bisection keeps that pair of bounds.
   protected function longint unsigned find_ceiling(port_cfg_t cfg, sgn_contender_t tier[$], int unsigned cost[$],
-                                                   int unsigned room);
+                                                   int unsigned held[$], int unsigned room);
     longint unsigned low;
     longint unsigned high;
     low = 0;
@@ -166,7 +177,7 @@ class sgn_surplus_model;
     while (high - low > 1) begin
       longint unsigned middle;
       middle = (low + high) / 2;
-      if (total(cfg, tier, cost, middle) <= longint'(room)) low = middle;
+      if (total(cfg, tier, cost, held, middle) <= longint'(room)) low = middle;
       else high = middle;
     end
     return low;
@@ -176,6 +187,7 @@ class sgn_surplus_model;
   protected function bit settle_tier(sgn_ledger ledger, sgn_contender_t tier[$], int unsigned which,
                                      ref int unsigned received[int unsigned]);
     int unsigned cost[$];
+    int unsigned held[$];
     int unsigned room;
     port_cfg_t cfg;
     cfg = ledger.cfg;
@@ -184,12 +196,12 @@ class sgn_surplus_model;
     contenders[which] = tier.size();
     if (tier.size() == 0) return 0;
 
-    settle_costs(ledger, tier, cost);
-    overloaded[which] = total(cfg, tier, cost, CEILING_MAX) > longint'(room);
-    ceiling[which] = overloaded[which] ? find_ceiling(cfg, tier, cost, room) : CEILING_MAX;
-    tier_total[which] = int'(total(cfg, tier, cost, ceiling[which]));
+    settle_costs(ledger, tier, cost, held);
+    overloaded[which] = total(cfg, tier, cost, held, CEILING_MAX) > longint'(room);
+    ceiling[which] = overloaded[which] ? find_ceiling(cfg, tier, cost, held, room) : CEILING_MAX;
+    tier_total[which] = int'(total(cfg, tier, cost, held, ceiling[which]));
     if (overloaded[which] && ceiling[which] < CEILING_MAX &&
-        total(cfg, tier, cost, ceiling[which] + 1) <= longint'(room))
+        total(cfg, tier, cost, held, ceiling[which] + 1) <= longint'(room))
       $error("surplus model: ceiling %0d is not the largest that fits %0d bytes", ceiling[which], room);
 
     // Final pass in contender order

@@ -123,6 +123,7 @@ class sgn_sur_plan;
   int unsigned room[2];
   int unsigned final_bytes;
   int unsigned leftover_bytes;
+  int unsigned final_refusals;  // final-pass shares refused with a record still free
   int unsigned contenders[2];
 endclass
 
@@ -147,14 +148,15 @@ class sgn_sur_model;
     return (rounded < ledger.min_grant) ? 0 : rounded;
   endfunction
 
+  // A dropped share leaves its held cost in the total.
   function longint unsigned tier_total(sgn_sur_ledger ledger, visit_t tier[$], int unsigned cost[$],
-                                       longint unsigned level);
+                                       int unsigned held[$], longint unsigned level);
     longint unsigned sum;
     sum = 0;
     foreach (tier[i]) begin
       int unsigned part;
       part = share(ledger, tier[i], level);
-      if (part > 0) sum += part + cost[i];
+      sum += (part > 0) ? part + cost[i] : held[i];
     end
     return sum;
   endfunction
@@ -176,9 +178,11 @@ class sgn_sur_model;
     return (target + longint'(item.weight) - 1) / longint'(item.weight);
   endfunction
 
-  function longint unsigned ceiling(sgn_sur_ledger ledger, visit_t tier[$], int unsigned cost[$], int unsigned room);
+  function longint unsigned ceiling(sgn_sur_ledger ledger, visit_t tier[$], int unsigned cost[$], int unsigned held[$],
+                                    int unsigned room);
     longint unsigned level;
     level = 0;
+    if (tier_total(ledger, tier, cost, held, 0) > room) return 0;
     forever begin
       longint unsigned next;
       next = TOP + 1;
@@ -188,36 +192,47 @@ class sgn_sur_model;
         if (step < next) next = step;
       end
       if (next > TOP) return TOP;
-      if (tier_total(ledger, tier, cost, next) > room) return next - 1;
+      if (tier_total(ledger, tier, cost, held, next) > room) return next - 1;
       level = next;
     end
   endfunction
 
   function void settle(sgn_sur_ledger ledger, visit_t tier[$], int unsigned which, sgn_sur_plan plan);
     int unsigned cost[$];
+    int unsigned held[$];
     bit onu_taken[NUM_ONUS];
+    int unsigned onu_count[NUM_ONUS];
     int unsigned room;
     room = ledger.capacity - ledger.used;
     plan.room[which] = room;
     plan.contenders[which] = tier.size();
     if (tier.size() == 0) return;
 
-    // Costs against the ledger at the tier start
+    // Costs against the ledger at the tier start. The first contender of a new ONU carries its
+    // overhead, and holds it when the ONU has other contenders in the tier.
+    foreach (tier[i]) onu_count[tier[i].onu_id]++;
     foreach (tier[i]) begin
       int unsigned amount;
+      int unsigned kept;
       amount = 0;
-      if (!ledger.onu_present[tier[i].onu_id] && !onu_taken[tier[i].onu_id]) amount += ledger.overhead[tier[i].profile];
+      kept = 0;
+      if (!ledger.onu_present[tier[i].onu_id] && !onu_taken[tier[i].onu_id]) begin
+        amount += ledger.overhead[tier[i].profile];
+        if (onu_count[tier[i].onu_id] > 1) kept = ledger.overhead[tier[i].profile];
+      end
       onu_taken[tier[i].onu_id] = 1;
       if (tier[i].reporting && !ledger.flagged[tier[i].local_index]) amount += ledger.report_bytes;
       cost.push_back(amount);
+      held.push_back(kept);
     end
 
-    plan.overloaded[which] = tier_total(ledger, tier, cost, TOP) > room;
-    plan.ceiling[which] = plan.overloaded[which] ? ceiling(ledger, tier, cost, room) : TOP;
+    plan.overloaded[which] = tier_total(ledger, tier, cost, held, TOP) > room;
+    plan.ceiling[which] = plan.overloaded[which] ? ceiling(ledger, tier, cost, held, room) : TOP;
 
     foreach (tier[i]) begin
       sur_request_t item;
       int unsigned granted;
+      int unsigned refused_before;
       item.bytes = share(ledger, tier[i], plan.ceiling[which]);
       if (item.bytes == 0) continue;
       item.local_index = tier[i].local_index;
@@ -225,9 +240,13 @@ class sgn_sur_model;
       item.profile = tier[i].profile;
       item.report = tier[i].reporting;
       plan.requests.push_back(item);
+      refused_before = ledger.full_refusals;
       if (ledger.request(item.local_index, item.onu, item.profile, item.bytes, item.report, 0, granted)) begin
         plan.received[item.local_index] += granted;
         plan.final_bytes += granted;
+        if (granted != item.bytes) plan.final_refusals++;
+      end else if (ledger.full_refusals == refused_before) begin
+        plan.final_refusals++;
       end
     end
   endfunction
@@ -273,6 +292,7 @@ class sgn_sur_model;
     foreach (plan.received[a]) plan.received[a] = 0;
     plan.final_bytes = 0;
     plan.leftover_bytes = 0;
+    plan.final_refusals = 0;
     plan.overloaded = '{0, 0};
     plan.ceiling = '{0, 0};
     plan.room = '{0, 0};

@@ -498,6 +498,9 @@ module tb_sur;
 
     // Expected surplus phase against a copy of the ledger
     plan = model.run(live.copy(), port, visits);
+    if (plan.final_refusals != 0)
+      fail($sformatf("port %0d frame %0d: the model's ledger cut %0d shares of the final pass", port, job_frame,
+                     plan.final_refusals));
     foreach (plan.inserts[i]) inserts_due[plan.inserts[i]] = 1;
     expect_maps(port);
     if (plan.overloaded[0]) overload_jobs[0]++;
@@ -901,6 +904,26 @@ module tb_sur;
              expected);
     if (model.pointer[2][1] != 2) fail($sformatf("rounding left over: best-effort pointer %0d, expected 2",
                                                  model.pointer[2][1]));
+
+    // The first contender of a new ONU drops its share and another contender opens the burst. Capacity
+    // 400, overhead 100, minimum grant 64, and a poll already opened ONU 51 for 100 bytes. Alloc-IDs 4
+    // (weight 1) and 8 (weight 10) share the new ONU 50, and 15 (weight 10) is on ONU 51. The overhead
+    // of ONU 50 stays in the total although the share of 4 drops, so the total is 100 + 20C below
+    // C = 64 and C = 10 fills the 300 bytes left. The leftover pass finds no room.
+    port_cfg[3] = make_cfg(400, 64, 0, 0, 100, 100, 100, 100);
+    visits = '{
+        make_visit(4, SVC_NON_ASSURED, 1, 300, 1, 50, 0, 0, 1, 300),
+        make_visit(8, SVC_NON_ASSURED, 1, 300, 10, 50, 0, 0, 1, 300),
+        make_visit(15, SVC_NON_ASSURED, 1, 300, 10, 51, 0, 0, 1, 300)
+    };
+    expected.delete();
+    expected[4] = 0;
+    expected[8] = 100;
+    expected[15] = 100;
+    hand_job("opener dropped below the minimum grant", 3, visits, '{made(30, 51, 0, 0, 0)},
+             '{made(8, 50, 0, 100, 0), made(15, 51, 0, 100, 0), made(4, 50, 0, 300, 0), made(8, 50, 0, 200, 0),
+               made(15, 51, 0, 200, 0)},
+             expected);
   endtask
 
   task automatic phase_random(int unsigned jobs);
