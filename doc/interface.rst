@@ -477,8 +477,13 @@ Each entry is applied as follows:
   eligible map of its own tier only (``MAP_ELIGIBLE_NA`` or ``MAP_ELIGIBLE_BE``), the statistics
   word is cleared and the calendar places the first SImax event.
 * **Modify.** For an active Alloc-ID the context becomes the staged one, the request word is kept
-  and the calendar adjusts the pending event. A modify of an inactive Alloc-ID is dropped and flags
-  ``ERR_COMMIT``.
+  and the calendar adjusts the pending event. The nonzero and eligible bits of both tiers are
+  cleared. A non-assured or best-effort Alloc-ID then gets the nonzero bit of its new tier, so the
+  next demand pass offers the kept request in that tier, and the eligible bit of that tier when no
+  SImin event of it is live. In its own tier only a surplus grant clears the eligible bit, and
+  that grant posts the event, so an Alloc-ID without a live SImin event is eligible. A kept
+  request of 0 costs one demand visit, whose write-back clears the nonzero bit again. A modify of
+  an inactive Alloc-ID is dropped and flags ``ERR_COMMIT``.
 * **Deactivate.** ``active`` is cleared and the rest of the context is kept. The request word is
   cleared, the SImax event is unlinked and its booking released, and every bitmap bit of the
   Alloc-ID is cleared. A deactivation of an inactive Alloc-ID changes nothing.
@@ -531,7 +536,8 @@ event is wanted at *L* + ``SI_MIN``. An idle SImin event is linked there. A link
 moved. When it fires, it is linked again at the wanted frame if that frame is still ahead, and
 otherwise it makes the Alloc-ID eligible. With ``SI_MIN`` = 1 no event is posted and the Alloc-ID
 stays eligible. A deactivation leaves a linked SImin event in place. When it fires it sets no bit,
-and a later activation makes the Alloc-ID eligible on its own.
+and a later activation makes the Alloc-ID eligible on its own. An event is live from its posting
+until it fires or the Alloc-ID is deactivated.
 
 **Walk.** Walking frame *f* empties slot *f* mod ``WHEEL_SLOTS``. Each SImax event found there
 becomes due. A fixed-like Alloc-ID is urgent when its missed flag is set or its deadline modulo

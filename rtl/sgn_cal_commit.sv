@@ -60,6 +60,10 @@ module sgn_cal_commit
     COMMIT_DONE
   } commit_state_e;
 
+  localparam map_mask_t SURPLUS_MAPS = map_mask_t'(1) << MAP_NONZERO_NA |
+      map_mask_t'(1) << MAP_NONZERO_BE | map_mask_t'(1) << MAP_ELIGIBLE_NA |
+      map_mask_t'(1) << MAP_ELIGIBLE_BE;
+
   commit_state_e state;
   commit_op_e op;
   service_e service;
@@ -84,7 +88,10 @@ module sgn_cal_commit
   logic clear;
   logic missing;
   logic retier;
+  logic moves;  // a modify of an Alloc-ID with an event, which moves its surplus bits
+  logic surplus_tier;
   map_mask_t tier_maps;  // eligible map of the own tier, none for fixed and assured
+  map_mask_t modify_maps;  // own nonzero map, and the eligible map unless an SImin event is live
   logic overdue;
   logic [FRAME_W-1:0] deadline;
   logic [FRAME_W-1:0] move_frame;
@@ -101,6 +108,7 @@ module sgn_cal_commit
   assign overdue = frame_before(deadline, list_frame);
   assign missing = (op == COMMIT_MODIFY) && linked && changed && !node.missed && overdue;
   assign retier = (op == COMMIT_MODIFY) && min_node.linked && (min_node.service != service);
+  assign moves = (op == COMMIT_MODIFY) && (node.state != NODE_IDLE);
   assign move_frame = frame_max(frame_add(node.prev_service, offset), list_frame);
   assign node_word = word_of(node.slot);
 
@@ -119,10 +127,13 @@ module sgn_cal_commit
         COMMIT_TAKE: state <= COMMIT_UNLINK;
         COMMIT_UNLINK: state <= COMMIT_APPLY;
         COMMIT_APPLY: begin
-          if (op == COMMIT_ACTIVATE) state <= COMMIT_ELIGIBLE;
-          else state <= place ? COMMIT_PLACE : COMMIT_MISS;
+          if ((op == COMMIT_ACTIVATE) || (moves && surplus_tier)) begin
+            state <= COMMIT_ELIGIBLE;
+          end else begin
+            state <= place ? COMMIT_PLACE : COMMIT_MISS;
+          end
         end
-        COMMIT_ELIGIBLE: state <= COMMIT_PLACE;
+        COMMIT_ELIGIBLE: state <= place ? COMMIT_PLACE : COMMIT_MISS;
         COMMIT_PLACE: if (place_ready) state <= COMMIT_WAIT;
         COMMIT_WAIT: if (!place_busy) state <= COMMIT_MISS;
         COMMIT_MISS: if (!missing || miss_ready) state <= COMMIT_DONE;
@@ -134,12 +145,27 @@ module sgn_cal_commit
   assign done = state == COMMIT_DONE;
   assign place_valid = state == COMMIT_PLACE;
   // A clearing commit clears every map of the Alloc-ID, then an activation sets the eligible bit
-  // of its own tier.
+  // of its own tier. A modify moves the surplus bits to the tier of the new context. An Alloc-ID
+  // without a live SImin event is eligible, and its kept request is offered in its new tier by
+  // setting the nonzero bit, which the write-back corrects when the request is 0.
   assign tier_maps = eligible_map(service);
-  assign bits_valid = ((state == COMMIT_APPLY) && clear)
-      || ((state == COMMIT_ELIGIBLE) && (tier_maps != '0));
-  assign bits_set = state == COMMIT_ELIGIBLE;
-  assign bits_maps = (state == COMMIT_ELIGIBLE) ? tier_maps : '1;
+  assign surplus_tier = tier_maps != '0;
+  assign modify_maps = (min_node.live ? '0 : tier_maps)
+      | ((service == SVC_NON_ASSURED) ? map_mask_t'(1) << MAP_NONZERO_NA : '0)
+      | ((service == SVC_BEST_EFFORT) ? map_mask_t'(1) << MAP_NONZERO_BE : '0);
+  always_comb begin
+    bits_valid = 1'b0;
+    bits_set = 1'b0;
+    bits_maps = '1;
+    if (state == COMMIT_APPLY) begin
+      bits_valid = clear || moves;
+      bits_maps = clear ? '1 : SURPLUS_MAPS;
+    end else if (state == COMMIT_ELIGIBLE) begin
+      bits_valid = surplus_tier;
+      bits_set = 1'b1;
+      bits_maps = (op == COMMIT_MODIFY) ? modify_maps : tier_maps;
+    end
+  end
   assign miss_valid = (state == COMMIT_MISS) && missing;
 
   always_ff @(posedge clk) begin

@@ -48,6 +48,7 @@ endclass
 // SIMIN EVENT
 typedef struct {
   bit linked;
+  bit live;  // cleared by a deactivation, so the event sets no bit when it fires
   int unsigned slot;
   bit [FRAME_W-1:0] wanted;
 } simin_node_t;
@@ -522,6 +523,7 @@ class sgn_ref_model;
   // SImin events are never moved once linked: a later wanted frame is reached by linking again.
   function void post_simin(int unsigned port, int unsigned local_index, bit [FRAME_W-1:0] frame);
     simin[port][local_index].wanted = frame + FRAME_W'(ctx[port][local_index].si_min);
+    simin[port][local_index].live = 1;
     if (simin[port][local_index].linked) return;
     simin[port][local_index].linked = 1;
     simin[port][local_index].slot = slot_of(simin[port][local_index].wanted);
@@ -533,6 +535,7 @@ class sgn_ref_model;
     request[port][local_index] = '0;
     if (node[port][local_index].state == NODE_LINKED) unbook(port, local_index);
     node[port][local_index].state = NODE_IDLE;
+    simin[port][local_index].live = 0;
     clear_maps(port, local_index);
   endfunction
 
@@ -571,6 +574,18 @@ class sgn_ref_model;
     value.active = 1;
     ctx[port][local_index] = value;
     node[port][local_index].fixed_like = fixed_like(value);
+
+    // Surplus bits follow the new tier. Without a live SImin event the Alloc-ID is eligible.
+    for (int m = MAP_NONZERO_NA; m <= MAP_ELIGIBLE_BE; m++) maps[port][m][local_index] = 0;
+    if (value.service == SVC_NON_ASSURED) begin
+      maps[port][MAP_NONZERO_NA][local_index] = 1;
+      if (!simin[port][local_index].live) maps[port][MAP_ELIGIBLE_NA][local_index] = 1;
+    end
+    if (value.service == SVC_BEST_EFFORT) begin
+      maps[port][MAP_NONZERO_BE][local_index] = 1;
+      if (!simin[port][local_index].live) maps[port][MAP_ELIGIBLE_BE][local_index] = 1;
+    end
+
     if (old.si_max == value.si_max && old.offset == value.offset) return;
 
     case (node[port][local_index].state)
@@ -627,10 +642,12 @@ class sgn_ref_model;
       slot = slot_of(walked_frame);
       for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) begin
         if (!simin[port][a].linked || simin[port][a].slot != slot) continue;
-        if (frame_before(walked_frame, simin[port][a].wanted)) begin
+        if (simin[port][a].live && frame_before(walked_frame, simin[port][a].wanted)) begin
           simin[port][a].slot = slot_of(simin[port][a].wanted);
         end else begin
           simin[port][a].linked = 0;
+          if (!simin[port][a].live) continue;
+          simin[port][a].live = 0;
           if (ctx[port][a].service == SVC_NON_ASSURED) maps[port][MAP_ELIGIBLE_NA][a] = 1;
           if (ctx[port][a].service == SVC_BEST_EFFORT) maps[port][MAP_ELIGIBLE_BE][a] = 1;
         end

@@ -29,6 +29,7 @@ package sgn_tb_pkg;
   `include "sgn_tb_extra_tests.svh"
   `include "sgn_tb_ingest_tests.svh"
   `include "sgn_tb_surplus_tests.svh"
+  `include "sgn_tb_tier_tests.svh"
 endpackage
 // verilator lint_on UNDRIVEN
 // verilator lint_on UNUSEDSIGNAL

@@ -269,7 +269,11 @@ module tb_top;
         sgn_test_colorless_companion chosen = new(env);
         return chosen;
       end
-      default: return make_surplus_test(name, env);
+      default: begin
+        sgn_test chosen = make_surplus_test(name, env);
+        if (chosen == null) chosen = make_tier_test(name, env);
+        return chosen;
+      end
     endcase
   endfunction
 

@@ -137,6 +137,7 @@ module tb_cal;
   int tier_sets[2];  // eligible bits set by walks, non-assured and best effort
   int activation_sets;
   int retiered;  // modifies that change the tier of a linked SImin event
+  int modify_moves;  // modifies that set surplus bits in the new tier
 
   // CLOCK AND WATCHDOG
   initial begin
@@ -321,14 +322,16 @@ module tb_cal;
     end
   endtask
 
-  function automatic void apply_clear(int port, int index);
-    for (int map = 0; map < NUM_MAPS; map++) maps_seen[port][map][index] = 1'b0;
+  function automatic void apply_clear(int port, int index, map_mask_t maps = '1);
+    for (int map = 0; map < NUM_MAPS; map++) if (maps[map]) maps_seen[port][map][index] = 1'b0;
   endfunction
 
   // COMMITS
   task automatic commit_op(commit_op_e op, int port, int index, int unsigned list_frame,
                            params_t values, bit presented = 1'b0);
     bit clears;
+    bit moves;
+    bit live;
     int waited;
     bit_op_t expected_ops[$];
     list_frame = sgn_cal_model::wrap(list_frame);
@@ -368,6 +371,8 @@ module tb_cal;
         params[port][index] = values;
       end
       COMMIT_MODIFY: begin
+        moves = model.is_active(port, index);
+        live  = model.allocs[port][index].min_live;
         if (model.is_active(
                 port, index
             ) && model.allocs[port][index].min_linked &&
@@ -405,12 +410,31 @@ module tb_cal;
     expect_bits = 1'b0;
 
     // A clear of every map when the commit clears, then the eligible bit of the own tier of an
-    // activated non-assured or best-effort Alloc-ID
+    // activated non-assured or best-effort Alloc-ID. A modify clears the nonzero and eligible bits of
+    // both tiers, then sets the nonzero bit of its own tier and the eligible bit unless an SImin
+    // event is live.
     expected_ops.delete();
     if (clears) expected_ops.push_back('{1'b0, port, index, '1});
     if ((op == COMMIT_ACTIVATE) && (sgn_cal_model::eligible_maps(values.service) != '0)) begin
       expected_ops.push_back('{1'b1, port, index, sgn_cal_model::eligible_maps(values.service)});
       activation_sets++;
+    end
+    if ((op == COMMIT_MODIFY) && moves) begin
+      map_mask_t surplus_maps;
+      map_mask_t own_maps;
+      surplus_maps = '0;
+      surplus_maps[MAP_NONZERO_NA] = 1'b1;
+      surplus_maps[MAP_NONZERO_BE] = 1'b1;
+      surplus_maps[MAP_ELIGIBLE_NA] = 1'b1;
+      surplus_maps[MAP_ELIGIBLE_BE] = 1'b1;
+      expected_ops.push_back('{1'b0, port, index, surplus_maps});
+      own_maps = live ? '0 : sgn_cal_model::eligible_maps(values.service);
+      if (values.service == SVC_NON_ASSURED) own_maps[MAP_NONZERO_NA] = 1'b1;
+      if (values.service == SVC_BEST_EFFORT) own_maps[MAP_NONZERO_BE] = 1'b1;
+      if (own_maps != '0) begin
+        expected_ops.push_back('{1'b1, port, index, own_maps});
+        modify_moves++;
+      end
     end
     if (bit_ops.size() != expected_ops.size()) begin
       fail($sformatf(
@@ -441,7 +465,7 @@ module tb_cal;
           if (expected_ops[position].maps[map]) maps_seen[port][map][index] = 1'b1;
         end
       end else begin
-        apply_clear(port, index);
+        apply_clear(port, index, expected_ops[position].maps);
       end
     end
     bit_ops.delete();
@@ -975,22 +999,24 @@ module tb_cal;
     if ((unlink_middle < 20) || (unlink_end < 20))
       fail("too few unlinks inside and at the ends of lists");
     if (queue_full_cycles == 0) fail("the insert queue never filled");
-    if ((tier_sets[0] < 20) || (tier_sets[1] < 20) || (activation_sets < 20) || (retiered < 10))
+    if ((tier_sets[0] < 20) || (tier_sets[1] < 20) || (activation_sets < 20) || (retiered < 10)
+        || (modify_moves < 20))
     begin
       fail($sformatf(
-           "tiers: %0d/%0d walk sets, %0d activation sets, %0d tier changes of linked events",
+           "tiers: %0d/%0d walk sets, %0d activation sets, %0d tier changes of linked events, %0d modify sets",
            tier_sets[0],
            tier_sets[1],
            activation_sets,
-           retiered
+           retiered,
+           modify_moves
            ));
     end
     $display("tb_cal: placements %0d first, %0d later, %0d least booked", model.first_fits,
              model.later_fits, model.least_booked);
     $display("tb_cal: head cache %0d hits, %0d evictions", head_hits, head_evictions);
     $display(
-        "tb_cal: eligible bits set by walks %0d/%0d (non-assured/best effort), %0d by activations, %0d tier changes of linked events",
-        tier_sets[0], tier_sets[1], activation_sets, retiered);
+        "tb_cal: eligible bits set by walks %0d/%0d (non-assured/best effort), %0d by activations, %0d tier changes of linked events, %0d modify sets",
+        tier_sets[0], tier_sets[1], activation_sets, retiered, modify_moves);
     $display(
         "tb_cal: %0d SImin carried on, %0d unlinks inside and %0d at an end, %0d catch-up walks",
         walk_relinks, unlink_middle, unlink_end, catchup_walks);
