@@ -476,8 +476,13 @@ Each entry is applied as follows:
   eligible map of its own tier only (``MAP_ELIGIBLE_NA`` or ``MAP_ELIGIBLE_BE``), the statistics
   word is cleared and the calendar places the first SImax event.
 * **Modify.** For an active Alloc-ID the context becomes the staged one, the request word is kept
-  and the calendar adjusts the pending event. A modify of an inactive Alloc-ID is dropped and flags
-  ``ERR_COMMIT``.
+  and the calendar adjusts the pending event. The nonzero and eligible bits of both tiers are
+  cleared. A non-assured or best-effort Alloc-ID then gets the nonzero bit of its new tier, so the
+  next demand pass offers the kept request in that tier, and the eligible bit of that tier when no
+  SImin event of it is live. In its own tier only a surplus grant clears the eligible bit, and
+  that grant posts the event, so an Alloc-ID without a live SImin event is eligible. A kept
+  request of 0 costs one demand visit, whose write-back clears the nonzero bit again. A modify of
+  an inactive Alloc-ID is dropped and flags ``ERR_COMMIT``.
 * **Deactivate.** ``active`` is cleared and the rest of the context is kept. The request word is
   cleared, the SImax event is unlinked and its booking released, and every bitmap bit of the
   Alloc-ID is cleared. A deactivation of an inactive Alloc-ID changes nothing.
@@ -530,7 +535,8 @@ event is wanted at *L* + ``SI_MIN``. An idle SImin event is linked there. A link
 moved. When it fires, it is linked again at the wanted frame if that frame is still ahead, and
 otherwise it makes the Alloc-ID eligible. With ``SI_MIN`` = 1 no event is posted and the Alloc-ID
 stays eligible. A deactivation leaves a linked SImin event in place. When it fires it sets no bit,
-and a later activation makes the Alloc-ID eligible on its own.
+and a later activation makes the Alloc-ID eligible on its own. An event is live from its posting
+until it fires or the Alloc-ID is deactivated.
 
 **Walk.** Walking frame *f* empties slot *f* mod ``WHEEL_SLOTS``. Each SImax event found there
 becomes due. A fixed-like Alloc-ID is urgent when its missed flag is set or its deadline modulo
@@ -681,15 +687,25 @@ The non-assured tier is settled first and the best-effort tier second, each agai
 remainder *R* = ``CAPACITY`` - *U* at the start of the tier. Contender *i* of a tier has demand
 *d*\ :sub:`i`, weight *w*\ :sub:`i` and a fixed cost *c*\ :sub:`i`. The cost is the overhead of its
 profile when its ONU is not yet present in the ledger and it is the first contender of that ONU in
-the tier, plus ``REPORT_BYTES`` when it is reporting and not yet flagged.
+the tier, plus ``REPORT_BYTES`` when it is reporting and not yet flagged. When that ONU has more
+than one contender in the tier, the overhead is also held, *h*\ :sub:`i` = overhead. Otherwise
+*h*\ :sub:`i` = 0.
 
 For a ceiling *C* the share of contender *i* is s\ :sub:`i`\ (*C*) = round_down(min(*d*\ :sub:`i`,
-*C* × *w*\ :sub:`i`)), set to 0 when it is below ``MIN_GRANT``. The total is the sum of
-s\ :sub:`i`\ (*C*) + *c*\ :sub:`i` over the contenders with a nonzero share, so a dropped share
-drops the cost it carries. The total never decreases as *C* grows. The tier uses the largest *C* in
-0 to 2^18 - 1 whose total is at most *R*, found by bisection. At *C* = 2^18 - 1 every share equals
-its demand. A tier whose total at that ceiling exceeds *R* is in overload, and when the non-assured
-tier is in overload the best-effort tier gets nothing in that job, the leftover pass included.
+*C* × *w*\ :sub:`i`)), set to 0 when it is below ``MIN_GRANT``. The total is the sum over the
+contenders of s\ :sub:`i`\ (*C*) + *c*\ :sub:`i` when the share is nonzero and of
+*h*\ :sub:`i` when it is 0. A dropped share thus drops its report field, and it drops its overhead
+only when no other contender of the tier can open the burst. The ledger charges an ONU's overhead
+to the first of its contenders whose share survives, which need not be the one that carries it
+here, and the total counts the overhead whenever the ledger can charge it. The final pass is
+therefore never cut short for want of bytes. An overhead held for an ONU whose shares all drop
+stays unused by the tier and goes to the leftover pass.
+
+The total never decreases as *C* grows. The tier uses the largest *C* in 0 to 2^18 - 1 whose total
+is at most *R*, found by bisection, or 0 when even the total at 0 exceeds *R*. At *C* = 2^18 - 1
+every share equals its demand. A tier whose total at that ceiling exceeds *R* is in overload, and
+when the non-assured tier is in overload the best-effort tier gets nothing in that job, the leftover
+pass included.
 
 The tier's final pass then sends, in contender order, a partial request with the report flag equal
 to ``REPORTING`` for every contender with a nonzero share.

@@ -164,6 +164,9 @@ Each top-level test runs on seed 1, and a few also on seed 2.
    * - surplus_colorless
      - Colorless grants at report loops of 2, 5 and 8 frames, with the companion deactivated,
        reactivated on another ONU and modified.
+   * - tier_change
+     - Modifies that move an Alloc-ID between the assured, non-assured and best-effort tiers, with
+       and without a live SImin event, and a weight-only change: surplus resumes in the new tier only.
    * - window_sizes
      - Serial-number and ranging windows of sizes from 1 byte to most of a frame and periods of 1
        to 16 jobs on all eight ports, rewritten in rounds, with skipped jobs on one port.
