@@ -30,8 +30,8 @@ module sgn_stat
   localparam int unsigned SOURCE_RPT = 3;
   localparam int unsigned QUEUE_ADDR_W = $clog2(STAT_QUEUE_DEPTH);
   localparam int unsigned QUEUE_COUNT_W = $clog2(STAT_QUEUE_DEPTH + 1);
-  localparam int unsigned STAGED_DEPTH = 2;
-  localparam int unsigned STAGED_COUNT_W = 2;
+  localparam int unsigned STAGED_DEPTH = 8;
+  localparam int unsigned STAGED_COUNT_W = $clog2(STAGED_DEPTH + 1);
 
   // Forwarding distance: the result of the event issued this many cycles earlier.
   typedef enum logic [1:0] {
@@ -157,6 +157,8 @@ module sgn_stat
   logic [STAGED_COUNT_W-1:0] staged_count_q;
   logic [STAGED_COUNT_W-1:0] staged_count_d;
   logic issue;
+  logic bypass;
+  logic queue_write;
 
   sgn_ram_1r1w #(
       .DEPTH(STAT_QUEUE_DEPTH),
@@ -166,12 +168,16 @@ module sgn_stat
       .read_enable (fetch),
       .read_addr   (read_pointer_q),
       .read_data   (fetched_data),
-      .write_enable(push),
+      .write_enable(queue_write),
       .write_addr  (write_pointer_q),
       .write_data  (push_event)
   );
 
-  // Two staged entries cover the read latency, so the head can issue every cycle.
+  // An event goes straight to the staged flops while the RAM holds none, so the queue RAM is
+  // touched only by a backlog deeper than the staged entries.
+  assign bypass = push && (queue_count_q == '0) && !fetch_q &&
+      (staged_count_q != STAGED_COUNT_W'(STAGED_DEPTH));
+  assign queue_write = push && !bypass;
   assign fetch = (queue_count_q != '0) &&
       ((int'(staged_count_q) + int'(fetch_q) - int'(issue)) < STAGED_DEPTH);
 
@@ -181,11 +187,17 @@ module sgn_stat
     staged_d = staged_q;
     fill = int'(staged_count_q);
     if (issue) begin
-      staged_d[0] = staged_q[1];
+      for (int unsigned index = 0; index + 1 < STAGED_DEPTH; index++) begin
+        staged_d[index] = staged_q[index+1];
+      end
       fill--;
     end
     if (fetch_q && (fill < STAGED_DEPTH)) begin
       staged_d[fill] = stat_event_t'(fetched_data);
+      fill++;
+    end
+    if (bypass) begin
+      staged_d[fill] = push_event;
       fill++;
     end
     staged_count_d = STAGED_COUNT_W'(fill);
@@ -200,8 +212,8 @@ module sgn_stat
       fetch_q         <= 1'b0;
       staged_count_q  <= '0;
     end else begin
-      if (push) begin
-        last_source_q <= push_source;
+      if (push) last_source_q <= push_source;
+      if (queue_write) begin
         write_pointer_q <= (int'(write_pointer_q) == STAT_QUEUE_DEPTH - 1) ? '0 :
             write_pointer_q + QUEUE_ADDR_W'(1);
       end
@@ -209,7 +221,7 @@ module sgn_stat
         read_pointer_q <= (int'(read_pointer_q) == STAT_QUEUE_DEPTH - 1) ? '0 :
             read_pointer_q + QUEUE_ADDR_W'(1);
       end
-      queue_count_q  <= queue_count_q + QUEUE_COUNT_W'(push) - QUEUE_COUNT_W'(fetch);
+      queue_count_q  <= queue_count_q + QUEUE_COUNT_W'(queue_write) - QUEUE_COUNT_W'(fetch);
       fetch_q        <= fetch;
       staged_count_q <= staged_count_d;
     end

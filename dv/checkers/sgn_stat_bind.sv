@@ -1,6 +1,7 @@
 bind sgn_stat sgn_stat_chk #(
     .NUM_SOURCES   (NUM_SOURCES),
     .QUEUE_COUNT_W (QUEUE_COUNT_W),
+    .STAGED_DEPTH  (STAGED_DEPTH),
     .STAGED_COUNT_W(STAGED_COUNT_W)
 ) u_stat_chk (
     .clk(clk),
@@ -19,6 +20,8 @@ bind sgn_stat sgn_stat_chk #(
     }),
     .rsp_valid({rpt_port.rsp_valid, grant_port.rsp_valid, cal_port.rsp_valid, regs_port.rsp_valid}),
     .push(push),
+    .queue_write(queue_write),
+    .fetch_pending(fetch_q),
     .queue_count(queue_count_q),
     .staged_count(staged_count_q),
     .issue(issue),

@@ -4,6 +4,7 @@ module sgn_stat_chk
 #(
     parameter int unsigned NUM_SOURCES = 4,
     parameter int unsigned QUEUE_COUNT_W = $clog2(STAT_QUEUE_DEPTH + 1),
+    parameter int unsigned STAGED_DEPTH = 2,
     parameter int unsigned STAGED_COUNT_W = 2
 ) (
     input logic clk,
@@ -22,6 +23,8 @@ module sgn_stat_chk
 
     // QUEUE AND PIPELINE
     input logic                      push,
+    input logic                      queue_write,
+    input logic                      fetch_pending,
     input logic [ QUEUE_COUNT_W-1:0] queue_count,
     input logic [STAGED_COUNT_W-1:0] staged_count,
     input logic                      issue,
@@ -78,11 +81,19 @@ module sgn_stat_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     push |-> queue_count < QUEUE_COUNT_W'(STAT_QUEUE_DEPTH));
 
+  // An event passes the queue RAM only while the RAM is empty, so order is kept.
+  queue_write_is_push :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_write |-> push);
+
+  bypass_only_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push && !queue_write |-> queue_count == '0 && !fetch_pending);
+
   push_is_handshake :
   assert property (@(posedge clk) disable iff (!rst_n) push == |(valid & ready));
 
   staged_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) staged_count <= STAGED_COUNT_W'(2));
+  assert property (@(posedge clk) disable iff (!rst_n) staged_count <= STAGED_COUNT_W'(STAGED_DEPTH));
 
   // PIPELINE
   issue_only_when_staged :
