@@ -68,6 +68,7 @@ module sgn_grant
   logic [RECORD_CNT_W-1:0] burst_records;
   logic [PROFILE_W-1:0] burst_profile;
   logic chain_read;
+  logic chain_follow;
   logic [LOCAL_W-1:0] chain_index;
   logic [LOCAL_W-1:0] chain_next;
   logic [BYTES_W-1:0] chain_bytes;
@@ -174,6 +175,7 @@ module sgn_grant
       .burst_records  (burst_records),
       .burst_profile  (burst_profile),
       .chain_read     (chain_read),
+      .chain_follow   (chain_follow),
       .chain_index    (chain_index),
       .chain_next     (chain_next),
       .chain_bytes    (chain_bytes)
@@ -208,6 +210,7 @@ module sgn_grant
       .burst_records(burst_records),
       .burst_profile(burst_profile),
       .chain_read   (chain_read),
+      .chain_follow (chain_follow),
       .chain_index  (chain_index),
       .chain_next   (chain_next),
       .chain_bytes  (chain_bytes),

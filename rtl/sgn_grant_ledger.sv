@@ -41,6 +41,7 @@ module sgn_grant_ledger
     output logic [RECORD_CNT_W-1:0] burst_records,
     output logic [   PROFILE_W-1:0] burst_profile,
     input  logic                    chain_read,
+    input  logic                    chain_follow,
     input  logic [     LOCAL_W-1:0] chain_index,
     output logic [     LOCAL_W-1:0] chain_next,
     output logic [     BYTES_W-1:0] chain_bytes
@@ -144,6 +145,8 @@ module sgn_grant_ledger
   burst_entry_t update_entry;
 
   logic [BYTES_W-1:0] update_sum;
+  logic bytes_lookup;
+  logic entry_lookup;
   logic entry_write;
   burst_entry_t entry_data;
   logic link_write;
@@ -460,12 +463,19 @@ module sgn_grant_ledger
   // TABLES
   // Entries are only meaningful where the present bits say so. Everything else is left over
   // from earlier jobs or from power-up and is never read as valid.
+  //
+  // A lookup reads the byte sum only for an Alloc-ID already listed, and the burst entry only for
+  // a new Alloc-ID of an ONU already listed, which is when the update stage uses them. The
+  // present bits of the request one ahead are folded in, so both reads are never needed at once.
+  assign bytes_lookup = lookup_valid && lookup_data && seen_alloc;
+  assign entry_lookup = lookup_valid && new_alloc && seen_onu;
+
   sgn_ram_1r1w #(
       .DEPTH(ALLOCS_PER_PORT),
       .WIDTH(BYTES_W)
   ) u_bytes_ram (
       .clk         (clk),
-      .read_enable (sealing ? chain_read : lookup_valid),
+      .read_enable (sealing ? chain_read : bytes_lookup),
       .read_addr   (sealing ? chain_index : lookup_local),
       .read_data   (bytes_read_data),
       .write_enable(update_valid),
@@ -478,7 +488,7 @@ module sgn_grant_ledger
       .WIDTH(BURST_ENTRY_W)
   ) u_burst_ram (
       .clk         (clk),
-      .read_enable (sealing ? burst_read : lookup_valid),
+      .read_enable (sealing ? burst_read : entry_lookup),
       .read_addr   (sealing ? burst_slot : lookup_slot),
       .read_data   (entry_read_data),
       .write_enable(entry_write),
@@ -491,7 +501,7 @@ module sgn_grant_ledger
       .WIDTH(LOCAL_W)
   ) u_chain_ram (
       .clk   (clk),
-      .enable(sealing ? chain_read : link_write),
+      .enable(sealing ? chain_follow : link_write),
       .write (!sealing),
       .addr  (sealing ? chain_index : update_entry.tail),
       .wdata (update_local),

@@ -30,6 +30,7 @@ module sgn_grant_seal
     input  logic [RECORD_CNT_W-1:0] burst_records,
     input  logic [   PROFILE_W-1:0] burst_profile,
     output logic                    chain_read,
+    output logic                    chain_follow,
     output logic [     LOCAL_W-1:0] chain_index,
     input  logic [     LOCAL_W-1:0] chain_next,
     input  logic [     BYTES_W-1:0] chain_bytes,
@@ -198,6 +199,10 @@ module sgn_grant_seal
   assign event_room = reserved < EVENT_CNT_W'(EVENT_DEPTH);
   assign chain_read = running && windows_laid && event_room && (!need_burst || queue_count != '0);
   assign queue_pop  = chain_read && need_burst;
+
+  // The link of the last record of a burst leads nowhere, so it is not read.
+  assign chain_follow = chain_read
+      && (need_burst ? (queue_front.records != RECORD_CNT_W'(1)) : (remaining != RECORD_CNT_W'(1)));
 
   always_comb begin
     if (need_burst) begin
