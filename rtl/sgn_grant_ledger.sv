@@ -50,6 +50,8 @@ module sgn_grant_ledger
   localparam int unsigned BASE_W = OVERHEAD_W + 1;  // overhead and report field
   localparam int unsigned COST_W = BYTES_W + 1;  // overhead, report field and grant together
   localparam int unsigned VARIANTS = 4;  // bit 0 opens a burst, bit 1 charges the report field
+  localparam int unsigned ORDER_FLOPS = (MAX_RECORDS < 64) ? MAX_RECORDS : 64;
+  localparam int unsigned ORDER_FLOP_W = $clog2(ORDER_FLOPS);
 
   typedef struct packed {
     logic [LOCAL_W-1:0]      head;
@@ -508,17 +510,43 @@ module sgn_grant_ledger
       .rdata (chain_next)
   );
 
+  // The first bursts of the order sit in flops, so a short list never touches the order RAM.
+  logic order_write_flop;
+  logic order_read_flop;
+  logic order_from_flop;
+  logic [ONU_W-1:0] order_flop_onu;
+  logic [ONU_W-1:0] order_ram_onu;
+  logic [ONU_W-1:0] order_flops[ORDER_FLOPS];
+
+  assign order_write_flop = 32'(burst_count) < ORDER_FLOPS;
+  assign order_read_flop = 32'(order_index) < ORDER_FLOPS;
+
+  always_ff @(posedge clk) begin
+    if (order_write && order_write_flop) begin
+      order_flops[ORDER_FLOP_W'(burst_count)] <= update_onu;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (order_read) begin
+      order_from_flop <= order_read_flop;
+      order_flop_onu  <= order_flops[ORDER_FLOP_W'(order_index)];
+    end
+  end
+
   sgn_ram_sp #(
       .DEPTH(MAX_RECORDS),
       .WIDTH(ONU_W)
   ) u_order_ram (
       .clk   (clk),
-      .enable(sealing ? order_read : order_write),
+      .enable(sealing ? (order_read && !order_read_flop) : (order_write && !order_write_flop)),
       .write (!sealing),
       .addr  (sealing ? order_index : RECORD_IDX_W'(burst_count)),
       .wdata (update_onu),
-      .rdata (order_onu)
+      .rdata (order_ram_onu)
   );
+
+  assign order_onu = order_from_flop ? order_flop_onu : order_ram_onu;
 
   assign chain_bytes = bytes_read_data;
   assign burst_head = entry_read.head;
