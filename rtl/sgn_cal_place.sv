@@ -131,10 +131,22 @@ module sgn_cal_place
   logic [WORD_W-1:0] base_word;
   logic [WORD_W-1:0] next_word;
   logic [BOOK_BANKS-1:0][BANK_ADDR_W-1:0] book_addr;
+  logic [BOOK_BANKS-1:0] book_bank_read;
+  logic spans_words;
 
   assign book_read = (op.kind == PLACE_SERVED) || (op.kind == PLACE_COMMIT);
   assign base_word = word_of(slot_of(op.base));
   assign next_word = base_word + 1'b1;
+
+  // The word after the base is read only when the window runs into it. Candidates outside the
+  // window never take part in the choice, so the unread bank's data is not looked at.
+  assign spans_words = (32'(lane_of(slot_of(op.base))) + 32'(op.window)) >= SLOTS_PER_WORD;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < BOOK_BANKS; bank++) begin
+      book_bank_read[bank] = book_read && ((bank_of(base_word) == bank[0]) || spans_words);
+    end
+  end
 
   always_comb begin
     for (int unsigned bank = 0; bank < BOOK_BANKS; bank++) begin
@@ -498,7 +510,7 @@ module sgn_cal_place
     req.min_node.addr = issue ? op.local_index : s2_local;
     req.min_node.enable = issue && (op.kind == PLACE_SI_MIN);
     for (int unsigned bank = 0; bank < BOOK_BANKS; bank++) begin
-      req.book[bank].enable = issue && book_read;
+      req.book[bank].enable = issue && book_bank_read[bank];
       req.book[bank].port   = op.port;
       req.book[bank].addr   = book_addr[bank];
     end
