@@ -990,6 +990,20 @@ class sgn_test_activity_sparse extends sgn_ingest_test;
     cycle_limit = longint'(frames + 48) * period + 2_000_000;
   endfunction
 
+  // Instance path with its bank and port indices dropped, so each RAM of an engine is one line.
+  static function string ram_kind(string path);
+    string kind;
+    bit inside_index;
+    kind = "";
+    inside_index = 0;
+    for (int c = 0; c < path.len(); c++) begin
+      if (path[c] == "[") inside_index = 1;
+      else if (path[c] == "]") inside_index = 0;
+      else if (!inside_index) kind = {kind, string'(path[c])};
+    end
+    return kind;
+  endfunction
+
   virtual task run();
     sgn_alloc_spec specs[NUM_PORTS][$];
     bit [FRAME_W-1:0] first[NUM_PORTS];
@@ -1002,6 +1016,8 @@ class sgn_test_activity_sparse extends sgn_ingest_test;
     real worst_off;
     string worst_gate;
     longint unsigned per_unit[string];
+    longint unsigned per_ram[string];
+    string ram;
 
     env.start();
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
@@ -1074,10 +1090,17 @@ class sgn_test_activity_sparse extends sgn_ingest_test;
       end
       if (per_unit.exists(unit)) per_unit[unit] += counter.count;
       else per_unit[unit] = counter.count;
-      if (counter.count != 0)
-        $display("INFO: RAM %s accesses %0d", path.substr(0, path.len() - 18), counter.count);
+      ram = ram_kind(path.substr(0, path.len() - 18));
+      if (per_ram.exists(ram)) per_ram[ram] += counter.count;
+      else per_ram[ram] = counter.count;
     end
-    foreach (per_unit[unit]) $display("INFO: RAM accesses in %s %0d", unit, per_unit[unit]);
+    foreach (per_ram[ram])
+      if (per_ram[ram] != 0)
+        $display("INFO: RAM %s accesses %0d, %0.1f per port frame", ram, per_ram[ram],
+                 real'(per_ram[ram]) / real'((frames_counted == 0) ? 1 : frames_counted));
+    foreach (per_unit[unit])
+      $display("INFO: RAM accesses in %s %0d, %0.1f per port frame", unit, per_unit[unit],
+               real'(per_unit[unit]) / real'((frames_counted == 0) ? 1 : frames_counted));
     $display("INFO: SRAM accesses %0d in %0d cycles over %0d port frames, allowance %0d (%0d due or reporting, %0.1f per port frame), %0.1f accesses per port frame",
              accesses, sgn_activity_counter::cycles, frames_counted, allowance, due_total,
              real'(due_total) / real'((frames_counted == 0) ? 1 : frames_counted),
