@@ -918,8 +918,18 @@ event was walked or carried for that list or an accepted report of it arrived in
 
 The scheduling bitmaps are flops, so walks, reports and jobs set and clear single bits without a
 RAM access, and each visit of an Alloc-ID reads its context and request word in one access of each
-RAM. Each engine runs behind one ``sgn_clock_gate`` instance named ``u_clock_gate``, and the
-testbench counts the cycles in which its enable is on.
+RAM. Other accesses are left out wherever flops already hold the answer:
+
+* The statistics event queue hands an event to eight staged flops while its RAM is empty, and the
+  calendar insert queue does the same through an eight-entry flop FIFO. Each queue RAM is written
+  and read only behind a deeper backlog.
+* The ledger reads the byte sum of an Alloc-ID only when the Alloc-ID is already in the list, and
+  the burst entry of an ONU only when a new Alloc-ID joins that burst. The first 64 bursts of the
+  order are held in flops, and the seal does not read the link of the last record of a burst.
+* A placement reads the second booking word only when its window of candidate slots reaches it.
+
+None of these changes what is seen at the ports. Each engine runs behind one ``sgn_clock_gate``
+instance named ``u_clock_gate``, and the testbench counts the cycles in which its enable is on.
 
 Implementation status
 ---------------------
