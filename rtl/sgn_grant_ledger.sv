@@ -50,17 +50,26 @@ module sgn_grant_ledger
   localparam int unsigned BASE_W = OVERHEAD_W + 1;  // overhead and report field
   localparam int unsigned COST_W = BYTES_W + 1;  // overhead, report field and grant together
   localparam int unsigned VARIANTS = 4;  // bit 0 opens a burst, bit 1 charges the report field
-  localparam int unsigned ORDER_FLOPS = (MAX_RECORDS < 64) ? MAX_RECORDS : 64;
-  localparam int unsigned ORDER_FLOP_W = $clog2(ORDER_FLOPS);
+  localparam int unsigned HELD_BURSTS = (MAX_RECORDS < 64) ? MAX_RECORDS : 64;
+  localparam int unsigned HELD_W = $clog2(HELD_BURSTS);
 
   typedef struct packed {
     logic [LOCAL_W-1:0]      head;
     logic [LOCAL_W-1:0]      tail;
     logic [RECORD_CNT_W-1:0] records;
     logic [PROFILE_W-1:0]    profile;
+    logic [RECORD_IDX_W-1:0] order;  // position of the burst in the order
   } burst_entry_t;
 
   localparam int unsigned BURST_ENTRY_W = $bits(burst_entry_t);
+
+  // First bursts of the order
+  typedef struct packed {
+    logic [ONU_W-1:0]        onu;
+    logic [LOCAL_W-1:0]      head;
+    logic [RECORD_CNT_W-1:0] records;
+    logic [PROFILE_W-1:0]    profile;
+  } held_burst_t;
 
   // PRESENT BITS
   logic [ALLOCS_PER_PORT-1:0] alloc_present;
@@ -161,6 +170,19 @@ module sgn_grant_ledger
   logic written_entry_valid;
   logic [ONU_IDX_W-1:0] written_slot;
   burst_entry_t written_entry;
+
+  // HELD BURSTS
+  logic order_write_held;
+  logic join_held;
+  logic order_read_held;
+  logic order_from_held;
+  logic burst_from_held;
+  held_burst_t held_bursts[HELD_BURSTS];
+  held_burst_t order_held;
+  logic [LOCAL_W-1:0] burst_held_head;
+  logic [RECORD_CNT_W-1:0] burst_held_records;
+  logic [PROFILE_W-1:0] burst_held_profile;
+  logic [ONU_W-1:0] order_ram_onu;
 
   // RAM PORTS
   logic [BYTES_W-1:0] bytes_read_data;
@@ -423,14 +445,16 @@ module sgn_grant_ledger
           head: update_local,
           tail: update_local,
           records: RECORD_CNT_W'(1),
-          profile: update_profile
+          profile: update_profile,
+          order: RECORD_IDX_W'(burst_count)
       };
     end else begin
       entry_data = '{
           head: update_entry.head,
           tail: update_local,
           records: update_entry.records + 1'b1,
-          profile: update_entry.profile
+          profile: update_entry.profile,
+          order: update_entry.order
       };
     end
   end
@@ -490,7 +514,7 @@ module sgn_grant_ledger
       .WIDTH(BURST_ENTRY_W)
   ) u_burst_ram (
       .clk         (clk),
-      .read_enable (sealing ? burst_read : entry_lookup),
+      .read_enable (sealing ? (burst_read && !order_from_held) : entry_lookup),
       .read_addr   (sealing ? burst_slot : lookup_slot),
       .read_data   (entry_read_data),
       .write_enable(entry_write),
@@ -510,27 +534,36 @@ module sgn_grant_ledger
       .rdata (chain_next)
   );
 
-  // The first bursts of the order sit in flops, so a short list never touches the order RAM.
-  logic order_write_flop;
-  logic order_read_flop;
-  logic order_from_flop;
-  logic [ONU_W-1:0] order_flop_onu;
-  logic [ONU_W-1:0] order_ram_onu;
-  logic [ONU_W-1:0] order_flops[ORDER_FLOPS];
-
-  assign order_write_flop = 32'(burst_count) < ORDER_FLOPS;
-  assign order_read_flop = 32'(order_index) < ORDER_FLOPS;
+  // The first bursts of the order are also held in flops, ONU and burst entry, so the seal of a
+  // short list reads neither the order RAM nor the burst RAM. A join updates the record count of
+  // its burst in both places.
+  assign order_write_held = 32'(burst_count) < HELD_BURSTS;
+  assign join_held = link_write && (32'(update_entry.order) < HELD_BURSTS);
+  assign order_read_held = 32'(order_index) < HELD_BURSTS;
 
   always_ff @(posedge clk) begin
-    if (order_write && order_write_flop) begin
-      order_flops[ORDER_FLOP_W'(burst_count)] <= update_onu;
+    if (order_write && order_write_held) begin
+      held_bursts[HELD_W'(burst_count)] <= '{
+          onu: update_onu,
+          head: update_local,
+          records: RECORD_CNT_W'(1),
+          profile: update_profile
+      };
+    end else if (join_held) begin
+      held_bursts[HELD_W'(update_entry.order)].records <= entry_data.records;
     end
   end
 
   always_ff @(posedge clk) begin
     if (order_read) begin
-      order_from_flop <= order_read_flop;
-      order_flop_onu  <= order_flops[ORDER_FLOP_W'(order_index)];
+      order_from_held <= order_read_held;
+      order_held <= held_bursts[HELD_W'(order_index)];
+    end
+    if (burst_read) begin
+      burst_from_held <= order_from_held;
+      burst_held_head <= order_held.head;
+      burst_held_records <= order_held.records;
+      burst_held_profile <= order_held.profile;
     end
   end
 
@@ -539,18 +572,18 @@ module sgn_grant_ledger
       .WIDTH(ONU_W)
   ) u_order_ram (
       .clk   (clk),
-      .enable(sealing ? (order_read && !order_read_flop) : (order_write && !order_write_flop)),
+      .enable(sealing ? (order_read && !order_read_held) : (order_write && !order_write_held)),
       .write (!sealing),
       .addr  (sealing ? order_index : RECORD_IDX_W'(burst_count)),
       .wdata (update_onu),
       .rdata (order_ram_onu)
   );
 
-  assign order_onu = order_from_flop ? order_flop_onu : order_ram_onu;
+  assign order_onu = order_from_held ? order_held.onu : order_ram_onu;
 
   assign chain_bytes = bytes_read_data;
-  assign burst_head = entry_read.head;
-  assign burst_records = entry_read.records;
-  assign burst_profile = entry_read.profile;
+  assign burst_head = burst_from_held ? burst_held_head : entry_read.head;
+  assign burst_records = burst_from_held ? burst_held_records : entry_read.records;
+  assign burst_profile = burst_from_held ? burst_held_profile : entry_read.profile;
 
 endmodule
