@@ -84,7 +84,7 @@ that is not built yet and is named as it will be added.
      - high
      - Bitmaps in flops, report fields in their own macro, no SImin event for SImin of 1, one head
        write per run of inserts. Other RAMs are reported beside the figure.
-     - planned: activity (sgn_rpt ingest)
+     - activity_sparse (target missed, a known failure)
    * - R11
      - Single-bit bitmap writes replaced whole 64-bit words on macros without a write mask, and a
        full walk needed 2,048 accesses, so jobs started with due bits unset.
@@ -142,4 +142,4 @@ that is not built yet and is named as it will be added.
      - Every RAM wrapper instance is counted and the total is compared with the requirement's
        figure, with the count of each RAM beside it. Bitmaps are flops, and each visit reads the
        context and request word in one access of each RAM.
-     - planned: activity (sgn_rpt ingest)
+     - activity_sparse (target missed, a known failure)

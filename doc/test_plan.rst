@@ -72,8 +72,8 @@ Targets
      - none yet
      - needs the surplus phase
    * - Activity: SRAM accesses and engine clock enables
-     - fixed_eight_ports
-     - clock enables measured, SRAM accesses need ingest
+     - activity_sparse, fixed_eight_ports
+     - measured, SRAM accesses above the target (known failure)
 
 Formal properties
 -----------------
