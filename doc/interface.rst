@@ -927,7 +927,8 @@ RAM. Other accesses are left out wherever flops already hold the answer:
   the burst entry of an ONU only when a new Alloc-ID joins that burst. The first 64 bursts of the
   order are held in flops with their burst entries, and the seal does not read the link of the
   last record of a burst.
-* The first four records of each list buffer are held in flops.
+* The first four records of each list buffer and the first eight visit records of a job are held
+  in flops.
 * A placement reads the second booking word only when its window of candidate slots reaches it.
 
 None of these changes what is seen at the ports. Each engine runs behind one ``sgn_clock_gate``

@@ -121,7 +121,7 @@ figures.
 | SImax misses, one port, 2,000 frames, 90% admitted fixed load | 0 | 0 | `make test`, `fixed_guarantee` |
 | SImax misses, 512 fixed Alloc-IDs, overhead 300, SImax 2 | 0 | 0 | `make test`, `overhead_booking` |
 | engine clock enables off, eight ports of fixed traffic | 88.8% (`u_cal`) to 97.4% (`u_ctx`) | 85% with 5% reporting | `make test`, `fixed_eight_ports` |
-| SRAM accesses per port frame, 5% of Alloc-IDs reporting | 218.3 (13,972 over 64 port frames) | 4 per due or reporting Alloc-ID plus 64, so 102.8 here | `make test`, `activity_sparse` |
+| SRAM accesses per port frame, 5% of Alloc-IDs reporting | 206.3 (13,204 over 64 port frames) | 4 per due or reporting Alloc-ID plus 64, so 102.8 here | `make test`, `activity_sparse` |
 | engine clock enables off, 5% of Alloc-IDs reporting | 98.0% (`u_grant`) to 99.9% (`u_act`) | 85% | `make test`, `activity_sparse` |
 | line coverage of the RTL, lowest file | 95.7% (`sgn_grant.sv`) | 90% per file | `make coverage` |
 | branch coverage of the RTL, lowest file | 90.5% (`sgn_regs_shadow.sv`) | 90% per file | `make coverage` |
@@ -140,12 +140,12 @@ The fixed pass is about 536 of the 1,057 cycles of `fixed_512`, the rest being t
 
 The SRAM accesses of `activity_sparse` per port frame, by engine: context and request RAMs 59.7
 (`u_ctx`), calendar 70.9 (`u_cal`), statistics banks 36.1 (`u_stat`), ledger tables and list
-buffers 31.1 (`u_grant`) and surplus lists 20.6 (`u_sur`). The test prints the count of each RAM.
+buffers 31.1 (`u_grant`) and surplus lists 8.6 (`u_sur`). The test prints the count of each RAM.
 
 ## Known issues
 
 - Report and usage ingest, the demand pass, colorless grants, quiet windows and the surplus phase are not built, so `rpt_ready` and `usg_ready` stay low and the fairness and saturation targets cannot be measured.
-- The SRAM activity target is missed: 218.3 accesses per port frame against 102.8 in `activity_sparse`, which is listed as a known failure. Each record, report and usage record still costs a few accesses in several RAMs (calendar nodes and links, statistics read-modify-writes, ledger byte sums), and every report and usage record reads its context and request word and writes the request word back instead of being folded into the next visit.
+- The SRAM activity target is missed: 206.3 accesses per port frame against 102.8 in `activity_sparse`, which is listed as a known failure. Each record, report and usage record still costs a few accesses in several RAMs (calendar nodes and links, statistics read-modify-writes, ledger byte sums), and every report and usage record reads its context and request word and writes the request word back instead of being folded into the next visit.
 - Timing is checked only before placement: `make synth` meets setup at both corners, hold at the fast corner is 2.8 ps short on flop-to-output paths timed with ideal clocks, and `make pnr` has not been run.
 - `sgn_rpt` keeps 28,672 bitmap flops and is too large to lay out on its own at full size.
 - The coverage and formal targets are not in continuous integration yet, because they start once every unit runs at the top level.
