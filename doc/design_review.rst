@@ -143,5 +143,5 @@ tests of ``dv/tests/regress.txt`` that cover it. The activity rows R10 and S6 ar
      - Every RAM wrapper instance is counted and the total is compared with the requirement's
        figure, with the count of each RAM beside it. Bitmaps are flops, and each visit reads the
        context and request word in one access of each RAM.
-     - activity_sparse (target missed, 20,918 accesses against 6,576 over 64 port frames, known
+     - activity_sparse (target missed, 13,204 accesses against 6,576 over 64 port frames, known
        failure)

@@ -41,6 +41,7 @@ module sgn_grant_ledger
     output logic [RECORD_CNT_W-1:0] burst_records,
     output logic [   PROFILE_W-1:0] burst_profile,
     input  logic                    chain_read,
+    input  logic                    chain_follow,
     input  logic [     LOCAL_W-1:0] chain_index,
     output logic [     LOCAL_W-1:0] chain_next,
     output logic [     BYTES_W-1:0] chain_bytes
@@ -49,15 +50,26 @@ module sgn_grant_ledger
   localparam int unsigned BASE_W = OVERHEAD_W + 1;  // overhead and report field
   localparam int unsigned COST_W = BYTES_W + 1;  // overhead, report field and grant together
   localparam int unsigned VARIANTS = 4;  // bit 0 opens a burst, bit 1 charges the report field
+  localparam int unsigned HELD_BURSTS = (MAX_RECORDS < 64) ? MAX_RECORDS : 64;
+  localparam int unsigned HELD_W = $clog2(HELD_BURSTS);
 
   typedef struct packed {
     logic [LOCAL_W-1:0]      head;
     logic [LOCAL_W-1:0]      tail;
     logic [RECORD_CNT_W-1:0] records;
     logic [PROFILE_W-1:0]    profile;
+    logic [RECORD_IDX_W-1:0] order;  // position of the burst in the order
   } burst_entry_t;
 
   localparam int unsigned BURST_ENTRY_W = $bits(burst_entry_t);
+
+  // First bursts of the order
+  typedef struct packed {
+    logic [ONU_W-1:0]        onu;
+    logic [LOCAL_W-1:0]      head;
+    logic [RECORD_CNT_W-1:0] records;
+    logic [PROFILE_W-1:0]    profile;
+  } held_burst_t;
 
   // PRESENT BITS
   logic [ALLOCS_PER_PORT-1:0] alloc_present;
@@ -144,6 +156,8 @@ module sgn_grant_ledger
   burst_entry_t update_entry;
 
   logic [BYTES_W-1:0] update_sum;
+  logic bytes_lookup;
+  logic entry_lookup;
   logic entry_write;
   burst_entry_t entry_data;
   logic link_write;
@@ -156,6 +170,19 @@ module sgn_grant_ledger
   logic written_entry_valid;
   logic [ONU_IDX_W-1:0] written_slot;
   burst_entry_t written_entry;
+
+  // HELD BURSTS
+  logic order_write_held;
+  logic join_held;
+  logic order_read_held;
+  logic order_from_held;
+  logic burst_from_held;
+  held_burst_t held_bursts[HELD_BURSTS];
+  held_burst_t order_held;
+  logic [LOCAL_W-1:0] burst_held_head;
+  logic [RECORD_CNT_W-1:0] burst_held_records;
+  logic [PROFILE_W-1:0] burst_held_profile;
+  logic [ONU_W-1:0] order_ram_onu;
 
   // RAM PORTS
   logic [BYTES_W-1:0] bytes_read_data;
@@ -418,14 +445,16 @@ module sgn_grant_ledger
           head: update_local,
           tail: update_local,
           records: RECORD_CNT_W'(1),
-          profile: update_profile
+          profile: update_profile,
+          order: RECORD_IDX_W'(burst_count)
       };
     end else begin
       entry_data = '{
           head: update_entry.head,
           tail: update_local,
           records: update_entry.records + 1'b1,
-          profile: update_entry.profile
+          profile: update_entry.profile,
+          order: update_entry.order
       };
     end
   end
@@ -460,12 +489,19 @@ module sgn_grant_ledger
   // TABLES
   // Entries are only meaningful where the present bits say so. Everything else is left over
   // from earlier jobs or from power-up and is never read as valid.
+  //
+  // A lookup reads the byte sum only for an Alloc-ID already listed, and the burst entry only for
+  // a new Alloc-ID of an ONU already listed, which is when the update stage uses them. The
+  // present bits of the request one ahead are folded in, so both reads are never needed at once.
+  assign bytes_lookup = lookup_valid && lookup_data && seen_alloc;
+  assign entry_lookup = lookup_valid && new_alloc && seen_onu;
+
   sgn_ram_1r1w #(
       .DEPTH(ALLOCS_PER_PORT),
       .WIDTH(BYTES_W)
   ) u_bytes_ram (
       .clk         (clk),
-      .read_enable (sealing ? chain_read : lookup_valid),
+      .read_enable (sealing ? chain_read : bytes_lookup),
       .read_addr   (sealing ? chain_index : lookup_local),
       .read_data   (bytes_read_data),
       .write_enable(update_valid),
@@ -478,7 +514,7 @@ module sgn_grant_ledger
       .WIDTH(BURST_ENTRY_W)
   ) u_burst_ram (
       .clk         (clk),
-      .read_enable (sealing ? burst_read : lookup_valid),
+      .read_enable (sealing ? (burst_read && !order_from_held) : entry_lookup),
       .read_addr   (sealing ? burst_slot : lookup_slot),
       .read_data   (entry_read_data),
       .write_enable(entry_write),
@@ -491,28 +527,63 @@ module sgn_grant_ledger
       .WIDTH(LOCAL_W)
   ) u_chain_ram (
       .clk   (clk),
-      .enable(sealing ? chain_read : link_write),
+      .enable(sealing ? chain_follow : link_write),
       .write (!sealing),
       .addr  (sealing ? chain_index : update_entry.tail),
       .wdata (update_local),
       .rdata (chain_next)
   );
 
+  // The first bursts of the order are also held in flops, ONU and burst entry, so the seal of a
+  // short list reads neither the order RAM nor the burst RAM. A join updates the record count of
+  // its burst in both places.
+  assign order_write_held = 32'(burst_count) < HELD_BURSTS;
+  assign join_held = link_write && (32'(update_entry.order) < HELD_BURSTS);
+  assign order_read_held = 32'(order_index) < HELD_BURSTS;
+
+  always_ff @(posedge clk) begin
+    if (order_write && order_write_held) begin
+      held_bursts[HELD_W'(burst_count)] <= '{
+          onu: update_onu,
+          head: update_local,
+          records: RECORD_CNT_W'(1),
+          profile: update_profile
+      };
+    end else if (join_held) begin
+      held_bursts[HELD_W'(update_entry.order)].records <= entry_data.records;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (order_read) begin
+      order_from_held <= order_read_held;
+      order_held <= held_bursts[HELD_W'(order_index)];
+    end
+    if (burst_read) begin
+      burst_from_held <= order_from_held;
+      burst_held_head <= order_held.head;
+      burst_held_records <= order_held.records;
+      burst_held_profile <= order_held.profile;
+    end
+  end
+
   sgn_ram_sp #(
       .DEPTH(MAX_RECORDS),
       .WIDTH(ONU_W)
   ) u_order_ram (
       .clk   (clk),
-      .enable(sealing ? order_read : order_write),
+      .enable(sealing ? (order_read && !order_read_held) : (order_write && !order_write_held)),
       .write (!sealing),
       .addr  (sealing ? order_index : RECORD_IDX_W'(burst_count)),
       .wdata (update_onu),
-      .rdata (order_onu)
+      .rdata (order_ram_onu)
   );
 
+  assign order_onu = order_from_held ? order_held.onu : order_ram_onu;
+
   assign chain_bytes = bytes_read_data;
-  assign burst_head = entry_read.head;
-  assign burst_records = entry_read.records;
-  assign burst_profile = entry_read.profile;
+  assign burst_head = burst_from_held ? burst_held_head : entry_read.head;
+  assign burst_records = burst_from_held ? burst_held_records : entry_read.records;
+  assign burst_profile = burst_from_held ? burst_held_profile : entry_read.profile;
 
 endmodule

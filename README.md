@@ -137,8 +137,8 @@ target on the seeds of `dv/tests/regress.txt`.
 | unassigned bytes per saturated list, 200 frames | worst 28, mean 5.2 | below 288 (one burst overhead plus the minimum grant) | `make test`, `surplus_saturation` |
 | surplus spread of 64 equal-weight best-effort Alloc-IDs, 1,000 frames | 0.003% | within 1% | `make test`, `surplus_fairness` |
 | SImax misses, 2,000 frames at 90% admitted guaranteed load | not recorded for this release | 0 | `make test`, `fixed_guarantee`, `ingest_guarantee`, `surplus_random` |
-| SRAM accesses with 5% of Alloc-IDs reporting, 64 port frames | 20,918 (326.8 per port frame), missed, to be measured again | below 6,576 (4 per due or reporting Alloc-ID plus 64 per port frame) | `make test`, `activity_sparse` |
-| engine clock enables off, same run | 95.8% to 99.9% | at least 85% | `make test`, `activity_sparse` |
+| SRAM accesses with 5% of Alloc-IDs reporting, 64 port frames | 13,204 (206.3 per port frame), missed | below 6,576 (4 per due or reporting Alloc-ID plus 64 per port frame) | `make test`, `activity_sparse` |
+| engine clock enables off, same run | 98.0% (`u_grant`) to 99.9% (`u_act`) | at least 85% | `make test`, `activity_sparse` |
 | line and branch coverage of the RTL | not yet measured on the complete design | 90% per file | `make coverage` |
 
 `make formal` proves each property at the small build to a bounded depth:
@@ -162,7 +162,7 @@ Not yet measured on the complete design.
 
 ## Known issues
 
-- `activity_sparse` fails and is a known failure, because the SRAM activity target is missed: 326.8 accesses per port frame against an allowance of 102.8. A second design of the access pattern is under way, and the figure will be measured again.
+- The SRAM activity target is missed after two designs of the access pattern: 206.3 accesses per port frame against 102.8 in `activity_sparse` (context and request 59.7, calendar 70.9, statistics 36.1, ledger and lists 31.1, surplus 8.6), listed as a known failure. Every report and usage record still reads its context and request word and writes the request back instead of being folded into the next visit, each calendar event costs about 12 accesses, and each grant and usage record a statistics read-modify-write.
 - Synthesis, timing and layout of the complete design have not been run, so there is no timing result and no power figure from the saturation test.
 - `sgn_rpt` keeps 28,672 bitmap flops and is too large to lay out on its own at full size.
 - Continuous integration does not run `make coverage` and `make formal` yet, although every unit now runs at the top level.
