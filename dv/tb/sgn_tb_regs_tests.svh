@@ -48,7 +48,8 @@ virtual class sgn_regs_test_base extends sgn_fixed_test;
   // Reset and stream watch
   bit quiet_stream[NUM_PORTS];  // no beat until the port takes a tick
   int unsigned quiet_mark[NUM_PORTS];
-  bit init_pending;  // rpt_ready and usg_ready must stay low
+  longint unsigned ready_first[NUM_PORTS];  // first cycle of rpt_ready or usg_ready since reset, 0 if none
+  longint unsigned init_clear_edge;  // address cycle of the latest STATUS read that saw INIT_DONE clear
   longint unsigned reset_release_cycle;
   int unsigned resets_done;
   int unsigned reset_edges;  // edges that sampled rst_n low
@@ -70,7 +71,8 @@ virtual class sgn_regs_test_base extends sgn_fixed_test;
       quiet_stream[p] = 0;
       quiet_mark[p] = 0;
     end
-    init_pending = 0;
+    foreach (ready_first[p]) ready_first[p] = 0;
+    init_clear_edge = 0;
     reset_release_cycle = 0;
     resets_done = 0;
     reset_edges = 0;
@@ -178,19 +180,27 @@ virtual class sgn_regs_test_base extends sgn_fixed_test;
         return;
       end
     end while (!status[0]);
-    init_pending = 0;
   endtask
 
   // WATCH
   // Every port of the block is sampled 10 ps before each rising edge, where it holds what that edge takes.
   // A cycle is in reset when its edge samples rst_n low, and every output checked here must then be low.
+  // The stream readies must stay low up to the cycle after the sweep ends. A STATUS read cannot have
+  // sampled INIT_DONE before its address was taken, so a read that saw it clear puts the end of the sweep
+  // after that cycle, and no ready may be high up to one cycle later.
   task watch();
     bit b_waiting;
     bit r_waiting;
     bit [1:0] b_held;
     bit [AXI_DATA_W+1:0] r_held;
+    bit status_read;
+    longint unsigned ar_edge;
+    longint unsigned released_edge;
     b_waiting = 0;
     r_waiting = 0;
+    status_read = 0;
+    ar_edge = 0;
+    released_edge = 0;
     forever begin
       bit in_reset;
       bit aw_hs;
@@ -219,7 +229,12 @@ virtual class sgn_regs_test_base extends sgn_fixed_test;
         r_taken = 0;
         b_waiting = 0;
         r_waiting = 0;
+        status_read = 0;
+        init_clear_edge = 0;
+        released_edge = 0;
+        foreach (ready_first[p]) ready_first[p] = 0;
       end else begin
+        if (released_edge == 0) released_edge = edge_cycle;
         aw_hs = axil.awvalid && axil.awready;
         w_hs = axil.wvalid && axil.wready;
         b_hs = axil.bvalid && axil.bready;
@@ -248,6 +263,19 @@ virtual class sgn_regs_test_base extends sgn_fixed_test;
           fail($sformatf("AXI4-Lite cycle %0d: read address 0x%04h taken before the previous read data",
                          edge_cycle, axil.araddr));
 
+        // Sweep end as seen in STATUS
+        if (r_hs && status_read && axil.rresp == AXI_OKAY && !axil.rdata[0]) begin
+          if (ar_edge > init_clear_edge) init_clear_edge = ar_edge;
+          for (int unsigned p = 0; p < NUM_PORTS; p++)
+            if (ready_first[p] != 0 && ready_first[p] <= ar_edge + 1)
+              fail($sformatf("port %0d cycle %0d: rpt_ready or usg_ready high, yet STATUS read at cycle %0d showed %s",
+                             p, ready_first[p], ar_edge, "INIT_DONE clear"));
+        end
+        if (ar_hs) begin
+          status_read = {axil.araddr[AXI_ADDR_W-1:2], 2'b00} == REG_STATUS;
+          ar_edge = edge_cycle;
+        end
+
         b_waiting = axil.bvalid && !axil.bready;
         b_held = axil.bresp;
         r_waiting = axil.rvalid && !axil.rready;
@@ -264,9 +292,20 @@ virtual class sgn_regs_test_base extends sgn_fixed_test;
         if (in_reset && (ports[p].gnt_tvalid || ports[p].rpt_ready || ports[p].usg_ready))
           fail($sformatf("port %0d cycle %0d: gnt_tvalid %b rpt_ready %b usg_ready %b while in reset", p,
                          edge_cycle, ports[p].gnt_tvalid, ports[p].rpt_ready, ports[p].usg_ready));
-        if (init_pending && (ports[p].rpt_ready || ports[p].usg_ready))
-          fail($sformatf("port %0d cycle %0d: rpt_ready %b usg_ready %b before the init sweep ended", p, edge_cycle,
-                         ports[p].rpt_ready, ports[p].usg_ready));
+        if (!in_reset && ctrl.rst_n === 1'b1 && (ports[p].rpt_ready || ports[p].usg_ready)) begin
+          if (ready_first[p] == 0) begin
+            ready_first[p] = edge_cycle;
+            if (p == 0 && init_clear_edge != 0)
+              $display("INFO: port 0 ready at cycle %0d, %0d cycles after the last STATUS read with INIT_DONE clear",
+                       edge_cycle, edge_cycle - init_clear_edge);
+          end
+          if (edge_cycle == released_edge)
+            fail($sformatf("port %0d cycle %0d: rpt_ready %b usg_ready %b in the first cycle after reset", p,
+                           edge_cycle, ports[p].rpt_ready, ports[p].usg_ready));
+          if (init_clear_edge != 0 && edge_cycle <= init_clear_edge + 1)
+            fail($sformatf("port %0d cycle %0d: rpt_ready %b usg_ready %b, yet STATUS read at cycle %0d showed %s", p,
+                           edge_cycle, ports[p].rpt_ready, ports[p].usg_ready, init_clear_edge, "INIT_DONE clear"));
+        end
         if (quiet_stream[p] && env.framer[p].ticks_taken != quiet_mark[p]) quiet_stream[p] = 0;
         if (quiet_stream[p] && !in_reset && ports[p].gnt_tvalid)
           fail($sformatf("port %0d cycle %0d: gnt_tvalid %0d cycles after reset with no tick taken since", p,
@@ -286,7 +325,6 @@ virtual class sgn_regs_test_base extends sgn_fixed_test;
       watch();
     join_none
     env.started = 1;
-    init_pending = 1;
     env.reset_dut();
     reset_release_cycle = env.now();
     reset_shadow();
@@ -410,7 +448,6 @@ class sgn_test_regs_reset extends sgn_regs_test_base;
       return;
     end
     rise = env.now() - reset_release_cycle;
-    init_pending = 0;
 
     // Set for good
     repeat (8) begin
@@ -816,7 +853,6 @@ class sgn_test_regs_axi extends sgn_regs_test_base;
     axil.rready <= 1'b0;
     ctrl.rst_n <= 1'b0;
     repeat (cycles) @(axil.cb);
-    init_pending = 1;
     env.model.reset();
     ctrl.rst_n <= 1'b1;
     @(axil.cb);
@@ -900,7 +936,6 @@ class sgn_test_regs_axi extends sgn_regs_test_base;
     shadow[REG_STAGE_WORD0 + 16'h10] = 32'h0001_2345;
     if (busy_reads == 0) fail("IND_CMD during the sweep answered before any read completed");
     expect_read(REG_STATUS, 32'h1, "STATUS after the IND_CMD response");
-    init_pending = 0;
     for (int unsigned i = 0; i < IND_WORDS; i++)
       expect_read(REG_IND_DATA0 + AXI_ADDR_W'(4 * i), 0, $sformatf("IND_DATA%0d of a context after the sweep", i));
     expect_read(REG_STAGE_WORD0 + 16'h10, 32'h0001_2345, "STAGE_WORD4 written behind IND_CMD");
@@ -1778,7 +1813,6 @@ class sgn_test_reset_traffic extends sgn_regs_test_base;
     env.model.reset();
     env.scoreboard.reset();
     env.enabled = '0;
-    init_pending = 1;
     foreach (quiet_stream[p]) begin
       quiet_stream[p] = 1;
       quiet_mark[p] = env.framer[p].ticks_taken;
@@ -1903,7 +1937,6 @@ class sgn_test_reset_traffic extends sgn_regs_test_base;
       fail($sformatf("reset %0d: IND_CMD during the sweep: response %0d", resets_done, response));
     if (busy_reads == 0) fail($sformatf("reset %0d: IND_CMD answered before any status read completed", resets_done));
     expect_read(REG_STATUS, 32'h1, $sformatf("STATUS after the held IND_CMD response (reset %0d)", resets_done));
-    init_pending = 0;
     for (int unsigned i = 0; i < IND_WORDS; i++)
       expect_read(REG_IND_DATA0 + AXI_ADDR_W'(4 * i), 0,
                   $sformatf("IND_DATA%0d of alloc 0x%03h before its commit", i, sweep_alloc));
