@@ -874,25 +874,41 @@ class sgn_test_surplus_random extends sgn_surplus_test;
     cycle_limit = longint'(frames + 120) * period + 4_000_000;
   endfunction
 
+  // The plan is drawn against the full frame, and the capacity is then cut so that the admitted load
+  // is 90% of it. The windows share the last tenth, so GTD_BUDGET plus both windows fits the capacity.
   task traffic(output sgn_alloc_spec specs[NUM_PORTS][$]);
     bit [FRAME_W-1:0] first[NUM_PORTS];
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       port_cfg_t cfg;
+      int unsigned capacity;
+      int unsigned spare;
       cfg = random_cfg(12_000, 20_000);
       cfg.loop_delay = LOOP_DELAY_W'($urandom_range(8, 2));
+      plan[p] = mixed_plan(p, cfg, $urandom_range(300, 100));
+
+      // Capacity at the admitted load
+      capacity = int'($ceil(plan[p].admitted / 0.9));
+      foreach (plan[p].allocs[i])
+        if (booking_amount(plan[p].allocs[i].ctx, cfg) > capacity / 2)
+          capacity = 2 * booking_amount(plan[p].allocs[i].ctx, cfg);
+      if (capacity > MAX_CAPACITY) capacity = MAX_CAPACITY;
+      cfg.capacity = BYTES_W'(capacity);
+      spare = capacity / 10;
       if ($urandom_range(1) == 1) begin
-        cfg.sn_window_size = BYTES_W'($urandom_range(2_000, 100));
+        cfg.sn_window_size = BYTES_W'($urandom_range(spare / 2, 1));
         cfg.sn_window_period = FRAME_W'($urandom_range(40, 1));
       end
       if ($urandom_range(1) == 1) begin
-        cfg.ranging_window_size = BYTES_W'($urandom_range(6_000, 300));
+        cfg.ranging_window_size = BYTES_W'($urandom_range(spare / 2, 1));
         cfg.ranging_window_period = FRAME_W'($urandom_range(80, 2));
       end
       cfg.gtd_budget = BYTES_W'(cfg.capacity - cfg.sn_window_size - cfg.ranging_window_size);
+      plan[p].cfg = cfg;
       env.write_port_cfg(p, cfg, 1);
-      plan[p] = mixed_plan(p, cfg, $urandom_range(300, 100));
       specs[p] = plan[p].allocs;
       report_provisioning(p, plan[p]);
+      $display("INFO: random port %0d: capacity %0d, admitted load %0.1f%% of it, windows %0d and %0d bytes", p,
+               capacity, 100.0 * plan[p].admitted / real'(capacity), cfg.sn_window_size, cfg.ranging_window_size);
       env.framer[p].onus.delete();
       foreach (env.framer[p].owner[a]) env.framer[p].owner[a] = null;
       attach_plan(p, plan[p]);
@@ -906,18 +922,37 @@ class sgn_test_surplus_random extends sgn_surplus_test;
     provision_ports('1, specs);
   endtask
 
+  // Misses the model counted since the last reset, a few per port.
+  function void show_misses();
+    for (int unsigned p = 0; p < NUM_PORTS; p++)
+      foreach (env.model.miss_log[p][i]) begin
+        miss_event_t miss;
+        miss = env.model.miss_log[p][i];
+        if (i < 8)
+          $display("INFO: port %0d frame %0d alloc 0x%03h: SImax miss, activated at %0d, %s%s SImax %0d offset %0d range %0d booking %0d of capacity %0d",
+                   p, miss.frame, alloc_id_of(PORT_W'(p), LOCAL_W'(miss.local_index)), miss.activation_frame,
+                   miss.ctx.service.name(), miss.ctx.reporting ? " reporting" : "", miss.ctx.si_max, miss.ctx.offset,
+                   miss.ctx.range, booking_amount(miss.ctx, plan[p].cfg), plan[p].cfg.capacity);
+      end
+  endfunction
+
   virtual task run();
     sgn_alloc_spec specs[NUM_PORTS][$];
     int unsigned start_tick;
     int unsigned half;
     int unsigned lists_before[NUM_PORTS];
+    int unsigned misses_before[NUM_PORTS];
 
     env.start();
     traffic(specs);
     start_tick = env.framer[0].ticks_sent;
     half = frames / 2;
     while (env.framer[0].ticks_sent < start_tick + half) @(env.ctrl.cb);
-    foreach (lists_before[p]) lists_before[p] = env.scoreboard.lists[p];
+    show_misses();
+    foreach (lists_before[p]) begin
+      lists_before[p] = env.scoreboard.lists[p];
+      misses_before[p] = env.model.err_count[p][ERR_MISS];
+    end
 
     // Reset in mid-traffic, then the same load again on the cleared block
     $display("INFO: random: reset at cycle %0d after %0d frames on port 0", env.now(), half);
@@ -927,11 +962,15 @@ class sgn_test_surplus_random extends sgn_surplus_test;
     start_tick = env.framer[0].ticks_sent;
     while (env.framer[0].ticks_sent < start_tick + frames - half) @(env.ctrl.cb);
     env.finish(48);
+    show_misses();
 
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       $display("INFO: random port %0d: %0d lists before the reset and %0d after, %0d surplus grants, %0d windows, SImax misses %0d",
                p, lists_before[p], env.scoreboard.lists[p] - lists_before[p], env.scoreboard.surplus_grants[p],
-               env.scoreboard.windows_seen[p], env.model.err_count[p][ERR_MISS]);
+               env.scoreboard.windows_seen[p], misses_before[p] + env.model.err_count[p][ERR_MISS]);
+      if (misses_before[p] + env.model.err_count[p][ERR_MISS] != 0)
+        fail($sformatf("port %0d: %0d SImax misses counted by the model", p,
+                       misses_before[p] + env.model.err_count[p][ERR_MISS]));
       if (env.scoreboard.surplus_grants[p] == 0) fail($sformatf("port %0d: no surplus granted", p));
       expect_ingest(p, 1, 1);
       report_loop(p);
