@@ -3,7 +3,6 @@
 SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
-MUTANT_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -63,15 +62,12 @@ elab:
 	BUILD=$(BUILD) $(YOSYS) -q -l $(BUILD)/elab.log -c syn/elab.tcl
 
 # MUTANTS
-# The equivalence proofs of waived rows run beside the simulated rows.
-mutants:
-	@mkdir -p $(BUILD)
-	scripts/mutants.sh equiv $(BUILD) $(MUTANT_JOBS) > $(BUILD)/mutants_equiv.log 2>&1 & \
-	  equiv=$$!; \
-	  scripts/mutants.sh run $(BUILD) $(MUTANT_JOBS); run=$$?; \
-	  wait $$equiv; proof=$$?; \
-	  cat $(BUILD)/mutants_equiv.log; \
-	  test $$run -eq 0 -a $$proof -eq 0
+# The rows rebuild from the compiler cache that the plain builds fill, so those come first. The
+# equivalence proofs of waived rows take under a minute and run before the simulated rows.
+mutants: $(BUILD)/tb/Vtb_top $(foreach u,$(UNIT_TBS),$(BUILD)/unit_$(u)/Vtb)
+	scripts/mutants.sh check
+	scripts/mutants.sh equiv $(BUILD) $(JOBS)
+	scripts/mutants.sh run $(BUILD) $(JOBS)
 
 # FORMAL
 # Bounded proofs at the small build, run beside each other. Each proof's depth is in its .sby file.

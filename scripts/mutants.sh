@@ -1,8 +1,11 @@
 #!/usr/bin/env bash
-# One-line RTL faults: "draw" adds rows to the table, "run" applies each row to a copy and runs its test.
+# One-line RTL faults: "draw" adds rows to the table, "check" shows that every row applies, "run" builds and kills them.
 set -u
 table=dv/mutants/mutants.tsv
 units_in_ci=dv/mutants/units_in_ci.txt
+regress=dv/tests/regress.txt
+run_limit=900
+proof_limit=900
 
 # Fixed operator list, tried in a shuffled order on each drawn line.
 operators=(
@@ -26,6 +29,55 @@ is_control() {
   grep -q -E 'if \(|case|valid|ready|state|start|done|busy|full|empty' <<< "$1"
 }
 
+# APPLY
+# The old text is one or more whole lines, joined by a literal \n, and must occur exactly once in the
+# file. It is never looked for by line number, because the RTL moves under the table. With TARGET
+# empty the file is only searched. Prints the line the text starts on, or the reason it cannot apply.
+apply() {
+  local source=$1 old=$2 new=$3 target=${4:-}
+  MUTANT_OLD=$old MUTANT_NEW=$new perl -e '
+    my ($source, $target) = @ARGV;
+    (my $old = $ENV{MUTANT_OLD}) =~ s/\\n/\n/g;
+    (my $new = $ENV{MUTANT_NEW}) =~ s/\\n/\n/g;
+    open(my $in, "<", $source) or do { print "$source cannot be read\n"; exit 1 };
+    local $/;
+    my $text = "\n" . <$in>;
+    close $in;
+    $text .= "\n" unless $text =~ /\n\z/;
+    my $needle = "\n$old\n";
+    my ($count, $at, $pos) = (0, -1, 0);
+    while (($pos = index($text, $needle, $pos)) >= 0) {
+      $count++;
+      $at = $pos;
+      $pos++;
+    }
+    if ($count != 1) {
+      print "old text found $count times in $source\n";
+      exit 1;
+    }
+    if ($old eq $new) {
+      print "old and new text are the same\n";
+      exit 1;
+    }
+    my $line = (substr($text, 0, $at + 1) =~ tr/\n//);
+    if ($target ne "") {
+      substr($text, $at, length $needle) = "\n$new\n";
+      open(my $out, ">", $target) or do { print "$target cannot be written\n"; exit 1 };
+      print $out substr($text, 1);
+      close $out;
+    }
+    print "$line\n";
+  ' "$source" "$target"
+}
+export -f apply
+
+# Prints the regression line (binary, test, seed, arguments) that a row test runs with.
+regress_line() {
+  grep -v -E '^\s*(#|$)' "$regress" | awk -v t="$1" '$2 == t { print; exit }'
+}
+export -f regress_line
+export regress
+
 draw() {
   local unit=$1 count=$2 kind=$3 test=$4
   local files
@@ -42,7 +94,8 @@ draw() {
     grep -q -E '^\s*(//|$)' <<< "$text" && continue
     grep -q -E '^\s*(localparam|parameter|import|module|input|output|logic|typedef|\.[a-z_]+ *\()' <<< "$text" && continue
     if [ "$kind" = control ]; then is_control "$text" || continue; else is_control "$text" && continue; fi
-    grep -q -P "\t$file\t$line\t" "$table" && continue
+    [ "$(grep -c -x -F -- "$text" "$file")" -eq 1 ] || continue
+    grep -q -F -- "$(printf '\t%s\t' "$text")" "$table" && continue
     local code=${text%%//*}
     local op
     for op in $(printf '%s\n' "${!operators[@]}" | shuf); do
@@ -60,23 +113,49 @@ draw() {
   [ "$added" -eq "$count" ] || { echo "draw: only $added of $count lines found for $unit"; exit 1; }
 }
 
-# Writes SOURCE with line LINE replaced by TEXT to TARGET.
-mutate() {
-  local source=$1 line=$2 text=$3 target=$4
-  MUTANT_NEW=$text awk -v n="$line" 'NR == n { print ENVIRON["MUTANT_NEW"]; next } { print }' "$source" > "$target"
+# CHECK
+# Every row of the table, in CI or not, must apply and name tests of the regression list.
+check() {
+  local rows=0 bad=0
+  while IFS=$'\t' read -r id unit file line kind old new tests waiver; do
+    [[ "$id" == \#* || -z "$id" ]] && continue
+    rows=$((rows + 1))
+    local problem="" where test
+    if [ -z "$new" ] || [ -z "$tests" ]; then
+      problem="row has too few columns"
+    elif ! where=$(apply "$file" "$old" "$new"); then
+      problem=$where
+    else
+      for test in ${tests//,/ }; do
+        [ -n "$(regress_line "$test")" ] || problem="test $test is not in $regress"
+      done
+    fi
+    if [ -n "$problem" ]; then
+      echo "$id $unit: DOES NOT APPLY, $problem"
+      bad=$((bad + 1))
+    elif [ "$where" != "$line" ]; then
+      echo "$id $unit: applies at $file:$where (drawn at line $line)"
+    fi
+  done < "$table"
+  echo "check: $((rows - bad)) of $rows rows apply"
+  [ "$bad" -eq 0 ] && [ "$rows" -gt 0 ]
 }
-export -f mutate
 
+# RUN
+# A row is built in a copy of the tree. The copy's objects come from the compiler cache of the plain
+# build, so only the objects of the mutated module are compiled again. The row's tests run in the
+# order listed and stop at the first kill. A build error or a wall-clock time-out is no kill.
 run_row() {
-  local root=$1 id=$2 unit=$3 file=$4 line=$5 old=$7 new=$8 test=$9 waiver=${10:-}
+  local build=$1 root=$1/mutants id=$2 unit=$3 file=$4 old=$7 new=$8 tests=$9 waiver=${10:-}
   local copy=$root/$id
 
-  # A row waived as equivalent is settled by its eqy proof, which runs beside these rows.
+  # A row waived as equivalent is settled by its equivalence proof.
   if [[ "$waiver" == equivalent* ]]; then
-    if [ "$(sed -n "${line}p" "$file")" != "$old" ]; then
-      echo "$id $unit: BROKEN, line $file:$line no longer holds the drawn text"
-    else
+    local where
+    if where=$(apply "$file" "$old" "$new"); then
       echo "$id $unit: WAIVED, $waiver"
+    else
+      echo "$id $unit: BROKEN, $where"
     fi
     return
   fi
@@ -84,47 +163,81 @@ run_row() {
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl dv syn Makefile scripts "$copy"/
-  if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
-    echo "$id $unit: BROKEN, line $file:$line no longer holds the drawn text"
+  local where
+  if ! where=$(apply "$file" "$old" "$new" "$copy/$file"); then
+    echo "$id $unit: BROKEN, $where"
     return
   fi
-  mutate "$copy/$file" "$line" "$new" "$copy/$file.new"
-  mv "$copy/$file.new" "$copy/$file"
-  local target
-  case "$test" in
-    tb_*) target=build/unit_${test#tb_}/Vtb ;;
-    *) target=build/tb/Vtb_top ;;
-  esac
-  if ! make -C "$copy" -s BUILD=build "$target" > "$copy/build.log" 2>&1; then
-    echo "$id $unit: BROKEN, does not build"
-    return
-  fi
-  timeout 900 "$copy/$target" +TEST="$test" +SEED=1 +verilator+rand+reset+2 +verilator+seed+1 > "$copy/run.log" 2>&1
-  local status=$?
-  if [ $status -eq 124 ]; then
-    # A wall-clock time-out is no kill, only the testbench's own cycle watchdog is.
-    echo "$id $unit: SURVIVED, timed out"
-  elif [ $status -eq 0 ] && grep -q "^TEST PASSED: $test\b" "$copy/run.log"; then
-    if [ -n "$waiver" ]; then
-      echo "$id $unit: WAIVED, $waiver"
-    else
-      echo "$id $unit: SURVIVED $file:$line"
+
+  local start=$SECONDS build_time=0 run_time=0 test verdict=""
+  for test in ${tests//,/ }; do
+    local binary seed args target
+    read -r binary _ seed args <<< "$(regress_line "$test")"
+    if [ -z "$binary" ]; then
+      verdict="BROKEN, test $test is not in $regress"
+      break
     fi
-  else
-    echo "$id $unit: killed by $test"
-    rm -rf "$copy"
-  fi
+    if [ "$binary" = tb ]; then target=build/tb/Vtb_top; else target=build/$binary/Vtb; fi
+
+    # A test that fails without the fault kills nothing.
+    local plain=$build/logs/$test.$seed.log
+    if [ ! -f "$plain" ]; then
+      mkdir -p "$build/logs"
+      # shellcheck disable=SC2086
+      timeout "$run_limit" "$build/${target#build/}" +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 \
+        +verilator+seed+"$seed" $args > "$plain" 2>&1
+    fi
+    if ! grep -q "^TEST PASSED: $test\b" "$plain"; then
+      verdict="BROKEN, $test fails without the fault (see $plain)"
+      break
+    fi
+
+    local built=$SECONDS
+    if [ ! -x "$copy/$target" ] &&
+      ! make -C "$copy" -s BUILD=build JOBS=1 "$target" >> "$copy/build.log" 2>&1; then
+      verdict="BROKEN, does not build"
+      break
+    fi
+    build_time=$((build_time + SECONDS - built))
+
+    local started=$SECONDS status
+    # shellcheck disable=SC2086
+    timeout "$run_limit" "$copy/$target" +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 \
+      +verilator+seed+"$seed" $args > "$copy/$test.log" 2>&1
+    status=$?
+    run_time=$((run_time + SECONDS - started))
+    if [ $status -eq 124 ]; then
+      verdict="SURVIVED, $test timed out after $run_limit s"
+    elif [ $status -eq 0 ] && grep -q "^TEST PASSED: $test\b" "$copy/$test.log"; then
+      verdict="SURVIVED $file:$where"
+      [ -n "$waiver" ] && verdict="WAIVED, $waiver"
+    else
+      verdict="killed by $test"
+      break
+    fi
+  done
+  echo "$id $unit: $verdict (build ${build_time} s, run ${run_time} s)"
+  [[ "$verdict" == killed* ]] && rm -rf "$copy"
 }
 export -f run_row
+export run_limit
 
 run() {
   local build=$1 jobs=$2
   local root=$build/mutants
   mkdir -p "$root"
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/$build/ccache}
+  export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$PWD}
+
+  # The rows on the top-level testbench take longest, so they start first.
   local results
-  results=$(grep -v '^#' "$table" | while IFS=$'\t' read -r id unit rest; do
-    grep -q -x "$unit" "$units_in_ci" && printf '%s\t%s\t%s\n' "$id" "$unit" "$rest"
-  done | tr '\n' '\0' | xargs -0 -P "$jobs" -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r -a row <<< "$1"; run_row "$0" "${row[@]}"' "$root" {})
+  results=$(grep -v '^#' "$table" | while IFS=$'\t' read -r id unit file line rest; do
+    grep -q -x "$unit" "$units_in_ci" || continue
+    local order=1
+    [[ "$rest" == *$'\t'tb_* ]] && order=2
+    printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$order" "$id" "$unit" "$file" "$line" "$rest"
+  done | sort -s -k1,1 | cut -f2- | tr '\n' '\0' |
+    xargs -0 -P "$jobs" -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r -a row <<< "$1"; run_row "$0" "${row[@]}"' "$build" {})
   echo "$results" | sort
   local killed survived waived broken
   killed=$(grep -c ': killed' <<< "$results")
@@ -132,63 +245,83 @@ run() {
   waived=$(grep -c ': WAIVED' <<< "$results")
   broken=$(grep -c ': BROKEN' <<< "$results")
   echo "mutants: $killed killed, $survived survived, $waived waived, $broken broken"
-  [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$waived" -le 2 ]
+  [ "$killed" -gt 0 ] && [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$waived" -le 2 ]
 }
 
-# Rows waived as equivalent are proved so with eqy on the module that holds the line. The module
-# goes into one partition, which proves far faster than one partition per net.
+# EQUIVALENCE
+# A row waived as equivalent is proved so by Yosys on the flattened module that holds it. Nets are
+# paired by name, matching logic is merged, and each remaining pair is proved on its own cone or by
+# induction over all pairs. This takes under a minute where eqy's miter of the whole module took up
+# to half an hour. Undefined bits are not modelled, so an x on either side leaves its pair unproven
+# rather than proved. A RAM macro has no model, so a pair that needs one fails the proof.
+prove_row() {
+  local root=$1 id=$2 unit=$3 file=$4 old=$7 new=$8
+  local dir=$root/$id module where
+  module=$(basename "$file" .sv)
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  if ! where=$(apply "$file" "$old" "$new" "$dir/$module.sv"); then
+    echo "$id $unit: NOT PROVED equivalent, $where"
+    return
+  fi
+  local gold gate side
+  gold=$(sed "s|^|$PWD/|" rtl/sgn.f | tr '\n' ' ')
+  gate=$(sed "s|^|$PWD/|; s|^$PWD/$file\$|$PWD/$dir/$module.sv|" rtl/sgn.f | tr '\n' ' ')
+  {
+    for side in gold gate; do
+      local sources=$gold
+      [ "$side" = gate ] && sources=$gate
+      echo "design -reset"
+      echo "read_verilog -lib $PWD/syn/asap7_bb.v"
+      echo "read_slang --allow-toplevel-iface-ports --top $module $sources"
+      echo "prep -flatten -top $module"
+      echo "memory_map"
+      echo "opt_clean"
+      echo "rename $module $side"
+      echo "design -stash $side"
+    done
+    echo "design -copy-from gold -as gold gold"
+    echo "design -copy-from gate -as gate gate"
+    echo "equiv_make gold gate equiv"
+    echo "hierarchy -top equiv"
+    echo "equiv_struct"
+    echo "equiv_simple"
+    echo "equiv_induct"
+    echo "equiv_status -assert"
+  } > "$dir/proof.ys"
+  local started=$SECONDS status
+  (cd "$dir" && timeout "$proof_limit" yosys -q -l proof.log proof.ys > /dev/null 2>&1)
+  status=$?
+  if [ $status -eq 0 ] && grep -q "Equivalence successfully proven" "$dir/proof.log"; then
+    echo "$id $unit: equivalent, proved in $((SECONDS - started)) s"
+  elif [ $status -eq 124 ]; then
+    echo "$id $unit: NOT PROVED equivalent, time-out after $proof_limit s"
+  else
+    echo "$id $unit: NOT PROVED equivalent (see $dir/proof.log)"
+  fi
+}
+export -f prove_row
+export proof_limit
+
 equiv() {
   local build=$1 jobs=$2
   local root=$build/mutants_equiv
   mkdir -p "$root"
-  local proved=0 failed=0
-  while IFS=$'\t' read -r id unit file line kind old new test waiver; do
-    [[ "$id" == \#* || -z "$id" ]] && continue
-    [[ "${waiver:-}" == equivalent* ]] || continue
-    local dir=$root/$id module
-    module=$(basename "$file" .sv)
-    rm -rf "$dir"
-    mkdir -p "$dir"
-    mutate "$file" "$line" "$new" "$dir/$module.sv"
-    local gold gate
-    gold=$(sed "s|^|$PWD/|" rtl/sgn.f | tr '\n' ' ')
-    gate=$(sed "s|^|$PWD/|; s|^$PWD/$file\$|$PWD/$dir/$module.sv|" rtl/sgn.f | tr '\n' ' ')
-    cat > "$dir/proof.eqy" <<END
-[gold]
-read_verilog -lib $PWD/syn/asap7_bb.v
-read_slang --allow-toplevel-iface-ports --top $module $gold
-prep -top $module
-memory_map
-opt_clean
-
-[gate]
-read_verilog -lib $PWD/syn/asap7_bb.v
-read_slang --allow-toplevel-iface-ports --top $module $gate
-prep -top $module
-memory_map
-opt_clean
-
-[collect *]
-group *
-
-[strategy sat]
-use sat
-END
-    if (cd "$dir" && timeout 1800 eqy -j "$jobs" -f proof.eqy > eqy.log 2>&1) && grep -q "Successfully proved designs equivalent" "$dir/proof/logfile.txt" 2>/dev/null; then
-      echo "$id $unit: equivalent, proved by eqy"
-      proved=$((proved + 1))
-    else
-      echo "$id $unit: NOT PROVED equivalent (see $dir/eqy.log)"
-      failed=$((failed + 1))
-    fi
-  done < "$table"
+  local results
+  results=$(grep -v '^#' "$table" | awk -F '\t' '$9 ~ /^equivalent/' | tr '\n' '\0' |
+    xargs -0 -r -P "$jobs" -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r -a row <<< "$1"; prove_row "$0" "${row[@]}"' "$root" {})
+  [ -n "$results" ] && echo "$results" | sort
+  local proved failed
+  proved=$(grep -c ': equivalent' <<< "$results")
+  failed=$(grep -c ': NOT PROVED' <<< "$results")
   echo "equivalence: $proved proved, $failed not proved"
   [ "$failed" -eq 0 ]
 }
 
 case "${1:-}" in
   draw) draw "$2" "$3" "$4" "$5" ;;
-  run) run "${2:-build}" "${3:-2}" ;;
+  check) check ;;
+  run) check > /dev/null || { check; exit 1; }; run "${2:-build}" "${3:-2}" ;;
   equiv) equiv "${2:-build}" "${3:-2}" ;;
-  *) echo "usage: $0 draw UNIT COUNT control|data TEST | run [BUILD] [JOBS] | equiv [BUILD] [JOBS]"; exit 2 ;;
+  *) echo "usage: $0 draw UNIT COUNT control|data TEST | check | run [BUILD] [JOBS] | equiv [BUILD] [JOBS]"; exit 2 ;;
 esac

@@ -31,7 +31,8 @@ run_one() {
 }
 export -f run_one
 
-results=$(grep -v -E '^\s*(#|$)' "$list" |
+# The long top-level tests start first, so the short unit tests fill the last slots.
+results=$(grep -v -E '^\s*(#|$)' "$list" | awk '{ print ($1 == "tb" ? 0 : 1), $0 }' | sort -s -k1,1 | cut -d' ' -f2- |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4" "${@:5}"' "$build" "$logs")
 echo "$results" | sort -k2
 
