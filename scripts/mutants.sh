@@ -142,9 +142,10 @@ check() {
 }
 
 # RUN
-# A row is built in a copy of the tree. The copy's objects come from the compiler cache of the plain
-# build, so only the objects of the mutated module are compiled again. The row's tests run in the
-# order listed and stop at the first kill. A build error or a wall-clock time-out is no kill.
+# A row is built in a copy of the tree, with the flags of the plain build so that the compiler cache
+# hands it every object the fault leaves alone. A fault that changes the root header, which every
+# object includes, still compiles the whole testbench. The row's tests run in the order listed and
+# stop at the first kill. A build error or a wall-clock time-out is no kill.
 run_row() {
   local build=$1 root=$1/mutants id=$2 unit=$3 file=$4 old=$7 new=$8 tests=$9 waiver=${10:-}
   local copy=$root/$id
@@ -169,7 +170,7 @@ run_row() {
     return
   fi
 
-  local start=$SECONDS build_time=0 run_time=0 test verdict=""
+  local build_time=0 run_time=0 test verdict=""
   for test in ${tests//,/ }; do
     local binary seed args target
     read -r binary _ seed args <<< "$(regress_line "$test")"
