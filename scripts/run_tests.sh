@@ -7,6 +7,8 @@ jobs=${2:-2}
 list=dv/tests/regress.txt
 known=dv/tests/known_failures.txt
 logs=$build/logs
+# A run past this many seconds fails, so one stuck test cannot hold the regression past the CI limit.
+export test_limit=${TEST_LIMIT:-1200}
 mkdir -p "$logs"
 
 run_one() {
@@ -21,10 +23,13 @@ run_one() {
   fi
   local coverage=()
   [ -n "${COVERAGE_DIR:-}" ] && coverage=(+verilator+coverage+file+"$COVERAGE_DIR/$test.$seed.dat")
-  "$exe" +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" "${coverage[@]}" "$@" > "$log" 2>&1
+  timeout "$test_limit" "$exe" +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" "${coverage[@]}" "$@" \
+    > "$log" 2>&1
   local status=$?
   if [ $status -eq 0 ] && grep -q "^TEST PASSED: $test\b" "$log"; then
     echo "PASS $test $seed"
+  elif [ $status -eq 124 ]; then
+    echo "FAIL $test $seed (wall-clock limit of $test_limit s)"
   else
     echo "FAIL $test $seed (exit $status, $(grep -m1 -E 'TEST FAILED|Assertion|%Error|%Fatal' "$log" | cut -c1-160))"
   fi
