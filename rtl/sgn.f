@@ -43,6 +43,7 @@ rtl/sgn_rpt_fifo.sv
 rtl/sgn_rpt_outstanding.sv
 rtl/sgn_rpt_rate.sv
 rtl/sgn_rpt_ingest.sv
+rtl/sgn_rpt_bitmap.sv
 rtl/sgn_rpt.sv
 rtl/sgn_gtd_post.sv
 rtl/sgn_gtd.sv

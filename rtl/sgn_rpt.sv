@@ -165,39 +165,34 @@ module sgn_rpt
     end
   end
 
-  // BITMAP WORDS
-  // Each word sees at most one operation per source. A clear is applied after the sets, so a clear
-  // wins when both sources hit one bit in the same cycle.
+  // BITMAPS
+  // Every bitmap is its own module, which keeps the logic that synthesis maps at a time small.
   word_t [NUM_PORTS-1:0][NUM_MAPS-1:0][NUM_WORDS-1:0] bitmap;  // packed, so synthesis keeps it in flops
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     for (genvar map = 0; map < NUM_MAPS; map++) begin : g_map
-      for (genvar word = 0; word < NUM_WORDS; word++) begin : g_word
-        logic [NUM_SOURCES-1:0] word_hit;
-        word_t set_bits;
-        word_t clear_bits;
+      logic [NUM_SOURCES-1:0] op_hit;
 
-        always_comb begin
-          set_bits   = '0;
-          clear_bits = '0;
-          for (int source = 0; source < int'(NUM_SOURCES); source++) begin
-            word_hit[source] = op_valid[source] && (op_port[source] == PORT_W'(port)) &&
-                op_maps[source][map] && (op_word[source] == word_index_t'(word));
-            if (word_hit[source]) begin
-              set_bits   = set_bits | op_set_bits[source];
-              clear_bits = clear_bits | op_clear_bits[source];
-            end
-          end
-        end
-
-        always_ff @(posedge gated_clk) begin
-          if (!rst_n) begin
-            bitmap[port][map][word] <= '0;
-          end else if (|word_hit) begin
-            bitmap[port][map][word] <= (bitmap[port][map][word] | set_bits) & ~clear_bits;
-          end
+      always_comb begin
+        for (int source = 0; source < int'(NUM_SOURCES); source++) begin
+          op_hit[source] = op_valid[source] && (op_port[source] == PORT_W'(port)) &&
+              op_maps[source][map];
         end
       end
+
+      sgn_rpt_bitmap #(
+          .WORD_W     (WORD_W),
+          .NUM_WORDS  (NUM_WORDS),
+          .NUM_SOURCES(NUM_SOURCES)
+      ) u_bitmap (
+          .clk          (gated_clk),
+          .rst_n        (rst_n),
+          .op_hit       (op_hit),
+          .op_word      (op_word),
+          .op_set_bits  (op_set_bits),
+          .op_clear_bits(op_clear_bits),
+          .bits         (bitmap[port][map])
+      );
     end
   end
 

@@ -12,6 +12,7 @@ rtl/sgn_rpt_fifo.sv
 rtl/sgn_rpt_outstanding.sv
 rtl/sgn_rpt_rate.sv
 rtl/sgn_rpt_ingest.sv
+rtl/sgn_rpt_bitmap.sv
 rtl/sgn_rpt.sv
 dv/checkers/sgn_rpt_chk.sv
 dv/checkers/sgn_rpt_bind.sv
