@@ -16,6 +16,9 @@ export SDC_FILE = $(SGN_SYN_DIR)/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 export SYNTH_ARGS = -noabc
+# Keep the unit boundaries, so that ABC maps one module at a time and every unit's cells can be
+# counted. ABC on the flat top does not finish in reasonable time.
+export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE =
 
 # MACROS
