@@ -2,7 +2,6 @@ source $::env(SCRIPTS_DIR)/load.tcl
 
 set design $::env(DESIGN_NAME)
 set stage $::env(SGN_STAGE)
-set units {u_regs u_ctx u_seq u_cal u_rpt u_gtd u_grant u_stat}
 
 # DESIGN
 if {$stage eq "synth"} {
@@ -17,14 +16,27 @@ if {$stage eq "synth"} {
 }
 
 # CELL COUNTS
+# A unit is the first level of the instance name, whichever separator the netlist used. Cells that
+# sit in the top module itself are counted under its name.
 set cells 0
 set macros 0
+set units {}
 foreach inst [[ord::get_db_block] getInsts] {
   set master [$inst getMaster]
+  if {[is_physical_only_master $master] || [$master isFiller]} {
+    continue
+  }
+  set unit $design
+  regexp {^([^/.]+)[/.]} [$inst getName] match unit
+  if {![dict exists $units $unit]} {
+    dict set units $unit {cells 0 macros 0}
+  }
   if {[$master getType] eq "BLOCK"} {
     incr macros
-  } elseif {![is_physical_only_master $master] && ![$master isFiller]} {
+    dict update units $unit counts {dict incr counts macros}
+  } else {
     incr cells
+    dict update units $unit counts {dict incr counts cells}
   }
 }
 
@@ -53,6 +65,12 @@ set report [open $::env(WORK_HOME)/${design}_${stage}.txt w]
 puts $report "design $design, stage $stage, clock period [format %.0f [get_property [get_clocks clk] period]] ps"
 puts $report "standard cells $cells, macros $macros"
 puts $report ""
+puts $report "instance         cells  macros"
+foreach unit [lsort [dict keys $units]] {
+  puts $report [format "%-14s %7d  %6d" $unit \
+    [dict get $units $unit cells] [dict get $units $unit macros]]
+}
+puts $report ""
 puts $report "corner  setup slack (ps)  hold slack (ps)"
 foreach corner $::env(CORNERS) {
   puts $report [format "%-6s  %16.1f  %15.1f" $corner \
@@ -64,8 +82,11 @@ foreach corner $::env(CORNERS) {
   foreach check {max min} {
     puts $report "\nworst $check paths at $corner: slack (ps), depth, start -> end"
     if {$stage eq "synth" && $design eq "sgn_top"} {
-      foreach unit $units {
-        set ends [get_cells -quiet $unit.*]
+      foreach unit [lsort [dict keys $units]] {
+        if {$unit eq $design} {
+          continue
+        }
+        set ends [get_cells -quiet [list $unit/* $unit.*]]
         if {[llength $ends] == 0} {
           continue
         }
