@@ -144,8 +144,7 @@ module sgn_rpt
   logic [NUM_SOURCES-1:0][LOCAL_W-1:0] op_local;
   map_mask_t [NUM_SOURCES-1:0] op_maps;
   word_index_t [NUM_SOURCES-1:0] op_word;
-  word_t [NUM_SOURCES-1:0] op_set_bits;
-  word_t [NUM_SOURCES-1:0] op_clear_bits;
+  bit_index_t [NUM_SOURCES-1:0] op_bit;
 
   assign op_valid = {ingest_bits.valid, engine_bits.valid, cal_bits.valid};
   assign op_set   = {ingest_bits.set, engine_bits.set, cal_bits.set};
@@ -156,12 +155,9 @@ module sgn_rpt
   always_comb begin
     for (int source = 0; source < int'(NUM_SOURCES); source++) begin
       position_t position;
-      word_t onehot;
       position = position_of(op_local[source]);
-      onehot = word_t'(1) << position.bit_index;
       op_word[source] = position.word;
-      op_set_bits[source] = op_set[source] ? onehot : '0;
-      op_clear_bits[source] = op_set[source] ? '0 : onehot;
+      op_bit[source] = position.bit_index;
     end
   end
 
@@ -185,13 +181,13 @@ module sgn_rpt
           .NUM_WORDS  (NUM_WORDS),
           .NUM_SOURCES(NUM_SOURCES)
       ) u_bitmap (
-          .clk          (gated_clk),
-          .rst_n        (rst_n),
-          .op_hit       (op_hit),
-          .op_word      (op_word),
-          .op_set_bits  (op_set_bits),
-          .op_clear_bits(op_clear_bits),
-          .bits         (bitmap[port][map])
+          .clk    (gated_clk),
+          .rst_n  (rst_n),
+          .op_hit (op_hit),
+          .op_set (op_set),
+          .op_word(op_word),
+          .op_bit (op_bit),
+          .bits   (bitmap[port][map])
       );
     end
   end

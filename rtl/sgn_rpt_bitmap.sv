@@ -3,18 +3,34 @@ module sgn_rpt_bitmap #(
     parameter  int unsigned WORD_W       = 64,
     parameter  int unsigned NUM_WORDS    = 8,
     parameter  int unsigned NUM_SOURCES  = 3,
+    localparam int unsigned BIT_W        = $clog2(WORD_W),
     localparam int unsigned WORD_INDEX_W = (NUM_WORDS > 1) ? $clog2(NUM_WORDS) : 1
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic [NUM_SOURCES-1:0] op_hit,  // source targets this port and map
+    input logic [NUM_SOURCES-1:0] op_set,
     input logic [NUM_SOURCES-1:0][WORD_INDEX_W-1:0] op_word,
-    input logic [NUM_SOURCES-1:0][WORD_W-1:0] op_set_bits,
-    input logic [NUM_SOURCES-1:0][WORD_W-1:0] op_clear_bits,
+    input logic [NUM_SOURCES-1:0][BIT_W-1:0] op_bit,
 
     output logic [NUM_WORDS-1:0][WORD_W-1:0] bits
 );
+
+  // DECODE
+  // The bit decode sits here rather than in the parent, so that each decoded bit drives the words
+  // of one bitmap only.
+  logic [NUM_SOURCES-1:0][WORD_W-1:0] set_onehot;
+  logic [NUM_SOURCES-1:0][WORD_W-1:0] clear_onehot;
+
+  always_comb begin
+    for (int source = 0; source < int'(NUM_SOURCES); source++) begin
+      logic [WORD_W-1:0] onehot;
+      onehot = WORD_W'(1) << op_bit[source];
+      set_onehot[source] = op_set[source] ? onehot : '0;
+      clear_onehot[source] = op_set[source] ? '0 : onehot;
+    end
+  end
 
   // WORDS
   // Each word sees at most one operation per source. A clear is applied after the sets, so a clear
@@ -30,8 +46,8 @@ module sgn_rpt_bitmap #(
       for (int source = 0; source < int'(NUM_SOURCES); source++) begin
         word_hit[source] = op_hit[source] && (op_word[source] == WORD_INDEX_W'(word));
         if (word_hit[source]) begin
-          set_bits   = set_bits | op_set_bits[source];
-          clear_bits = clear_bits | op_clear_bits[source];
+          set_bits   = set_bits | set_onehot[source];
+          clear_bits = clear_bits | clear_onehot[source];
         end
       end
     end
