@@ -61,6 +61,19 @@ proc path_line {path_end} {
     [get_full_name [get_property $path_end startpoint]] [get_full_name [get_property $path_end endpoint]]]
 }
 
+# ELECTRICAL REPAIR
+# Synthesis sizes each module for a nominal load, so a net that leaves a module for many loads, such
+# as write data to 64 macro pins, has a slew of several nanoseconds. The drivers are resized against
+# the library's slew and load limits, which the layout flow does as well, and the slack before that
+# step is reported beside the result.
+set raw_slack {}
+if {$stage eq "synth"} {
+  foreach corner $::env(CORNERS) {
+    dict set raw_slack $corner [list [worst_slack -max -corner $corner] [worst_slack -min -corner $corner]]
+  }
+  repair_design
+}
+
 set report [open $::env(WORK_HOME)/${design}_${stage}.txt w]
 puts $report "design $design, stage $stage, clock period [format %.0f [get_property [get_clocks clk] period]] ps"
 puts $report "standard cells $cells, macros $macros"
@@ -75,6 +88,12 @@ puts $report "corner  setup slack (ps)  hold slack (ps)"
 foreach corner $::env(CORNERS) {
   puts $report [format "%-6s  %16.1f  %15.1f" $corner \
     [worst_slack -max -corner $corner] [worst_slack -min -corner $corner]]
+}
+if {[dict size $raw_slack] > 0} {
+  puts $report "\nbefore resizing"
+  foreach corner $::env(CORNERS) {
+    puts $report [format "%-6s  %16.1f  %15.1f" $corner {*}[dict get $raw_slack $corner]]
+  }
 }
 
 # WORST PATHS
