@@ -2,7 +2,6 @@ source $::env(SCRIPTS_DIR)/load.tcl
 
 set design $::env(DESIGN_NAME)
 set stage $::env(SGN_STAGE)
-set units {u_regs u_ctx u_seq u_cal u_rpt u_gtd u_grant u_stat}
 
 # DESIGN
 if {$stage eq "synth"} {
@@ -17,14 +16,27 @@ if {$stage eq "synth"} {
 }
 
 # CELL COUNTS
+# A unit is the first level of the instance name, whichever separator the netlist used. Cells that
+# sit in the top module itself are counted under its name.
 set cells 0
 set macros 0
+set units {}
 foreach inst [[ord::get_db_block] getInsts] {
   set master [$inst getMaster]
+  if {[is_physical_only_master $master] || [$master isFiller]} {
+    continue
+  }
+  set unit $design
+  regexp {^([^/.]+)[/.]} [$inst getName] match unit
+  if {![dict exists $units $unit]} {
+    dict set units $unit {cells 0 macros 0}
+  }
   if {[$master getType] eq "BLOCK"} {
     incr macros
-  } elseif {![is_physical_only_master $master] && ![$master isFiller]} {
+    dict update units $unit counts {dict incr counts macros}
+  } else {
     incr cells
+    dict update units $unit counts {dict incr counts cells}
   }
 }
 
@@ -49,14 +61,39 @@ proc path_line {path_end} {
     [get_full_name [get_property $path_end startpoint]] [get_full_name [get_property $path_end endpoint]]]
 }
 
+# ELECTRICAL REPAIR
+# Synthesis sizes each module for a nominal load, so a net that leaves a module for many loads, such
+# as write data to 64 macro pins, has a slew of several nanoseconds. The drivers are resized against
+# the library's slew and load limits, which the layout flow does as well, and the slack before that
+# step is reported beside the result.
+set raw_slack {}
+if {$stage eq "synth"} {
+  foreach corner $::env(CORNERS) {
+    dict set raw_slack $corner [list [worst_slack -max -corner $corner] [worst_slack -min -corner $corner]]
+  }
+  repair_design
+}
+
 set report [open $::env(WORK_HOME)/${design}_${stage}.txt w]
 puts $report "design $design, stage $stage, clock period [format %.0f [get_property [get_clocks clk] period]] ps"
 puts $report "standard cells $cells, macros $macros"
+puts $report ""
+puts $report "instance         cells  macros"
+foreach unit [lsort [dict keys $units]] {
+  puts $report [format "%-14s %7d  %6d" $unit \
+    [dict get $units $unit cells] [dict get $units $unit macros]]
+}
 puts $report ""
 puts $report "corner  setup slack (ps)  hold slack (ps)"
 foreach corner $::env(CORNERS) {
   puts $report [format "%-6s  %16.1f  %15.1f" $corner \
     [worst_slack -max -corner $corner] [worst_slack -min -corner $corner]]
+}
+if {[dict size $raw_slack] > 0} {
+  puts $report "\nbefore resizing"
+  foreach corner $::env(CORNERS) {
+    puts $report [format "%-6s  %16.1f  %15.1f" $corner {*}[dict get $raw_slack $corner]]
+  }
 }
 
 # WORST PATHS
@@ -64,8 +101,11 @@ foreach corner $::env(CORNERS) {
   foreach check {max min} {
     puts $report "\nworst $check paths at $corner: slack (ps), depth, start -> end"
     if {$stage eq "synth" && $design eq "sgn_top"} {
-      foreach unit $units {
-        set ends [get_cells -quiet $unit.*]
+      foreach unit [lsort [dict keys $units]] {
+        if {$unit eq $design} {
+          continue
+        }
+        set ends [get_cells -quiet [list $unit/* $unit.*]]
         if {[llength $ends] == 0} {
           continue
         }
