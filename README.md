@@ -100,7 +100,7 @@ sends its statistics events and error pulses to `sgn_stat`.
 
 ## Building and testing
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy, SymbiYosys, lcov and GNU make. The
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, lcov and GNU make. The
 test command, which continuous integration runs through `.ci/run`, is:
 
 ```
@@ -115,7 +115,9 @@ make lint test elab mutants
 - `make elab` reads the whole design in Yosys and fails on any latch, combinational loop, undriven
   or multiply driven net.
 - `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the
-  row's test, which must fail. The two rows waived as equivalent are settled by their eqy proofs.
+  row's tests in order until one fails, which kills it. A row's old text must occur exactly once in
+  its file (`scripts/mutants.sh check`), and its tests must pass without the fault. The two rows
+  waived as equivalent are settled by Yosys equivalence proofs (`equiv_make`, `equiv_induct`).
 - `make formal` runs the bounded SymbiYosys proofs of `dv/formal/` at the small build.
 - `make coverage` rebuilds the testbenches with line and branch coverage, runs the regression and
   lists every RTL file against the 90% goal, followed by the test plan's cover points.
@@ -166,6 +168,5 @@ Not yet measured on the complete design.
 - Synthesis, timing and layout of the complete design have not been run, so there is no timing result and no power figure from the saturation test.
 - `sgn_rpt` keeps 28,672 bitmap flops and is too large to lay out on its own at full size.
 - Continuous integration does not run `make coverage` and `make formal` yet, although every unit now runs at the top level.
-- Continuous integration missed its 10-minute aim when it was last timed, at 23.3 minutes on 4 cores, because the eqy proofs of mutants M07 and M15 run beside the simulated rows. That run predates the new engines and their tests and mutant rows, and the complete design has not been timed.
-- The eqy proof of mutant M07 treats `sgn_regs` as one partition and has run past its 30-minute limit under heavy load, which fails `make mutants`.
+- Continuous integration misses its 10-minute aim: `.ci/run` took 56.5 minutes with `JOBS=2` on a loaded machine (builds 9.4, regression runs 38.4, mutants 8.3). The simulations alone are about 31 CPU-minutes, led by `ingest_guarantee`, `fixed_eight_ports`, `fixed_guarantee` and `surplus_fairness`, and every test that has passed is kept.
 - The formal proofs are shallow: the calendar proof ends 4 cycles after the first walk marks an event due, and the capacity proof covers lists of one burst. The same properties run at full size in every top-level test.
