@@ -237,6 +237,8 @@ class sgn_test_ingest_eight_ports extends sgn_ingest_test;
 endclass
 
 // INGEST_GUARANTEE
+// Reporting assured Alloc-IDs carry most of a guaranteed load admitted at 90% of the port's capacity,
+// with reports, usage records and churn on top, and no SImax miss allowed.
 class sgn_test_ingest_guarantee extends sgn_ingest_test;
   int unsigned port;
   port_cfg_t cfg;
@@ -245,6 +247,11 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
   sgn_alloc_spec parked[$];
   real load;
   real load_limit;
+  real load_start;
+  real load_low;
+  real load_high;
+  real load_sum;
+  int unsigned load_samples;
   bit churning;
   int unsigned churn_count[string];
 
@@ -259,6 +266,10 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
     return real'(booking_amount(ctx, cfg)) / real'(ctx.offset);
   endfunction
 
+  function real percent(real bytes);
+    return 100.0 * bytes / real'(cfg.capacity);
+  endfunction
+
   function int delta_in_order(int wanted);
     int pending;
     if (env.model.shadow[port].size() == 0) return wanted;
@@ -266,8 +277,18 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
     return (pending > wanted) ? pending : wanted;
   endfunction
 
-  // New timing and ABmin within the load limit. A modify keeps the SImax floor, because a shorter SImax can
-  // put the deadline behind the list frame, which counts as a miss.
+  // Largest ABmin whose booking amount over OFFSET fits the room, 0 when none does.
+  function int unsigned fitting_ab_min(context_t ctx, real room);
+    int fit;
+    fit = int'($floor(room * real'(ctx.offset))) - int'(cfg.overhead[ctx.profile]) -
+        (ctx.reporting ? int'(cfg.report_bytes) : 0);
+    fit -= fit % (1 << cfg.granule_log);
+    return (fit < int'(round_up_granule(cfg.min_grant, cfg.granule_log))) ? 0 : fit;
+  endfunction
+
+  // New timing and ABmin within the load limit. ABmin is cut to the room left, because a draw kept only
+  // when it fits would let the load sink below the limit over the run. A modify keeps the SImax floor,
+  // because a shorter SImax can put the deadline behind the list frame, which counts as a miss.
   function bit redraw(sgn_alloc_spec spec, bit keep_si_max_floor);
     context_t old;
     real old_cost;
@@ -275,10 +296,15 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
     old_cost = cost_of(old);
     repeat (8) begin
       int unsigned si_max;
+      int unsigned ab_min;
+      int unsigned fit;
       si_max = plan.pick_si_max();
       if (keep_si_max_floor && si_max < old.si_max) si_max = $urandom_range(WHEEL_SLOTS, old.si_max);
       plan.fill_timing(spec, si_max);
-      spec.ctx.ab_min = BYTES_W'($urandom_range(plan.max_ab_min, 1));
+      ab_min = $urandom_range(plan.max_ab_min, 1);
+      fit = fitting_ab_min(spec.ctx, load_limit - load + old_cost);
+      if (fit > 0 && ab_min > fit) ab_min = fit;
+      spec.ctx.ab_min = BYTES_W'(ab_min);
       if (load - old_cost + cost_of(spec.ctx) <= load_limit) begin
         load += cost_of(spec.ctx) - old_cost;
         return 1;
@@ -322,10 +348,79 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
     end
   endtask
 
+  // Raises the ABmin of a few live Alloc-IDs until the load is back at the limit, so a deactivation or a
+  // smaller redraw does not leave the port below 90% for long.
+  task top_up();
+    for (int unsigned i = 0; i < 3 && load_limit - load > 0.002 * real'(cfg.capacity); i++) begin
+      sgn_alloc_spec spec;
+      real old_cost;
+      int unsigned fit;
+      spec = live[$urandom_range(live.size() - 1)];
+      old_cost = cost_of(spec.ctx);
+      fit = fitting_ab_min(spec.ctx, load_limit - load + old_cost);
+      if (fit > plan.max_ab_min) fit = plan.max_ab_min;
+      if (fit <= spec.ctx.ab_min) continue;
+      spec.ctx.ab_min = BYTES_W'(fit);
+      load += cost_of(spec.ctx) - old_cost;
+      env.modify(spec, delta_in_order($urandom_range(2, 1)));
+      churn_count["top-up modify"]++;
+    end
+  endtask
+
+  function void sample_load();
+    if (load < load_low) load_low = load;
+    if (load > load_high) load_high = load;
+    load_sum += load;
+    load_samples++;
+  endfunction
+
   task churn();
     while (churning) begin
       wait_after_tick(port, env.tick_guard_after + $urandom_range(period - env.tick_guard_after - 1_000));
-      if (churning) churn_once();
+      sample_load();
+      if (!churning) break;
+      churn_once();
+      top_up();
+    end
+  endtask
+
+  // The plan is drawn against the largest capacity, and the capacity is then cut so that the admitted
+  // load is 90% of it. No booking may exceed half the capacity, so a lone placement always fits.
+  function void cut_capacity();
+    int unsigned capacity;
+    capacity = int'($ceil(load / 0.9));
+    foreach (plan.allocs[i])
+      if (booking_amount(plan.allocs[i].ctx, cfg) > capacity / 2)
+        capacity = 2 * booking_amount(plan.allocs[i].ctx, cfg);
+    if (capacity > MAX_CAPACITY) capacity = MAX_CAPACITY;
+    cfg.capacity = BYTES_W'(capacity);
+    cfg.gtd_budget = BYTES_W'(capacity * 9 / 10);
+    plan.cfg = cfg;
+    load_limit = 0.9 * real'(capacity);
+  endfunction
+
+  function void show_misses();
+    foreach (env.model.miss_log[port][i]) begin
+      miss_event_t miss;
+      miss = env.model.miss_log[port][i];
+      if (i < 16)
+        $display("INFO: port %0d frame %0d alloc 0x%03h: SImax miss, activated at %0d, %s%s SImax %0d offset %0d range %0d booking %0d of capacity %0d",
+                 port, miss.frame, alloc_id_of(PORT_W'(port), LOCAL_W'(miss.local_index)), miss.activation_frame,
+                 miss.ctx.service.name(), miss.ctx.reporting ? " reporting" : "", miss.ctx.si_max, miss.ctx.offset,
+                 miss.ctx.range, booking_amount(miss.ctx, cfg), cfg.capacity);
+    end
+  endfunction
+
+  // Misses in the statistics words of every Alloc-ID the port has used.
+  task read_stat_misses(output int unsigned misses);
+    misses = 0;
+    for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) begin
+      bit [IND_WORDS*AXI_DATA_W-1:0] value;
+      stat_word_t stat;
+      if (!env.scoreboard.track[port][a].ever_active) continue;
+      env.read_indirect(IND_STATISTICS, alloc_id_of(PORT_W'(port), LOCAL_W'(a)), (STAT_W + 31) / 32, value);
+      stat = stat_word_t'(value[STAT_W-1:0]);
+      misses += stat.misses;
     end
   endtask
 
@@ -334,20 +429,20 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
     bit [FRAME_W-1:0] first[NUM_PORTS];
     int unsigned start_tick;
     int unsigned assured;
+    real assured_load;
+    int unsigned model_misses;
+    int unsigned register_misses;
+    int unsigned stat_misses;
 
     env.start();
     port = $urandom_range(NUM_PORTS - 1);
     cfg = random_cfg(1_600, 3_600);
-    cfg.capacity = BYTES_W'($urandom_range(MAX_CAPACITY, 60_000));
-    cfg.gtd_budget = BYTES_W'(cfg.capacity * 9 / 10);
+    cfg.capacity = BYTES_W'(MAX_CAPACITY);
     cfg.loop_delay = LOOP_DELAY_W'($urandom_range(8, 2));
-    env.write_port_cfg(port, cfg, 1);
-    load_limit = 0.9 * real'(cfg.capacity);
 
     // Reporting assured Alloc-IDs carry most of the guaranteed load
     plan = new(port, cfg);
     plan.admission = ADMIT_AVERAGE;
-    plan.load_limit = load_limit;
     plan.max_allocs = 300;
     plan.max_ab_min = 6_000;
     plan.max_rate = 1_500.0;
@@ -357,14 +452,21 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
     plan.reporting_percent = 30;
     plan.build();
     assured = 0;
+    assured_load = 0.0;
     foreach (plan.allocs[i]) begin
       if (plan.allocs[i].ctx.reporting && plan.allocs[i].ctx.service != SVC_FIXED) begin
         plan.allocs[i].ctx.service = SVC_ASSURED;
         assured++;
+        assured_load += cost_of(plan.allocs[i].ctx);
       end
       live.push_back(plan.allocs[i]);
       load += cost_of(plan.allocs[i].ctx);
     end
+    cut_capacity();
+    env.write_port_cfg(port, cfg, 1);
+    load_start = load;
+    load_low = load;
+    load_high = load;
     specs[port] = plan.allocs;
     report_provisioning(port, plan);
     attach_plan(port, plan);
@@ -379,9 +481,9 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
     start_ports(NUM_PORTS'(1) << port, 0, first);
     provision_ports(NUM_PORTS'(1) << port, specs);
     start_tick = env.framer[port].ticks_sent;
-    $display("INFO: port %0d provisioned by list %0d, %0d reporting assured of %0d, load %0.1f%% of capacity %0d, loop delay %0d",
-             port, env.model.list_frame[port], assured, plan.allocs.size(), 100.0 * load / real'(cfg.capacity),
-             cfg.capacity, cfg.loop_delay);
+    $display("INFO: port %0d provisioned by list %0d, capacity %0d, admitted load %0.1f%% of it, %0d reporting assured of %0d Alloc-IDs carrying %0.1f%%, loop delay %0d",
+             port, env.model.list_frame[port], cfg.capacity, percent(load), assured, plan.allocs.size(),
+             percent(assured_load), cfg.loop_delay);
 
     churning = 1;
     fork
@@ -390,18 +492,27 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
     while (env.framer[port].ticks_sent < start_tick + frames - 4) @(env.framer[port].tick_sent);
     churning = 0;
     wait_ticks(port, 4);
-    env.finish(64);
+    env.finish(ALLOCS_PER_PORT);
+
+    // Misses counted by the model, ERR_MISS and the statistics
+    model_misses = env.model.err_count[port][ERR_MISS];
+    read_error_count(port, ERR_MISS, register_misses);
+    read_stat_misses(stat_misses);
+    show_misses();
+    if (model_misses != 0) fail($sformatf("port %0d: %0d SImax misses counted by the model", port, model_misses));
+    if (register_misses != 0) fail($sformatf("port %0d: ERR_MISS count %0d", port, register_misses));
+    if (stat_misses != 0) fail($sformatf("port %0d: %0d SImax misses in the statistics words", port, stat_misses));
 
     expect_ingest(port, 1, 1);
     report_loop(port);
-    if (env.model.err_count[port][ERR_MISS] != 0)
-      fail($sformatf("port %0d: %0d SImax misses counted by the model", port, env.model.err_count[port][ERR_MISS]));
     if (env.scoreboard.lists[port] < frames)
       fail($sformatf("port %0d: %0d lists checked, fewer than %0d frames", port, env.scoreboard.lists[port], frames));
     foreach (churn_count[kind]) $display("INFO: churn %s %0d", kind, churn_count[kind]);
-    $display("INFO: SImax misses %0d (window check %0d) over %0d lists, load %0.1f%% of capacity",
-             env.model.err_count[port][ERR_MISS], env.scoreboard.window_misses[port], env.scoreboard.lists[port],
-             100.0 * load / real'(cfg.capacity));
+    $display("INFO: port %0d admitted load in %% of capacity %0d: %0.1f at the start, %0.1f mean, %0.1f lowest, %0.1f highest, %0.1f at the end",
+             port, cfg.capacity, percent(load_start), percent(load_sum / real'((load_samples > 0) ? load_samples : 1)),
+             percent(load_low), percent(load_high), percent(load));
+    $display("INFO: SImax misses %0d by the model, %0d by ERR_MISS, %0d in the statistics (window check %0d) over %0d lists",
+             model_misses, register_misses, stat_misses, env.scoreboard.window_misses[port], env.scoreboard.lists[port]);
   endtask
 endclass
 
