@@ -388,11 +388,18 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
   // load is 90% of it. No booking may exceed half the capacity, so a lone placement always fits.
   function void cut_capacity();
     int unsigned capacity;
+    int unsigned worst_overhead;
     capacity = int'($ceil(load / 0.9));
     foreach (plan.allocs[i])
       if (booking_amount(plan.allocs[i].ctx, cfg) > capacity / 2)
         capacity = 2 * booking_amount(plan.allocs[i].ctx, cfg);
     if (capacity > MAX_CAPACITY) capacity = MAX_CAPACITY;
+
+    // Redraws and top-ups keep to the same bound
+    worst_overhead = 0;
+    foreach (cfg.overhead[i]) if (cfg.overhead[i] > worst_overhead) worst_overhead = cfg.overhead[i];
+    worst_overhead += cfg.report_bytes + (1 << cfg.granule_log);
+    if (plan.max_ab_min + worst_overhead > capacity / 2) plan.max_ab_min = capacity / 2 - worst_overhead;
     cfg.capacity = BYTES_W'(capacity);
     cfg.gtd_budget = BYTES_W'(capacity * 9 / 10);
     plan.cfg = cfg;
