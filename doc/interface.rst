@@ -615,8 +615,14 @@ Placement serves an Alloc-ID about every ``OFFSET`` frames, not every ``SI_MAX``
 software admits guaranteed load by the sum over the port's guaranteed Alloc-IDs of the booking
 amount *k* divided by ``OFFSET``, kept at or below 90% of ``CAPACITY``. Note that a slot can be
 booked above ``GTD_BUDGET``, because a placement with ``RANGE`` = 0 has one candidate and takes it
-whatever its booking. When such a slot runs out of capacity, the refusals fall on Alloc-IDs whose
-window reaches past this list, and their carried events are still served within SImax.
+whatever its booking. When such a slot runs out of capacity, the fixed pass refuses fixed-like
+Alloc-IDs whose window reaches past this list before any at its deadline, because it scans
+``MAP_DUE_CARRY`` first, and their carried events are still served within SImax. A reporting
+Alloc-ID is served only by the demand pass, which follows the whole fixed pass and visits in index
+order. A reporting Alloc-ID at its deadline can therefore be refused while fixed-like and reporting
+Alloc-IDs that could still wait are granted, and it then misses SImax. The SImax guarantee of a
+reporting Alloc-ID holds only while the fixed and due reporting load of every list fits
+``CAPACITY``; serving every deadline first across both passes is not built.
 
 Quiet windows
 ~~~~~~~~~~~~~
