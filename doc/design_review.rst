@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed before design work by working concrete cases through it. Rows R1 to R12 are
 the faults found in the plan, and rows S1 to S6 are the faults found when the settled rules were
-reviewed again. Each fault is fixed in the specification and in the RTL, and each row names the
-tests of ``dv/tests/regress.txt`` that cover it. The activity rows R10 and S6 are measured by
+reviewed again. Row V1 is a fault that the tests found in the built design. Each fault of the
+reviews is fixed in the specification and in the RTL, and each row names the tests of
+``dv/tests/regress.txt`` that cover it. The activity rows R10 and S6 are measured by
 ``activity_sparse``, which misses its target and is listed as a known failure.
 
 .. list-table::
@@ -145,3 +146,13 @@ tests of ``dv/tests/regress.txt`` that cover it. The activity rows R10 and S6 ar
        context and request word in one access of each RAM.
      - activity_sparse (target missed, 13,204 accesses against 6,576 over 64 port frames, known
        failure)
+   * - V1
+     - At 90% admitted load with slots booked above ``GTD_BUDGET`` by range-0 placements, a
+       reporting Alloc-ID at its deadline was refused in the demand pass, because the whole fixed
+       pass, events that could still wait included, and reporting Alloc-IDs earlier in index order
+       had taken the bytes.
+     - high
+     - Not fixed. The specification states that the SImax guarantee of a reporting Alloc-ID holds
+       only while the fixed and due reporting load of a list fits ``CAPACITY``. Deadline-first
+       service must span both passes and keep the contenders of each tier in index order.
+     - surplus_random (known failure)
