@@ -708,7 +708,9 @@ therefore never cut short for want of bytes. An overhead held for an ONU whose s
 stays unused by the tier and goes to the leftover pass.
 
 The total never decreases as *C* grows. The tier uses the largest *C* in 0 to 2^18 - 1 whose total
-is at most *R*, found by bisection, or 0 when even the total at 0 exceeds *R*. At *C* = 2^18 - 1
+is at most *R*, or 0 when even the total at 0 exceeds *R*. It is found by an eight-way search
+that evaluates eight ceilings per read of the contender list and settles three bits of *C* each
+time. At *C* = 2^18 - 1
 every share equals its demand. A tier whose total at that ceiling exceeds *R* is in overload, and
 when the non-assured tier is in overload the best-effort tier gets nothing in that job, the leftover
 pass included.
@@ -927,9 +929,7 @@ Activity accounting
 An SRAM access is one enabled port cycle of an ``sgn_ram_*`` wrapper instance, so a read-modify-write
 counts two and a 1R1W cycle with both ports enabled counts two. Every RAM wrapper instance of the
 block counts: contexts, requests, wheel heads, links, booking, the insert queue, the contender list,
-the ledger tables, the list buffers, the statistics banks and their queue, and any other. An earlier
-version of this section counted only the RAMs of ``sgn_ctx`` and ``sgn_cal``, which narrowed the
-requirement, and it is withdrawn.
+the ledger tables, the list buffers, the statistics banks and their queue, and any other.
 
 The figure is measured at the top level with 5% of the Alloc-IDs reporting and the rest provisioned
 with their SImax events running. Its total over every port and frame of the measurement is compared
