@@ -144,7 +144,7 @@ reviews is fixed in the specification and in the RTL, and each row names the tes
      - Every RAM wrapper instance is counted and the total is compared with the requirement's
        figure, with the count of each RAM beside it. Bitmaps are flops, and each visit reads the
        context and request word in one access of each RAM.
-     - activity_sparse (target missed, 13,204 accesses against 6,576 over 64 port frames, known
+     - activity_sparse (target missed, 13,379 accesses against 6,640 over 64 port frames, known
        failure)
    * - V1
      - At 90% admitted load with slots booked above ``GTD_BUDGET`` by range-0 placements, a

@@ -134,15 +134,15 @@ target on the seeds of `dv/tests/regress.txt`.
 | quantity | measured | target | measured by |
 | --- | --- | --- | --- |
 | cutoff to seal, 512 reporting Alloc-IDs and 512 records on each of the 8 ports, worst job | 2,500 cycles | 3,750 cycles | `make test`, `surplus_headroom` |
-| cutoff to seal, 512 due fixed Alloc-IDs on one port | about 1,068 cycles | 3,750 cycles | `make test`, `fixed_512` |
+| cutoff to seal, 512 due fixed Alloc-IDs on one port | 1,078 cycles | 3,750 cycles | `make test`, `fixed_512` |
 | surplus phase of 512 contenders, worst job | 1,953 cycles | 2,000 cycles (plan budget within the 3,750) | `make test`, `tb_sur` |
-| unassigned bytes per saturated list, 200 frames | worst 28, mean 5.2 | below 288 (one burst overhead plus the minimum grant) | `make test`, `surplus_saturation` |
+| unassigned bytes per saturated list, 200 frames | worst 28, mean 5.9 | below 288 (one burst overhead plus the minimum grant) | `make test`, `surplus_saturation` |
 | surplus spread of 64 equal-weight best-effort Alloc-IDs, 1,000 frames | 0.003% | within 1% | `make test`, `surplus_fairness` |
 | SImax misses, 2,000 frames, fixed load admitted at 90% | 0 | 0 | `make test`, `fixed_guarantee` |
 | SImax misses, 2,019 lists, reporting and fixed load admitted at 90.0% on one port, loop delays 2 to 8 | 0 | 0 | `make test`, `ingest_guarantee` |
 | SImax misses, every phase on eight ports at 90% admitted load with surplus on top, 200 frames | missed (misses on ports with slots booked above `GTD_BUDGET`) | 0 | `make test`, `surplus_random` |
-| SRAM accesses with 5% of Alloc-IDs reporting, 64 port frames | 13,204 (206.3 per port frame), missed | below 6,576 (4 per due or reporting Alloc-ID plus 64 per port frame) | `make test`, `activity_sparse` |
-| engine clock enables off, same run | 98.0% (`u_grant`) to 99.9% (`u_act`) | at least 85% | `make test`, `activity_sparse` |
+| SRAM accesses with 5% of Alloc-IDs reporting, 64 port frames | 13,379 (209.0 per port frame), missed | below 6,640 (4 per due or reporting Alloc-ID plus 64 per port frame, 636 due or reporting) | `make test`, `activity_sparse` |
+| engine clock enables off, same run | 97.9% (`u_grant`) to 99.9% (`u_act`, `u_pred`) | at least 85% | `make test`, `activity_sparse` |
 | line and branch coverage of the RTL | not yet measured on the complete design | 90% per file | `make coverage` |
 
 `make formal` proves each property at the small build to a bounded depth:
@@ -166,7 +166,7 @@ Not yet measured on the complete design.
 
 ## Known issues
 
-- The SRAM activity target is missed after two designs of the access pattern: 206.3 accesses per port frame against 102.8 in `activity_sparse` (context and request 59.7, calendar 70.9, statistics 36.1, ledger and lists 31.1, surplus 8.6), listed as a known failure. Every report and usage record still reads its context and request word and writes the request back instead of being folded into the next visit, each calendar event costs about 12 accesses, and each grant and usage record a statistics read-modify-write.
+- The SRAM activity target is missed after two designs of the access pattern: 209.0 accesses per port frame against 103.8 in `activity_sparse` (calendar 70.6, context and request 60.6, statistics 36.7, ledger and lists 32.0, surplus 9.1), listed as a known failure. Every report and usage record still reads its context and request word and writes the request back instead of being folded into the next visit, each calendar event costs about 12 accesses, and each grant and usage record a statistics read-modify-write.
 - `surplus_random` misses SImax at 90% admitted load, and the model makes the same lists. When a slot is booked above `GTD_BUDGET` by placements with `RANGE` = 0, the whole fixed pass runs before the demand pass, so fixed events that could wait, and reporting Alloc-IDs earlier in index order, take the bytes of a reporting Alloc-ID at its deadline. Serving urgent events first across both passes was tried and not kept: an urgent scan ahead of the demand scan breaks the index order of the surplus contender lists.
 - Layout of the complete design and a power figure from the saturation test have not been run.
 - `sgn_rpt` keeps 28,672 bitmap flops and is too large to lay out on its own at full size.
