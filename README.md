@@ -140,7 +140,7 @@ target on the seeds of `dv/tests/regress.txt`.
 | surplus spread of 64 equal-weight best-effort Alloc-IDs, 1,000 frames | 0.003% | within 1% | `make test`, `surplus_fairness` |
 | SImax misses, 2,000 frames, fixed load admitted at 90% | 0 | 0 | `make test`, `fixed_guarantee` |
 | SImax misses, 2,019 lists, reporting and fixed load admitted at 90.0% on one port, loop delays 2 to 8 | 0 | 0 | `make test`, `ingest_guarantee` |
-| SImax misses, every phase on eight ports at 90% admitted load with surplus on top, 200 frames | missed (misses on ports with slots booked above `GTD_BUDGET`) | 0 | `make test`, `surplus_random` |
+| SImax misses, every phase on eight ports at 90% admitted load with surplus on top, 200 frames | 0 on seeds 1 to 3 (seed 1 in the regression); the 2,000-frame run of the test has shown misses, see known issues | 0 | `make test`, `surplus_random` |
 | SRAM accesses with 5% of Alloc-IDs reporting, 64 port frames | 13,379 (209.0 per port frame), missed | below 6,640 (4 per due or reporting Alloc-ID plus 64 per port frame, 636 due or reporting) | `make test`, `activity_sparse` |
 | engine clock enables off, same run | 97.9% (`u_grant`) to 99.9% (`u_act`, `u_pred`) | at least 85% | `make test`, `activity_sparse` |
 | line and branch coverage of the RTL | not yet measured on the complete design | 90% per file | `make coverage` |
@@ -162,12 +162,41 @@ corners. `make pnr` lays out each unit on its own from the same config and SDC, 
 block is far past the size that routes in reasonable time. Both need `FLOW_HOME` and run outside
 continuous integration.
 
-Not yet measured on the complete design.
+Measured by `make synth` (hierarchy kept, so each unit is mapped on its own; ideal clocks, before
+placement; WC and BC are the slow and fast corners):
+
+| instance | standard cells | RAM macros |
+| --- | ---: | ---: |
+| `u_rpt` | 426,021 | 0 |
+| `u_sur` | 149,061 | 24 |
+| `u_grant` | 74,334 | 80 |
+| `u_ctx` | 68,650 | 112 |
+| `u_cal` | 66,040 | 320 |
+| `u_gtd` | 37,962 | 0 |
+| `u_stat` | 30,020 | 84 |
+| `u_regs` | 25,271 | 3 |
+| `u_seq` | 13,662 | 0 |
+| `u_act` | 5,126 | 0 |
+| `u_pred` | 4,908 | 4 |
+| joins and top | 1,610 | 0 |
+| total | 902,665 | 627 |
+
+| corner | worst setup slack | worst hold slack |
+| --- | ---: | ---: |
+| WC | -131.8 ps (-1,082.6 ps before driver resizing) | +29.2 ps |
+| BC | +1,124.4 ps | -2.3 ps |
+
+The setup miss is in `u_grant`, from the seal's start-time arithmetic through the shared list-record
+bus into the list-record flops of every port's stream. The hold misses are flops that drive RAM
+macro data pins directly, which hold repair after clock-tree synthesis fixes. Every port has a
+minimum and a maximum delay in `syn/constraints.sdc`, so hold on flop-to-output paths is timed
+against the neighbour's hold requirement.
 
 ## Known issues
 
 - The SRAM activity target is missed after two designs of the access pattern: 209.0 accesses per port frame against 103.8 in `activity_sparse` (calendar 70.6, context and request 60.6, statistics 36.7, ledger and lists 32.0, surplus 9.1), listed as a known failure. Every report and usage record still reads its context and request word and writes the request back instead of being folded into the next visit, each calendar event costs about 12 accesses, and each grant and usage record a statistics read-modify-write.
-- `surplus_random` misses SImax at 90% admitted load, and the model makes the same lists. When a slot is booked above `GTD_BUDGET` by placements with `RANGE` = 0, the whole fixed pass runs before the demand pass, so fixed events that could wait, and reporting Alloc-IDs earlier in index order, take the bytes of a reporting Alloc-ID at its deadline. Serving urgent events first across both passes was tried and not kept: an urgent scan ahead of the demand scan breaks the index order of the surplus contender lists.
+- The 2,000-frame run of `surplus_random` (the test's default length; the regression runs 200 frames) has shown SImax misses at 90% admitted load, with lists equal to the model's. When a slot is booked above `GTD_BUDGET` by placements with `RANGE` = 0, the whole fixed pass runs before the demand pass, so fixed events that could wait, and reporting Alloc-IDs earlier in index order, take the bytes of a reporting Alloc-ID at its deadline. Serving urgent events first across both passes was tried and not kept: an urgent scan ahead of the demand scan breaks the index order of the surplus contender lists.
+- The complete design misses setup at 480 MHz at the slow corner by 131.8 ps after synthesis: the list-record flops added to each port's stream to save list-buffer accesses sit behind the seal's start-time arithmetic and a bus shared by eight ports. The design before those flops met setup with +138 ps. The path needs a register stage at the stream input.
 - Layout of the complete design and a power figure from the saturation test have not been run.
 - `sgn_rpt` keeps 28,672 bitmap flops and is too large to lay out on its own at full size.
 - Continuous integration does not run `make coverage` and `make formal`, because its run time is already past the aim. Line and branch coverage has not been measured on the complete design.
