@@ -155,4 +155,4 @@ reviews is fixed in the specification and in the RTL, and each row names the tes
      - Not fixed. The specification states that the SImax guarantee of a reporting Alloc-ID holds
        only while the fixed and due reporting load of a list fits ``CAPACITY``. Deadline-first
        service must span both passes and keep the contenders of each tier in index order.
-     - surplus_random (known failure)
+     - surplus_random at its default 2,000 frames (the regression runs 200)
