@@ -177,8 +177,8 @@ Each top-level test runs on seed 1, and a few also on seed 2.
      - Serial-number and ranging windows of several sizes and periods over reported and surplus
        traffic, and a window deferred on a port full of fixed grants.
    * - surplus_random
-     - Every phase on all eight ports for 2,000 frames at 90% admitted guaranteed load with surplus
-       on top, no SImax miss, and a reset in mid-traffic.
+     - Every phase on all eight ports at 90% admitted guaranteed load with surplus on top, no SImax
+       miss, and a reset in mid-traffic: 2,000 frames by default, 200 in the regression.
 
 Line and branch coverage
 ------------------------
