@@ -198,7 +198,7 @@ against the neighbour's hold requirement.
 - The 2,000-frame run of `surplus_random` (the test's default length; the regression runs 200 frames) has shown SImax misses at 90% admitted load, with lists equal to the model's. When a slot is booked above `GTD_BUDGET` by placements with `RANGE` = 0, the whole fixed pass runs before the demand pass, so fixed events that could wait, and reporting Alloc-IDs earlier in index order, take the bytes of a reporting Alloc-ID at its deadline. Serving urgent events first across both passes was tried and not kept: an urgent scan ahead of the demand scan breaks the index order of the surplus contender lists.
 - The complete design misses setup at 480 MHz at the slow corner by 131.8 ps after synthesis: the list-record flops added to each port's stream to save list-buffer accesses sit behind the seal's start-time arithmetic and a bus shared by eight ports. The design before those flops met setup with +138 ps. The path needs a register stage at the stream input.
 - Layout of the complete design and a power figure from the saturation test have not been run.
-- `sgn_rpt` keeps 28,672 bitmap flops and is too large to lay out on its own at full size.
+- `sgn_rpt` synthesizes to 426,021 cells around its 28,672 bitmap flops, nearly half the block, and no layout of it has been run.
 - Continuous integration does not run `make coverage` and `make formal`, because its run time is already past the aim. Line and branch coverage has not been measured on the complete design.
 - The surplus cost rule keeps the burst overhead of an ONU with several contenders in the ceiling search even when its first contender's share drops, so the search never budgets below what the ledger charges. When every contender of such an ONU drops, the reserved overhead goes to the leftover pass in round-robin order rather than by weight.
 - `sgn_alloc_mux` and `sgn_ctx_mux` repeat the same fixed-priority request mux and answer-owner register over two interface types.
