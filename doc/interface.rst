@@ -539,11 +539,11 @@ and a later activation makes the Alloc-ID eligible on its own. An event is live 
 until it fires or the Alloc-ID is deactivated.
 
 **Walk.** Walking frame *f* empties slot *f* mod ``WHEEL_SLOTS``. Each SImax event found there
-becomes due. A fixed-like Alloc-ID is urgent when its missed flag is set or its deadline modulo
-``WHEEL_SLOTS`` equals the slot, that is, when this list is its last chance or has already passed
-it. An urgent one sets its bit in ``MAP_DUE_CARRY`` and the rest set it in ``MAP_DUE_FIXED``,
-carried or not. Any other Alloc-ID sets its bit in ``MAP_DUE_OTHER``, because the demand pass serves
-it from its report. Each SImin event found there that fires sets the Alloc-ID's bit in the eligible
+becomes due. An event is urgent when its missed flag is set or its deadline modulo ``WHEEL_SLOTS``
+equals the slot, that is, when this list is its last chance or has already passed it. Every urgent
+event sets its Alloc-ID's bit in ``MAP_DUE_CARRY``, whatever the service type. Of the events that
+can still wait, a fixed-like Alloc-ID sets its bit in ``MAP_DUE_FIXED``, carried or not, and any
+other Alloc-ID sets it in ``MAP_DUE_OTHER``, because the demand pass serves it from its report. Each SImin event found there that fires sets the Alloc-ID's bit in the eligible
 map of its own tier only, ``MAP_ELIGIBLE_NA`` for non-assured and ``MAP_ELIGIBLE_BE`` for best
 effort. The tier is the ``SERVICE`` of the context when the event fires, because a modify that
 changes ``SERVICE`` also changes the tier of a linked SImin event. A fixed or assured Alloc-ID has
@@ -604,25 +604,25 @@ A window request carries only a size *x*. It is granted when *x* ≤ ``CAPACITY`
 Fixed pass
 ~~~~~~~~~~
 
-The fixed pass scans ``MAP_DUE_CARRY`` and then ``MAP_DUE_FIXED``, so Alloc-IDs that must be
-served in this list go before those that can still wait. For each bit it clears the bit and reads
-the context. An active Alloc-ID is asked for its base grant, whole, with the report flag equal to
-``REPORTING``. A grant posts a served event and a refusal posts a carry event. The base grant of
-an Alloc-ID never falls below ``MIN_GRANT``, and booking reserves it with its overhead and report
-field, so admitted fixed load fits as booked. The fixed pass writes no request word.
+The fixed pass scans ``MAP_DUE_CARRY`` and then ``MAP_DUE_FIXED``, so every Alloc-ID that must be
+served in this list goes before those that can still wait, whatever its type. For each bit it
+clears the bit and reads the context and the request word. An active Alloc-ID is asked for its
+guaranteed request *x*, whole, sized by the rules of the demand pass below. A grant posts a served
+event and a refusal posts a carry event. When the guaranteed request of a reporting Alloc-ID is
+granted with *g0* > 0 bytes, its ``request`` is lowered by *g0*, floored at 0, before the demand
+pass reads it. The fixed pass writes no other field of the request word and leaves the nonzero
+bits alone, because the write-back of the next demand visit sets them from ``request``.
 
-Placement serves an Alloc-ID about every ``OFFSET`` frames, not every ``SI_MAX`` frames, so
-software admits guaranteed load by the sum over the port's guaranteed Alloc-IDs of the booking
-amount *k* divided by ``OFFSET``, kept at or below 90% of ``CAPACITY``. Note that a slot can be
-booked above ``GTD_BUDGET``, because a placement with ``RANGE`` = 0 has one candidate and takes it
-whatever its booking. When such a slot runs out of capacity, the fixed pass refuses fixed-like
-Alloc-IDs whose window reaches past this list before any at its deadline, because it scans
-``MAP_DUE_CARRY`` first, and their carried events are still served within SImax. A reporting
-Alloc-ID is served only by the demand pass, which follows the whole fixed pass and visits in index
-order. A reporting Alloc-ID at its deadline can therefore be refused while fixed-like and reporting
-Alloc-IDs that could still wait are granted, and it then misses SImax. The SImax guarantee of a
-reporting Alloc-ID holds only while the fixed and due reporting load of every list fits
-``CAPACITY``; serving every deadline first across both passes is not built.
+The guaranteed request never exceeds the base grant, the base grant never falls below
+``MIN_GRANT``, and booking reserves it with its overhead and report field, so admitted guaranteed
+load fits as booked. Placement serves an Alloc-ID about every ``OFFSET`` frames, not every
+``SI_MAX`` frames, so software admits guaranteed load by the sum over the port's guaranteed
+Alloc-IDs of the booking amount *k* divided by ``OFFSET``, kept at or below 90% of ``CAPACITY``.
+Note that a slot can be booked above ``GTD_BUDGET``, because a placement with ``RANGE`` = 0 has one
+candidate and takes it whatever its booking. When such a list runs out of capacity, Alloc-IDs whose
+window reaches past it are refused before any at its deadline, and their carried events are still
+served within SImax. An Alloc-ID misses SImax only when the urgent events of one list do not fit
+``CAPACITY`` together.
 
 Quiet windows
 ~~~~~~~~~~~~~
@@ -648,7 +648,7 @@ and ``MAP_NONZERO_BE`` AND ``MAP_ELIGIBLE_BE``. It reads the context and request
 Alloc-ID once and does three things.
 
 First, when the Alloc-ID's bit in ``MAP_DUE_OTHER`` is set, the bit is cleared and the guaranteed
-request *x* is sent, whole:
+request *x* is sent, whole. The fixed pass sizes its requests by the same rules:
 
 * a reporting assured or non-assured Alloc-ID with ``request`` = 0 gets a poll with the report
   flag,
@@ -661,23 +661,26 @@ request *x* is sent, whole:
   with the report flag equal to ``REPORTING``.
 
 A grant posts a served event and a refusal posts a carry event. The guaranteed bytes *g0* are the
-granted bytes, 0 for a poll or a refusal.
+granted bytes, 0 for a poll, a refusal, or an Alloc-ID that is not due in the demand pass. An
+Alloc-ID served by the fixed pass is visited here only through its nonzero and eligible bits, and
+its ``request`` already excludes what the fixed pass granted.
 
 Second, the remaining request is left = max(``request`` - *g0*, 0). A non-assured or best-effort
 Alloc-ID whose eligible bit of its tier is set and whose demand *d* = round_down(min(``AB_SUR``,
 left)) is at least ``MIN_GRANT`` becomes a contender of its tier, in visit order. A demand below
 ``MIN_GRANT`` makes no contender, and such a request is served at the Alloc-ID's next SImax event.
 
-Third, a predictive reporting Alloc-ID is noted for the colorless pass unless its guaranteed request
-was refused.
+Third, a predictive reporting Alloc-ID whose guaranteed request is granted is noted for the colorless
+pass. The fixed pass notes the ones it grants in the same way, so every served event of a
+predictive Alloc-ID is noted exactly once, and a visit that is not due notes nothing.
 
 Colorless pass
 ~~~~~~~~~~~~~~
 
-The colorless pass runs only when ``LOOP_DELAY`` is not 0. It visits the Alloc-IDs noted by the
-demand pass in visit order. For a predictive Alloc-ID *A* with companion *B* (local index
-``COMPANION`` on the same port), a colorless grant is made only when *B*'s own context is active
-and has the same ONU-ID as *A*. Its size is
+The colorless pass runs only when ``LOOP_DELAY`` is not 0. It visits the noted Alloc-IDs in the
+order noted, those of the fixed pass first. For a predictive Alloc-ID *A* with companion *B* (local
+index ``COMPANION`` on the same port), a colorless grant is made only when *B*'s own context is
+active and has the same ONU-ID as *A*. Its size is
 
    *x* = round_down(min(``PRED_CAP`` of *A*, ``rate`` of *B* × *E*)),
 
