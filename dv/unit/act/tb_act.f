@@ -7,4 +7,6 @@ rtl/sgn_clock_gate.sv
 rtl/sgn_act.sv
 dv/checkers/sgn_act_chk.sv
 dv/checkers/sgn_act_bind.sv
+dv/unit/common/sgn_unit_pkg.sv
+dv/unit/common/sgn_unit_clock.sv
 dv/unit/act/tb_act.sv

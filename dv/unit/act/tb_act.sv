@@ -2,6 +2,7 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_act;
   import sgn_pkg::*;
+  import sgn_unit_pkg::*;
 
   localparam int unsigned HALF_PERIOD = 5;
   localparam longint WATCHDOG_CYCLES = 4_000_000;
@@ -37,10 +38,15 @@ module tb_act;
   assign cfg.sn_restart = sn_restart;
   assign cfg.ranging_restart = ranging_restart;
 
-  initial begin
-    clk = 1'b0;
-    forever #HALF_PERIOD clk = ~clk;
-  end
+  /* verilator lint_off PINCONNECTEMPTY */  // the cycle count is not used here
+  sgn_unit_clock #(
+      .HALF_PERIOD    (HALF_PERIOD),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // MODEL
   // Window timers as the specification gives them, per port and window.
@@ -59,7 +65,6 @@ module tb_act;
   bit answers[$];  // ledger answers in request order
   int unsigned answer_delay[$];
 
-  longint cycle;
   int unsigned seed;
   int unsigned ready_percent;
   int unsigned grant_percent;
@@ -74,11 +79,6 @@ module tb_act;
   longint windows_granted;
   longint errors_counted;
   longint restarts_in_pass;
-
-  function automatic void fail(string reason);
-    $display("TEST FAILED: tb_act: %s", reason);
-    $fatal(1);
-  endfunction
 
   function automatic int unsigned size_of(int unsigned port, int unsigned window);
     return (window == 0) ? int'(port_cfg[port].sn_window_size) : int'(port_cfg[port].ranging_window_size);
@@ -112,12 +112,6 @@ module tb_act;
       end
     end
   endfunction
-
-  // WATCHDOG
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) fail($sformatf("watchdog expired at cycle %0d", cycle));
-  end
 
   // LEDGER
   // Requests are taken under random backpressure and answered in order after the ledger latency.
@@ -407,9 +401,7 @@ module tb_act;
 
   // MAIN
   initial begin
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    cycle = 0;
+    seed = seed_random();
     reset_epoch = 0;
     jobs_run = 0;
     windows_asked = 0;

@@ -18,4 +18,6 @@ dv/checkers/sgn_fifo_chk.sv
 dv/checkers/sgn_fifo_bind.sv
 dv/checkers/sgn_grant_chk.sv
 dv/checkers/sgn_grant_bind.sv
+dv/unit/common/sgn_unit_pkg.sv
+dv/unit/common/sgn_unit_clock.sv
 dv/unit/grant/tb_grant.sv

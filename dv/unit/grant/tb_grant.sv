@@ -3,6 +3,7 @@
 /* verilator lint_off DECLFILENAME */  // the expected list class lives with the testbench
 module tb_grant;
   import sgn_pkg::*;
+  import sgn_unit_pkg::*;
 
   `include "sgn_grant_model.sv"
 
@@ -30,6 +31,7 @@ module tb_grant;
   // DESIGN
   logic clk;
   logic rst_n;
+  longint cycle;
 
   sgn_cfg_if cfg ();
   sgn_job_if job ();
@@ -68,14 +70,16 @@ module tb_grant;
   logic unused_signals;
   assign unused_signals = &{1'b0, cfg.init_done, stat.rsp_valid, stat.rsp_data, stat.idle_bytes};
 
-  initial begin
-    clk = 1'b0;
-    forever #HALF_PERIOD clk = ~clk;
-  end
+  sgn_unit_clock #(
+      .HALF_PERIOD    (HALF_PERIOD),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   // TEST STATE
   sgn_grant_model model;
-  longint cycle;
   int unsigned seed;
   int unsigned reset_epoch;  // bumped by every reset, ends the job in flight
   bit [FRAME_W-1:0] next_frame;
@@ -118,11 +122,6 @@ module tb_grant;
   int unsigned seal_of_512;
   int unsigned granule_jobs[MAX_GRANULE_LOG+1];
 
-  function automatic void fail(string reason);
-    $display("TEST FAILED: tb_grant: %s", reason);
-    $fatal(1);
-  endfunction
-
   function automatic string record_text(grant_record_t record);
     return $sformatf("kind %0d alloc 0x%03h onu %0d start %0d size %0d profile %0d report %0b spare %0b",
                      record.kind, record.alloc_id, record.onu_id, record.start, record.size, record.profile,
@@ -132,12 +131,6 @@ module tb_grant;
   function automatic longint event_key(int unsigned local_index, int unsigned bytes);
     return (longint'(local_index) << BYTES_W) | longint'(bytes);
   endfunction
-
-  // WATCHDOG
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) fail($sformatf("watchdog expired at cycle %0d", cycle));
-  end
 
   // BACKPRESSURE
   always @(posedge clk) begin
@@ -485,26 +478,6 @@ module tb_grant;
   endtask
 
   // SETTINGS
-  function automatic port_cfg_t make_cfg(int unsigned capacity, int unsigned min_grant, int unsigned granule_log,
-                                         int unsigned report_bytes, int unsigned overhead0, int unsigned overhead1,
-                                         int unsigned overhead2, int unsigned overhead3);
-    port_cfg_t value;
-    value = '0;
-    value.enable = 1'b1;
-    value.capacity = BYTES_W'(capacity);
-    value.min_grant = BYTES_W'(min_grant);
-    value.granule_log = GRANULE_LOG_W'(granule_log);
-    value.report_bytes = REPORT_BYTES_W'(report_bytes);
-    value.overhead[0] = OVERHEAD_W'(overhead0);
-    value.overhead[1] = OVERHEAD_W'(overhead1);
-    value.overhead[2] = OVERHEAD_W'(overhead2);
-    value.overhead[3] = OVERHEAD_W'(overhead3);
-    value.cutoff = CYCLE_W'($urandom);
-    value.deadline = CYCLE_W'($urandom);
-    value.gtd_budget = BYTES_W'($urandom);
-    return value;
-  endfunction
-
   function automatic port_cfg_t random_cfg(int unsigned granule_log);
     int unsigned capacity;
     int unsigned overhead[NUM_PROFILES];
@@ -926,9 +899,7 @@ module tb_grant;
 
   // MAIN
   initial begin
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    cycle = 0;
+    seed = seed_random();
     reset_epoch = 0;
     next_frame = FRAME_W'($urandom);
     model = new();

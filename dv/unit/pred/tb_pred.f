@@ -12,4 +12,6 @@ dv/checkers/sgn_fifo_chk.sv
 dv/checkers/sgn_fifo_bind.sv
 dv/checkers/sgn_pred_chk.sv
 dv/checkers/sgn_pred_bind.sv
+dv/unit/common/sgn_unit_pkg.sv
+dv/unit/common/sgn_unit_clock.sv
 dv/unit/pred/tb_pred.sv

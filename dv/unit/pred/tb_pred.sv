@@ -2,6 +2,8 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_pred;
   import sgn_pkg::*;
+  import sgn_unit_pkg::fail;
+  import sgn_unit_pkg::seed_random;
 
   localparam int unsigned HALF_PERIOD = 5;
   localparam longint WATCHDOG_CYCLES = 4_000_000;
@@ -42,10 +44,15 @@ module tb_pred;
   assign cfg.sn_restart = '0;
   assign cfg.ranging_restart = '0;
 
-  initial begin
-    clk = 1'b0;
-    forever #HALF_PERIOD clk = ~clk;
-  end
+  /* verilator lint_off PINCONNECTEMPTY */  // the cycle count is not used here
+  sgn_unit_clock #(
+      .HALF_PERIOD    (HALF_PERIOD),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // TABLES OF THE RUNNING JOB
   context_t contexts[ALLOCS_PER_PORT];
@@ -75,11 +82,6 @@ module tb_pred;
   longint grants_seen;
   int unsigned pass_of_512;
 
-  function automatic void fail(string reason);
-    $display("TEST FAILED: tb_pred: %s", reason);
-    $fatal(1);
-  endfunction
-
   // MODEL
   // The colorless grant of one note, or none, as the specification sizes it.
   function automatic bit colorless(note_t item, int unsigned granule_log, output grant_t grant);
@@ -102,9 +104,8 @@ module tb_pred;
     return grant.bytes != 0;
   endfunction
 
-  // WATCHDOG AND BACKPRESSURE
+  // BACKPRESSURE
   always @(posedge clk) begin
-    if (edge_count > WATCHDOG_CYCLES) fail("watchdog expired");
     ctx.req_ready   <= rst_n && ($urandom_range(99) < ctx_ready_percent);
     alloc.req_ready <= rst_n && ($urandom_range(99) < alloc_ready_percent);
   end
@@ -488,8 +489,7 @@ module tb_pred;
 
   // MAIN
   initial begin
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    seed = seed_random();
     edge_count = 0;
     reset_epoch = 0;
     jobs_run = 0;

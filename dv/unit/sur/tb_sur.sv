@@ -6,6 +6,7 @@
 /* verilator lint_off DECLFILENAME */  // the model classes live with the testbench
 module tb_sur;
   import sgn_pkg::*;
+  import sgn_unit_pkg::*;
 
   `include "sgn_sur_model.sv"
 
@@ -33,6 +34,7 @@ module tb_sur;
   // DESIGN
   logic clk;
   logic rst_n;
+  longint cycle;
 
   sgn_cfg_if cfg ();
   sgn_job_if job ();
@@ -62,15 +64,17 @@ module tb_sur;
   assign cfg.sn_restart = '0;
   assign cfg.ranging_restart = '0;
 
-  initial begin
-    clk = 1'b0;
-    forever #HALF_PERIOD clk = ~clk;
-  end
+  sgn_unit_clock #(
+      .HALF_PERIOD    (HALF_PERIOD),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   // TEST STATE
   sgn_sur_model model;
   sgn_sur_ledger live;  // answers the design's requests
-  longint cycle;
   int unsigned seed;
   int unsigned reset_epoch;
   bit [FRAME_W-1:0] next_frame;
@@ -117,20 +121,9 @@ module tb_sur;
   longint leftover_jobs;
   int unsigned most_cycles;
 
-  function automatic void fail(string reason);
-    $display("TEST FAILED: tb_sur: %s", reason);
-    $fatal(1);
-  endfunction
-
   function automatic bit aborted(int unsigned epoch);
     return epoch != reset_epoch;
   endfunction
-
-  // WATCHDOG
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) fail($sformatf("watchdog expired at cycle %0d", cycle));
-  end
 
   // MONITOR AND RESPONDERS
   // Every check reads the values that the rising edge samples, and every response is driven after it.
@@ -541,26 +534,6 @@ module tb_sur;
   endtask
 
   // JOB CONTENTS
-  function automatic port_cfg_t make_cfg(int unsigned capacity, int unsigned min_grant, int unsigned granule_log,
-                                         int unsigned report_bytes, int unsigned overhead0, int unsigned overhead1,
-                                         int unsigned overhead2, int unsigned overhead3);
-    port_cfg_t value;
-    value = '0;
-    value.enable = 1'b1;
-    value.capacity = BYTES_W'(capacity);
-    value.min_grant = BYTES_W'(min_grant);
-    value.granule_log = GRANULE_LOG_W'(granule_log);
-    value.report_bytes = REPORT_BYTES_W'(report_bytes);
-    value.overhead[0] = OVERHEAD_W'(overhead0);
-    value.overhead[1] = OVERHEAD_W'(overhead1);
-    value.overhead[2] = OVERHEAD_W'(overhead2);
-    value.overhead[3] = OVERHEAD_W'(overhead3);
-    value.cutoff = CYCLE_W'($urandom);
-    value.deadline = CYCLE_W'($urandom);
-    value.gtd_budget = BYTES_W'($urandom);
-    return value;
-  endfunction
-
   function automatic visit_t make_visit(int unsigned local_index, service_e service, bit contender, int unsigned demand,
                                         int unsigned weight, int unsigned onu, int unsigned profile, bit reporting,
                                         int unsigned si_min, int unsigned left);
@@ -1085,9 +1058,7 @@ module tb_sur;
 
   // MAIN
   initial begin
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    cycle = 0;
+    seed = seed_random();
     reset_epoch = 0;
     next_frame = FRAME_W'($urandom);
     model = new();
