@@ -22,4 +22,6 @@ dv/checkers/sgn_cal_chk.sv
 dv/checkers/sgn_cal_bind.sv
 dv/checkers/sgn_fifo_chk.sv
 dv/checkers/sgn_fifo_bind.sv
+dv/unit/common/sgn_unit_pkg.sv
+dv/unit/common/sgn_unit_clock.sv
 dv/unit/cal/tb_cal.sv

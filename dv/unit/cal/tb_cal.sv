@@ -3,13 +3,9 @@
 /* verilator lint_off UNDRIVEN */  // the testbench sets the budgets of the model
 package tb_cal_pkg;
   import sgn_pkg::*;
+  import sgn_unit_pkg::fail;
 
   `include "sgn_cal_model.sv"
-
-  function automatic void fail(string reason);
-    $display("TEST FAILED: tb_cal: %s", reason);
-    $fatal(1);
-  endfunction
 
   // Provisioned parameters of one Alloc-ID, as the context would hold them.
   typedef struct {
@@ -78,6 +74,7 @@ endpackage
 module tb_cal;
   import sgn_pkg::*;
   import tb_cal_pkg::*;
+  import sgn_unit_pkg::fail;
 
   localparam longint WATCHDOG_CYCLES = 3_000_000;
   localparam int OP_TIMEOUT = 20_000;
@@ -140,17 +137,13 @@ module tb_cal;
   int modify_moves;  // modifies that set surplus bits in the new tier
 
   // CLOCK AND WATCHDOG
-  initial begin
-    clk = 1'b0;
-    forever #(HALF_PERIOD) clk = ~clk;
-  end
-
-  initial cycle = 0;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) fail($sformatf("watchdog after %0d cycles", cycle));
-  end
+  sgn_unit_clock #(
+      .HALF_PERIOD    (HALF_PERIOD),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   // STATISTICS SINK
   always @(posedge clk) begin

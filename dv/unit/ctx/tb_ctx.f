@@ -7,4 +7,6 @@ rtl/sgn_ctx_bank.sv
 rtl/sgn_ctx.sv
 dv/checkers/sgn_ctx_chk.sv
 dv/checkers/sgn_ctx_bind.sv
+dv/unit/common/sgn_unit_pkg.sv
+dv/unit/common/sgn_unit_clock.sv
 dv/unit/ctx/tb_ctx.sv

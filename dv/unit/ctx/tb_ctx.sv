@@ -4,6 +4,7 @@
 /* verilator lint_off DECLFILENAME */
 package tb_ctx_pkg;
   import sgn_pkg::*;
+  import sgn_unit_pkg::fail;
 
   `include "sgn_ctx_model.sv"
 
@@ -18,11 +19,6 @@ package tb_ctx_pkg;
   localparam int NUM_OPS = 6;
   localparam int INDIRECT_WAIT_LIMIT = 16;  // cycles before a waiting indirect request outranks
   localparam int HISTORY = 5;
-
-  function automatic void fail(string reason);
-    $display("TEST FAILED: tb_ctx: %s", reason);
-    $fatal(1);
-  endfunction
 
   function automatic string client_name(int client);
     case (client)
@@ -648,6 +644,7 @@ endpackage
 module tb_ctx;
   import sgn_pkg::*;
   import tb_ctx_pkg::*;
+  import sgn_unit_pkg::fail;
 
   localparam longint WATCHDOG_CYCLES = 400_000;
   localparam realtime HALF_PERIOD = 1.04ns;  // 480 MHz
@@ -677,20 +674,13 @@ module tb_ctx;
   ctx_scoreboard scoreboard;
 
   // CLOCK AND WATCHDOG
-  initial begin
-    clk = 1'b0;
-    forever #(HALF_PERIOD) clk = ~clk;
-  end
-
-  initial cycle = 0;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("TEST FAILED: tb_ctx: watchdog after %0d cycles", cycle);
-      $fatal(1);
-    end
-  end
+  sgn_unit_clock #(
+      .HALF_PERIOD    (HALF_PERIOD),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   // PER-CYCLE WORK
   // Requests change just after the clock edge and are sampled in mid-cycle, once settled.

@@ -20,4 +20,6 @@ dv/checkers/sgn_rpt_fifo_chk.sv
 dv/checkers/sgn_rpt_fifo_bind.sv
 dv/checkers/sgn_rpt_ingest_chk.sv
 dv/checkers/sgn_rpt_ingest_bind.sv
+dv/unit/common/sgn_unit_pkg.sv
+dv/unit/common/sgn_unit_clock.sv
 dv/unit/rpt/tb_rpt.sv

@@ -2,6 +2,7 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_rpt;
   import sgn_pkg::*;
+  import sgn_unit_pkg::*;
 
   localparam int unsigned HALF_PERIOD = 5;
   localparam int unsigned HOT_LOCALS = 6;  // Alloc-IDs per port that records pick from
@@ -14,6 +15,7 @@ module tb_rpt;
   // DESIGN
   logic clk;
   logic rst_n;
+  longint cycle;
 
   logic [NUM_PORTS-1:0] rpt_valid;
   logic [NUM_PORTS-1:0] rpt_ready;
@@ -60,10 +62,13 @@ module tb_rpt;
       .ffs           (ffs.scanner)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #HALF_PERIOD clk = ~clk;
-  end
+  sgn_unit_clock #(
+      .HALF_PERIOD    (HALF_PERIOD),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   // TEST STATE
   typedef struct {
@@ -74,7 +79,6 @@ module tb_rpt;
     int unsigned frame;
   } record_t;
 
-  longint cycle;
   int unsigned seed;
   logic init_done;
   logic [NUM_PORTS-1:0] hold;
@@ -104,11 +108,6 @@ module tb_rpt;
   int unsigned model_dropped[NUM_PORTS];
   int unsigned seen_malformed[NUM_PORTS];
   int unsigned seen_dropped[NUM_PORTS];
-
-  function automatic void fail(string reason);
-    $display("TEST FAILED: tb_rpt: %s", reason);
-    $fatal(1);
-  endfunction
 
   function automatic int unsigned hot_local(int unsigned index);
     return (index * 37 + 5) % ALLOCS_PER_PORT;
@@ -712,9 +711,7 @@ module tb_rpt;
   endtask
 
   initial begin
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    cycle = 0;
+    seed = seed_random();
     ctx_reads = 0;
     ctx_writes = 0;
     stat_last_due = 0;
@@ -797,11 +794,6 @@ module tb_rpt;
 
     $display("TEST PASSED: tb_rpt");
     $finish;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) fail("watchdog");
   end
 
 endmodule

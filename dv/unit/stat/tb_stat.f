@@ -9,4 +9,6 @@ rtl/sgn_stat_err.sv
 rtl/sgn_stat.sv
 dv/checkers/sgn_stat_chk.sv
 dv/checkers/sgn_stat_bind.sv
+dv/unit/common/sgn_unit_pkg.sv
+dv/unit/common/sgn_unit_clock.sv
 dv/unit/stat/tb_stat.sv

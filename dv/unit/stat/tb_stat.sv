@@ -2,6 +2,7 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_stat;
   import sgn_pkg::*;
+  import sgn_unit_pkg::*;
 
   localparam int unsigned NUM_SOURCES = 4;
   localparam int unsigned SOURCE_REGS = 0;
@@ -49,10 +50,15 @@ module tb_stat;
       .init_done (init_done)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #HALF_PERIOD clk = ~clk;
-  end
+  /* verilator lint_off PINCONNECTEMPTY */  // the cycle count is not used here
+  sgn_unit_clock #(
+      .HALF_PERIOD    (HALF_PERIOD),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // TEST STATE
   typedef struct {
@@ -133,11 +139,6 @@ module tb_stat;
   longint register_reads_checked;
   bit capture_reads;  // keep the register source's answers for the exact wrap
   stat_word_t captured[$];
-
-  function automatic void fail(string reason);
-    $display("TEST FAILED: tb_stat: %s", reason);
-    $fatal(1);
-  endfunction
 
   function automatic logic [AXI_ADDR_W-1:0] port_register(int unsigned port, logic [7:0] offset);
     return AXI_ADDR_W'(int'(REG_PORT_BASE) + port * PORT_STRIDE + int'(offset));
@@ -537,7 +538,6 @@ module tb_stat;
     #(HALF_PERIOD - 1);
     sample ();
     cycle++;
-    if (cycle > WATCHDOG_CYCLES) fail("watchdog expired");
   endtask
 
   task automatic run(int unsigned cycles);
@@ -1040,8 +1040,7 @@ module tb_stat;
 
   // MAIN
   initial begin
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    seed = seed_random();
     build_register_map();
     for (int hot = 0; hot < HOT_IDS; hot++) begin
       hot_port[hot]  = $urandom_range(NUM_PORTS - 1);
