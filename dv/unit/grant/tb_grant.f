@@ -1,4 +1,4 @@
-+incdir+dv/unit/grant
++incdir+dv/unit/common
 rtl/sgn_pkg.sv
 rtl/if/sgn_cfg_if.sv
 rtl/if/sgn_alloc_if.sv

@@ -496,26 +496,6 @@ module tb_grant;
     return (local_index * 5 / 3) % NUM_PROFILES;
   endfunction
 
-  function automatic request_t make_request(int unsigned local_index, int unsigned onu, int unsigned profile,
-                                            int unsigned bytes, bit report, bit whole);
-    request_t item;
-    item.kind = REC_DATA;
-    item.local_index = local_index;
-    item.onu = onu;
-    item.profile = profile;
-    item.bytes = bytes;
-    item.report = report;
-    item.whole = whole;
-    return item;
-  endfunction
-
-  function automatic request_t make_window(record_kind_e kind, int unsigned bytes);
-    request_t item;
-    item = make_request(0, 0, 0, bytes, 0, 1);
-    item.kind = kind;
-    return item;
-  endfunction
-
   // At most one window of each kind, at random places among the data requests.
   function automatic void add_windows(ref request_t items[$], input int unsigned capacity);
     foreach (window_kinds[k]) begin

@@ -1,104 +1,3 @@
-// LEDGER OF ONE JOB
-class sgn_sur_ledger;
-  int unsigned capacity;
-  int unsigned min_grant;
-  int unsigned granule_log;
-  int unsigned report_bytes;
-  int unsigned overhead[NUM_PROFILES];
-
-  int unsigned used;
-  int unsigned records;
-  bit [ALLOCS_PER_PORT-1:0] alloc_present;
-  bit [ALLOCS_PER_PORT-1:0] flagged;
-  bit [NUM_ONUS-1:0] onu_present;
-  int unsigned size[ALLOCS_PER_PORT];
-  int unsigned full_refusals;  // requests refused because the list had no record left
-
-  function void start(port_cfg_t cfg);
-    capacity = int'(cfg.capacity);
-    min_grant = int'(cfg.min_grant);
-    granule_log = int'(cfg.granule_log);
-    report_bytes = int'(cfg.report_bytes);
-    foreach (overhead[i]) overhead[i] = int'(cfg.overhead[i]);
-    used = 0;
-    records = 0;
-    full_refusals = 0;
-    alloc_present = '0;
-    flagged = '0;
-    onu_present = '0;
-    foreach (size[a]) size[a] = 0;
-  endfunction
-
-  function sgn_sur_ledger copy();
-    sgn_sur_ledger twin;
-    twin = new();
-    twin.capacity = capacity;
-    twin.min_grant = min_grant;
-    twin.granule_log = granule_log;
-    twin.report_bytes = report_bytes;
-    twin.overhead = overhead;
-    twin.used = used;
-    twin.records = records;
-    twin.alloc_present = alloc_present;
-    twin.flagged = flagged;
-    twin.onu_present = onu_present;
-    twin.size = size;
-    return twin;
-  endfunction
-
-  function int unsigned floor_granule(longint unsigned bytes);
-    return int'((bytes >> granule_log) << granule_log);
-  endfunction
-
-  // Quiet window: no overhead and no report field, one record.
-  function bit window(int unsigned bytes);
-    if (bytes > capacity - used || records >= MAX_RECORDS) return 0;
-    used += bytes;
-    records++;
-    return 1;
-  endfunction
-
-  // Data request, answered with the granted bytes.
-  function bit request(int unsigned local_index, int unsigned onu, int unsigned profile, int unsigned bytes,
-                       bit report, bit whole, output int unsigned granted);
-    int unsigned charge;
-    int unsigned room;
-    int unsigned avail;
-    int unsigned take;
-    bit new_onu;
-    bit new_alloc;
-    granted = 0;
-    new_onu = !onu_present[onu];
-    new_alloc = !alloc_present[local_index];
-    charge = (new_onu ? overhead[profile] : 0) + ((report && !flagged[local_index]) ? report_bytes : 0);
-    room = capacity - used;
-    if (new_alloc && records == MAX_RECORDS) begin
-      full_refusals++;
-      return 0;
-    end
-    if (new_onu && room < charge + min_grant) return 0;
-    if (room < charge) return 0;
-    avail = room - charge;
-    if (whole) begin
-      if (bytes > avail || (bytes != 0 && bytes < min_grant)) return 0;
-      take = bytes;
-    end else begin
-      take = floor_granule((bytes < avail) ? bytes : avail);
-      if (bytes > 0 && take < min_grant) return 0;
-    end
-    used += charge + take;
-    size[local_index] += take;
-    if (report) flagged[local_index] = 1;
-    if (new_alloc) begin
-      alloc_present[local_index] = 1;
-      records++;
-    end
-    onu_present[onu] = 1;
-    granted = take;
-    return 1;
-  endfunction
-endclass
-
 // EXPECTED TRAFFIC OF ONE SURPLUS PHASE
 typedef struct {
   int unsigned local_index;
@@ -139,17 +38,17 @@ class sgn_sur_model;
     foreach (pointer[p]) pointer[p] = '{0, 0};
   endfunction
 
-  function int unsigned share(sgn_sur_ledger ledger, visit_t item, longint unsigned level);
+  function int unsigned share(sgn_grant_model ledger, visit_t item, longint unsigned level);
     longint unsigned part;
     int unsigned rounded;
     part = level * longint'(item.weight);
     if (part > longint'(item.demand)) part = longint'(item.demand);
-    rounded = ledger.floor_granule(part);
+    rounded = ledger.round_down(int'(part));
     return (rounded < ledger.min_grant) ? 0 : rounded;
   endfunction
 
   // A dropped share leaves its held cost in the total.
-  function longint unsigned tier_total(sgn_sur_ledger ledger, visit_t tier[$], int unsigned cost[$],
+  function longint unsigned tier_total(sgn_grant_model ledger, visit_t tier[$], int unsigned cost[$],
                                        int unsigned held[$], longint unsigned level);
     longint unsigned sum;
     sum = 0;
@@ -162,7 +61,7 @@ class sgn_sur_model;
   endfunction
 
   // Next ceiling above level where the share of item grows, or TOP + 1 when it never does.
-  function longint unsigned next_step(sgn_sur_ledger ledger, visit_t item, longint unsigned level);
+  function longint unsigned next_step(sgn_grant_model ledger, visit_t item, longint unsigned level);
     longint unsigned granule;
     longint unsigned target;
     int unsigned now;
@@ -178,7 +77,7 @@ class sgn_sur_model;
     return (target + longint'(item.weight) - 1) / longint'(item.weight);
   endfunction
 
-  function longint unsigned ceiling(sgn_sur_ledger ledger, visit_t tier[$], int unsigned cost[$], int unsigned held[$],
+  function longint unsigned ceiling(sgn_grant_model ledger, visit_t tier[$], int unsigned cost[$], int unsigned held[$],
                                     int unsigned room);
     longint unsigned level;
     level = 0;
@@ -197,7 +96,7 @@ class sgn_sur_model;
     end
   endfunction
 
-  function void settle(sgn_sur_ledger ledger, visit_t tier[$], int unsigned which, sgn_sur_plan plan);
+  function void settle(sgn_grant_model ledger, visit_t tier[$], int unsigned which, sgn_sur_plan plan);
     int unsigned cost[$];
     int unsigned held[$];
     bit onu_taken[NUM_ONUS];
@@ -241,7 +140,7 @@ class sgn_sur_model;
       item.report = tier[i].reporting;
       plan.requests.push_back(item);
       refused_before = ledger.full_refusals;
-      if (ledger.request(item.local_index, item.onu, item.profile, item.bytes, item.report, 0, granted)) begin
+      if (ledger.request(make_request(item.local_index, item.onu, item.profile, item.bytes, item.report, 0), granted)) begin
         plan.received[item.local_index] += granted;
         plan.final_bytes += granted;
         if (granted != item.bytes) plan.final_refusals++;
@@ -251,7 +150,7 @@ class sgn_sur_model;
     end
   endfunction
 
-  function void leftover(sgn_sur_ledger ledger, int unsigned port, visit_t tier[$], int unsigned which,
+  function void leftover(sgn_grant_model ledger, int unsigned port, visit_t tier[$], int unsigned which,
                          sgn_sur_plan plan);
     visit_t ordered[$];
     int shift;
@@ -274,7 +173,7 @@ class sgn_sur_model;
       item.report = ordered[k].reporting;
       item.bytes = ordered[k].demand - plan.received[item.local_index];
       plan.requests.push_back(item);
-      if (ledger.request(item.local_index, item.onu, item.profile, item.bytes, item.report, 0, granted) &&
+      if (ledger.request(make_request(item.local_index, item.onu, item.profile, item.bytes, item.report, 0), granted) &&
           granted > 0) begin
         plan.received[item.local_index] += granted;
         plan.leftover_bytes += granted;
@@ -285,7 +184,7 @@ class sgn_sur_model;
   endfunction
 
   // Whole surplus phase of one job against a ledger, which it changes as the design's requests would.
-  function sgn_sur_plan run(sgn_sur_ledger ledger, int unsigned port, visit_t visits[$]);
+  function sgn_sur_plan run(sgn_grant_model ledger, int unsigned port, visit_t visits[$]);
     sgn_sur_plan plan;
     visit_t tier[2][$];
     plan = new();

@@ -1,3 +1,4 @@
++incdir+dv/unit/common
 +incdir+dv/unit/sur
 rtl/sgn_pkg.sv
 rtl/if/sgn_cfg_if.sv

@@ -8,6 +8,7 @@ module tb_sur;
   import sgn_pkg::*;
   import sgn_unit_pkg::*;
 
+  `include "sgn_grant_model.sv"
   `include "sgn_sur_model.sv"
 
   localparam int unsigned HALF_PERIOD = 5;
@@ -74,7 +75,7 @@ module tb_sur;
 
   // TEST STATE
   sgn_sur_model model;
-  sgn_sur_ledger live;  // answers the design's requests
+  sgn_grant_model live;  // answers the design's requests
   int unsigned seed;
   int unsigned reset_epoch;
   bit [FRAME_W-1:0] next_frame;
@@ -167,8 +168,8 @@ module tb_sur;
                                     expected.report, 0)));
       request_index++;
       requests_checked++;
-      answer.granted = live.request(alloc.local_index, alloc.onu_id, alloc.profile, alloc.bytes, alloc.report, 0,
-                                    answer.bytes);
+      answer.granted = live.request(make_request(alloc.local_index, alloc.onu_id, alloc.profile, alloc.bytes,
+                                                 alloc.report, 0), answer.bytes);
       answer.used = live.used;
       answer.records = live.records;
       answer.onu_present = live.onu_present;
@@ -432,12 +433,12 @@ module tb_sur;
 
     // Fixed and demand passes as far as the ledger sees them
     live = new();
-    live.start(port_cfg[port]);
-    foreach (windows[i]) void'(live.window(windows[i]));
+    live.start(port, port_cfg[port]);
+    foreach (windows[i]) void'(live.request(make_window(REC_SN_WINDOW, windows[i]), granted));
     windows.delete();
     foreach (fixed_grants[i])
-      void'(live.request(fixed_grants[i].local_index, fixed_grants[i].onu, fixed_grants[i].profile, fixed_grants[i].bytes, fixed_grants[i].report, 1,
-                         granted));
+      void'(live.request(make_request(fixed_grants[i].local_index, fixed_grants[i].onu, fixed_grants[i].profile,
+                                      fixed_grants[i].bytes, fixed_grants[i].report, 1), granted));
     ledger.used <= BYTES_W'(live.used);
     ledger.records <= RECORD_CNT_W'(live.records);
     ledger.onu_present <= live.onu_present;
@@ -480,8 +481,9 @@ module tb_sur;
 
     // Colorless grants
     foreach (colorless_grants[i])
-      void'(live.request(colorless_grants[i].local_index, colorless_grants[i].onu, colorless_grants[i].profile, colorless_grants[i].bytes, colorless_grants[i].report, 0,
-                         granted));
+      void'(live.request(make_request(colorless_grants[i].local_index, colorless_grants[i].onu,
+                                      colorless_grants[i].profile, colorless_grants[i].bytes,
+                                      colorless_grants[i].report, 0), granted));
     ledger.used <= BYTES_W'(live.used);
     ledger.records <= RECORD_CNT_W'(live.records);
     ledger.onu_present <= live.onu_present;
@@ -783,17 +785,17 @@ module tb_sur;
   task automatic hand_job(string what, int unsigned port, visit_t visits[$], sur_request_t fixed_grants[$],
                           sur_request_t hand[$], int unsigned hand_received[int unsigned]);
     sgn_sur_plan check;
-    sgn_sur_ledger scratch;
+    sgn_grant_model scratch;
     sgn_sur_model twin;
     int unsigned cycles_taken;
     int unsigned granted;
     twin = new();
     twin.pointer = model.pointer;
     scratch = new();
-    scratch.start(port_cfg[port]);
+    scratch.start(port, port_cfg[port]);
     foreach (fixed_grants[i])
-      void'(scratch.request(fixed_grants[i].local_index, fixed_grants[i].onu, fixed_grants[i].profile, fixed_grants[i].bytes,
-                            fixed_grants[i].report, 1, granted));
+      void'(scratch.request(make_request(fixed_grants[i].local_index, fixed_grants[i].onu, fixed_grants[i].profile,
+                                         fixed_grants[i].bytes, fixed_grants[i].report, 1), granted));
     check = twin.run(scratch, port, visits);
     if (check.requests.size() != hand.size())
       fail($sformatf("%s: model makes %0d requests, %0d worked by hand", what, check.requests.size(), hand.size()));

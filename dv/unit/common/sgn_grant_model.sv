@@ -20,15 +20,16 @@ class sgn_grant_model;
   // LEDGER
   int unsigned used;
   int unsigned records;
-  bit alloc_present[ALLOCS_PER_PORT];
-  bit flagged[ALLOCS_PER_PORT];
+  bit [ALLOCS_PER_PORT-1:0] alloc_present;
+  bit [ALLOCS_PER_PORT-1:0] flagged;
   int unsigned size[ALLOCS_PER_PORT];
-  bit onu_present[NUM_ONUS];
+  bit [NUM_ONUS-1:0] onu_present;
   int unsigned burst_profile[NUM_ONUS];
   int unsigned onu_order[$];
   int unsigned chain[NUM_ONUS][$];
   record_kind_e window_kind[$];
   int unsigned window_size[$];
+  int unsigned full_refusals;  // requests refused because the list had no record left
 
   function void start(int unsigned job_port, port_cfg_t cfg);
     foreach (onu_order[i]) begin
@@ -51,6 +52,7 @@ class sgn_grant_model;
     foreach (overhead[i]) overhead[i] = int'(cfg.overhead[i]);
     used = 0;
     records = 0;
+    full_refusals = 0;
   endfunction
 
   function void clear();
@@ -60,7 +62,7 @@ class sgn_grant_model;
       size[a] = 0;
     end
     for (int unsigned o = 0; o < NUM_ONUS; o++) begin
-      onu_present[o] = 0;
+      onu_present[o]   = 0;
       burst_profile[o] = 0;
       chain[o].delete();
     end
@@ -69,6 +71,14 @@ class sgn_grant_model;
     window_size.delete();
     used = 0;
     records = 0;
+    full_refusals = 0;
+  endfunction
+
+  // The copy is shallow, which is enough because the ledger holds no object handles.
+  function sgn_grant_model copy();
+    sgn_grant_model twin;
+    twin = new this;
+    return twin;
   endfunction
 
   function int unsigned round_down(int unsigned bytes);
@@ -107,7 +117,10 @@ class sgn_grant_model;
     avail = room - charge - flag_charge;
 
     // Refusals
-    if (new_alloc && records == MAX_RECORDS) return 0;
+    if (new_alloc && records == MAX_RECORDS) begin
+      full_refusals++;
+      return 0;
+    end
     if (new_onu && room < charge + flag_charge + int'(min_grant)) return 0;
     if (avail < 0) return 0;
 
@@ -159,7 +172,7 @@ class sgn_grant_model;
       offset += overhead[burst_profile[onu]];
       foreach (chain[onu][j]) begin
         grant_record_t record;
-        int unsigned local_index;
+        int unsigned   local_index;
         local_index = chain[onu][j];
         record = '0;
         record.kind = REC_DATA;
@@ -176,3 +189,24 @@ class sgn_grant_model;
     return offset;
   endfunction
 endclass
+
+// REQUESTS
+function automatic sgn_grant_model::request_t make_request(
+    int unsigned local_index, int unsigned onu, int unsigned profile, int unsigned bytes, bit report, bit whole);
+  sgn_grant_model::request_t item;
+  item.kind = REC_DATA;
+  item.local_index = local_index;
+  item.onu = onu;
+  item.profile = profile;
+  item.bytes = bytes;
+  item.report = report;
+  item.whole = whole;
+  return item;
+endfunction
+
+function automatic sgn_grant_model::request_t make_window(record_kind_e kind, int unsigned bytes);
+  sgn_grant_model::request_t item;
+  item = make_request(0, 0, 0, bytes, 0, 1);
+  item.kind = kind;
+  return item;
+endfunction
