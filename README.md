@@ -89,6 +89,7 @@ sends its statistics events and error pulses to `sgn_stat`.
 | `rtl/if/` | the interfaces between units |
 | `dv/tb/` | the class-based top-level testbench, reference model and scoreboard |
 | `dv/unit/` | unit testbenches of `sgn_ctx`, `sgn_cal`, `sgn_stat`, `sgn_grant`, `sgn_rpt`, `sgn_sur`, `sgn_act` and `sgn_pred` |
+| `dv/unit/common/` | code the unit testbenches share: clock and watchdog, seed and failure report, port settings, and the ledger model that checks `sgn_grant` and answers `sgn_sur` |
 | `dv/checkers/` | bound checker modules with the concurrent assertions and the test plan's cover points |
 | `dv/formal/` | SymbiYosys harnesses of the bounded proofs at the small build |
 | `dv/coverage/` | coverage exclusions with their reasons |
