@@ -944,9 +944,9 @@ The scheduling bitmaps are flops, so walks, reports and jobs set and clear singl
 RAM access, and each visit of an Alloc-ID reads its context and request word in one access of each
 RAM. Other accesses are left out wherever flops already hold the answer:
 
-* The statistics event queue hands an event to eight staged flops while its RAM is empty, and the
-  calendar insert queue does the same through an eight-entry flop FIFO. Each queue RAM is written
-  and read only behind a deeper backlog.
+* The statistics event queue and the calendar insert queue hand an event straight to an
+  eight-entry flop FIFO at their head while their RAM is empty. Each queue RAM is written and read
+  only behind a deeper backlog.
 * The ledger reads the byte sum of an Alloc-ID only when the Alloc-ID is already in the list, and
   the burst entry of an ONU only when a new Alloc-ID joins that burst. The first 64 bursts of the
   order are held in flops with their burst entries, and the seal does not read the link of the

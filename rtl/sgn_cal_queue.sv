@@ -27,88 +27,39 @@ module sgn_cal_queue
 );
 
   localparam int unsigned HEAD_DEPTH = 8;
-  localparam int unsigned HEAD_COUNT_W = $clog2(HEAD_DEPTH + 1);
+  localparam int unsigned FIFO_COUNT_W = $clog2(INSERT_QUEUE_DEPTH + HEAD_DEPTH + 1);
 
-  logic [QUEUE_ADDR_W-1:0] write_ptr;
-  logic [QUEUE_ADDR_W-1:0] read_ptr;
-  logic [QUEUE_COUNT_W-1:0] stored;  // entries in the RAM
-  logic fetching;  // RAM read data arrives this cycle
   logic push;
-  logic bypass;
-  logic ram_write;
-  logic fetch;
+  logic room;
   logic stalled;
   logic stalled_q;
-  insert_entry_t ram_data;
-
-  logic head_push;
+  logic [FIFO_COUNT_W-1:0] fifo_count;
   logic [$bits(insert_entry_t)-1:0] head_data;
-  logic [HEAD_COUNT_W-1:0] head_count;
-  // The head FIFO has room for every push it is offered, which the fetch rule ensures.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic head_room;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [NUM_PORTS-1:0][QUEUE_COUNT_W-1:0] port_count;
 
-  assign count = stored + QUEUE_COUNT_W'(fetching) + QUEUE_COUNT_W'(head_count);
-  assign push_ready = open && (count < QUEUE_COUNT_W'(INSERT_QUEUE_DEPTH));
+  // The FIFO has room for eight entries beyond the queue depth. The limit is kept on the total, so
+  // the queue reports overflow at its own depth.
+  assign count = QUEUE_COUNT_W'(fifo_count);
+  assign push_ready = open && room && (32'(fifo_count) < INSERT_QUEUE_DEPTH);
   assign push = push_valid && push_ready;
-
-  // An insert goes straight to the head FIFO while the RAM holds none and nothing is on its way
-  // out of it, so the RAM is touched only by a backlog deeper than the FIFO. A fetch is issued
-  // only with room for its data, counting the fetch already in flight.
-  assign bypass = push && (stored == '0) && !fetching
-      && (head_count != HEAD_COUNT_W'(HEAD_DEPTH));
-  assign ram_write = push && !bypass;
-  assign fetch = (stored != '0)
-      && (32'(head_count) + 32'(fetching) < HEAD_DEPTH);
+  assign head_entry = insert_entry_t'(head_data);
 
   // STORAGE
-  sgn_ram_1r1w #(
-      .DEPTH(INSERT_QUEUE_DEPTH),
-      .WIDTH($bits(insert_entry_t))
-  ) u_entries (
-      .clk         (clk),
-      .read_enable (fetch),
-      .read_addr   (read_ptr),
-      .read_data   (ram_data),
-      .write_enable(ram_write),
-      .write_addr  (write_ptr),
-      .write_data  (push_entry)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      write_ptr <= '0;
-      read_ptr  <= '0;
-      stored    <= '0;
-      fetching  <= 1'b0;
-    end else begin
-      if (ram_write) write_ptr <= write_ptr + 1'b1;
-      if (fetch) read_ptr <= read_ptr + 1'b1;
-      stored   <= stored + QUEUE_COUNT_W'(ram_write) - QUEUE_COUNT_W'(fetch);
-      fetching <= fetch;
-    end
-  end
-
-  // HEAD FIFO
-  assign head_push = fetching || bypass;
-  assign head_data = fetching ? ram_data : push_entry;
-
-  sgn_fifo #(
-      .DEPTH(HEAD_DEPTH),
-      .WIDTH($bits(insert_entry_t))
-  ) u_head (
+  sgn_ram_fifo #(
+      .DEPTH     (INSERT_QUEUE_DEPTH),
+      .WIDTH     ($bits(insert_entry_t)),
+      .HEAD_DEPTH(HEAD_DEPTH)
+  ) u_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(head_push),
-      .push_ready(head_room),
-      .push_data (head_data),
+      .push_valid(push),
+      .push_ready(room),
+      .push_data (push_entry),
       .pop_valid (head_valid),
       .pop_ready (pop),
-      .pop_data  (head_entry),
-      .count     (head_count)
+      .pop_data  (head_data),
+      .count     (fifo_count)
   );
 
   // PENDING INSERTS PER PORT

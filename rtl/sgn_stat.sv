@@ -28,10 +28,8 @@ module sgn_stat
   localparam int unsigned SOURCE_CAL = 1;
   localparam int unsigned SOURCE_GRANT = 2;
   localparam int unsigned SOURCE_RPT = 3;
-  localparam int unsigned QUEUE_ADDR_W = $clog2(STAT_QUEUE_DEPTH);
-  localparam int unsigned QUEUE_COUNT_W = $clog2(STAT_QUEUE_DEPTH + 1);
   localparam int unsigned STAGED_DEPTH = 8;
-  localparam int unsigned STAGED_COUNT_W = $clog2(STAGED_DEPTH + 1);
+  localparam int unsigned QUEUE_COUNT_W = $clog2(STAT_QUEUE_DEPTH + STAGED_DEPTH + 1);
 
   // Forwarding distance: the result of the event issued this many cycles earlier.
   typedef enum logic [1:0] {
@@ -116,9 +114,10 @@ module sgn_stat
 
   // ARBITER
   // Round robin over the sources, one event per cycle, so each source keeps its own order.
-  logic [QUEUE_COUNT_W-1:0] queue_count_q;
+  logic queue_room;
+  logic [QUEUE_COUNT_W-1:0] queue_count;
 
-  assign accepting = rst_n && init_done_q && (queue_count_q != QUEUE_COUNT_W'(STAT_QUEUE_DEPTH));
+  assign accepting = init_done_q && queue_room;
 
   always_comb begin
     logic found;
@@ -141,95 +140,37 @@ module sgn_stat
     push_event = source_event[push_source];
   end
 
+  always_ff @(posedge stat_clk) begin
+    if (!rst_n) last_source_q <= '0;
+    else if (push) last_source_q <= push_source;
+  end
+
   assign regs_port.ready  = source_grant[SOURCE_REGS];
   assign cal_port.ready   = source_grant[SOURCE_CAL];
   assign grant_port.ready = source_grant[SOURCE_GRANT];
   assign rpt_port.ready   = source_grant[SOURCE_RPT];
 
   // EVENT QUEUE
-  logic [QUEUE_ADDR_W-1:0] write_pointer_q;
-  logic [QUEUE_ADDR_W-1:0] read_pointer_q;
-  logic [EVENT_W-1:0] fetched_data;
-  logic fetch;
-  logic fetch_q;
-  stat_event_t [STAGED_DEPTH-1:0] staged_q;
-  stat_event_t [STAGED_DEPTH-1:0] staged_d;
-  logic [STAGED_COUNT_W-1:0] staged_count_q;
-  logic [STAGED_COUNT_W-1:0] staged_count_d;
+  // The queue takes events while its RAM has room, and eight more wait in the flops at its head.
+  logic [EVENT_W-1:0] head_data;
+  logic head_valid;
   logic issue;
-  logic bypass;
-  logic queue_write;
 
-  sgn_ram_1r1w #(
-      .DEPTH(STAT_QUEUE_DEPTH),
-      .WIDTH(EVENT_W)
-  ) u_queue_ram (
-      .clk         (stat_clk),
-      .read_enable (fetch),
-      .read_addr   (read_pointer_q),
-      .read_data   (fetched_data),
-      .write_enable(queue_write),
-      .write_addr  (write_pointer_q),
-      .write_data  (push_event)
+  sgn_ram_fifo #(
+      .DEPTH     (STAT_QUEUE_DEPTH),
+      .WIDTH     (EVENT_W),
+      .HEAD_DEPTH(STAGED_DEPTH)
+  ) u_queue (
+      .clk       (stat_clk),
+      .rst_n     (rst_n),
+      .push_valid(push),
+      .push_ready(queue_room),
+      .push_data (push_event),
+      .pop_valid (head_valid),
+      .pop_ready (issue),
+      .pop_data  (head_data),
+      .count     (queue_count)
   );
-
-  // An event goes straight to the staged flops while the RAM holds none, so the queue RAM is
-  // touched only by a backlog deeper than the staged entries.
-  assign bypass = push && (queue_count_q == '0) && !fetch_q &&
-      (staged_count_q != STAGED_COUNT_W'(STAGED_DEPTH));
-  assign queue_write = push && !bypass;
-  assign fetch = (queue_count_q != '0) &&
-      ((int'(staged_count_q) + int'(fetch_q) - int'(issue)) < STAGED_DEPTH);
-
-  always_comb begin
-    int unsigned fill;
-
-    staged_d = staged_q;
-    fill = int'(staged_count_q);
-    if (issue) begin
-      for (int unsigned index = 0; index + 1 < STAGED_DEPTH; index++) begin
-        staged_d[index] = staged_q[index+1];
-      end
-      fill--;
-    end
-    if (fetch_q && (fill < STAGED_DEPTH)) begin
-      staged_d[fill] = stat_event_t'(fetched_data);
-      fill++;
-    end
-    if (bypass) begin
-      staged_d[fill] = push_event;
-      fill++;
-    end
-    staged_count_d = STAGED_COUNT_W'(fill);
-  end
-
-  always_ff @(posedge stat_clk) begin
-    if (!rst_n) begin
-      last_source_q   <= '0;
-      write_pointer_q <= '0;
-      read_pointer_q  <= '0;
-      queue_count_q   <= '0;
-      fetch_q         <= 1'b0;
-      staged_count_q  <= '0;
-    end else begin
-      if (push) last_source_q <= push_source;
-      if (queue_write) begin
-        write_pointer_q <= (int'(write_pointer_q) == STAT_QUEUE_DEPTH - 1) ? '0 :
-            write_pointer_q + QUEUE_ADDR_W'(1);
-      end
-      if (fetch) begin
-        read_pointer_q <= (int'(read_pointer_q) == STAT_QUEUE_DEPTH - 1) ? '0 :
-            read_pointer_q + QUEUE_ADDR_W'(1);
-      end
-      queue_count_q  <= queue_count_q + QUEUE_COUNT_W'(queue_write) - QUEUE_COUNT_W'(fetch);
-      fetch_q        <= fetch;
-      staged_count_q <= staged_count_d;
-    end
-  end
-
-  always_ff @(posedge stat_clk) begin
-    staged_q <= staged_d;
-  end
 
   // ISSUE
   // A bank does one access per cycle. An event reads its word unless an event issued in the last
@@ -251,7 +192,7 @@ module sgn_stat
   logic head_read;
   logic bank_busy;
 
-  assign head = staged_q[0];
+  assign head = stat_event_t'(head_data);
 
   always_comb begin
     logic match_one;
@@ -271,7 +212,7 @@ module sgn_stat
 
     head_read = (head_forward == FORWARD_NONE) && (head.kind != STAT_ZERO);
     bank_busy = s3_valid_q && s3_q.write && (s3_q.port == head.port);
-    issue = (staged_count_q != '0) && !(head_read && bank_busy);
+    issue = head_valid && !(head_read && bank_busy);
   end
 
   // BANKS
@@ -394,9 +335,8 @@ module sgn_stat
   assign init_done = init_done_q;
 
   // CLOCK GATE
-  assign gate_enable = !rst_n || !init_done_q || push || (queue_count_q != '0) ||
-      (staged_count_q != '0) || fetch_q || s1_valid_q || s2_valid_q || s3_valid_q ||
-      s4_valid_q || (rsp_valid_q != '0);
+  assign gate_enable = !rst_n || !init_done_q || push || (queue_count != '0) || s1_valid_q ||
+      s2_valid_q || s3_valid_q || s4_valid_q || (rsp_valid_q != '0);
 
   sgn_clock_gate u_clock_gate (
       .clk      (clk),

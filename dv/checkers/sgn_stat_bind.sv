@@ -1,8 +1,6 @@
 bind sgn_stat sgn_stat_chk #(
-    .NUM_SOURCES   (NUM_SOURCES),
-    .QUEUE_COUNT_W (QUEUE_COUNT_W),
-    .STAGED_DEPTH  (STAGED_DEPTH),
-    .STAGED_COUNT_W(STAGED_COUNT_W)
+    .NUM_SOURCES  (NUM_SOURCES),
+    .QUEUE_COUNT_W(QUEUE_COUNT_W)
 ) u_stat_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -20,10 +18,9 @@ bind sgn_stat sgn_stat_chk #(
     }),
     .rsp_valid({rpt_port.rsp_valid, grant_port.rsp_valid, cal_port.rsp_valid, regs_port.rsp_valid}),
     .push(push),
-    .queue_write(queue_write),
-    .fetch_pending(fetch_q),
-    .queue_count(queue_count_q),
-    .staged_count(staged_count_q),
+    .queue_room(queue_room),
+    .queue_count(queue_count),
+    .head_valid(head_valid),
     .issue(issue),
     .issue_read(head_read),
     .bank_busy(bank_busy),

@@ -2,10 +2,8 @@
 module sgn_stat_chk
   import sgn_pkg::*;
 #(
-    parameter int unsigned NUM_SOURCES = 4,
-    parameter int unsigned QUEUE_COUNT_W = $clog2(STAT_QUEUE_DEPTH + 1),
-    parameter int unsigned STAGED_DEPTH = 2,
-    parameter int unsigned STAGED_COUNT_W = 2
+    parameter int unsigned NUM_SOURCES   = 4,
+    parameter int unsigned QUEUE_COUNT_W = $clog2(STAT_QUEUE_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,15 +20,14 @@ module sgn_stat_chk
     input logic       [NUM_SOURCES-1:0]              rsp_valid,
 
     // QUEUE AND PIPELINE
-    input logic                      push,
-    input logic                      queue_write,
-    input logic                      fetch_pending,
-    input logic [ QUEUE_COUNT_W-1:0] queue_count,
-    input logic [STAGED_COUNT_W-1:0] staged_count,
-    input logic                      issue,
-    input logic                      issue_read,
-    input logic                      bank_busy,
-    input logic                      gate_enable
+    input logic                     push,
+    input logic                     queue_room,
+    input logic [QUEUE_COUNT_W-1:0] queue_count,
+    input logic                     head_valid,
+    input logic                     issue,
+    input logic                     issue_read,
+    input logic                     bank_busy,
+    input logic                     gate_enable
 );
 
   localparam int unsigned PENDING_W = 16;
@@ -73,37 +70,21 @@ module sgn_stat_chk
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(valid & ready));
 
   // QUEUE
-  queue_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    queue_count <= QUEUE_COUNT_W'(STAT_QUEUE_DEPTH));
-
   push_only_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    push |-> queue_count < QUEUE_COUNT_W'(STAT_QUEUE_DEPTH));
-
-  // An event passes the queue RAM only while the RAM is empty, so order is kept.
-  queue_write_is_push :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_write |-> push);
-
-  bypass_only_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    push && !queue_write |-> queue_count == '0 && !fetch_pending);
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> queue_room);
 
   push_is_handshake :
   assert property (@(posedge clk) disable iff (!rst_n) push == |(valid & ready));
 
-  staged_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) staged_count <= STAGED_COUNT_W'(STAGED_DEPTH));
-
   // PIPELINE
   issue_only_when_staged :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> staged_count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> head_valid);
 
   no_read_into_a_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(issue && issue_read && bank_busy));
 
   clock_on_with_work :
   assert property (@(posedge clk) disable iff (!rst_n)
-    push || (queue_count != '0) || (staged_count != '0) || !init_done |-> gate_enable);
+    push || (queue_count != '0) || !init_done |-> gate_enable);
 
 endmodule

@@ -11,6 +11,7 @@ rtl/sgn_ram_sp.sv
 rtl/sgn_ram_1r1w.sv
 rtl/sgn_clock_gate.sv
 rtl/sgn_fifo.sv
+rtl/sgn_ram_fifo.sv
 rtl/sgn_cal_pkg.sv
 rtl/sgn_cal_bank.sv
 rtl/sgn_cal_queue.sv
@@ -22,4 +23,6 @@ dv/checkers/sgn_cal_chk.sv
 dv/checkers/sgn_cal_bind.sv
 dv/checkers/sgn_fifo_chk.sv
 dv/checkers/sgn_fifo_bind.sv
+dv/checkers/sgn_ram_fifo_chk.sv
+dv/checkers/sgn_ram_fifo_bind.sv
 dv/unit/cal/tb_cal.sv

@@ -5,8 +5,11 @@ rtl/if/sgn_csr_if.sv
 rtl/sgn_ram_sp.sv
 rtl/sgn_ram_1r1w.sv
 rtl/sgn_clock_gate.sv
+rtl/sgn_ram_fifo.sv
 rtl/sgn_stat_err.sv
 rtl/sgn_stat.sv
 dv/checkers/sgn_stat_chk.sv
 dv/checkers/sgn_stat_bind.sv
+dv/checkers/sgn_ram_fifo_chk.sv
+dv/checkers/sgn_ram_fifo_bind.sv
 dv/unit/stat/tb_stat.sv

@@ -524,7 +524,7 @@ module tb_stat;
 
   always @(posedge clk) begin
     if (rst_n && u_dut.issue) forwarded[u_dut.head_forward] <= forwarded[u_dut.head_forward] + 1;
-    if (rst_n && !u_dut.issue && (u_dut.staged_count_q != 0)) bank_conflicts <= bank_conflicts + 1;
+    if (rst_n && !u_dut.issue && u_dut.head_valid) bank_conflicts <= bank_conflicts + 1;
   end
 
   // CYCLE
