@@ -24,6 +24,7 @@ rtl/sgn_ram_1r1w.sv
 rtl/sgn_clock_gate.sv
 rtl/sgn_fifo.sv
 rtl/sgn_ram_fifo.sv
+rtl/sgn_req_mux.sv
 rtl/sgn_alloc_mux.sv
 rtl/sgn_ctx_mux.sv
 rtl/sgn_insert_mux.sv

@@ -12,87 +12,107 @@ module sgn_alloc_mux
     sgn_alloc_if.client ledger
 );
 
-  typedef enum logic [1:0] {
-    OWNER_GUARANTEED = 2'd0,
-    OWNER_WINDOWS    = 2'd1,
-    OWNER_COLORLESS  = 2'd2,
-    OWNER_SURPLUS    = 2'd3
-  } owner_e;
+  localparam int unsigned NUM_CLIENTS = 4;
+  localparam int unsigned CLIENT_GUARANTEED = 0;
+  localparam int unsigned CLIENT_WINDOWS = 1;
+  localparam int unsigned CLIENT_COLORLESS = 2;
+  localparam int unsigned CLIENT_SURPLUS = 3;
 
-  // REQUESTS
-  // The passes of a job run one after another and each ends only once its last response is back,
-  // so at most one client drives a request at a time.
-  owner_e request_owner;
-  owner_e answer_owner;
+  typedef struct packed {
+    record_kind_e         kind;
+    logic [LOCAL_W-1:0]   local_index;
+    logic [ONU_W-1:0]     onu_id;
+    logic [PROFILE_W-1:0] profile;
+    logic [BYTES_W-1:0]   bytes;
+    logic                 report;
+    logic                 whole;
+  } alloc_request_t;
 
-  always_comb begin
-    if (guaranteed.req_valid) request_owner = OWNER_GUARANTEED;
-    else if (windows.req_valid) request_owner = OWNER_WINDOWS;
-    else if (colorless.req_valid) request_owner = OWNER_COLORLESS;
-    else request_owner = OWNER_SURPLUS;
-  end
+  logic [NUM_CLIENTS-1:0] client_valid;
+  logic [NUM_CLIENTS-1:0] client_ready;
+  alloc_request_t [NUM_CLIENTS-1:0] client_request;
+  logic [NUM_CLIENTS-1:0] client_rsp_valid;
+  alloc_request_t request;
 
-  assign ledger.req_valid = guaranteed.req_valid || windows.req_valid || colorless.req_valid ||
-      surplus.req_valid;
+  // CLIENTS
+  assign client_valid[CLIENT_GUARANTEED] = guaranteed.req_valid;
+  assign client_valid[CLIENT_WINDOWS] = windows.req_valid;
+  assign client_valid[CLIENT_COLORLESS] = colorless.req_valid;
+  assign client_valid[CLIENT_SURPLUS] = surplus.req_valid;
 
-  always_comb begin
-    unique case (request_owner)
-      OWNER_GUARANTEED: begin
-        ledger.kind = guaranteed.kind;
-        ledger.local_index = guaranteed.local_index;
-        ledger.onu_id = guaranteed.onu_id;
-        ledger.profile = guaranteed.profile;
-        ledger.bytes = guaranteed.bytes;
-        ledger.report = guaranteed.report;
-        ledger.whole = guaranteed.whole;
-      end
-      OWNER_WINDOWS: begin
-        ledger.kind = windows.kind;
-        ledger.local_index = windows.local_index;
-        ledger.onu_id = windows.onu_id;
-        ledger.profile = windows.profile;
-        ledger.bytes = windows.bytes;
-        ledger.report = windows.report;
-        ledger.whole = windows.whole;
-      end
-      OWNER_COLORLESS: begin
-        ledger.kind = colorless.kind;
-        ledger.local_index = colorless.local_index;
-        ledger.onu_id = colorless.onu_id;
-        ledger.profile = colorless.profile;
-        ledger.bytes = colorless.bytes;
-        ledger.report = colorless.report;
-        ledger.whole = colorless.whole;
-      end
-      default: begin
-        ledger.kind = surplus.kind;
-        ledger.local_index = surplus.local_index;
-        ledger.onu_id = surplus.onu_id;
-        ledger.profile = surplus.profile;
-        ledger.bytes = surplus.bytes;
-        ledger.report = surplus.report;
-        ledger.whole = surplus.whole;
-      end
-    endcase
-  end
+  assign client_request[CLIENT_GUARANTEED] = {
+    guaranteed.kind,
+    guaranteed.local_index,
+    guaranteed.onu_id,
+    guaranteed.profile,
+    guaranteed.bytes,
+    guaranteed.report,
+    guaranteed.whole
+  };
+  assign client_request[CLIENT_WINDOWS] = {
+    windows.kind,
+    windows.local_index,
+    windows.onu_id,
+    windows.profile,
+    windows.bytes,
+    windows.report,
+    windows.whole
+  };
+  assign client_request[CLIENT_COLORLESS] = {
+    colorless.kind,
+    colorless.local_index,
+    colorless.onu_id,
+    colorless.profile,
+    colorless.bytes,
+    colorless.report,
+    colorless.whole
+  };
+  assign client_request[CLIENT_SURPLUS] = {
+    surplus.kind,
+    surplus.local_index,
+    surplus.onu_id,
+    surplus.profile,
+    surplus.bytes,
+    surplus.report,
+    surplus.whole
+  };
 
-  assign guaranteed.req_ready = ledger.req_ready;
-  assign windows.req_ready = ledger.req_ready;
-  assign colorless.req_ready = ledger.req_ready;
-  assign surplus.req_ready = ledger.req_ready;
+  // JOIN
+  sgn_req_mux #(
+      .NUM_CLIENTS(NUM_CLIENTS),
+      .REQUEST_W  ($bits(alloc_request_t))
+  ) u_join (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .client_valid    (client_valid),
+      .client_ready    (client_ready),
+      .client_request  (client_request),
+      .client_rsp_valid(client_rsp_valid),
+      .req_valid       (ledger.req_valid),
+      .req_ready       (ledger.req_ready),
+      .request         (request),
+      .rsp_valid       (ledger.rsp_valid)
+  );
 
-  // RESPONSES
-  // Every answer in flight belongs to the client of the last accepted request, because a pass
-  // starts only after the previous one has taken its last answer.
-  always_ff @(posedge clk) begin
-    if (!rst_n) answer_owner <= OWNER_GUARANTEED;
-    else if (ledger.req_valid && ledger.req_ready) answer_owner <= request_owner;
-  end
+  // LEDGER
+  assign ledger.kind = request.kind;
+  assign ledger.local_index = request.local_index;
+  assign ledger.onu_id = request.onu_id;
+  assign ledger.profile = request.profile;
+  assign ledger.bytes = request.bytes;
+  assign ledger.report = request.report;
+  assign ledger.whole = request.whole;
 
-  assign guaranteed.rsp_valid = ledger.rsp_valid && (answer_owner == OWNER_GUARANTEED);
-  assign windows.rsp_valid = ledger.rsp_valid && (answer_owner == OWNER_WINDOWS);
-  assign colorless.rsp_valid = ledger.rsp_valid && (answer_owner == OWNER_COLORLESS);
-  assign surplus.rsp_valid = ledger.rsp_valid && (answer_owner == OWNER_SURPLUS);
+  // ANSWERS
+  assign guaranteed.req_ready = client_ready[CLIENT_GUARANTEED];
+  assign windows.req_ready = client_ready[CLIENT_WINDOWS];
+  assign colorless.req_ready = client_ready[CLIENT_COLORLESS];
+  assign surplus.req_ready = client_ready[CLIENT_SURPLUS];
+
+  assign guaranteed.rsp_valid = client_rsp_valid[CLIENT_GUARANTEED];
+  assign windows.rsp_valid = client_rsp_valid[CLIENT_WINDOWS];
+  assign colorless.rsp_valid = client_rsp_valid[CLIENT_COLORLESS];
+  assign surplus.rsp_valid = client_rsp_valid[CLIENT_SURPLUS];
 
   assign guaranteed.rsp_granted = ledger.rsp_granted;
   assign guaranteed.rsp_bytes = ledger.rsp_bytes;

@@ -11,69 +11,89 @@ module sgn_ctx_mux
     sgn_ctx_if.client engine
 );
 
-  typedef enum logic [1:0] {
-    OWNER_GUARANTEED = 2'd0,
-    OWNER_COLORLESS  = 2'd1,
-    OWNER_SURPLUS    = 2'd2
-  } owner_e;
+  localparam int unsigned NUM_CLIENTS = 3;
+  localparam int unsigned CLIENT_GUARANTEED = 0;
+  localparam int unsigned CLIENT_COLORLESS = 1;
+  localparam int unsigned CLIENT_SURPLUS = 2;
 
-  // REQUESTS
-  // Passes run one after another and each ends once its last response is back, so at most one
-  // client drives a request at a time.
-  owner_e request_owner;
-  owner_e answer_owner;
+  typedef struct packed {
+    ctx_op_e               op;
+    ctx_ram_e              ram;
+    logic [PORT_W-1:0]     port;
+    logic [LOCAL_W-1:0]    local_index;
+    logic [CTX_DATA_W-1:0] wdata;
+    logic [CTX_DATA_W-1:0] mask;
+  } ctx_request_t;
 
-  always_comb begin
-    if (guaranteed.req_valid) request_owner = OWNER_GUARANTEED;
-    else if (colorless.req_valid) request_owner = OWNER_COLORLESS;
-    else request_owner = OWNER_SURPLUS;
-  end
+  logic [NUM_CLIENTS-1:0] client_valid;
+  logic [NUM_CLIENTS-1:0] client_ready;
+  ctx_request_t [NUM_CLIENTS-1:0] client_request;
+  logic [NUM_CLIENTS-1:0] client_rsp_valid;
+  ctx_request_t request;
 
-  assign engine.req_valid = guaranteed.req_valid || colorless.req_valid || surplus.req_valid;
+  // CLIENTS
+  assign client_valid[CLIENT_GUARANTEED] = guaranteed.req_valid;
+  assign client_valid[CLIENT_COLORLESS] = colorless.req_valid;
+  assign client_valid[CLIENT_SURPLUS] = surplus.req_valid;
 
-  always_comb begin
-    unique case (request_owner)
-      OWNER_GUARANTEED: begin
-        engine.req_op = guaranteed.req_op;
-        engine.req_ram = guaranteed.req_ram;
-        engine.req_port = guaranteed.req_port;
-        engine.req_local = guaranteed.req_local;
-        engine.req_wdata = guaranteed.req_wdata;
-        engine.req_mask = guaranteed.req_mask;
-      end
-      OWNER_COLORLESS: begin
-        engine.req_op = colorless.req_op;
-        engine.req_ram = colorless.req_ram;
-        engine.req_port = colorless.req_port;
-        engine.req_local = colorless.req_local;
-        engine.req_wdata = colorless.req_wdata;
-        engine.req_mask = colorless.req_mask;
-      end
-      default: begin
-        engine.req_op = surplus.req_op;
-        engine.req_ram = surplus.req_ram;
-        engine.req_port = surplus.req_port;
-        engine.req_local = surplus.req_local;
-        engine.req_wdata = surplus.req_wdata;
-        engine.req_mask = surplus.req_mask;
-      end
-    endcase
-  end
+  assign client_request[CLIENT_GUARANTEED] = {
+    guaranteed.req_op,
+    guaranteed.req_ram,
+    guaranteed.req_port,
+    guaranteed.req_local,
+    guaranteed.req_wdata,
+    guaranteed.req_mask
+  };
+  assign client_request[CLIENT_COLORLESS] = {
+    colorless.req_op,
+    colorless.req_ram,
+    colorless.req_port,
+    colorless.req_local,
+    colorless.req_wdata,
+    colorless.req_mask
+  };
+  assign client_request[CLIENT_SURPLUS] = {
+    surplus.req_op,
+    surplus.req_ram,
+    surplus.req_port,
+    surplus.req_local,
+    surplus.req_wdata,
+    surplus.req_mask
+  };
 
-  assign guaranteed.req_ready = engine.req_ready;
-  assign colorless.req_ready = engine.req_ready;
-  assign surplus.req_ready = engine.req_ready;
+  // JOIN
+  sgn_req_mux #(
+      .NUM_CLIENTS(NUM_CLIENTS),
+      .REQUEST_W  ($bits(ctx_request_t))
+  ) u_join (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .client_valid    (client_valid),
+      .client_ready    (client_ready),
+      .client_request  (client_request),
+      .client_rsp_valid(client_rsp_valid),
+      .req_valid       (engine.req_valid),
+      .req_ready       (engine.req_ready),
+      .request         (request),
+      .rsp_valid       (engine.rsp_valid)
+  );
 
-  // RESPONSES
-  // Every answer in flight belongs to the client of the last accepted request.
-  always_ff @(posedge clk) begin
-    if (!rst_n) answer_owner <= OWNER_GUARANTEED;
-    else if (engine.req_valid && engine.req_ready) answer_owner <= request_owner;
-  end
+  // ENGINE
+  assign engine.req_op = request.op;
+  assign engine.req_ram = request.ram;
+  assign engine.req_port = request.port;
+  assign engine.req_local = request.local_index;
+  assign engine.req_wdata = request.wdata;
+  assign engine.req_mask = request.mask;
 
-  assign guaranteed.rsp_valid = engine.rsp_valid && (answer_owner == OWNER_GUARANTEED);
-  assign colorless.rsp_valid = engine.rsp_valid && (answer_owner == OWNER_COLORLESS);
-  assign surplus.rsp_valid = engine.rsp_valid && (answer_owner == OWNER_SURPLUS);
+  // ANSWERS
+  assign guaranteed.req_ready = client_ready[CLIENT_GUARANTEED];
+  assign colorless.req_ready = client_ready[CLIENT_COLORLESS];
+  assign surplus.req_ready = client_ready[CLIENT_SURPLUS];
+
+  assign guaranteed.rsp_valid = client_rsp_valid[CLIENT_GUARANTEED];
+  assign colorless.rsp_valid = client_rsp_valid[CLIENT_COLORLESS];
+  assign surplus.rsp_valid = client_rsp_valid[CLIENT_SURPLUS];
 
   assign guaranteed.rsp_rdata = engine.rsp_rdata;
   assign guaranteed.rsp_request = engine.rsp_request;

@@ -201,6 +201,5 @@ against the neighbour's hold requirement.
 - `sgn_rpt` synthesizes to 426,021 cells around its 28,672 bitmap flops, nearly half the block, and no layout of it has been run.
 - Continuous integration does not run `make coverage` and `make formal`, because its run time is already past the aim. Line and branch coverage has not been measured on the complete design.
 - The surplus cost rule keeps the burst overhead of an ONU with several contenders in the ceiling search even when its first contender's share drops, so the search never budgets below what the ledger charges. When every contender of such an ONU drops, the reserved overhead goes to the leftover pass in round-robin order rather than by weight.
-- `sgn_alloc_mux` and `sgn_ctx_mux` repeat the same fixed-priority request mux and answer-owner register over two interface types.
 - Continuous integration misses its 10-minute aim: `.ci/run` took 18.7 minutes with 8 jobs, and 56.5 minutes with `JOBS=2` on a loaded machine (builds 9.4, regression runs 38.4, mutants 8.3). The simulations alone are about 31 CPU-minutes, led by `ingest_guarantee`, `fixed_eight_ports`, `fixed_guarantee` and `surplus_fairness`, and every test that has passed is kept.
 - The formal proofs are shallow: the calendar proof ends 4 cycles after the first walk marks an event due, and the capacity proof covers lists of one burst. The same properties run at full size in every top-level test.
