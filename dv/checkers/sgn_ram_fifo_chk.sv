@@ -30,23 +30,34 @@ module sgn_ram_fifo_chk #(
 );
 
   logic push;
-  logic pop;
 
   assign push = push_valid && push_ready;
-  assign pop  = pop_valid && pop_ready;
 
-  // LEVELS
+  // ORDER AND LEVEL
+  // The flop FIFO checker follows the accepted entries. Its flags are not exact here, because the
+  // head can be empty while an entry is on its way out of the RAM.
+  sgn_fifo_chk #(
+      .DEPTH      (DEPTH + HEAD_DEPTH),
+      .WIDTH      (WIDTH),
+      .COUNT_W    (COUNT_W),
+      .EXACT_FLAGS(1'b0)
+  ) u_order_chk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push_valid),
+      .push_ready(push_ready),
+      .push_data (push_data),
+      .pop_valid (pop_valid),
+      .pop_ready (pop_ready),
+      .pop_data  (pop_data),
+      .count     (count)
+  );
+
   ready_unless_ram_full :
   assert property (@(posedge clk) disable iff (!rst_n) push_ready == (32'(stored) < DEPTH));
 
   ram_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(stored) <= DEPTH);
-
-  no_pop_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> count != '0);
-
-  closed_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !push_ready && !pop_valid);
 
   // RAM TRAFFIC
   ram_write_is_push :
@@ -71,32 +82,5 @@ module sgn_ram_fifo_chk #(
   head_kept_full :
   assert property (@(posedge clk) disable iff (!rst_n)
     (stored != '0) && (32'(head_count) + 32'(fetching) < HEAD_DEPTH) |-> fetch);
-
-  // ORDER
-  // A queue of the accepted entries is kept beside the FIFO. The head must match it in every
-  // cycle that offers an entry, not only when the entry is taken.
-  logic [WIDTH-1:0] expected[$];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      expected.delete();
-    end else begin
-      if (pop_valid) begin
-        entry_in_order :
-        assert (expected.size() > 0 && pop_data == expected[0])
-        else
-          $error(
-              "sgn_ram_fifo: head %h, expected %h",
-              pop_data,
-              (expected.size() > 0) ? expected[0] : '0
-          );
-      end
-      level_matches :
-      assert (32'(count) == expected.size())
-      else $error("sgn_ram_fifo: level %0d, %0d entries accepted", count, expected.size());
-      if (pop && expected.size() > 0) void'(expected.pop_front());
-      if (push) expected.push_back(push_data);
-    end
-  end
 
 endmodule

@@ -10,6 +10,7 @@ rtl/sgn_stat_err.sv
 rtl/sgn_stat.sv
 dv/checkers/sgn_stat_chk.sv
 dv/checkers/sgn_stat_bind.sv
+dv/checkers/sgn_fifo_chk.sv
 dv/checkers/sgn_ram_fifo_chk.sv
 dv/checkers/sgn_ram_fifo_bind.sv
 dv/unit/stat/tb_stat.sv
