@@ -24,8 +24,8 @@ module sgn_req_mux #(
   logic [CLIENT_W-1:0] answer_owner;
 
   // REQUESTS
-  // The passes of a job run one after another and each ends only once its last response is back,
-  // so at most one client drives a request at a time. Client 0 has the highest priority.
+  // Clients take turns, and each has its last answer back before the next one starts, so at most
+  // one drives a request at a time. Client 0 has the highest priority.
   always_comb begin
     request_owner = CLIENT_W'(NUM_CLIENTS - 1);
     for (int client = NUM_CLIENTS - 2; client >= 0; client--) begin
@@ -38,8 +38,7 @@ module sgn_req_mux #(
   assign client_ready = {NUM_CLIENTS{req_ready}};
 
   // RESPONSES
-  // Every answer in flight belongs to the client of the last accepted request, because a pass
-  // starts only after the previous one has taken its last answer.
+  // Every answer in flight therefore belongs to the client of the last accepted request.
   always_ff @(posedge clk) begin
     if (!rst_n) answer_owner <= '0;
     else if (req_valid && req_ready) answer_owner <= request_owner;
