@@ -137,6 +137,8 @@ class sgn_ref_model;
   int unsigned usage_accepted[NUM_PORTS];
   int unsigned contenders[NUM_PORTS];
   int unsigned colorless_grants[NUM_PORTS];
+  int unsigned colorless_cut[NUM_PORTS];  // colorless grants smaller than asked
+  int unsigned notes_out_of_index[NUM_PORTS];  // lists whose fixed-pass notes pass a lower demand-pass note
   int unsigned polls[NUM_PORTS];
   int unsigned raised_to_min[NUM_PORTS];  // guaranteed requests lifted to the minimum grant
   ingest_record_t record_log[NUM_PORTS][$];
@@ -627,10 +629,10 @@ class sgn_ref_model;
       if (node[port][a].state == NODE_LINKED && walked[node[port][a].slot]) begin
         node[port][a].state = NODE_DUE;
         mark_touched(port, a);
-        if (!node[port][a].fixed_like) maps[port][MAP_DUE_OTHER][a] = 1;
-        else if (node[port][a].missed || (int'(node[port][a].deadline) % WHEEL_SLOTS == node[port][a].slot))
+        if (node[port][a].missed || (int'(node[port][a].deadline) % WHEEL_SLOTS == node[port][a].slot))
           maps[port][MAP_DUE_CARRY][a] = 1;
-        else maps[port][MAP_DUE_FIXED][a] = 1;
+        else if (node[port][a].fixed_like) maps[port][MAP_DUE_FIXED][a] = 1;
+        else maps[port][MAP_DUE_OTHER][a] = 1;
       end
     end
 
@@ -675,15 +677,29 @@ class sgn_ref_model;
   endfunction
 
   // FIXED PASS
-  function void visit(int unsigned port, int unsigned local_index, bit [FRAME_W-1:0] frame);
+  // A granted reporting Alloc-ID leaves the demand pass only what is still owed. Its nonzero bits stay
+  // as they are until its next demand visit writes them back.
+  function void visit(int unsigned port, int unsigned local_index, bit [FRAME_W-1:0] frame,
+                      ref int unsigned noted[$]);
     context_t value;
+    int unsigned asked;
     int unsigned bytes;
+    int unsigned given;
+    bit flag;
     value = ctx[port][local_index];
     if (!value.active) return;
-    if (ledger.request(local_index, value.onu_id, value.profile, fixed_request_bytes(value, cfg[port]),
-                       value.reporting, 1, bytes))
-      serve_event(port, local_index, value, frame);
-    else carry_event(port, local_index, frame);
+    asked = request[port][local_index].request;
+    bytes = guaranteed_request(port, value, asked, flag);
+    if (bytes == 0) polls[port]++;
+    if (!ledger.request(local_index, value.onu_id, value.profile, bytes, flag, 1, given)) begin
+      carry_event(port, local_index, frame);
+      return;
+    end
+
+    serve_event(port, local_index, value, frame);
+    if (value.reporting && given > 0)
+      request[port][local_index].request = REPORT_W'((asked > given) ? asked - given : 0);
+    if (value.predictive && value.reporting) noted.push_back(local_index);
   endfunction
 
   // DEMAND PASS
@@ -719,6 +735,7 @@ class sgn_ref_model;
       int unsigned left;
       int unsigned demand;
       bit refused;
+      bit due;
       bit own_eligible;
       if (!scan[a]) continue;
       value = ctx[port][a];
@@ -729,9 +746,10 @@ class sgn_ref_model;
       asked = request[port][a].request;
       first = 0;
       refused = 0;
+      due = maps[port][MAP_DUE_OTHER][a];
 
       // Guaranteed request
-      if (maps[port][MAP_DUE_OTHER][a]) begin
+      if (due) begin
         int unsigned bytes;
         bit flag;
         maps[port][MAP_DUE_OTHER][a] = 0;
@@ -764,7 +782,7 @@ class sgn_ref_model;
         contenders[port]++;
       end
 
-      if (value.predictive && value.reporting && !refused) noted.push_back(a);
+      if (value.predictive && value.reporting && due && !refused) noted.push_back(a);
       visits.push_back('{local_index: a, left: left});
     end
   endfunction
@@ -792,6 +810,7 @@ class sgn_ref_model;
       if (bytes == 0) continue;
       if (ledger.request(b, ctx[port][b].onu_id, ctx[port][b].profile, bytes, 0, 0, given)) begin
         colorless_grants[port]++;
+        if (given < bytes) colorless_cut[port]++;
         if (result.colorless.exists(b)) result.colorless[b] += given;
         else result.colorless[b] = given;
       end
@@ -842,6 +861,8 @@ class sgn_ref_model;
     sgn_contender_t be[$];
     int unsigned noted[$];
     int unsigned received[int unsigned];
+    int fixed_notes;
+    int unsigned highest_fixed_note;
     frame = tick_event.list_frame;
     result = new();
     result.port = port;
@@ -856,13 +877,13 @@ class sgn_ref_model;
     for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) begin
       if (maps[port][MAP_DUE_CARRY][a]) begin
         maps[port][MAP_DUE_CARRY][a] = 0;
-        visit(port, a, frame);
+        visit(port, a, frame, noted);
       end
     end
     for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) begin
       if (maps[port][MAP_DUE_FIXED][a]) begin
         maps[port][MAP_DUE_FIXED][a] = 0;
-        visit(port, a, frame);
+        visit(port, a, frame, noted);
       end
     end
 
@@ -873,7 +894,15 @@ class sgn_ref_model;
     err_count[port][ERR_WINDOW] += window_model[port].last_flags;
 `endif
 
+    fixed_notes = noted.size();
+    highest_fixed_note = 0;
+    foreach (noted[i]) if (noted[i] > highest_fixed_note) highest_fixed_note = noted[i];
     demand_pass(port, frame, visits, na, be, noted);
+    for (int i = fixed_notes; i < noted.size(); i++)
+      if (fixed_notes > 0 && noted[i] < highest_fixed_note) begin
+        notes_out_of_index[port]++;
+        break;
+      end
     colorless_pass(port, frame, noted, result);
 
     // Surplus tiers and the leftover pass

@@ -272,6 +272,7 @@ module tb_top;
       default: begin
         sgn_test chosen = make_window_test(name, env);
         if (chosen == null) chosen = make_tier_test(name, env);
+        if (chosen == null) chosen = make_deadline_test(name, env);
         return chosen;
       end
     endcase
