@@ -215,16 +215,17 @@ package sgn_cal_pkg;
   endfunction
 
   // Bitmap of a due SImax event. An event that must be served in this list, or has already missed,
-  // goes to the map scanned first, so a short list refuses events that can still wait a frame.
+  // goes to the map scanned first whatever its type, so a short list refuses events that can still
+  // wait a frame.
   function automatic map_mask_t due_map(input logic missed, input logic [SLOT_W-1:0] deadline_slot,
                                         input logic [SLOT_W-1:0] slot, input logic fixed_like);
     map_mask_t mask;
     logic urgent;
     urgent = missed || (deadline_slot == slot);
     mask   = '0;
-    if (!fixed_like) mask[MAP_DUE_OTHER] = 1'b1;
-    else if (urgent) mask[MAP_DUE_CARRY] = 1'b1;
-    else mask[MAP_DUE_FIXED] = 1'b1;
+    if (urgent) mask[MAP_DUE_CARRY] = 1'b1;
+    else if (fixed_like) mask[MAP_DUE_FIXED] = 1'b1;
+    else mask[MAP_DUE_OTHER] = 1'b1;
     return mask;
   endfunction
 

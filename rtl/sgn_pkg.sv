@@ -146,9 +146,9 @@ package sgn_pkg;
 
   // BITMAPS
   typedef enum logic [2:0] {
-    MAP_DUE_CARRY = 3'd0,  // fixed-like events carried over from an earlier list
-    MAP_DUE_FIXED = 3'd1,  // fixed and non-reporting Alloc-IDs due in this list
-    MAP_DUE_OTHER = 3'd2,  // reporting assured, non-assured and best effort due
+    MAP_DUE_CARRY = 3'd0,  // events at or past their deadline, any type
+    MAP_DUE_FIXED = 3'd1,  // fixed-like events that can still wait
+    MAP_DUE_OTHER = 3'd2,  // reporting events that can still wait
     MAP_NONZERO_NA = 3'd3,
     MAP_NONZERO_BE = 3'd4,
     MAP_ELIGIBLE_NA = 3'd5,

@@ -71,9 +71,9 @@ class sgn_cal_model;
   static function map_mask_t due_maps(bit urgent, bit fixed_like);
     map_mask_t maps;
     maps = '0;
-    if (!fixed_like) maps[MAP_DUE_OTHER] = 1'b1;
-    else if (urgent) maps[MAP_DUE_CARRY] = 1'b1;
-    else maps[MAP_DUE_FIXED] = 1'b1;
+    if (urgent) maps[MAP_DUE_CARRY] = 1'b1;
+    else if (fixed_like) maps[MAP_DUE_FIXED] = 1'b1;
+    else maps[MAP_DUE_OTHER] = 1'b1;
     return maps;
   endfunction
 
