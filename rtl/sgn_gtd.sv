@@ -28,6 +28,8 @@ module sgn_gtd
   localparam int unsigned POST_COUNT_W = $clog2(POST_DEPTH + 1);
   localparam int unsigned PENDING_DEPTH = 8;
   localparam int unsigned PENDING_COUNT_W = $clog2(PENDING_DEPTH + 1);
+  localparam int unsigned LOWER_DEPTH = 2;
+  localparam int unsigned LOWER_COUNT_W = $clog2(LOWER_DEPTH + 1);
 
   localparam map_mask_t CARRY_MAPS = map_mask_t'(1) << MAP_DUE_CARRY;
   localparam map_mask_t FIXED_MAPS = map_mask_t'(1) << MAP_DUE_FIXED;
@@ -192,7 +194,7 @@ module sgn_gtd
   // Decouples the scanner from context bank stalls, so hit_ready never depends on ctx.req_ready.
   logic hit_ready;
   logic hit_valid;
-  logic ctx_issue;
+  logic read_issue;
   logic [$bits(hit_t)-1:0] hit_data;
   logic [HIT_COUNT_W-1:0] hit_count;
   hit_t hit_head;
@@ -207,7 +209,7 @@ module sgn_gtd
       .push_ready(hit_ready),
       .push_data ({ffs.hit_local, ffs.hit_maps}),
       .pop_valid (hit_valid),
-      .pop_ready (ctx_issue),
+      .pop_ready (read_issue),
       .pop_data  (hit_data),
       .count     (hit_count)
   );
@@ -215,18 +217,71 @@ module sgn_gtd
   assign ffs.hit_ready = hit_ready;
   assign hit_head = hit_t'(hit_data);
 
-  // CONTEXT READ
-  // The demand pass takes the context and the request word in one access.
-  logic [POST_COUNT_W-1:0] reserved_count;
+  // REQUEST LOWERING
+  // Subtracts of fixed-pass grants wait here for the bank, so the hand-over never waits on it.
+  logic lower_push_valid;
+  logic lower_push_ready;
+  logic lower_valid;
+  logic lower_issue;
+  lower_t lower_push_entry;
+  logic [LOWER_W-1:0] lower_data;
+  logic [LOWER_COUNT_W-1:0] lower_count;
+  lower_t lower_head;
+  request_t lower_operand;
 
-  assign ctx.req_valid = hit_valid && (reserved_count != POST_COUNT_W'(POST_DEPTH));
-  assign ctx.req_op = demand_pass ? CTX_READ_BOTH : CTX_READ;
-  assign ctx.req_ram = CTX_RAM_CONTEXT;
+  sgn_fifo #(
+      .DEPTH(LOWER_DEPTH),
+      .WIDTH(LOWER_W)
+  ) u_lower_fifo (
+      .clk       (gated_clk),
+      .rst_n     (rst_n),
+      .push_valid(lower_push_valid),
+      .push_ready(lower_push_ready),
+      .push_data (lower_push_entry),
+      .pop_valid (lower_valid),
+      .pop_ready (lower_issue),
+      .pop_data  (lower_data),
+      .count     (lower_count)
+  );
+
+  assign lower_head = lower_t'(lower_data);
+
+  always_comb begin
+    lower_operand = '0;
+    lower_operand.request = REPORT_W'(lower_head.bytes);
+  end
+
+  // CONTEXT READ
+  // Both passes take the context and the request word in one access. A subtract goes ahead of
+  // the next read, and a request left waiting by the bank is offered again unchanged.
+  logic [POST_COUNT_W-1:0] reserved_count;
+  logic read_valid;
+  logic choose_lower;
+  logic ctx_waiting;
+  logic waiting_lower;
+
+  assign read_valid = hit_valid && (reserved_count != POST_COUNT_W'(POST_DEPTH));
+  assign choose_lower = ctx_waiting ? waiting_lower : lower_valid;
+
+  assign ctx.req_valid = choose_lower || read_valid;
+  assign ctx.req_op = choose_lower ? CTX_SUB_REQUEST : CTX_READ_BOTH;
+  assign ctx.req_ram = choose_lower ? CTX_RAM_REQUEST : CTX_RAM_CONTEXT;
   assign ctx.req_port = job_port;
-  assign ctx.req_local = hit_head.local_index;
-  assign ctx.req_wdata = '0;
+  assign ctx.req_local = choose_lower ? lower_head.local_index : hit_head.local_index;
+  assign ctx.req_wdata = choose_lower ? CTX_DATA_W'(lower_operand) : '0;
   assign ctx.req_mask = '0;
-  assign ctx_issue = ctx.req_valid && ctx.req_ready;
+  assign read_issue = read_valid && !choose_lower && ctx.req_ready;
+  assign lower_issue = choose_lower && ctx.req_ready;
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      ctx_waiting   <= 1'b0;
+      waiting_lower <= 1'b0;
+    end else begin
+      ctx_waiting   <= ctx.req_valid && !ctx.req_ready;
+      waiting_lower <= choose_lower;
+    end
+  end
 
   // Hit of every read in flight, aligned with its response
   hit_t read_hit[CTX_RSP_LATENCY];
@@ -238,6 +293,14 @@ module sgn_gtd
     end
   end
 
+  // The bank answers a subtract with the new request word, which this unit drops.
+  logic [CTX_RSP_LATENCY-1:0] lower_flight;
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) lower_flight <= '0;
+    else lower_flight <= {lower_flight[CTX_RSP_LATENCY-2:0], lower_issue};
+  end
+
   // RESPONSE STAGE
   logic response_valid;
   context_t response_context;
@@ -246,7 +309,7 @@ module sgn_gtd
 
   always_ff @(posedge gated_clk) begin
     if (!rst_n) response_valid <= 1'b0;
-    else response_valid <= ctx.rsp_valid;
+    else response_valid <= ctx.rsp_valid && !lower_flight[CTX_RSP_LATENCY-1];
   end
 
   always_ff @(posedge gated_clk) begin
@@ -275,8 +338,9 @@ module sgn_gtd
   assign drop = response_valid && !active;
   assign due = !demand_pass || response_hit.maps[MAP_DUE_OTHER];
 
-  // A reporting assured or non-assured Alloc-ID asks for what it reported, within ABmin.
-  assign sized = demand_pass && due && response_context.reporting &&
+  // A reporting assured or non-assured Alloc-ID asks for what it reported, within ABmin, in
+  // either pass.
+  assign sized = due && response_context.reporting &&
       (response_context.service inside {SVC_ASSURED, SVC_NON_ASSURED});
 
   assign tier_eligible = demand_pass &&
@@ -472,6 +536,8 @@ module sgn_gtd
         visited: left_visited,
         demand_pass: demand_pass,
         due: left_due,
+        lower: !demand_pass && left_visited.reporting && (left_bytes != '0) &&
+            (left_visited.request.request != '0),
         bytes: left_bytes,
         booking: left_booking,
         left_granted: left_granted,
@@ -496,6 +562,9 @@ module sgn_gtd
       .push_entry   (surplus_entry),
       .pop          (post_pop),
       .pending_count(pending_count),
+      .lower_valid  (lower_push_valid),
+      .lower_ready  (lower_push_ready),
+      .lower_entry  (lower_push_entry),
       .alloc        (alloc),
       .insert       (insert),
       .visit        (visit),
@@ -506,14 +575,15 @@ module sgn_gtd
     if (!rst_n) begin
       reserved_count <= '0;
     end else begin
-      reserved_count <= reserved_count + POST_COUNT_W'(ctx_issue) - POST_COUNT_W'(drop) -
+      reserved_count <= reserved_count + POST_COUNT_W'(read_issue) - POST_COUNT_W'(drop) -
           POST_COUNT_W'(post_pop);
     end
   end
 
   // Every read is counted in reserved_count until it leaves the post queue, so together with
-  // the pending queue this covers everything from the hit to the last output.
+  // the pending queue this covers everything from the hit to the last output. The demand pass
+  // must not read a request word before its subtract has left the bank.
   assign drained = (hit_count == '0) && (reserved_count == '0) && (pending_count == '0) &&
-      !clear_valid;
+      !clear_valid && (lower_count == '0) && (lower_flight == '0);
 
 endmodule

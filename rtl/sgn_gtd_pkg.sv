@@ -34,6 +34,7 @@ package sgn_gtd_pkg;
     visited_t visited;
     logic demand_pass;
     logic due;  // sends a guaranteed request and posts an insert
+    logic lower;  // a grant lowers the request word before the demand pass
     logic [BYTES_W-1:0] bytes;  // guaranteed request, 0 for a poll
     logic [BYTES_W-1:0] booking;
     logic [REPORT_W-1:0] left_granted;  // request left after a grant
@@ -42,5 +43,13 @@ package sgn_gtd_pkg;
   } post_entry_t;
 
   localparam int unsigned POST_ENTRY_W = $bits(post_entry_t);
+
+  // Request subtract of a fixed-pass grant
+  typedef struct packed {
+    logic [LOCAL_W-1:0] local_index;
+    logic [BYTES_W-1:0] bytes;
+  } lower_t;
+
+  localparam int unsigned LOWER_W = $bits(lower_t);
 
 endpackage

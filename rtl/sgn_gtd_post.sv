@@ -21,6 +21,11 @@ module sgn_gtd_post
     output logic pop,  // leaves the post queue, frees its slot
     output logic [PENDING_COUNT_W-1:0] pending_count,
 
+    // REQUEST LOWERING
+    output logic   lower_valid,
+    input  logic   lower_ready,
+    output lower_t lower_entry,
+
     // OUTPUTS
     sgn_alloc_if.client  alloc,
     sgn_insert_if.source insert,
@@ -130,14 +135,12 @@ module sgn_gtd_post
   // OUTCOME
   logic resolved;
   logic granted;
-  logic refused;
   standing_t outcome;
   logic [REPORT_W-1:0] left;
   request_t written;
 
   assign resolved = pending_valid && (!head.due || answer_valid);
   assign granted = head.due && answer_granted;
-  assign refused = head.due && !answer_granted;
   assign outcome = granted ? head.granted : head.refused;
   assign left = granted ? head.left_granted : head.visited.request.request;
 
@@ -152,38 +155,48 @@ module sgn_gtd_post
   logic want_insert;
   logic want_visit;
   logic want_note;
+  logic want_lower;
   logic insert_sent;
   logic visit_sent;
   logic note_sent;
+  logic lower_sent;
   logic insert_done;
   logic visit_done;
   logic note_done;
+  logic lower_done;
 
   assign want_insert = head.due;
   assign want_visit = head.demand_pass;
-  assign want_note = head.demand_pass && head.visited.predictive && head.visited.reporting &&
-      !refused;
+  assign want_note = head.visited.predictive && head.visited.reporting && granted;
+  assign want_lower = head.lower && granted;
 
   assign insert.valid = resolved && want_insert && !insert_sent;
   assign visit.valid = resolved && want_visit && !visit_sent;
   assign note.valid = resolved && want_note && !note_sent;
+  assign lower_valid = resolved && want_lower && !lower_sent;
 
   assign insert_done = !want_insert || insert_sent || insert.ready;
   assign visit_done = !want_visit || visit_sent || visit.ready;
   assign note_done = !want_note || note_sent || note.ready;
-  assign finish = resolved && insert_done && visit_done && note_done;
+  assign lower_done = !want_lower || lower_sent || lower_ready;
+  assign finish = resolved && insert_done && visit_done && note_done && lower_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n || finish) begin
       insert_sent <= 1'b0;
       visit_sent  <= 1'b0;
       note_sent   <= 1'b0;
+      lower_sent  <= 1'b0;
     end else begin
       if (insert.valid && insert.ready) insert_sent <= 1'b1;
       if (visit.valid && visit.ready) visit_sent <= 1'b1;
       if (note.valid && note.ready) note_sent <= 1'b1;
+      if (lower_valid && lower_ready) lower_sent <= 1'b1;
     end
   end
+
+  // REQUEST LOWERING
+  assign lower_entry = '{local_index: head.visited.local_index, bytes: head.bytes};
 
   // CALENDAR INSERT
   assign insert.kind = granted ? INSERT_SERVED : INSERT_CARRY;

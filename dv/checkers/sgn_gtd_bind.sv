@@ -70,7 +70,11 @@ bind sgn_gtd_post sgn_gtd_post_chk #(
     .resolved     (resolved),
     .finish       (finish),
     .want_note    (want_note),
-    .refused      (refused),
+    .granted      (granted),
     .predictive   (head.visited.predictive),
-    .reporting    (head.visited.reporting)
+    .reporting    (head.visited.reporting),
+    .demand_pass  (head.demand_pass),
+    .lower_valid  (lower_valid),
+    .lower_ready  (lower_ready),
+    .lower_bytes  (lower_entry.bytes)
 );

@@ -152,9 +152,9 @@ module sgn_gtd_chk
     start_valid || hit_accept || bits_valid || ctx_req_valid || alloc_req_valid || insert_valid ||
       visit_valid || note_valid |-> job_open && (!fixed_seen || windows_seen));
 
-  handover_in_demand_pass :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    visit_valid || note_valid |-> windows_seen && demand_pass);
+  // Notes come from grants of either pass, visits from the demand pass only.
+  visit_in_demand_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) visit_valid |-> windows_seen && demand_pass);
 
   // WAITING TRANSFERS
   // A transfer that waits keeps its valid and its payload until it is taken.
@@ -208,9 +208,10 @@ module sgn_gtd_chk
       (bits_maps & ~(demand_pass ? DEMAND_MAPS : FIXED_PASS_MAPS)) == '0);
 
   // CONTEXT
+  // Request subtracts belong to the fixed pass, so the demand pass reads every request lowered.
   ctx_op_of_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctx_req_valid |-> ctx_req_op == (demand_pass ? CTX_READ_BOTH : CTX_READ));
+    ctx_req_valid |-> ctx_req_op == CTX_READ_BOTH || ctx_req_op == CTX_SUB_REQUEST && !demand_pass);
 
   ctx_response_exact :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -17,9 +17,13 @@ module sgn_gtd_post_chk
     input logic resolved,
     input logic finish,
     input logic want_note,
-    input logic refused,
+    input logic granted,
     input logic predictive,
-    input logic reporting
+    input logic reporting,
+    input logic demand_pass,
+    input logic lower_valid,
+    input logic lower_ready,
+    input logic [BYTES_W-1:0] lower_bytes
 );
 
   // QUEUES
@@ -40,6 +44,15 @@ module sgn_gtd_post_chk
   // NOTES
   note_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-    resolved && want_note |-> predictive && reporting && !refused);
+    resolved && want_note |-> predictive && reporting && granted);
+
+  // REQUEST LOWERING
+  lower_after_fixed_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lower_valid |-> resolved && granted && reporting && !demand_pass && lower_bytes != '0);
+
+  lower_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lower_valid && !lower_ready |=> lower_valid && $stable(lower_bytes));
 
 endmodule
