@@ -133,7 +133,7 @@ target on the seeds of `dv/tests/regress.txt`.
 
 | quantity | measured | target | measured by |
 | --- | --- | --- | --- |
-| cutoff to seal, 512 reporting Alloc-IDs and 512 records on each of the 8 ports, worst job | 2,500 cycles | 3,750 cycles | `make test`, `surplus_headroom` |
+| cutoff to seal, 512 reporting Alloc-IDs and 512 records on each of the 8 ports, worst job | 3,326 cycles | 3,750 cycles | `make test`, `surplus_headroom` |
 | cutoff to seal, 512 due fixed Alloc-IDs on one port | 1,078 cycles | 3,750 cycles | `make test`, `fixed_512` |
 | surplus phase of 512 contenders, worst job | 1,953 cycles | 2,000 cycles (plan budget within the 3,750) | `make test`, `tb_sur` |
 | unassigned bytes per saturated list, 200 frames | worst 28, mean 5.9 | below 288 (one burst overhead plus the minimum grant) | `make test`, `surplus_saturation` |
