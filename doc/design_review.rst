@@ -126,9 +126,9 @@ reviews is fixed in the specification and in the RTL, and each row names the tes
      - Booking counted ABmin only, so a slot admitted more fixed load than fits once overheads are
        paid, and admitted fixed Alloc-IDs starved.
      - high
-     - The booking amount includes the burst overhead and the report field. Fixed Alloc-IDs whose
-       deadline is the current list, carried or missed ones included, are served before those that
-       can still wait, because a range-0 placement can still overbook a slot.
+     - The booking amount includes the burst overhead and the report field. Alloc-IDs of every type
+       whose deadline is the current list, carried or missed ones included, are served before those
+       that can still wait, because a range-0 placement can still overbook a slot.
      - overhead_booking, fixed_guarantee
    * - S5
      - One lost tick left a wheel slot unwalked, so its events waited 1,024 frames.
@@ -144,7 +144,7 @@ reviews is fixed in the specification and in the RTL, and each row names the tes
      - Every RAM wrapper instance is counted and the total is compared with the requirement's
        figure, with the count of each RAM beside it. Bitmaps are flops, and each visit reads the
        context and request word in one access of each RAM.
-     - activity_sparse (target missed, 13,379 accesses against 6,640 over 64 port frames, known
+     - activity_sparse (target missed, 13,704 accesses against 6,640 over 64 port frames, known
        failure)
    * - V1
      - At 90% admitted load with slots booked above ``GTD_BUDGET`` by range-0 placements, a
@@ -152,7 +152,8 @@ reviews is fixed in the specification and in the RTL, and each row names the tes
        pass, events that could still wait included, and reporting Alloc-IDs earlier in index order
        had taken the bytes.
      - high
-     - Not fixed. The specification states that the SImax guarantee of a reporting Alloc-ID holds
-       only while the fixed and due reporting load of a list fits ``CAPACITY``. Deadline-first
-       service must span both passes and keep the contenders of each tier in index order.
-     - surplus_random at its default 2,000 frames (the regression runs 200)
+     - Every event at or past its deadline sets ``MAP_DUE_CARRY`` whatever its type, and the fixed
+       pass serves it first with the sizing of the demand pass. A granted reporting Alloc-ID has
+       its ``request`` lowered through the context bank before the demand pass, which still makes
+       contenders in index order.
+     - deadline_first, and surplus_random at its default 2,000 frames (the regression runs 200)
