@@ -180,8 +180,8 @@ Each top-level test runs on seed 1, and a few also on seed 2.
      - Every phase on all eight ports at 90% admitted guaranteed load with surplus on top, no SImax
        miss, and a reset in mid-traffic: 2,000 frames by default, 200 in the regression.
    * - deadline_first
-     - Ports 0 and 1 at 57% admitted load, where the due events of a list need up to 32,352 bytes of
-       16,000 and its urgent ones 10,232. Alloc-IDs that can wait sit below those at their deadline,
+     - Ports 0 and 1 at about 57% admitted load, where the due events of one list need twice
+       ``CAPACITY`` (32,352 of 16,000 bytes on port 0) and its urgent ones 10,232. Alloc-IDs that can wait sit below those at their deadline,
        SImax 1 ones included, and no SImax miss is allowed. The test file works the numbers.
 
 Line and branch coverage

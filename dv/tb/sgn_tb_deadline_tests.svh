@@ -12,8 +12,8 @@
 //   due bytes where both periods meet: 10,232 + 12,600 + 8,416 + 1,104 = 32,352, twice CAPACITY
 //
 // Every event fires in list T, where the reporting Alloc-IDs only poll. The fixed grants that can wait
-// then take 12,600 + 400 of the 16,000 bytes, and the SImax 1 Alloc-IDs need 2,416 of the 3,000 left
-// after the 13 polls below them. Every fifth list the can-wait reporting Alloc-IDs come due below the
+// then take 12,600 + 400 of the 16,000 bytes, and the SImax 1 Alloc-IDs need 2,416 of the 2,064 left
+// after the nine polls below them. Every fifth list the can-wait reporting Alloc-IDs come due below the
 // SImax 1 ones, and every twentieth list the fixed ones come due with the period-4 ones at their
 // deadline. Served in index order, the deadline Alloc-IDs would be refused in each of them.
 class sgn_test_deadline_first extends sgn_surplus_test;
