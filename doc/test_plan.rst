@@ -182,7 +182,8 @@ Each top-level test runs on seed 1, and a few also on seed 2.
    * - deadline_first
      - Ports 0 and 1 at about 57% admitted load, where the due events of one list need twice
        ``CAPACITY`` (32,352 of 16,000 bytes on port 0) and its urgent ones 10,232. Alloc-IDs that can wait sit below those at their deadline,
-       SImax 1 ones included, and no SImax miss is allowed. The test file works the numbers.
+       SImax 1 ones included, and no SImax miss is allowed. The test file works the numbers for
+       port 0, and port 1 draws its ABmin values per seed under the same three limits.
 
 Line and branch coverage
 ------------------------

@@ -57,6 +57,12 @@ class sgn_test_deadline_first extends sgn_surplus_test;
     return spec;
   endfunction
 
+  // Port 0 keeps the worked numbers. Port 1 draws its large ABmin values per seed, and check_setup
+  // holds it to the same three conditions.
+  function int unsigned large_ab_min(int unsigned port);
+    return (port == 0) ? 2_000 : 4 * $urandom_range(550, 400);
+  endfunction
+
   // Low block for the Alloc-IDs that can wait, high block for those at their deadline.
   function void build_port(int unsigned port);
     int unsigned low;
@@ -68,11 +74,12 @@ class sgn_test_deadline_first extends sgn_surplus_test;
     onu = 16 * port + 1;
 
     for (int unsigned i = 0; i < 6; i++) begin
-      spec = source_spec(port, low + i, onu++, SVC_FIXED, 0, 2_000, wait_si_max, wait_offset, 3_000.0);
+      spec = source_spec(port, low + i, onu++, SVC_FIXED, 0, large_ab_min(port), wait_si_max, wait_offset, 3_000.0);
       wait_fixed[port].push_back(spec);
     end
     for (int unsigned i = 0; i < 4; i++) begin
-      spec = source_spec(port, low + 6 + i, onu++, SVC_ASSURED, 1, 2_000, wait_si_max, wait_offset, 3_000.0);
+      spec = source_spec(port, low + 6 + i, onu++, SVC_ASSURED, 1, large_ab_min(port), wait_si_max, wait_offset,
+                         3_000.0);
       wait_reporting[port].push_back(spec);
     end
 
@@ -88,7 +95,8 @@ class sgn_test_deadline_first extends sgn_surplus_test;
     every_frame[port].push_back(spec);
 
     for (int unsigned i = 0; i < 3; i++) begin
-      spec = source_spec(port, high + i, onu++, SVC_ASSURED, 1, 2_000, urgent_period, urgent_period, 3_000.0);
+      spec = source_spec(port, high + i, onu++, SVC_ASSURED, 1, large_ab_min(port), urgent_period, urgent_period,
+                         3_000.0);
       at_deadline[port].push_back(spec);
     end
     predictive[port] = source_spec(port, high + 3, onu, SVC_ASSURED, 1, 1_000, urgent_period, urgent_period,
@@ -101,7 +109,9 @@ class sgn_test_deadline_first extends sgn_surplus_test;
     spec.ctx.pred_cap = 1_200;
     every_frame[port].push_back(spec);
     for (int unsigned i = 0; i < 4; i++) begin
-      spec = source_spec(port, high + 5 + i, onu++, SVC_ASSURED, 1, 500, 1, 1, 1_000.0);
+      int unsigned ab_min;
+      ab_min = (port == 0) ? 500 : 4 * $urandom_range(150, 75);
+      spec = source_spec(port, high + 5 + i, onu++, SVC_ASSURED, 1, ab_min, 1, 1, 1_000.0);
       every_frame[port].push_back(spec);
     end
 
