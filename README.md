@@ -140,7 +140,7 @@ target on the seeds of `dv/tests/regress.txt`.
 | surplus spread of 64 equal-weight best-effort Alloc-IDs, 1,000 frames | 0.003% | within 1% | `make test`, `surplus_fairness` |
 | SImax misses, 2,000 frames, fixed load admitted at 90% | 0 | 0 | `make test`, `fixed_guarantee` |
 | SImax misses, 2,019 lists, reporting and fixed load admitted at 90.0% on one port, loop delays 2 to 8 | 0 | 0 | `make test`, `ingest_guarantee` |
-| SImax misses, every phase on eight ports at 90% admitted load with surplus on top, 200 frames | 0 at 200 frames on seeds 1 to 3 (seed 1 in the regression); the test's default 2,000 frames at seed 1 misses SImax on port 7 from frame 45104, see known issues | 0 | `make test`, `surplus_random` |
+| SImax misses, every phase on eight ports at 90% admitted load with surplus on top, 2,000 frames | 0 on seeds 1 and 2, and 0 in the regression's 200 frames | 0 | `surplus_random` at its default length after `make test` builds it, 200 frames in `make test` |
 | SRAM accesses with 5% of Alloc-IDs reporting, 64 port frames | 13,704 (214.1 per port frame), missed | below 6,640 (4 per due or reporting Alloc-ID plus 64 per port frame, 636 due or reporting) | `make test`, `activity_sparse` |
 | engine clock enables off, same run | 97.9% (`u_grant`) to 99.9% (`u_act`, `u_pred`) | at least 85% | `make test`, `activity_sparse` |
 | line and branch coverage of the RTL | not yet measured on the complete design | 90% per file | `make coverage` |
@@ -195,7 +195,6 @@ against the neighbour's hold requirement.
 ## Known issues
 
 - The SRAM activity target is missed after two designs of the access pattern: 214.1 accesses per port frame against 103.8 in `activity_sparse` (calendar 70.6, context and request 66.1, statistics 36.7, ledger and lists 32.0, surplus 8.7), listed as a known failure. Every report and usage record still reads its context and request word and writes the request back instead of being folded into the next visit, each calendar event costs about 12 accesses, and each grant and usage record a statistics read-modify-write. The fixed pass reads the request word of every Alloc-ID it visits, although a fixed-like one needs it only after a modify has changed its type since its walk.
-- The 2,000-frame run of `surplus_random` (the test's default length; the regression runs 200 frames) misses SImax at 90% admitted load: at seed 1, 20 misses on port 7 from frame 45104, Alloc-IDs with SImax 1 among them, and no list differs from the model's. When a slot is booked above `GTD_BUDGET` by placements with `RANGE` = 0, the whole fixed pass runs before the demand pass, so fixed events that could wait, and reporting Alloc-IDs earlier in index order, take the bytes of a reporting Alloc-ID at its deadline. Serving urgent events first across both passes was tried and not kept: an urgent scan ahead of the demand scan breaks the index order of the surplus contender lists.
 - The complete design misses setup at 480 MHz at the slow corner by 131.8 ps after synthesis: the list-record flops added to each port's stream to save list-buffer accesses sit behind the seal's start-time arithmetic and a bus shared by eight ports. The design before those flops met setup with +138 ps. The path needs a register stage at the stream input.
 - Layout of the complete design and a power figure from the saturation test have not been run.
 - `sgn_rpt` synthesizes to 426,021 cells around its 28,672 bitmap flops, nearly half the block, and no layout of it has been run.
