@@ -80,6 +80,15 @@ module sgn_grant
   logic [NUM_PORTS-1:0][1:0] buffer_full;
   logic [NUM_PORTS-1:0] fill_buffer;
 
+  // STREAM INPUT STAGE
+  logic [NUM_PORTS-1:0] stream_write;
+  logic [NUM_PORTS-1:0] stream_publish;
+  logic [RECORD_IDX_W-1:0] stream_index;
+  grant_record_t stream_record;
+  logic [RECORD_CNT_W-1:0] stream_count;
+  logic stream_late;
+  logic [FRAME_W-1:0] stream_frame;
+
   // PHASE
   // The phase runs on the free clock because the clock enable is built from it.
   assign job_start  = job.start && phase == PHASE_IDLE;
@@ -104,8 +113,10 @@ module sgn_grant
   // edge of a reset after power-up.
   assign job.sealed = phase == PHASE_DONE && rst_n;
 
+  // A list whose publish is still in the stream input stage already owns its buffer, so the flag
+  // looks at the other one and the sequencer sees the same value as with no stage.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_free
-    assign job.buffer_free[port] = !buffer_full[port][fill_buffer[port]];
+    assign job.buffer_free[port] = !buffer_full[port][fill_buffer[port] ^ stream_publish[port]];
   end
 
   // CLOCK GATE
@@ -220,19 +231,48 @@ module sgn_grant
       .stat         (stat)
   );
 
-  // STREAMS
+  // STREAM INPUT STAGE
+  // Every write and the publish reach the streams one cycle after the seal issues them, so the
+  // start-time sum does not run into the held records of eight ports. Delaying them all alike
+  // keeps the publish behind its last write. The stage runs on the free clock because the engine
+  // clock may stop in the cycle after the seal.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stream_write   <= '0;
+      stream_publish <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        stream_write[port]   <= list_write && job_port == PORT_W'(port);
+        stream_publish[port] <= job.sealed && job_port == PORT_W'(port);
+      end
+    end
+  end
+
   // The late flag is the sequencer's view at the moment of the seal.
+  always_ff @(posedge clk) begin
+    if (list_write) begin
+      stream_index  <= list_index;
+      stream_record <= list_record;
+    end
+    if (job.sealed) begin
+      stream_count <= record_count;
+      stream_late  <= job.late;
+      stream_frame <= job_frame;
+    end
+  end
+
+  // STREAMS
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     sgn_grant_stream u_stream (
         .clk          (clk),
         .rst_n        (rst_n),
-        .write        (list_write && job_port == PORT_W'(port)),
-        .write_index  (list_index),
-        .write_record (list_record),
-        .publish      (job.sealed && job_port == PORT_W'(port)),
-        .publish_count(record_count),
-        .publish_late (job.late),
-        .publish_frame(job_frame),
+        .write        (stream_write[port]),
+        .write_index  (stream_index),
+        .write_record (stream_record),
+        .publish      (stream_publish[port]),
+        .publish_count(stream_count),
+        .publish_late (stream_late),
+        .publish_frame(stream_frame),
         .buffer_full  (buffer_full[port]),
         .fill_buffer  (fill_buffer[port]),
         .tvalid       (gnt_tvalid[port]),

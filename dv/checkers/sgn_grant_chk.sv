@@ -34,11 +34,12 @@ module sgn_grant_chk
     input logic         [RECORD_CNT_W-1:0] record_count,
 
     // SEAL
-    input logic                            list_write,
     input logic       [   PORT_W-1:0]      seal_port,
     input logic       [  BYTES_W-1:0]      frame_end,
     input logic       [NUM_PORTS-1:0][1:0] buffer_full,
     input logic       [NUM_PORTS-1:0]      fill_buffer,
+    input logic       [NUM_PORTS-1:0]      stream_write,
+    input logic       [NUM_PORTS-1:0]      stream_publish,
     input logic                            stat_valid,
     input logic                            stat_ready,
     input stat_kind_e                      stat_kind,
@@ -168,10 +169,6 @@ module sgn_grant_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     job_sealed |-> events + (RECORD_CNT_W + 1)'(windows) == (RECORD_CNT_W + 1)'(record_count));
 
-  write_into_free_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    list_write || job_sealed |-> !buffer_full[seal_port][fill_buffer[seal_port]]);
-
   event_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     stat_valid && !stat_ready |=> stat_valid && $stable(
@@ -243,6 +240,16 @@ module sgn_grant_chk
         last_onu   <= record.onu_id;
       end
     end
+
+    // The stream takes the writes and the publish one cycle after the seal
+    publish_staged :
+    assert property (@(posedge clk) disable iff (!rst_n) stream_publish[port] == $past(
+      job_sealed && seal_port == PORT_W'(port)
+    ));
+
+    write_into_free_buffer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      stream_write[port] || stream_publish[port] |-> !buffer_full[port][fill_buffer[port]]);
 
     quiet_in_reset :
     assert property (@(posedge clk) !rst_n |-> !gnt_tvalid[port]);
