@@ -929,10 +929,11 @@ usage record is taken.
 Activity accounting
 -------------------
 
-An SRAM access is one enabled port cycle of an ``sgn_ram_*`` wrapper instance, so a read-modify-write
-counts two and a 1R1W cycle with both ports enabled counts two. Every RAM wrapper instance of the
-block counts: contexts, requests, wheel heads, links, booking, the insert queue, the contender list,
-the ledger tables, the list buffers, the statistics banks and their queue, and any other.
+An SRAM access is one enabled port cycle of an ``sgn_ram_sp`` or ``sgn_ram_1r1w`` instance, so a
+read-modify-write counts two and a 1R1W cycle with both ports enabled counts two. Every RAM wrapper
+instance of the block counts: contexts, requests, wheel heads, links, booking, the insert queue, the
+contender list, the ledger tables, the list buffers, the statistics banks and their queue, and any
+other.
 
 The figure is measured at the top level with 5% of the Alloc-IDs reporting and the rest provisioned
 with their SImax events running. Its total over every port and frame of the measurement is compared
@@ -952,7 +953,8 @@ RAM. Other accesses are left out wherever flops already hold the answer:
   order are held in flops with their burst entries, and the seal does not read the link of the
   last record of a burst.
 * The first four records of each list buffer and the first eight visit records of a job are held
-  in flops.
+  in flops. These and the first bursts of the order sit in ``sgn_ram_front``, which keeps the first
+  words of a RAM in flops and enables its RAM only for the other words.
 * A placement reads the second booking word only when its window of candidate slots reaches it.
 
 None of these changes what is seen at the ports. Each engine runs behind one ``sgn_clock_gate``

@@ -21,6 +21,7 @@ rtl/if/sgn_note_if.sv
 rtl/if/sgn_ledger_if.sv
 rtl/sgn_ram_sp.sv
 rtl/sgn_ram_1r1w.sv
+rtl/sgn_ram_front.sv
 rtl/sgn_clock_gate.sv
 rtl/sgn_fifo.sv
 rtl/sgn_alloc_mux.sv

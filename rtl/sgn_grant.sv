@@ -116,7 +116,7 @@ module sgn_grant
   // A list whose publish is still in the stream input stage already owns its buffer, so the flag
   // looks at the other one and the sequencer sees the same value as with no stage.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_free
-    assign job.buffer_free[port] = !buffer_full[port][fill_buffer[port] ^ stream_publish[port]];
+    assign job.buffer_free[port] = !buffer_full[port][fill_buffer[port]^stream_publish[port]];
   end
 
   // CLOCK GATE

@@ -51,25 +51,26 @@ module sgn_grant_ledger
   localparam int unsigned COST_W = BYTES_W + 1;  // overhead, report field and grant together
   localparam int unsigned VARIANTS = 4;  // bit 0 opens a burst, bit 1 charges the report field
   localparam int unsigned HELD_BURSTS = (MAX_RECORDS < 64) ? MAX_RECORDS : 64;
-  localparam int unsigned HELD_W = $clog2(HELD_BURSTS);
 
   typedef struct packed {
     logic [LOCAL_W-1:0]      head;
     logic [LOCAL_W-1:0]      tail;
     logic [RECORD_CNT_W-1:0] records;
     logic [PROFILE_W-1:0]    profile;
-    logic [RECORD_IDX_W-1:0] order;  // position of the burst in the order
+    logic [RECORD_IDX_W-1:0] order;    // position of the burst in the order
   } burst_entry_t;
 
   localparam int unsigned BURST_ENTRY_W = $bits(burst_entry_t);
 
-  // First bursts of the order
+  // First bursts of the order, with the ONU in the bits that the order RAM keeps
   typedef struct packed {
-    logic [ONU_W-1:0]        onu;
     logic [LOCAL_W-1:0]      head;
     logic [RECORD_CNT_W-1:0] records;
     logic [PROFILE_W-1:0]    profile;
+    logic [ONU_W-1:0]        onu;
   } held_burst_t;
+
+  localparam held_burst_t JOIN_FIELDS = '{records: '1, default: '0};
 
   // PRESENT BITS
   logic [ALLOCS_PER_PORT-1:0] alloc_present;
@@ -172,17 +173,14 @@ module sgn_grant_ledger
   burst_entry_t written_entry;
 
   // HELD BURSTS
-  logic order_write_held;
-  logic join_held;
-  logic order_read_held;
   logic order_from_held;
   logic burst_from_held;
-  held_burst_t held_bursts[HELD_BURSTS];
-  held_burst_t order_held;
+  held_burst_t order_opened;
+  held_burst_t order_joined;
+  held_burst_t order_read_data;
   logic [LOCAL_W-1:0] burst_held_head;
   logic [RECORD_CNT_W-1:0] burst_held_records;
   logic [PROFILE_W-1:0] burst_held_profile;
-  logic [ONU_W-1:0] order_ram_onu;
 
   // RAM PORTS
   logic [BYTES_W-1:0] bytes_read_data;
@@ -537,49 +535,45 @@ module sgn_grant_ledger
   // The first bursts of the order are also held in flops, ONU and burst entry, so the seal of a
   // short list reads neither the order RAM nor the burst RAM. A join updates the record count of
   // its burst in both places.
-  assign order_write_held = 32'(burst_count) < HELD_BURSTS;
-  assign join_held = link_write && (32'(update_entry.order) < HELD_BURSTS);
-  assign order_read_held = 32'(order_index) < HELD_BURSTS;
-
-  always_ff @(posedge clk) begin
-    if (order_write && order_write_held) begin
-      held_bursts[HELD_W'(burst_count)] <= '{
-          onu: update_onu,
+  assign order_opened = '{
           head: update_local,
           records: RECORD_CNT_W'(1),
-          profile: update_profile
+          profile: update_profile,
+          onu: update_onu
       };
-    end else if (join_held) begin
-      held_bursts[HELD_W'(update_entry.order)].records <= entry_data.records;
-    end
-  end
+  assign order_joined = '{records: entry_data.records, default: '0};
 
-  always_ff @(posedge clk) begin
-    if (order_read) begin
-      order_from_held <= order_read_held;
-      order_held <= held_bursts[HELD_W'(order_index)];
-    end
-    if (burst_read) begin
-      burst_from_held <= order_from_held;
-      burst_held_head <= order_held.head;
-      burst_held_records <= order_held.records;
-      burst_held_profile <= order_held.profile;
-    end
-  end
-
-  sgn_ram_sp #(
-      .DEPTH(MAX_RECORDS),
-      .WIDTH(ONU_W)
+  sgn_ram_front #(
+      .DEPTH      (MAX_RECORDS),
+      .WIDTH      (ONU_W),
+      .FRONT      (HELD_BURSTS),
+      .FRONT_WIDTH($bits(held_burst_t)),
+      .UPDATE_MASK(JOIN_FIELDS),
+      .ONE_PORT   (1'b1)
   ) u_order_ram (
-      .clk   (clk),
-      .enable(sealing ? (order_read && !order_read_held) : (order_write && !order_write_held)),
-      .write (!sealing),
-      .addr  (sealing ? order_index : RECORD_IDX_W'(burst_count)),
-      .wdata (update_onu),
-      .rdata (order_ram_onu)
+      .clk         (clk),
+      .read_enable (order_read),
+      .read_addr   (order_index),
+      .read_data   (order_read_data),
+      .read_front  (order_from_held),
+      .write_enable(order_write),
+      .write_addr  (RECORD_IDX_W'(burst_count)),
+      .write_data  (order_opened),
+      .update      (link_write),
+      .update_addr (update_entry.order),
+      .update_data (order_joined)
   );
 
-  assign order_onu = order_from_held ? order_held.onu : order_ram_onu;
+  always_ff @(posedge clk) begin
+    if (burst_read) begin
+      burst_from_held    <= order_from_held;
+      burst_held_head    <= order_read_data.head;
+      burst_held_records <= order_read_data.records;
+      burst_held_profile <= order_read_data.profile;
+    end
+  end
+
+  assign order_onu = order_read_data.onu;
 
   assign chain_bytes = bytes_read_data;
   assign burst_head = burst_from_held ? burst_held_head : entry_read.head;

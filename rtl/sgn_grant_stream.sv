@@ -30,7 +30,6 @@ module sgn_grant_stream
   localparam int unsigned OUTPUT_CNT_W = 2;
   // The first records of each buffer are held in flops, so a short list never touches the RAM.
   localparam int unsigned HELD_RECORDS = (MAX_RECORDS < 4) ? MAX_RECORDS : 4;
-  localparam int unsigned HELD_INDEX_W = (HELD_RECORDS > 1) ? $clog2(HELD_RECORDS) : 1;
 
   localparam grant_record_t EMPTY_RECORD = '{kind: REC_EMPTY, default: '0};
 
@@ -123,30 +122,25 @@ module sgn_grant_stream
   assign space = OUTPUT_CNT_W'(output_count + pending_valid) < OUTPUT_CNT_W'(OUTPUT_DEPTH) || taken;
   assign issue = unread[read_select] && space;
 
-  logic write_held;
-  logic read_held;
-  logic pending_held;
-  grant_record_t pending_record;
-  grant_record_t held[BUFFERS][HELD_RECORDS];
-
-  assign write_held = 32'(write_index) < HELD_RECORDS;
-  assign read_held  = 32'(read_index) < HELD_RECORDS;
-
-  always_ff @(posedge clk) begin
-    if (write && write_held) held[fill_select][HELD_INDEX_W'(write_index)] <= write_record;
-  end
-
-  sgn_ram_1r1w #(
-      .DEPTH(BUFFERS * MAX_RECORDS),
-      .WIDTH(GRANT_TDATA_W)
+  sgn_ram_front #(
+      .DEPTH   (BUFFERS * MAX_RECORDS),
+      .WIDTH   (GRANT_TDATA_W),
+      .SEGMENTS(BUFFERS),
+      .FRONT   (HELD_RECORDS)
   ) u_list_ram (
       .clk         (clk),
-      .read_enable (issue && !list_empty && !read_held),
+      .read_enable (issue && !list_empty),
       .read_addr   ({read_select, read_index}),
       .read_data   (read_data),
-      .write_enable(write && !write_held),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .read_front  (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .write_enable(write),
       .write_addr  (BUFFER_ADDR_W'({fill_select, write_index})),
-      .write_data  (write_record)
+      .write_data  (write_record),
+      .update      (1'b0),
+      .update_addr ('0),
+      .update_data ('0)
   );
 
   always_ff @(posedge clk) begin
@@ -159,11 +153,9 @@ module sgn_grant_stream
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      pending_last   <= last_beat;
-      pending_empty  <= list_empty;
-      pending_user   <= user[read_select];
-      pending_held   <= read_held;
-      pending_record <= held[read_select][HELD_INDEX_W'(read_index)];
+      pending_last  <= last_beat;
+      pending_empty <= list_empty;
+      pending_user  <= user[read_select];
     end
   end
 
@@ -185,8 +177,7 @@ module sgn_grant_stream
   always_ff @(posedge clk) begin
     if (pending_valid) begin
       output_beat[output_tail] <= '{
-          record: pending_empty ? EMPTY_RECORD
-              : (pending_held ? pending_record : grant_record_t'(read_data)),
+          record: pending_empty ? EMPTY_RECORD : grant_record_t'(read_data),
           last: pending_last,
           user: pending_user
       };

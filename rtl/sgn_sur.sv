@@ -395,20 +395,13 @@ module sgn_sur
 
   // VISIT RECORDS
   // The first visits of a job are also kept in flops, so a job with few visits leaves the RAM
-  // alone. A read of one of them takes the flop copy one cycle later, as the RAM would answer.
+  // alone.
   localparam int unsigned HELD_VISITS = (ALLOCS_PER_PORT < 8) ? ALLOCS_PER_PORT : 8;
-  localparam int unsigned HELD_VISIT_W = $clog2(HELD_VISITS);
 
   record_t push_record;
   record_t record_rdata;
-  record_t record_ram_rdata;
   logic record_read;
   logic [LOCAL_W-1:0] record_read_addr;
-  logic push_held;
-  logic read_held;
-  logic read_from_held;
-  record_t held_read_record;
-  record_t held_visits[HELD_VISITS];
 
   assign push_record = '{
           local_index: push_entry.local_index,
@@ -418,30 +411,26 @@ module sgn_sur
           request: push_entry.request
       };
 
-  assign push_held = 32'(visit_count) < HELD_VISITS;
-  assign read_held = 32'(record_read_addr) < HELD_VISITS;
-
-  always_ff @(posedge gated_clk) begin
-    if (push_valid && push_held) held_visits[HELD_VISIT_W'(visit_count)] <= push_record;
-    if (record_read) begin
-      read_from_held   <= read_held;
-      held_read_record <= held_visits[HELD_VISIT_W'(record_read_addr)];
-    end
-  end
-
-  sgn_ram_sp #(
-      .DEPTH(ALLOCS_PER_PORT),
-      .WIDTH(RECORD_W)
+  sgn_ram_front #(
+      .DEPTH   (ALLOCS_PER_PORT),
+      .WIDTH   (RECORD_W),
+      .FRONT   (HELD_VISITS),
+      .ONE_PORT(1'b1)
   ) u_record_ram (
-      .clk   (gated_clk),
-      .enable((push_valid && !push_held) || (record_read && !read_held)),
-      .write (push_valid),
-      .addr  (push_valid ? LOCAL_W'(visit_count) : record_read_addr),
-      .wdata (push_record),
-      .rdata (record_ram_rdata)
+      .clk         (gated_clk),
+      .read_enable (record_read),
+      .read_addr   (record_read_addr),
+      .read_data   (record_rdata),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .read_front  (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .write_enable(push_valid),
+      .write_addr  (LOCAL_W'(visit_count)),
+      .write_data  (push_record),
+      .update      (1'b0),
+      .update_addr ('0),
+      .update_data ('0)
   );
-
-  assign record_rdata = read_from_held ? held_read_record : record_ram_rdata;
 
   // WATER-FILL
   logic share_valid;

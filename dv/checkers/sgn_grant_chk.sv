@@ -244,7 +244,7 @@ module sgn_grant_chk
     // The stream takes the writes and the publish one cycle after the seal
     publish_staged :
     assert property (@(posedge clk) disable iff (!rst_n) stream_publish[port] == $past(
-      job_sealed && seal_port == PORT_W'(port)
+        job_sealed && seal_port == PORT_W'(port)
     ));
 
     write_into_free_buffer :

@@ -10,6 +10,7 @@ rtl/if/sgn_bitmap_if.sv
 rtl/if/sgn_insert_if.sv
 rtl/sgn_ram_sp.sv
 rtl/sgn_ram_1r1w.sv
+rtl/sgn_ram_front.sv
 rtl/sgn_clock_gate.sv
 rtl/sgn_fifo.sv
 rtl/sgn_sur_pkg.sv
