@@ -74,7 +74,7 @@ module sgn_ram_front #(
   assign read_data = read_front ? front_data : FRONT_WIDTH'(ram_data);
 
   // RAM
-  // The one-port RAM takes the write when both ports need it. Its users never do that.
+  // A one-port RAM gives the write priority. No user needs it for a read and a write in one cycle.
   if (ONE_PORT) begin : g_one_port
     sgn_ram_sp #(
         .DEPTH(DEPTH),
