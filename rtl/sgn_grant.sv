@@ -82,12 +82,8 @@ module sgn_grant
 
   // STREAM INPUT STAGE
   logic [NUM_PORTS-1:0] stream_write;
-  logic [NUM_PORTS-1:0] stream_publish;
   logic [RECORD_IDX_W-1:0] stream_index;
   grant_record_t stream_record;
-  logic [RECORD_CNT_W-1:0] stream_count;
-  logic stream_late;
-  logic [FRAME_W-1:0] stream_frame;
 
   // PHASE
   // The phase runs on the free clock because the clock enable is built from it.
@@ -113,10 +109,8 @@ module sgn_grant
   // edge of a reset after power-up.
   assign job.sealed = phase == PHASE_DONE && rst_n;
 
-  // A list whose publish is still in the stream input stage already owns its buffer, so the flag
-  // looks at the other one and the sequencer sees the same value as with no stage.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_free
-    assign job.buffer_free[port] = !buffer_full[port][fill_buffer[port]^stream_publish[port]];
+    assign job.buffer_free[port] = !buffer_full[port][fill_buffer[port]];
   end
 
   // CLOCK GATE
@@ -232,36 +226,30 @@ module sgn_grant
   );
 
   // STREAM INPUT STAGE
-  // Every write and the publish reach the streams one cycle after the seal issues them, so the
-  // start-time sum does not run into the held records of eight ports. Delaying them all alike
-  // keeps the publish behind its last write. The stage runs on the free clock because the engine
-  // clock may stop in the cycle after the seal.
+  // Every list write reaches the streams one cycle after the seal issues it, so the start-time sum
+  // does not run into the held records of eight ports. The publish is not delayed, as the seal
+  // finishes at least one cycle after its last write and the sealed pulse follows a cycle later.
+  // Delaying it too would hold back every list by a cycle and shift the buffer flags that the
+  // sequencer reads.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stream_write   <= '0;
-      stream_publish <= '0;
+      stream_write <= '0;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        stream_write[port]   <= list_write && job_port == PORT_W'(port);
-        stream_publish[port] <= job.sealed && job_port == PORT_W'(port);
+        stream_write[port] <= list_write && job_port == PORT_W'(port);
       end
     end
   end
 
-  // The late flag is the sequencer's view at the moment of the seal.
   always_ff @(posedge clk) begin
     if (list_write) begin
       stream_index  <= list_index;
       stream_record <= list_record;
     end
-    if (job.sealed) begin
-      stream_count <= record_count;
-      stream_late  <= job.late;
-      stream_frame <= job_frame;
-    end
   end
 
   // STREAMS
+  // The late flag is the sequencer's view at the moment of the seal.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     sgn_grant_stream u_stream (
         .clk          (clk),
@@ -269,10 +257,10 @@ module sgn_grant
         .write        (stream_write[port]),
         .write_index  (stream_index),
         .write_record (stream_record),
-        .publish      (stream_publish[port]),
-        .publish_count(stream_count),
-        .publish_late (stream_late),
-        .publish_frame(stream_frame),
+        .publish      (job.sealed && job_port == PORT_W'(port)),
+        .publish_count(record_count),
+        .publish_late (job.late),
+        .publish_frame(job_frame),
         .buffer_full  (buffer_full[port]),
         .fill_buffer  (fill_buffer[port]),
         .tvalid       (gnt_tvalid[port]),

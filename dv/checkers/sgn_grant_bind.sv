@@ -28,7 +28,6 @@ bind sgn_grant sgn_grant_chk u_grant_chk (
     .buffer_full    (buffer_full),
     .fill_buffer    (fill_buffer),
     .stream_write   (stream_write),
-    .stream_publish (stream_publish),
     .stat_valid     (stat.valid),
     .stat_ready     (stat.ready),
     .stat_kind      (stat.kind),

@@ -39,7 +39,6 @@ module sgn_grant_chk
     input logic       [NUM_PORTS-1:0][1:0] buffer_full,
     input logic       [NUM_PORTS-1:0]      fill_buffer,
     input logic       [NUM_PORTS-1:0]      stream_write,
-    input logic       [NUM_PORTS-1:0]      stream_publish,
     input logic                            stat_valid,
     input logic                            stat_ready,
     input stat_kind_e                      stat_kind,
@@ -241,15 +240,13 @@ module sgn_grant_chk
       end
     end
 
-    // The stream takes the writes and the publish one cycle after the seal
-    publish_staged :
-    assert property (@(posedge clk) disable iff (!rst_n) stream_publish[port] == $past(
-        job_sealed && seal_port == PORT_W'(port)
-    ));
+    // A list write reaches the stream one cycle after the seal, and the publish must follow it
+    write_before_publish :
+    assert property (@(posedge clk) disable iff (!rst_n) put |-> !stream_write[port]);
 
     write_into_free_buffer :
     assert property (@(posedge clk) disable iff (!rst_n)
-      stream_write[port] || stream_publish[port] |-> !buffer_full[port][fill_buffer[port]]);
+      stream_write[port] || put |-> !buffer_full[port][fill_buffer[port]]);
 
     quiet_in_reset :
     assert property (@(posedge clk) !rst_n |-> !gnt_tvalid[port]);
