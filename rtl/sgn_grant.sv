@@ -80,6 +80,11 @@ module sgn_grant
   logic [NUM_PORTS-1:0][1:0] buffer_full;
   logic [NUM_PORTS-1:0] fill_buffer;
 
+  // STREAM INPUT STAGE
+  logic [NUM_PORTS-1:0] stream_write;
+  logic [RECORD_IDX_W-1:0] stream_index;
+  grant_record_t stream_record;
+
   // PHASE
   // The phase runs on the free clock because the clock enable is built from it.
   assign job_start  = job.start && phase == PHASE_IDLE;
@@ -220,15 +225,38 @@ module sgn_grant
       .stat         (stat)
   );
 
+  // STREAM INPUT STAGE
+  // Every list write reaches the streams one cycle after the seal issues it, so the start-time sum
+  // does not run into the held records of eight ports. The publish is not delayed, as the seal
+  // finishes at least one cycle after its last write and the sealed pulse follows a cycle later.
+  // Delaying it too would hold back every list by a cycle and shift the buffer flags that the
+  // sequencer reads.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stream_write <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        stream_write[port] <= list_write && job_port == PORT_W'(port);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (list_write) begin
+      stream_index  <= list_index;
+      stream_record <= list_record;
+    end
+  end
+
   // STREAMS
   // The late flag is the sequencer's view at the moment of the seal.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     sgn_grant_stream u_stream (
         .clk          (clk),
         .rst_n        (rst_n),
-        .write        (list_write && job_port == PORT_W'(port)),
-        .write_index  (list_index),
-        .write_record (list_record),
+        .write        (stream_write[port]),
+        .write_index  (stream_index),
+        .write_record (stream_record),
         .publish      (job.sealed && job_port == PORT_W'(port)),
         .publish_count(record_count),
         .publish_late (job.late),
