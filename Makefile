@@ -12,9 +12,22 @@ RTL_F := rtl/sgn.f
 CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
 TB_F := dv/tb/tb.f
 
-# Simulation builds run from random initial state with assertions on.
-VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-          -O2 --output-split 20000 -CFLAGS -O1 -MAKEFLAGS -j4
+# Simulation builds run from random initial state with assertions on. Verilator writes the C++ and
+# a make of our own compiles it, so that every build shares the job slots of the calling make. The
+# model is compiled at SIM_OPT and its one-time set-up code without optimisation.
+VFLAGS := --cc --exe --main --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
+          -O2 --output-split 20000
+SIM_OPT ?= -O1
+SIM_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+
+# Model build: output folder, top module, binary name, sources and flags
+define verilate
+	@mkdir -p $(dir $(1))
+	$(VERILATOR) $(VFLAGS) $(4) --top-module $(2) --Mdir $(1) -o $(3) > $(1).build.log 2>&1 || \
+	  { tail -40 $(1).build.log; exit 1; }
+	+$(MAKE) -s -C $(1) -f V$(2).mk OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 $(SIM_JOBS) >> $(1).build.log 2>&1 || \
+	  { tail -40 $(1).build.log; exit 1; }
+endef
 
 # Mutant copies and coverage builds differ from the plain build in a few modules, so the compiler
 # cache hands them every other object file of the testbench.
@@ -27,6 +40,7 @@ ifneq ($(CCACHE),)
 endif
 
 UNIT_TBS := ctx cal stat grant rpt sur act pred
+UNIT_COMMON := $(wildcard dv/unit/common/*.sv dv/unit/common/*.svh)
 
 .PHONY: all lint test elab mutants mutants-draw formal coverage clean
 
@@ -41,19 +55,18 @@ lint:
 
 # SIMULATION
 $(BUILD)/tb/Vtb_top: $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(wildcard dv/tb/*.sv dv/tb/*.svh) $(TB_F)
-	@mkdir -p $(BUILD)
-	$(VERILATOR) $(VFLAGS) -f $(RTL_F) $(CHECKERS) -f $(TB_F) --top-module tb_top \
-	  --Mdir $(BUILD)/tb -o Vtb_top > $(BUILD)/tb.build.log 2>&1 || { tail -40 $(BUILD)/tb.build.log; exit 1; }
+	$(call verilate,$(BUILD)/tb,tb_top,Vtb_top,-f $(RTL_F) $(CHECKERS) -f $(TB_F))
 
 define unit_rule
-$(BUILD)/unit_$(1)/Vtb: $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(wildcard dv/unit/$(1)/*.sv) dv/unit/$(1)/tb_$(1).f
-	@mkdir -p $(BUILD)
-	$(VERILATOR) $(VFLAGS) -f dv/unit/$(1)/tb_$(1).f --top-module tb_$(1) \
-	  --Mdir $(BUILD)/unit_$(1) -o Vtb > $(BUILD)/unit_$(1).build.log 2>&1 || { tail -40 $(BUILD)/unit_$(1).build.log; exit 1; }
+$(BUILD)/unit_$(1)/Vtb: $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(wildcard dv/unit/$(1)/*.sv dv/unit/$(1)/*.svh) \
+                        $(UNIT_COMMON) dv/unit/$(1)/tb_$(1).f
+	$$(call verilate,$(BUILD)/unit_$(1),tb_$(1),Vtb,-f dv/unit/$(1)/tb_$(1).f)
 endef
 $(foreach u,$(UNIT_TBS),$(eval $(call unit_rule,$(u))))
 
-test: $(BUILD)/tb/Vtb_top $(foreach u,$(UNIT_TBS),$(BUILD)/unit_$(u)/Vtb)
+SIM_BINARIES := $(BUILD)/tb/Vtb_top $(foreach u,$(UNIT_TBS),$(BUILD)/unit_$(u)/Vtb)
+
+test: $(SIM_BINARIES)
 	scripts/run_tests.sh $(BUILD) $(JOBS)
 
 # ELABORATION
@@ -62,12 +75,13 @@ elab:
 	BUILD=$(BUILD) $(YOSYS) -q -l $(BUILD)/elab.log -c syn/elab.tcl
 
 # MUTANTS
-# The rows rebuild from the compiler cache that the plain builds fill, so those come first. The
-# equivalence proofs of waived rows take under a minute and run before the simulated rows.
-mutants: $(BUILD)/tb/Vtb_top $(foreach u,$(UNIT_TBS),$(BUILD)/unit_$(u)/Vtb)
+# Mutant builds start from the compiler cache that the plain builds fill, so those come first. When
+# the regression runs beside this stage under one make, the mutant runs wait for its logs, and the
+# stage runs at a lower priority so that the long tests keep their processors.
+mutants: $(SIM_BINARIES)
 	scripts/mutants.sh check
 	scripts/mutants.sh equiv $(BUILD) $(JOBS)
-	scripts/mutants.sh run $(BUILD) $(JOBS)
+	nice -n 10 scripts/mutants.sh run $(BUILD) $(JOBS) $(if $(filter test,$(MAKECMDGOALS)),beside)
 
 # FORMAL
 # Bounded proofs at the small build, run beside each other. Each proof's depth is in its .sby file.
@@ -83,16 +97,12 @@ COV_FLAGS := --coverage-line --coverage-user dv/coverage/exclusions.vlt
 
 $(BUILD)/cov/tb/Vtb_top: $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(wildcard dv/tb/*.sv dv/tb/*.svh) $(TB_F) \
                          dv/coverage/exclusions.vlt
-	@mkdir -p $(BUILD)/cov
-	$(VERILATOR) $(VFLAGS) $(COV_FLAGS) -f $(RTL_F) $(CHECKERS) -f $(TB_F) --top-module tb_top \
-	  --Mdir $(BUILD)/cov/tb -o Vtb_top > $(BUILD)/cov/tb.build.log 2>&1 || { tail -40 $(BUILD)/cov/tb.build.log; exit 1; }
+	$(call verilate,$(BUILD)/cov/tb,tb_top,Vtb_top,$(COV_FLAGS) -f $(RTL_F) $(CHECKERS) -f $(TB_F))
 
 define cov_unit_rule
-$(BUILD)/cov/unit_$(1)/Vtb: $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(wildcard dv/unit/$(1)/*.sv) \
-                            dv/unit/$(1)/tb_$(1).f dv/coverage/exclusions.vlt
-	@mkdir -p $(BUILD)/cov
-	$(VERILATOR) $(VFLAGS) $(COV_FLAGS) -f dv/unit/$(1)/tb_$(1).f --top-module tb_$(1) \
-	  --Mdir $(BUILD)/cov/unit_$(1) -o Vtb > $(BUILD)/cov/unit_$(1).build.log 2>&1 || { tail -40 $(BUILD)/cov/unit_$(1).build.log; exit 1; }
+$(BUILD)/cov/unit_$(1)/Vtb: $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(wildcard dv/unit/$(1)/*.sv dv/unit/$(1)/*.svh) \
+                            $(UNIT_COMMON) dv/unit/$(1)/tb_$(1).f dv/coverage/exclusions.vlt
+	$$(call verilate,$(BUILD)/cov/unit_$(1),tb_$(1),Vtb,$(COV_FLAGS) -f dv/unit/$(1)/tb_$(1).f)
 endef
 $(foreach u,$(UNIT_TBS),$(eval $(call cov_unit_rule,$(u))))
 

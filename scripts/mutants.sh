@@ -6,6 +6,7 @@ units_in_ci=dv/mutants/units_in_ci.txt
 regress=dv/tests/regress.txt
 run_limit=900
 proof_limit=900
+mutant_opt=${MUTANT_OPT:--O1}
 
 # Fixed operator list, tried in a shuffled order on each drawn line.
 operators=(
@@ -141,14 +142,155 @@ check() {
   [ "$bad" -eq 0 ] && [ "$rows" -gt 0 ]
 }
 
+# SWITCH
+# A shared build holds every row that runs on one testbench, each taken only when the run's
+# +MUTANT number is the row's, so number 0 runs the original logic. The span where old and new
+# differ is widened to the enclosing operand and replaced by a conditional on
+# sgn_mutant_pkg::mutant_id. A row whose span is not an operand (a declaration, a generate condition
+# or a change across statements) is refused here or breaks the shared build, and then runs on a
+# build of its own. A "<=" is taken for an assignment only after a plain target, so a span right of
+# a "<=" comparison is refused rather than widened too little.
+switch() {
+  local target=$1 old=$2 new=$3 number=$4
+  MUTANT_OLD=$old MUTANT_NEW=$new perl -e '
+    my ($target, $number) = @ARGV;
+    (my $old = $ENV{MUTANT_OLD}) =~ s/\\n/\n/g;
+    (my $new = $ENV{MUTANT_NEW}) =~ s/\\n/\n/g;
+
+    if ($old =~ /^\s*(localparam|parameter|typedef|genvar)\b/ || $old =~ /\bgenerate\b/) {
+      print "fault in a constant declaration\n";
+      exit 1;
+    }
+
+    # Common prefix and suffix
+    my $prefix = 0;
+    $prefix++ while $prefix < length($old) && $prefix < length($new)
+      && substr($old, $prefix, 1) eq substr($new, $prefix, 1);
+    my $suffix = 0;
+    $suffix++ while $suffix < length($old) - $prefix && $suffix < length($new) - $prefix
+      && substr($old, -1 - $suffix, 1) eq substr($new, -1 - $suffix, 1);
+
+    # Widen to the enclosing operand
+    my $boundary = sub {
+      my ($text, $at) = @_;
+      my ($char, $before, $after) = map { $_ >= 0 ? substr($text, $_, 1) : "" } ($at, $at - 1, $at + 1);
+      return 1 if $char =~ /[,;?]/;
+      return 1 if $char eq ":" && $before ne ":" && $after ne ":";
+      return 1 if $char eq "=" && $after ne "=" && $before !~ /[=!>]/;
+      return 0;
+    };
+    my ($left, $depth) = ($prefix, 0);
+    while ($left > 0) {
+      my $char = substr($old, $left - 1, 1);
+      if ($char =~ /[)\]}]/) { $depth++ }
+      elsif ($char =~ /[(\[{]/) { last if $depth == 0; $depth-- }
+      elsif ($depth == 0 && $boundary->($old, $left - 1)) { last }
+      $left--;
+    }
+    my $right = length($old) - $suffix;
+    $depth = 0;
+    while ($right < length($old)) {
+      my $char = substr($old, $right, 1);
+      if ($char =~ /[(\[{]/) { $depth++ }
+      elsif ($char =~ /[)\]}]/) { last if $depth == 0; $depth-- }
+      elsif ($depth == 0 && $boundary->($old, $right)) { last }
+      $right++;
+    }
+    if ($left >= 2 && substr($old, $left - 2, 2) eq "<="
+        && substr($old, 0, $left - 2) !~ /(^|[;)]|\bbegin|\belse)\s*[\w.]+(\s*\[[^\]]*\])*\s*\z/) {
+      print "fault beside a <= comparison\n";
+      exit 1;
+    }
+    my $span_old = substr($old, $left, $right - $left);
+    my $span_new = substr($new, $left, $right - $left + length($new) - length($old));
+    for my $span ($span_old, $span_new) {
+      my $open = () = $span =~ /[(\[{]/g;
+      my $close = () = $span =~ /[)\]}]/g;
+      if ($open != $close || $span =~ /\b(begin|end|if|else|for|case|return|assign)\b/ || $span !~ /\S/) {
+        print "no operand around the fault\n";
+        exit 1;
+      }
+    }
+    my ($lead) = $span_old =~ /^(\s*)/;
+    my ($trail) = $span_old =~ /(\s*)$/;
+    s/^\s+|\s+$//g for $span_old, $span_new;
+    my $switched = substr($old, 0, $left) . $lead
+      . "((sgn_mutant_pkg::mutant_id == $number) ? ($span_new) : ($span_old))" . $trail . substr($old, $right);
+
+    # Replace the one occurrence
+    open(my $in, "<", $target) or do { print "$target cannot be read\n"; exit 1 };
+    local $/;
+    my $text = "\n" . <$in>;
+    close $in;
+    my $count = () = $text =~ /\n\Q$old\E\n/g;
+    if ($count != 1) {
+      print "old text found $count times in the shared copy\n";
+      exit 1;
+    }
+    $text =~ s/\n\Q$old\E\n/\n$switched\n/;
+    open(my $out, ">", $target) or do { print "$target cannot be written\n"; exit 1 };
+    print $out substr($text, 1);
+    close $out;
+  ' "$target" "$number"
+}
+
+# SHARED BUILDS
+# Prints the build target and the file list of a testbench binary of the regression list.
+target_of() {
+  if [ "$1" = tb ]; then echo "build/tb/Vtb_top rtl/sgn.f"; else echo "build/$1/Vtb dv/unit/${1#unit_}/tb_${1#unit_}.f"; fi
+}
+export -f target_of
+
+# Builds the shared copy of one testbench with the rows listed in its rows.tsv. Rows that cannot be
+# switched go to unswitched.txt, and a copy that does not build leaves no "built" mark, so that its
+# rows fall back to builds of their own.
+group() {
+  local copy=$1/$2 binary=$2 target list
+  read -r target list <<< "$(target_of "$binary")"
+  cp -r rtl dv syn Makefile scripts "$copy"/
+  cat > "$copy/rtl/sgn_mutant_pkg.sv" << 'EOF'
+// Mutant number of a shared mutant build, read once from +MUTANT.
+package sgn_mutant_pkg;
+
+  function automatic int unsigned read_mutant_id();
+    int unsigned id;
+    if (!$value$plusargs("MUTANT=%d", id)) id = 0;
+    return id;
+  endfunction
+
+  int unsigned mutant_id = read_mutant_id();
+
+endpackage
+EOF
+  sed -i '1i rtl/sgn_mutant_pkg.sv' "$copy/$list"
+
+  local switched=() id file old new problem
+  while IFS=$'\t' read -r id _ file _ _ old new _; do
+    if problem=$(switch "$copy/$file" "$old" "$new" "$((10#${id#M}))"); then
+      switched+=("$id")
+    else
+      echo "$id" >> "$copy/unswitched.txt"
+      echo "$binary: $id runs on a build of its own, $problem"
+    fi
+  done < "$copy/rows.tsv"
+
+  local started=$SECONDS
+  if [ ${#switched[@]} -gt 0 ] &&
+    make -C "$copy" -s BUILD=build SIM_OPT="$mutant_opt" "$target" > "$copy/build.log" 2>&1; then
+    touch "$copy/built"
+    echo "$binary: shared build of ${switched[*]} in $((SECONDS - started)) s"
+  elif [ ${#switched[@]} -gt 0 ]; then
+    echo "$binary: shared build failed (see $copy/build.log), its rows run on builds of their own"
+  fi
+}
+
 # RUN
-# A row is built in a copy of the tree, with the flags of the plain build so that the compiler cache
-# hands it every object the fault leaves alone. A fault that changes the root header, which every
-# object includes, still compiles the whole testbench. The row's tests run in the order listed and
-# stop at the first kill. A build error or a wall-clock time-out is no kill.
+# A row runs its tests in the order listed and stops at the first kill, on the shared build of each
+# test's testbench or else on a copy of its own. A build error or a wall-clock time-out is no kill.
+# A test that fails without the fault kills nothing, so the plain log of each test is read first.
+# With tests_beside set the regression runs at the same time, and the row waits for that log.
 run_row() {
   local build=$1 root=$1/mutants id=$2 unit=$3 file=$4 old=$7 new=$8 tests=$9 waiver=${10:-}
-  local copy=$root/$id
 
   # A row waived as equivalent is settled by its equivalence proof.
   if [[ "$waiver" == equivalent* ]]; then
@@ -161,55 +303,77 @@ run_row() {
     return
   fi
 
-  rm -rf "$copy"
-  mkdir -p "$copy"
-  cp -r rtl dv syn Makefile scripts "$copy"/
-  local where
-  if ! where=$(apply "$file" "$old" "$new" "$copy/$file"); then
+  local copy=$root/$id where
+  if ! where=$(apply "$file" "$old" "$new"); then
     echo "$id $unit: BROKEN, $where"
     return
   fi
 
-  local build_time=0 run_time=0 test verdict=""
+  local build_time=0 run_time=0 test verdict="" builds=()
   for test in ${tests//,/ }; do
-    local binary seed args target
+    local binary seed args target list
     read -r binary _ seed args <<< "$(regress_line "$test")"
     if [ -z "$binary" ]; then
       verdict="BROKEN, test $test is not in $regress"
       break
     fi
-    if [ "$binary" = tb ]; then target=build/tb/Vtb_top; else target=build/$binary/Vtb; fi
+    read -r target list <<< "$(target_of "$binary")"
 
-    # A test that fails without the fault kills nothing.
+    # Plain run
     local plain=$build/logs/$test.$seed.log
+    while [ -n "${tests_beside:-}" ] && [ ! -f "$plain" ] && [ ! -f "$build/logs/finished" ]; do
+      sleep 10
+    done
     if [ ! -f "$plain" ]; then
-      mkdir -p "$build/logs"
-      # shellcheck disable=SC2086
-      timeout "$run_limit" "$build/${target#build/}" +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 \
-        +verilator+seed+"$seed" $args > "$plain" 2>&1
+      plain=$root/plain/$test.$seed.log
+      mkdir -p "$root/plain"
+      if [ ! -f "$plain" ]; then
+        # shellcheck disable=SC2086
+        timeout "$run_limit" "$build/${target#build/}" +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 \
+          +verilator+seed+"$seed" $args > "$plain.$id" 2>&1
+        mv "$plain.$id" "$plain"
+      fi
     fi
     if ! grep -q "^TEST PASSED: $test\b" "$plain"; then
       verdict="BROKEN, $test fails without the fault (see $plain)"
       break
     fi
 
-    local built=$SECONDS
-    if [ ! -x "$copy/$target" ] &&
-      ! make -C "$copy" -s BUILD=build JOBS=1 "$target" >> "$copy/build.log" 2>&1; then
-      verdict="BROKEN, does not build"
-      break
+    # Shared build, or one of its own
+    local exe select=() log
+    if [ -f "$root/$binary/built" ] && ! grep -q -x "$id" "$root/$binary/unswitched.txt" 2> /dev/null; then
+      exe=$root/$binary/$target
+      select=(+MUTANT="$((10#${id#M}))")
+      log=$root/$binary/$id.$test.log
+      builds+=("shared $binary")
+    else
+      exe=$copy/$target
+      log=$copy/$test.log
+      if [ ! -d "$copy" ]; then
+        mkdir -p "$copy"
+        cp -r rtl dv syn Makefile scripts "$copy"/
+        apply "$file" "$old" "$new" "$copy/$file" > /dev/null
+      fi
+      local built=$SECONDS
+      if [ ! -x "$exe" ] &&
+        ! make -C "$copy" -s BUILD=build JOBS=1 SIM_OPT="$mutant_opt" "$target" >> "$copy/build.log" 2>&1; then
+        verdict="BROKEN, does not build"
+        break
+      fi
+      build_time=$((build_time + SECONDS - built))
+      builds+=("own $binary")
     fi
-    build_time=$((build_time + SECONDS - built))
 
+    # Mutant run
     local started=$SECONDS status
     # shellcheck disable=SC2086
-    timeout "$run_limit" "$copy/$target" +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 \
-      +verilator+seed+"$seed" $args > "$copy/$test.log" 2>&1
+    timeout "$run_limit" "$exe" +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 \
+      +verilator+seed+"$seed" "${select[@]}" $args > "$log" 2>&1
     status=$?
     run_time=$((run_time + SECONDS - started))
     if [ $status -eq 124 ]; then
       verdict="SURVIVED, $test timed out after $run_limit s"
-    elif [ $status -eq 0 ] && grep -q "^TEST PASSED: $test\b" "$copy/$test.log"; then
+    elif [ $status -eq 0 ] && grep -q "^TEST PASSED: $test\b" "$log"; then
       verdict="SURVIVED $file:$where"
       [ -n "$waiver" ] && verdict="WAIVED, $waiver"
     else
@@ -217,28 +381,55 @@ run_row() {
       break
     fi
   done
-  echo "$id $unit: $verdict (build ${build_time} s, run ${run_time} s)"
-  [[ "$verdict" == killed* ]] && rm -rf "$copy"
+  local IFS=,
+  echo "$id $unit: $verdict (${builds[*]}, own build ${build_time} s, run ${run_time} s)"
+  [[ "$verdict" == killed* ]] && [ -d "$copy" ] && rm -rf "$copy"
 }
 export -f run_row
-export run_limit
+export run_limit mutant_opt
 
 run() {
   local build=$1 jobs=$2
   local root=$build/mutants
+  rm -rf "$root"
   mkdir -p "$root"
   export CCACHE_DIR=${CCACHE_DIR:-$PWD/$build/ccache}
   export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$PWD}
 
+  # Rows of the units in CI, and the testbenches their tests run on
+  local rows
+  rows=$(grep -v '^#' "$table" | while IFS=$'\t' read -r id unit rest; do
+    grep -q -x "$unit" "$units_in_ci" && printf '%s\t%s\t%s\n' "$id" "$unit" "$rest"
+  done)
+  local id unit file line kind old new tests waiver test binary
+  while IFS=$'\t' read -r id unit file line kind old new tests waiver; do
+    [[ -z "$id" || "$waiver" == equivalent* ]] && continue
+    for test in ${tests//,/ }; do
+      binary=$(regress_line "$test" | awk '{ print $1 }')
+      [ -n "$binary" ] || continue
+      mkdir -p "$root/$binary"
+      grep -q "^$id"$'\t' "$root/$binary/rows.tsv" 2> /dev/null ||
+        printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$kind" "$old" "$new" "$tests" \
+          >> "$root/$binary/rows.tsv"
+    done
+  done <<< "$rows"
+
+  # One make over the shared copies, so that their compilers share the job slots
+  local binary builds
+  builds=$(for binary in $(ls "$root"); do
+    printf 'all: %s\n%s:\n\t+@scripts/mutants.sh group %s %s\n' "$binary" "$binary" "$root" "$binary"
+  done | make -s -j"$jobs" -f - all 2>&1)
+
   # The rows on the top-level testbench take longest, so they start first.
   local results
-  results=$(grep -v '^#' "$table" | while IFS=$'\t' read -r id unit file line rest; do
-    grep -q -x "$unit" "$units_in_ci" || continue
+  results=$(while IFS=$'\t' read -r id unit file line rest; do
+    [ -z "$id" ] && continue
     local order=1
     [[ "$rest" == *$'\t'tb_* ]] && order=2
     printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$order" "$id" "$unit" "$file" "$line" "$rest"
-  done | sort -s -k1,1 | cut -f2- | tr '\n' '\0' |
+  done <<< "$rows" | sort -s -k1,1 | cut -f2- | tr '\n' '\0' |
     xargs -0 -P "$jobs" -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r -a row <<< "$1"; run_row "$0" "${row[@]}"' "$build" {})
+  echo "$builds"
   echo "$results" | sort
   local killed survived waived broken
   killed=$(grep -c ': killed' <<< "$results")
@@ -322,7 +513,12 @@ equiv() {
 case "${1:-}" in
   draw) draw "$2" "$3" "$4" "$5" ;;
   check) check ;;
-  run) check > /dev/null || { check; exit 1; }; run "${2:-build}" "${3:-2}" ;;
+  run)
+    check > /dev/null || { check; exit 1; }
+    export tests_beside=${4:-}
+    run "${2:-build}" "${3:-2}"
+    ;;
+  group) group "$2" "$3" ;;
   equiv) equiv "${2:-build}" "${3:-2}" ;;
-  *) echo "usage: $0 draw UNIT COUNT control|data TEST | check | run [BUILD] [JOBS] | equiv [BUILD] [JOBS]"; exit 2 ;;
+  *) echo "usage: $0 draw UNIT COUNT control|data TEST | check | run [BUILD] [JOBS] [beside] | equiv [BUILD] [JOBS]"; exit 2 ;;
 esac

@@ -11,6 +11,15 @@ logs=$build/logs
 export test_limit=${TEST_LIMIT:-1200}
 mkdir -p "$logs"
 
+# The mutant stage waits on this mark while the regression runs beside it.
+rm -f "$logs/finished"
+trap 'touch "$logs/finished"' EXIT
+
+# Longest tests, by CPU time
+longest=(ingest_guarantee surplus_random fixed_eight_ports fixed_guarantee surplus_fairness)
+
+# A log appears under its final name only once its run has ended, because the mutant stage can read
+# it while the regression still runs.
 run_one() {
   local build=$1 logs=$2 binary=$3 test=$4 seed=$5
   shift 5
@@ -23,24 +32,38 @@ run_one() {
   fi
   local coverage=()
   [ -n "${COVERAGE_DIR:-}" ] && coverage=(+verilator+coverage+file+"$COVERAGE_DIR/$test.$seed.dat")
-  timeout "$test_limit" "$exe" +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" "${coverage[@]}" "$@" \
-    > "$log" 2>&1
-  local status=$?
+  local TIMEFORMAT='%0R %0U' times status
+  times=$({ time timeout "$test_limit" "$exe" +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 \
+    +verilator+seed+"$seed" "${coverage[@]}" "$@" > "$log.part" 2>&1; } 2>&1)
+  status=$?
+  mv "$log.part" "$log"
+  read -r wall cpu <<< "$times"
+  local spent="wall $wall s, cpu $cpu s"
   if [ $status -eq 0 ] && grep -q "^TEST PASSED: $test\b" "$log"; then
-    echo "PASS $test $seed"
+    echo "PASS $test $seed ($spent)"
   elif [ $status -eq 124 ]; then
     echo "FAIL $test $seed (wall-clock limit of $test_limit s)"
   else
-    echo "FAIL $test $seed (exit $status, $(grep -m1 -E 'TEST FAILED|Assertion|%Error|%Fatal' "$log" | cut -c1-160))"
+    echo "FAIL $test $seed (exit $status, $(grep -m1 -E 'TEST FAILED|Assertion|%Error|%Fatal' "$log" | cut -c1-160), $spent)"
   fi
 }
 export -f run_one
 
-# The long top-level tests start first, so the short unit tests fill the last slots.
-results=$(grep -v -E '^\s*(#|$)' "$list" | awk '{ print ($1 == "tb" ? 0 : 1), $0 }' | sort -s -k1,1 | cut -d' ' -f2- |
+# ORDER
+# The longest tests start first, then the other top-level tests, so the short unit tests fill the
+# last slots.
+rank() {
+  awk -v longest="${longest[*]}" '
+    BEGIN { count = split(longest, names, " "); for (i = 1; i <= count; i++) order[names[i]] = i }
+    { print ($2 in order ? order[$2] : ($1 == "tb" ? 100 : 200)), $0 }'
+}
+
+# RUN
+results=$(grep -v -E '^\s*(#|$)' "$list" | rank | sort -s -n -k1,1 | cut -d' ' -f2- |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4" "${@:5}"' "$build" "$logs")
 echo "$results" | sort -k2
 
+# SUMMARY
 passed=0
 failed=0
 known_failed=0
