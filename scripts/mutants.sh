@@ -6,7 +6,6 @@ units_in_ci=dv/mutants/units_in_ci.txt
 regress=dv/tests/regress.txt
 run_limit=900
 proof_limit=900
-mutant_opt=${MUTANT_OPT:--O1}
 
 # Fixed operator list, tried in a shuffled order on each drawn line.
 operators=(
@@ -276,7 +275,7 @@ EOF
 
   local started=$SECONDS
   if [ ${#switched[@]} -gt 0 ] &&
-    make -C "$copy" -s BUILD=build SIM_OPT="$mutant_opt" "$target" > "$copy/build.log" 2>&1; then
+    make -C "$copy" -s BUILD=build "$target" > "$copy/build.log" 2>&1; then
     touch "$copy/built"
     echo "$binary: shared build of ${switched[*]} in $((SECONDS - started)) s"
   elif [ ${#switched[@]} -gt 0 ]; then
@@ -356,7 +355,7 @@ run_row() {
       fi
       local built=$SECONDS
       if [ ! -x "$exe" ] &&
-        ! make -C "$copy" -s BUILD=build JOBS=1 SIM_OPT="$mutant_opt" "$target" >> "$copy/build.log" 2>&1; then
+        ! make -C "$copy" -s BUILD=build JOBS=1 "$target" >> "$copy/build.log" 2>&1; then
         verdict="BROKEN, does not build"
         break
       fi
@@ -386,7 +385,7 @@ run_row() {
   [[ "$verdict" == killed* ]] && [ -d "$copy" ] && rm -rf "$copy"
 }
 export -f run_row
-export run_limit mutant_opt
+export run_limit
 
 run() {
   local build=$1 jobs=$2
