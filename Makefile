@@ -80,7 +80,7 @@ elab:
 # stage runs at a lower priority so that the long tests keep their processors.
 mutants: $(SIM_BINARIES)
 	scripts/mutants.sh check
-	scripts/mutants.sh equiv $(BUILD) $(JOBS)
+	nice -n 10 scripts/mutants.sh equiv $(BUILD) $(JOBS)
 	nice -n 10 scripts/mutants.sh run $(BUILD) $(JOBS) $(if $(filter test,$(MAKECMDGOALS)),beside)
 
 # FORMAL

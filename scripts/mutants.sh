@@ -413,11 +413,11 @@ run() {
     done
   done <<< "$rows"
 
-  # One make over the shared copies, so that their compilers share the job slots
+  # One make over the shared copies, so that their compilers share job slots of their own
   local binary builds
   builds=$(for binary in $(ls "$root"); do
     printf 'all: %s\n%s:\n\t+@scripts/mutants.sh group %s %s\n' "$binary" "$binary" "$root" "$binary"
-  done | make -s -j"$jobs" -f - all 2>&1)
+  done | MAKEFLAGS= make -s -j"$jobs" -f - all 2>&1)
 
   # The rows on the top-level testbench take longest, so they start first.
   local results

@@ -32,7 +32,7 @@ run_one() {
   fi
   local coverage=()
   [ -n "${COVERAGE_DIR:-}" ] && coverage=(+verilator+coverage+file+"$COVERAGE_DIR/$test.$seed.dat")
-  local TIMEFORMAT='%0R %0U' times status
+  local TIMEFORMAT="%0R %0U" times status wall cpu
   times=$({ time timeout "$test_limit" "$exe" +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 \
     +verilator+seed+"$seed" "${coverage[@]}" "$@" > "$log.part" 2>&1; } 2>&1)
   status=$?
