@@ -77,10 +77,11 @@ elab:
 # MUTANTS
 # Mutant builds start from the compiler cache that the plain builds fill, so those come first. When
 # the regression runs beside this stage under one make, the mutant runs wait for its logs, and the
-# stage runs at a lower priority so that the long tests keep their processors.
+# builds and runs take a lower priority so that the long tests keep their processors. The
+# equivalence proofs keep the normal priority, because a proof past its wall-clock limit fails.
 mutants: $(SIM_BINARIES)
 	scripts/mutants.sh check
-	nice -n 10 scripts/mutants.sh equiv $(BUILD) $(JOBS)
+	scripts/mutants.sh equiv $(BUILD) $(JOBS)
 	nice -n 10 scripts/mutants.sh run $(BUILD) $(JOBS) $(if $(filter test,$(MAKECMDGOALS)),beside)
 
 # FORMAL
