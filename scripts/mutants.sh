@@ -142,17 +142,19 @@ check() {
 }
 
 # SWITCH
-# A shared build holds every row that runs on one testbench, each taken only when the run's
-# +MUTANT number is the row's, so number 0 runs the original logic. The span where old and new
-# differ is widened to the enclosing operand and replaced by a conditional on
-# sgn_mutant_pkg::mutant_id. A row whose span is not an operand (a declaration, a generate condition
-# or a change across statements) is refused here or breaks the shared build, and then runs on a
-# build of its own. A "<=" is taken for an assignment only after a plain target, so a span right of
-# a "<=" comparison is refused rather than widened too little.
+# A shared build holds every row that runs on one testbench, each taken only when the run has the
+# plusarg +MUTANT+ID+, so a run without it runs the original logic. The span where old and new
+# differ is widened to the enclosing operand and replaced by a conditional on $test$plusargs. The
+# call adds no variable, so Verilator's headers stay as in the plain build and the compiler cache
+# serves every object the rows leave alone. The closing "+" keeps M1 from matching M10. A row whose
+# span is not an operand (a declaration, a generate condition or a change across statements) is
+# refused here or breaks the shared build, and then runs on a build of its own. A "<=" is taken for
+# an assignment only after a plain target, so a span right of a "<=" comparison is refused rather
+# than widened too little.
 switch() {
-  local target=$1 old=$2 new=$3 number=$4
+  local target=$1 old=$2 new=$3 id=$4
   MUTANT_OLD=$old MUTANT_NEW=$new perl -e '
-    my ($target, $number) = @ARGV;
+    my ($target, $id) = @ARGV;
     (my $old = $ENV{MUTANT_OLD}) =~ s/\\n/\n/g;
     (my $new = $ENV{MUTANT_NEW}) =~ s/\\n/\n/g;
 
@@ -214,7 +216,7 @@ switch() {
     my ($trail) = $span_old =~ /(\s*)$/;
     s/^\s+|\s+$//g for $span_old, $span_new;
     my $switched = substr($old, 0, $left) . $lead
-      . "((sgn_mutant_pkg::mutant_id == $number) ? ($span_new) : ($span_old))" . $trail . substr($old, $right);
+      . "(\$test\$plusargs(\"MUTANT+$id+\") ? ($span_new) : ($span_old))" . $trail . substr($old, $right);
 
     # Replace the one occurrence
     open(my $in, "<", $target) or do { print "$target cannot be read\n"; exit 1 };
@@ -230,13 +232,13 @@ switch() {
     open(my $out, ">", $target) or do { print "$target cannot be written\n"; exit 1 };
     print $out substr($text, 1);
     close $out;
-  ' "$target" "$number"
+  ' "$target" "$id"
 }
 
 # SHARED BUILDS
-# Prints the build target and the file list of a testbench binary of the regression list.
+# Prints the build target of a testbench binary of the regression list.
 target_of() {
-  if [ "$1" = tb ]; then echo "build/tb/Vtb_top rtl/sgn.f"; else echo "build/$1/Vtb dv/unit/${1#unit_}/tb_${1#unit_}.f"; fi
+  if [ "$1" = tb ]; then echo build/tb/Vtb_top; else echo "build/$1/Vtb"; fi
 }
 export -f target_of
 
@@ -244,28 +246,13 @@ export -f target_of
 # switched go to unswitched.txt, and a copy that does not build leaves no "built" mark, so that its
 # rows fall back to builds of their own.
 group() {
-  local copy=$1/$2 binary=$2 target list
-  read -r target list <<< "$(target_of "$binary")"
+  local copy=$1/$2 binary=$2 target
+  target=$(target_of "$binary")
   cp -r rtl dv syn Makefile scripts "$copy"/
-  cat > "$copy/rtl/sgn_mutant_pkg.sv" << 'EOF'
-// Mutant number of a shared mutant build, read once from +MUTANT.
-package sgn_mutant_pkg;
-
-  function automatic int unsigned read_mutant_id();
-    int unsigned id;
-    if (!$value$plusargs("MUTANT=%d", id)) id = 0;
-    return id;
-  endfunction
-
-  int unsigned mutant_id = read_mutant_id();
-
-endpackage
-EOF
-  sed -i '1i rtl/sgn_mutant_pkg.sv' "$copy/$list"
 
   local switched=() id file old new problem
   while IFS=$'\t' read -r id _ file _ _ old new _; do
-    if problem=$(switch "$copy/$file" "$old" "$new" "$((10#${id#M}))"); then
+    if problem=$(switch "$copy/$file" "$old" "$new" "$id"); then
       switched+=("$id")
     else
       echo "$id" >> "$copy/unswitched.txt"
@@ -310,13 +297,13 @@ run_row() {
 
   local build_time=0 run_time=0 test verdict="" builds=()
   for test in ${tests//,/ }; do
-    local binary seed args target list
+    local binary seed args target
     read -r binary _ seed args <<< "$(regress_line "$test")"
     if [ -z "$binary" ]; then
       verdict="BROKEN, test $test is not in $regress"
       break
     fi
-    read -r target list <<< "$(target_of "$binary")"
+    target=$(target_of "$binary")
 
     # Plain run
     local plain=$build/logs/$test.$seed.log
@@ -342,7 +329,7 @@ run_row() {
     local exe select=() log
     if [ -f "$root/$binary/built" ] && ! grep -q -x "$id" "$root/$binary/unswitched.txt" 2> /dev/null; then
       exe=$root/$binary/$target
-      select=(+MUTANT="$((10#${id#M}))")
+      select=(+MUTANT+"$id"+)
       log=$root/$binary/$id.$test.log
       builds+=("shared $binary")
     else
