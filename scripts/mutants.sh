@@ -145,8 +145,8 @@ check() {
 # A shared build holds every row that runs on one testbench, each taken only when the run has the
 # plusarg +MUTANT+ID+, so a run without it runs the original logic. The span where old and new
 # differ is widened to the enclosing operand and replaced by a conditional on $test$plusargs. The
-# call adds no variable, so Verilator's headers stay as in the plain build and the compiler cache
-# serves every object the rows leave alone. The closing "+" keeps M1 from matching M10. A row whose
+# call adds no variable, so a copy with one or two rows often keeps Verilator's headers and the
+# compiler cache serves the objects the rows leave alone. The closing "+" keeps M1 from matching M10. A row whose
 # span is not an operand (a declaration, a generate condition or a change across statements) is
 # refused here or breaks the shared build, and then runs on a build of its own. A "<=" is taken for
 # an assignment only after a plain target, so a span right of a "<=" comparison is refused rather
