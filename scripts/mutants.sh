@@ -146,11 +146,11 @@ check() {
 # plusarg +MUTANT+ID+, so a run without it runs the original logic. The span where old and new
 # differ is widened to the enclosing operand and replaced by a conditional on $test$plusargs. The
 # call adds no variable, so a copy with one or two rows often keeps Verilator's headers and the
-# compiler cache serves the objects the rows leave alone. The closing "+" keeps M1 from matching M10. A row whose
-# span is not an operand (a declaration, a generate condition or a change across statements) is
-# refused here or breaks the shared build, and then runs on a build of its own. A "<=" is taken for
-# an assignment only after a plain target, so a span right of a "<=" comparison is refused rather
-# than widened too little.
+# compiler cache serves the objects the rows leave alone. The closing "+" keeps M1 from matching
+# M10. A row whose span is not an operand (a declaration, a generate condition or a change across
+# statements) is refused here or breaks the shared build, and then runs on a build of its own. A
+# "<=" is taken for an assignment only after a plain target, so a span right of a "<=" comparison is
+# refused rather than widened too little.
 switch() {
   local target=$1 old=$2 new=$3 id=$4
   MUTANT_OLD=$old MUTANT_NEW=$new perl -e '
