@@ -54,12 +54,12 @@ module tb_rpt;
       .usg_idle_bytes(usg_idle_bytes),
       .usg_frame     (usg_frame),
       .ingest        (ingest.ingest),
-      .ctx           (ctx.server),
-      .stat          (stat.sink),
-      .err           (err.sink),
-      .cal_bits      (cal_bits.source),
-      .engine_bits   (engine_bits.source),
-      .ffs           (ffs.scanner)
+      .ctx           (ctx.client),
+      .stat          (stat.source),
+      .err           (err.source),
+      .cal_bits      (cal_bits.sink),
+      .engine_bits   (engine_bits.sink),
+      .ffs           (ffs.server)
   );
 
   sgn_unit_clock #(
