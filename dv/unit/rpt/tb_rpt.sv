@@ -89,6 +89,7 @@ module tb_rpt;
   int unsigned stat_ready_rate;
   int unsigned hold_rate;  // percent chance per cycle that an idle port is held
   int unsigned stat_delay_max;
+  int unsigned hit_ready_rate;  // percent of scan cycles that take a hit
 
   record_t script_report[NUM_PORTS][$];
   record_t script_usage[NUM_PORTS][$];
@@ -550,14 +551,17 @@ module tb_rpt;
     done = 1'b0;
     while (!done) begin
       @(posedge clk);
-      if (ffs.hit_valid) begin
+      if (ffs.hit_valid && ffs.hit_ready) begin
         if (ffs.hit_found) begin
           scanned_na[ffs.hit_local] = ffs.hit_maps[MAP_NONZERO_NA];
           scanned_be[ffs.hit_local] = ffs.hit_maps[MAP_NONZERO_BE];
         end
         if (ffs.hit_last) done = 1'b1;
       end
+      @(negedge clk);
+      ffs.hit_ready <= $urandom_range(99) < hit_ready_rate;
     end
+    ffs.hit_ready <= 1'b1;
   endtask
 
   // DEMAND SCAN
@@ -625,7 +629,7 @@ module tb_rpt;
     done = 1'b0;
     while (!done) begin
       @(posedge clk);
-      if (ffs.hit_valid && ffs.hit_found) begin
+      if (ffs.hit_valid && ffs.hit_ready && ffs.hit_found) begin
         int unsigned local_index;
         local_index = ffs.hit_local;
         if (expected.size() == 0 || expected[0] != local_index)
@@ -637,8 +641,11 @@ module tb_rpt;
           fail($sformatf(
                "demand scan of port %0d gave maps %b for %0d", port, ffs.hit_maps, local_index));
       end
-      if (ffs.hit_valid && ffs.hit_last) done = 1'b1;
+      if (ffs.hit_valid && ffs.hit_ready && ffs.hit_last) done = 1'b1;
+      @(negedge clk);
+      ffs.hit_ready <= $urandom_range(99) < hit_ready_rate;
     end
+    ffs.hit_ready <= 1'b1;
     if (expected.size() != 0)
       fail($sformatf("demand scan of port %0d missed %0d Alloc-IDs", port, expected.size()));
   endtask
@@ -721,6 +728,7 @@ module tb_rpt;
     stat_ready_rate = 100;
     hold_rate = 0;
     stat_delay_max = 4;
+    hit_ready_rate = 100;
     cfg.init_done = 1'b0;
     cfg.sn_restart = '0;
     cfg.ranging_restart = '0;
@@ -762,6 +770,7 @@ module tb_rpt;
     repeat (RECORDS_PER_PORT) @(posedge clk);
     hold_rate = 0;
     wait_quiet();
+    hit_ready_rate = 50;
     check_results("random");
 
     // Throughput phase: every stream offers every cycle, on distinct Alloc-IDs
