@@ -144,7 +144,7 @@ target on the seeds of `dv/tests/regress.txt`.
 | SImax misses, every phase on eight ports at 90% admitted load with surplus on top, 200 frames | 0 at 200 frames on seeds 1 to 3 (seed 1 in the regression); the test's default 2,000 frames at seed 1 misses SImax on port 7 from frame 45104, see known issues | 0 | `make test`, `surplus_random` |
 | SRAM accesses with 5% of Alloc-IDs reporting, 64 port frames | 13,379 (209.0 per port frame), missed | below 6,640 (4 per due or reporting Alloc-ID plus 64 per port frame, 636 due or reporting) | `make test`, `activity_sparse` |
 | engine clock enables off, same run | 97.9% (`u_grant`) to 99.9% (`u_act`, `u_pred`) | at least 85% | `make test`, `activity_sparse` |
-| line and branch coverage of the RTL | not yet measured on the complete design | 90% per file | `make coverage` |
+| line and branch coverage of the RTL | every file at 90% or more of lines and branches except `sgn_gtd_post.sv`, whose branches are at 78.6%, missed | 90% per file | `make coverage` |
 
 `make formal` proves each property at the small build to a bounded depth:
 
@@ -200,7 +200,8 @@ against the neighbour's hold requirement.
 - The complete design misses setup at 480 MHz at the slow corner by 131.8 ps after synthesis: the list-record flops added to each port's stream to save list-buffer accesses sit behind the seal's start-time arithmetic and a bus shared by eight ports. The design before those flops met setup with +138 ps. The path needs a register stage at the stream input.
 - Layout of the complete design and a power figure from the saturation test have not been run.
 - `sgn_rpt` synthesizes to 426,021 cells around its 28,672 bitmap flops, nearly half the block, and no layout of it has been run.
-- Continuous integration does not run `make coverage` and `make formal`, because its run time is already past the aim. Line and branch coverage has not been measured on the complete design.
+- Continuous integration does not run `make coverage` and `make formal`, because its run time is already past the aim. `make coverage` took 81 minutes of wall time with `JOBS=3` on a loaded machine (builds 25, regression 55).
+- Branches of `sgn_gtd_post.sv` miss the coverage goal at 78.6%. The flags that mark a calendar insert, a surplus visit or a colorless note as already taken are never set, because in every test the calendar, the surplus unit and the colorless unit take all the outputs of a visit in one cycle. A test would need the calendar insert queue full while the demand pass runs. Branch points are counted per instance, so a branch that only a unit testbench reaches still counts as missed in the top-level instance.
 - The surplus cost rule keeps the burst overhead of an ONU with several contenders in the ceiling search even when its first contender's share drops, so the search never budgets below what the ledger charges. When every contender of such an ONU drops, the reserved overhead goes to the leftover pass in round-robin order rather than by weight.
 - `sgn_alloc_mux` and `sgn_ctx_mux` repeat the same fixed-priority request mux and answer-owner register over two interface types.
 - Continuous integration misses its 10-minute aim: `.ci/run` took 18.7 minutes with 8 jobs, and 56.5 minutes with `JOBS=2` on a loaded machine (builds 9.4, regression runs 38.4, mutants 8.3). The simulations alone are about 31 CPU-minutes, led by `ingest_guarantee`, `fixed_eight_ports`, `fixed_guarantee` and `surplus_fairness`, and every test that has passed is kept.
