@@ -188,7 +188,6 @@ module sgn_gtd
   assign ffs.port = job_port;
   assign ffs.maps = scan_maps;
   assign ffs.demand = pass_state == PASS_DEMAND;
-  assign ffs.from_index = '0;
 
   // HIT FIFO
   // Decouples the scanner from context bank stalls, so hit_ready never depends on ctx.req_ready.

@@ -195,7 +195,6 @@ module sgn_rpt
   // SNAPSHOT
   logic start_accept;
   logic demand_scan;  // the demand union instead of the OR of the selected maps
-  word_t [NUM_WORDS-1:0] from_mask;
   word_t [NUM_MAPS-1:0][NUM_WORDS-1:0] snapshot;
   word_t [NUM_WORDS-1:0] snapshot_any;
   summary_t snapshot_summary;
@@ -203,22 +202,11 @@ module sgn_rpt
   assign ffs.start_ready = rst_n && (scan_state == SCAN_IDLE);
   assign start_accept = ffs.start_valid && ffs.start_ready;
 
-  always_comb begin
-    position_t from_position;
-    from_position = position_of(ffs.from_index);
-    for (int word = 0; word < int'(NUM_WORDS); word++) begin
-      if (word_index_t'(word) > from_position.word) from_mask[word] = '1;
-      else if (word_index_t'(word) == from_position.word)
-        from_mask[word] = word_t'('1) << from_position.bit_index;
-      else from_mask[word] = '0;
-    end
-  end
-
   always_ff @(posedge gated_clk) begin
     if (start_accept) begin
       for (int map = 0; map < int'(NUM_MAPS); map++) begin
         for (int word = 0; word < int'(NUM_WORDS); word++) begin
-          snapshot[map][word] <= bitmap[ffs.port][map][word] & from_mask[word] &
+          snapshot[map][word] <= bitmap[ffs.port][map][word] &
               {WORD_W{ffs.maps[map] || ffs.demand}};
         end
       end

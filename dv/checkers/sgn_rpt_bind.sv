@@ -21,7 +21,6 @@ bind sgn_rpt sgn_rpt_chk u_rpt_chk (
     .port        (ffs.port),
     .maps        (ffs.maps),
     .demand      (ffs.demand),
-    .from_index  (ffs.from_index),
     .hit_valid   (ffs.hit_valid),
     .hit_ready   (ffs.hit_ready),
     .hit_found   (ffs.hit_found),

@@ -28,7 +28,6 @@ module sgn_rpt_chk
     input logic      [ PORT_W-1:0] port,
     input map_mask_t               maps,
     input logic                    demand,
-    input logic      [LOCAL_W-1:0] from_index,
     input logic                    hit_valid,
     input logic                    hit_ready,
     input logic                    hit_found,
@@ -88,7 +87,6 @@ module sgn_rpt_chk
   logic scan_demand;
   logic seen_hit;
   logic [LOCAL_W-1:0] last_local;
-  logic [LOCAL_W-1:0] scan_from;
   logic [SCAN_COUNT_W-1:0] scan_cycles;
   row_t snapshot[NUM_MAPS];
   row_t snapshot_any;
@@ -115,7 +113,6 @@ module sgn_rpt_chk
         in_scan <= 1'b1;
         seen_hit <= 1'b0;
         scan_cycles <= '0;
-        scan_from <= from_index;
         scan_demand <= demand;
         for (int m = 0; m < int'(NUM_MAPS); m++) begin
           snapshot[m] <= (maps[m] || demand) ? shadow[port][m] : '0;
@@ -132,7 +129,7 @@ module sgn_rpt_chk
     end
   end
 
-  // Bits of the snapshot between the previous hit (or from_index) and the current index
+  // Bits of the snapshot between the previous hit (or the start) and the current index
   always_comb begin
     snapshot_any = '0;
     if (scan_demand) begin
@@ -146,7 +143,7 @@ module sgn_rpt_chk
     left_bits = '0;
     for (int i = 0; i < int'(ALLOCS_PER_PORT); i++) begin
       logic above_previous;
-      above_previous = seen_hit ? (LOCAL_W'(i) > last_local) : (LOCAL_W'(i) >= scan_from);
+      above_previous = !seen_hit || (LOCAL_W'(i) > last_local);
       skipped_bits[i] = snapshot_any[i] && above_previous && (LOCAL_W'(i) < hit_local);
       left_bits[i] = snapshot_any[i] && above_previous;
     end
@@ -179,7 +176,7 @@ module sgn_rpt_chk
   hit_ascending :
   assert property (@(posedge clk) disable iff (!rst_n)
     hit_valid && hit_found |->
-      (seen_hit ? hit_local > last_local : hit_local >= scan_from) && skipped_bits == '0);
+      (!seen_hit || hit_local > last_local) && skipped_bits == '0);
 
   scan_complete :
   assert property (@(posedge clk) disable iff (!rst_n) hit_valid && hit_last |-> left_bits == '0);

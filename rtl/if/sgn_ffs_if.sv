@@ -8,7 +8,6 @@ interface sgn_ffs_if;
   logic [PORT_W-1:0] port;
   map_mask_t maps;
   logic demand;  // scan DUE_OTHER | NONZERO_NA & ELIGIBLE_NA | NONZERO_BE & ELIGIBLE_BE, maps ignored
-  logic [LOCAL_W-1:0] from_index;
 
   // One set index per beat in ascending order, then a done beat with hit_last.
   logic hit_valid;
@@ -19,15 +18,15 @@ interface sgn_ffs_if;
   map_mask_t hit_maps;  // which selected maps hold the bit, every map in a demand scan
 
   modport scanner(
-      output start_valid, port, maps, demand, from_index, hit_ready,
+      output start_valid, port, maps, demand, hit_ready,
       input start_ready, hit_valid, hit_found, hit_last, hit_local, hit_maps
   );
   modport server(
-      input start_valid, port, maps, demand, from_index, hit_ready,
+      input start_valid, port, maps, demand, hit_ready,
       output start_ready, hit_valid, hit_found, hit_last, hit_local, hit_maps
   );
   modport monitor(
-      input start_valid, port, maps, demand, from_index, hit_ready,
+      input start_valid, port, maps, demand, hit_ready,
       input start_ready, hit_valid, hit_found, hit_last, hit_local, hit_maps
   );
 endinterface

@@ -543,7 +543,6 @@ module tb_rpt;
     ffs.port <= PORT_W'(port);
     ffs.maps <= (map_mask_t'(1) << MAP_NONZERO_NA) | (map_mask_t'(1) << MAP_NONZERO_BE);
     ffs.demand <= 1'b0;
-    ffs.from_index <= '0;
     ffs.hit_ready <= 1'b1;
     do @(posedge clk); while (!ffs.start_ready);
     @(negedge clk);
@@ -565,13 +564,12 @@ module tb_rpt;
   endtask
 
   // DEMAND SCAN
-  // The walk's maps are set at random and the demand union is read back from a random start.
+  // The walk's maps are set at random and the demand union is read back.
   logic model_due_other  [NUM_PORTS][ALLOCS_PER_PORT];
   logic model_eligible_na[NUM_PORTS][ALLOCS_PER_PORT];
   logic model_eligible_be[NUM_PORTS][ALLOCS_PER_PORT];
 
   task automatic check_demand_scan(int unsigned port);
-    int unsigned from_index;
     int unsigned expected[$];
     logic done;
 
@@ -610,8 +608,7 @@ module tb_rpt;
     @(negedge clk);
     cal_bits.valid <= 1'b0;
 
-    from_index = $urandom_range(ALLOCS_PER_PORT / 2);
-    for (int l = from_index; l < ALLOCS_PER_PORT; l++) begin
+    for (int l = 0; l < ALLOCS_PER_PORT; l++) begin
       if (model_due_other[port][l] || (model_nonzero_na[port][l] && model_eligible_na[port][l]) ||
           (model_nonzero_be[port][l] && model_eligible_be[port][l]))
         expected.push_back(l);
@@ -622,7 +619,6 @@ module tb_rpt;
     ffs.port <= PORT_W'(port);
     ffs.maps <= '0;
     ffs.demand <= 1'b1;
-    ffs.from_index <= LOCAL_W'(from_index);
     do @(posedge clk); while (!ffs.start_ready);
     @(negedge clk);
     ffs.start_valid <= 1'b0;
