@@ -42,7 +42,7 @@ endif
 UNIT_TBS := ctx cal stat grant rpt sur act pred
 UNIT_COMMON := $(wildcard dv/unit/common/*.sv dv/unit/common/*.svh)
 
-.PHONY: all lint test elab mutants mutants-draw formal coverage clean
+.PHONY: all lint test long elab mutants mutants-draw formal coverage clean
 
 all: lint test elab
 
@@ -68,6 +68,12 @@ SIM_BINARIES := $(BUILD)/tb/Vtb_top $(foreach u,$(UNIT_TBS),$(BUILD)/unit_$(u)/V
 
 test: $(SIM_BINARIES)
 	scripts/run_tests.sh $(BUILD) $(JOBS)
+
+# LONG RUNS
+# The requirements' 2,000-frame random run on two seeds, outside continuous integration because each
+# seed takes about an hour.
+long: $(BUILD)/tb/Vtb_top
+	REGRESS=dv/tests/regress_long.txt TEST_LIMIT=7200 scripts/run_tests.sh $(BUILD) $(JOBS)
 
 # ELABORATION
 elab:

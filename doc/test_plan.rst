@@ -178,11 +178,13 @@ Each top-level test runs on seed 1, and a few also on seed 2.
        traffic, and a window deferred on a port full of fixed grants.
    * - surplus_random
      - Every phase on all eight ports at 90% admitted guaranteed load with surplus on top, no SImax
-       miss, and a reset in mid-traffic: 2,000 frames by default, 200 in the regression.
+       miss, and a reset in mid-traffic. It runs 200 frames in the regression and its default
+       2,000 frames on seeds 1 and 2 in ``make long`` (``dv/tests/regress_long.txt``).
    * - deadline_first
      - Ports 0 and 1 at about 57% admitted load, where the due events of one list need twice
-       ``CAPACITY`` (32,352 of 16,000 bytes on port 0) and its urgent ones 10,232. Alloc-IDs that can wait sit below those at their deadline,
-       SImax 1 ones included, and no SImax miss is allowed. The test file works the numbers for
+       ``CAPACITY`` (32,352 of 16,000 bytes on port 0) and its urgent ones 10,232. Alloc-IDs that
+       can wait sit below those at their deadline, SImax 1 ones included, and no SImax miss is
+       allowed. The test file works the numbers for
        port 0, and port 1 draws its ABmin values per seed under the same three limits.
 
 Line and branch coverage

@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
-# Runs every test of dv/tests/regress.txt and prints one line per test and a closing count.
+# Runs every test of a test list (dv/tests/regress.txt unless REGRESS names another) and prints one
+# line per test and a closing count.
 # With COVERAGE_DIR set, each run writes its coverage data there as TEST.SEED.dat.
 set -u
 build=${1:-build}
 jobs=${2:-2}
-list=dv/tests/regress.txt
+list=${REGRESS:-dv/tests/regress.txt}
 known=dv/tests/known_failures.txt
 logs=$build/logs
 # A run past this many seconds fails, so one stuck test cannot hold the regression past the CI limit.
