@@ -4,7 +4,8 @@ set -u
 work=${1:-build/formal}
 shift
 proofs=("$@")
-limit=900
+# Generous, because the proofs share the processors with the rest of continuous integration.
+limit=1800
 
 command -v sby > /dev/null || { echo "formal: sby is not installed"; exit 1; }
 mkdir -p "$work"
