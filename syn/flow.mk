@@ -11,7 +11,7 @@ SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 SYN_TIMING = SGN_STAGE=$(1) RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=sgn_timing run
 
-.PHONY: synth pnr syn-setup
+.PHONY: synth synth-unit pnr syn-setup
 
 syn-setup:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
@@ -26,6 +26,19 @@ synth: syn-setup
 	$(SYN_FLOW) DESIGN_NAME=sgn_top $(call SYN_TIMING,synth) > $(SYN_WORK)/sgn_top_timing.log 2>&1 || \
 	  { tail -30 $(SYN_WORK)/sgn_top_timing.log; exit 1; }
 	@cat $(SYN_WORK)/sgn_top_synth.txt
+
+# One unit from the same config and SDC, to check its timing in minutes rather than an hour
+# (make synth-unit UNIT=sgn_grant). Paths between the unit's own flops and macros are timed as in
+# the full design. Its interface ports take the 30% unit budget of the SDC, so a path that crosses
+# into another unit is only estimated, and the hold figures at those ports are not the full design's.
+synth-unit: syn-setup
+	@test -n "$(UNIT)" || { echo "UNIT must name a unit, for example UNIT=sgn_grant"; exit 1; }
+	@rm -f $(SYN_WORK)/$(UNIT)_synth.txt
+	$(SYN_FLOW) DESIGN_NAME=$(UNIT) synth > $(SYN_WORK)/$(UNIT)_synth.log 2>&1 || \
+	  { tail -30 $(SYN_WORK)/$(UNIT)_synth.log; exit 1; }
+	$(SYN_FLOW) DESIGN_NAME=$(UNIT) $(call SYN_TIMING,synth) > $(SYN_WORK)/$(UNIT)_timing.log 2>&1 || \
+	  { tail -30 $(SYN_WORK)/$(UNIT)_timing.log; exit 1; }
+	@cat $(SYN_WORK)/$(UNIT)_synth.txt
 
 # LAYOUT
 # The full design is past the size that routes in reasonable time, so every unit is laid out on its own
