@@ -15,6 +15,42 @@ if {$stage eq "synth"} {
   read_spef $::env(RESULTS_DIR)/6_final.spef
 }
 
+# PORT DELAYS
+# Every port but the clock must carry both a minimum and a maximum delay, or its hold or setup
+# paths go untimed without a message. The check reads the constraints back as STA holds them.
+set written [file join $::env(OBJECTS_DIR) sgn_ports.sdc]
+write_sdc $written
+set bounds {}
+set handle [open $written]
+foreach line [split [read $handle] "\n"] {
+  if {![regexp {^set_(?:input|output)_delay .*\[get_ports \{(.*)\}\]} $line -> names]} {
+    continue
+  }
+  set kinds {min max}
+  if {[string match "* -min *" $line]} {
+    set kinds {min}
+  } elseif {[string match "* -max *" $line]} {
+    set kinds {max}
+  }
+  foreach name $names {
+    foreach kind $kinds {
+      dict set bounds $name $kind 1
+    }
+  }
+}
+close $handle
+set ports [concat [all_inputs -no_clocks] [all_outputs]]
+set unbounded {}
+foreach port $ports {
+  set name [get_full_name $port]
+  if {![dict exists $bounds $name min] || ![dict exists $bounds $name max]} {
+    lappend unbounded $name
+  }
+}
+if {[llength $unbounded] > 0} {
+  error "ports without both a minimum and a maximum delay: [lrange $unbounded 0 19]"
+}
+
 # CELL COUNTS
 # A unit is the first level of the instance name, whichever separator the netlist used. Cells that
 # sit in the top module itself are counted under its name.
@@ -62,21 +98,21 @@ proc path_line {path_end} {
 }
 
 # ELECTRICAL REPAIR
-# Synthesis sizes each module for a nominal load, so a net that leaves a module for many loads, such
-# as write data to 64 macro pins, has a slew of several nanoseconds. The drivers are resized against
-# the library's slew and load limits, which the layout flow does as well, and the slack before that
-# step is reported beside the result.
+# Synthesis sizes each module for a nominal load and leaves high-fanout nets unbuffered, such as a
+# record bus that feeds eight streams or write data to 64 macro pins. Before placement the nets are
+# buffered and the drivers resized against the library's slew, load and fanout limits, with no wire
+# load, so nets that cross the die come out optimistic. The slack before that step is reported too.
 set raw_slack {}
 if {$stage eq "synth"} {
   foreach corner $::env(CORNERS) {
     dict set raw_slack $corner [list [worst_slack -max -corner $corner] [worst_slack -min -corner $corner]]
   }
-  repair_design
+  repair_design -pre_placement
 }
 
 set report [open $::env(WORK_HOME)/${design}_${stage}.txt w]
 puts $report "design $design, stage $stage, clock period [format %.0f [get_property [get_clocks clk] period]] ps"
-puts $report "standard cells $cells, macros $macros"
+puts $report "standard cells $cells, macros $macros, [llength $ports] ports with minimum and maximum delays"
 puts $report ""
 puts $report "instance         cells  macros"
 foreach unit [lsort [dict keys $units]] {
@@ -90,7 +126,7 @@ foreach corner $::env(CORNERS) {
     [worst_slack -max -corner $corner] [worst_slack -min -corner $corner]]
 }
 if {[dict size $raw_slack] > 0} {
-  puts $report "\nbefore resizing"
+  puts $report "\nbefore buffering and resizing"
   foreach corner $::env(CORNERS) {
     puts $report [format "%-6s  %16.1f  %15.1f" $corner {*}[dict get $raw_slack $corner]]
   }
