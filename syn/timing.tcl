@@ -133,21 +133,21 @@ if {[dict size $raw_slack] > 0} {
 }
 
 # WORST PATHS
+set unit_ends {}
+if {$stage eq "synth" && $design eq "sgn_top"} {
+  foreach unit [lsort [dict keys $units]] {
+    set ends [get_cells -quiet [list $unit/* $unit.*]]
+    if {$unit ne $design && [llength $ends] > 0} {
+      dict set unit_ends $unit $ends
+    }
+  }
+}
 foreach corner $::env(CORNERS) {
   foreach check {max min} {
     puts $report "\nworst $check paths at $corner: slack (ps), depth, start -> end"
-    if {$stage eq "synth" && $design eq "sgn_top"} {
-      foreach unit [lsort [dict keys $units]] {
-        if {$unit eq $design} {
-          continue
-        }
-        set ends [get_cells -quiet [list $unit/* $unit.*]]
-        if {[llength $ends] == 0} {
-          continue
-        }
-        foreach path_end [find_timing_paths -path_delay $check -corner $corner -to $ends] {
-          puts $report "$unit [path_line $path_end]"
-        }
+    dict for {unit ends} $unit_ends {
+      foreach path_end [find_timing_paths -path_delay $check -corner $corner -to $ends] {
+        puts $report "$unit [path_line $path_end]"
       }
     }
     foreach path_end [find_timing_paths -path_delay $check -corner $corner -group_path_count 5] {
