@@ -105,8 +105,12 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, lcov 
 test command, which continuous integration runs through `.ci/run`, is:
 
 ```
-make lint test elab mutants
+make lint test elab mutants formal
 ```
+
+`.ci/run` runs these stages under one make with a job per processor, so lint, elaboration, the proofs
+and the mutant builds run beside the simulation builds and the regression. A failing stage fails the
+run, and every stage still runs to its end.
 
 - `make lint` runs Verilator `-Wall` and slang on the full-size build and on the small build
   (`SGN_SMALL`: 2 ports, 8 Alloc-IDs, an 8-slot wheel). Every waiver carries its reason.
@@ -115,11 +119,17 @@ make lint test elab mutants
   and failed tests. A test listed in `dv/tests/known_failures.txt` does not fail the run.
 - `make elab` reads the whole design in Yosys and fails on any latch, combinational loop, undriven
   or multiply driven net.
-- `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the
-  row's tests in order until one fails, which kills it. A row's old text must occur exactly once in
-  its file (`scripts/mutants.sh check`), and its tests must pass without the fault. The two rows
-  waived as equivalent are settled by Yosys equivalence proofs (`equiv_make`, `equiv_induct`).
+- `make mutants` applies the rows of `dv/mutants/mutants.tsv` to one copy of the RTL per
+  testbench. In the copy each planted line keeps its original next to the fault, and the fault is
+  selected at run time by a plusarg of its own, so the rows of one testbench share a build. Each row
+  runs its tests in order until one fails, which kills it. A build error or a wall-clock time-out is
+  never a kill. A row whose line cannot take the selection gets a copy of its own. A row's old text
+  must occur exactly once in its file (`scripts/mutants.sh check`), and its tests must pass without
+  the fault. The two rows waived as equivalent are settled by Yosys equivalence proofs
+  (`equiv_make`, `equiv_induct`).
 - `make formal` runs the bounded SymbiYosys proofs of `dv/formal/` at the small build.
+- `make long` runs `surplus_random` at its default 2,000 frames on seeds 1 and 2
+  (`dv/tests/regress_long.txt`), about an hour per seed, outside continuous integration.
 - `make coverage` rebuilds the testbenches with line and branch coverage, runs the regression and
   lists every RTL file against the 90% goal, followed by the test plan's cover points.
 
@@ -141,10 +151,11 @@ target on the seeds of `dv/tests/regress.txt`.
 | surplus spread of 64 equal-weight best-effort Alloc-IDs, 1,000 frames | 0.003% | within 1% | `make test`, `surplus_fairness` |
 | SImax misses, 2,000 frames, fixed load admitted at 90% | 0 | 0 | `make test`, `fixed_guarantee` |
 | SImax misses, 2,019 lists, reporting and fixed load admitted at 90.0% on one port, loop delays 2 to 8 | 0 | 0 | `make test`, `ingest_guarantee` |
-| SImax misses, every phase on eight ports at 90% admitted load with surplus on top, 2,000 frames | 0 on seeds 1 and 2, and 0 in the regression's 200 frames | 0 | `surplus_random` at its default length after `make test` builds it, 200 frames in `make test` |
+| SImax misses, every phase on eight ports at 90% admitted load with surplus on top, 2,000 frames | 0 on seeds 1 and 2 (run before the RAM FIFO and the RAM front landed, which leave every list and cycle count unchanged) | 0 | `make long`, `surplus_random` (200 frames of seed 1 in `make test`) |
+| SImax misses, due events of one list at twice `CAPACITY` with the urgent ones fitting, ports 0 and 1 | 0 | 0 | `make test`, `deadline_first` |
 | SRAM accesses with 5% of Alloc-IDs reporting, 64 port frames | 13,704 (214.1 per port frame), missed | below 6,640 (4 per due or reporting Alloc-ID plus 64 per port frame, 636 due or reporting) | `make test`, `activity_sparse` |
 | engine clock enables off, same run | 97.9% (`u_grant`) to 99.9% (`u_act`, `u_pred`) | at least 85% | `make test`, `activity_sparse` |
-| line and branch coverage of the RTL | every file at 90% or more of lines and branches except `sgn_gtd_post.sv`, whose branches are at 78.6%, missed | 90% per file | `make coverage` |
+| line and branch coverage of the RTL | every file at 90% or more of lines and branches except `sgn_gtd_post.sv`, whose branches are at 78.6%, missed (run before deadline-first service, the RAM FIFO and the RAM front landed) | 90% per file | `make coverage` |
 
 `make formal` proves each property at the small build to a bounded depth:
 
@@ -199,8 +210,10 @@ against the neighbour's hold requirement.
 - The complete design misses setup at 480 MHz at the slow corner by 131.8 ps after synthesis: the list-record flops added to each port's stream to save list-buffer accesses sit behind the seal's start-time arithmetic and a bus shared by eight ports. The design before those flops met setup with +138 ps. The path needs a register stage at the stream input.
 - Layout of the complete design and a power figure from the saturation test have not been run.
 - `sgn_rpt` synthesizes to 426,021 cells around its 28,672 bitmap flops, nearly half the block, and no layout of it has been run.
-- Continuous integration does not run `make coverage` and `make formal`, because its run time is already past the aim. `make coverage` took 81 minutes of wall time with `JOBS=3` on a loaded machine (builds 25, regression 55).
+- Continuous integration does not run `make coverage`, although every unit now runs at the top level. The coverage builds and a second regression on them took 124 CPU-minutes (81 minutes of wall time with `JOBS=3` on a loaded machine), which would take the run past its half-hour aim, and `sgn_gtd_post.sv` misses the branch goal (below), so the stage would fail.
 - Branches of `sgn_gtd_post.sv` miss the coverage goal at 78.6%. The flags that mark a calendar insert, a surplus visit or a colorless note as already taken are never set, because in every test the calendar, the surplus unit and the colorless unit take all the outputs of a visit in one cycle. A test would need the calendar insert queue full while the demand pass runs. Branch points are counted per instance, so a branch that only a unit testbench reaches still counts as missed in the top-level instance.
+- The SImax guarantee holds only while the urgent events of each list fit `CAPACITY`, and admission by booking divided by `OFFSET` does not bound them when placements with `RANGE` = 0 meet in one slot. A build that delayed the list writes and the publish by one cycle, before deadline-first service landed, missed SImax once in `ingest_guarantee` seed 1 (port 5, frame 6910). The landed design keeps the publish on time and passes, but the cause is not removed.
+- `sgn_ram_front` callers must never read and write the same RAM in one cycle, and no assertion checks it, because the wrapper has no reset to qualify one with.
 - The surplus cost rule keeps the burst overhead of an ONU with several contenders in the ceiling search even when its first contender's share drops, so the search never budgets below what the ledger charges. When every contender of such an ONU drops, the reserved overhead goes to the leftover pass in round-robin order rather than by weight.
-- Continuous integration misses its 10-minute aim: `.ci/run` took 18.7 minutes with 8 jobs, and 56.5 minutes with `JOBS=2` on a loaded machine (builds 9.4, regression runs 38.4, mutants 8.3). The simulations alone are about 31 CPU-minutes, led by `ingest_guarantee`, `fixed_eight_ports`, `fixed_guarantee` and `surplus_fairness`, and every test that has passed is kept.
+- Continuous integration misses the 10-minute aim that held while units were still joining the top level, and meets the half-hour aim that the requirements set once every unit runs there: `.ci/run` took 14.8 minutes of wall time and 99 CPU-minutes with 8 jobs, with lint, the regression, elaboration, the mutants and the proofs, while a synthesis run held 3 of the 8 processors. The regression alone is led by `ingest_guarantee`, `surplus_random`, `fixed_guarantee` and `fixed_eight_ports` at 4 to 6 CPU-minutes each, and every test that has passed is kept.
 - The formal proofs are shallow: the calendar proof ends 4 cycles after the first walk marks an event due, and the capacity proof covers lists of one burst. The same properties run at full size in every top-level test.
