@@ -174,42 +174,50 @@ corners. `make pnr` lays out each unit on its own from the same config and SDC, 
 block is far past the size that routes in reasonable time. Both need `FLOW_HOME` and run outside
 continuous integration.
 
-Measured by `make synth` (hierarchy kept, so each unit is mapped on its own; ideal clocks, before
-placement; WC and BC are the slow and fast corners):
+Measured by `make synth` (hierarchy kept, so each unit is mapped on its own; ideal clocks and no
+wire load, before placement; WC and BC are the slow and fast corners). The timing step buffers and
+resizes high-fanout nets (`repair_design -pre_placement`) before it reports. Cells are counted in
+the netlist before that repair, and the slacks are those of paths ending in each unit after it.
 
-| instance | standard cells | RAM macros |
-| --- | ---: | ---: |
-| `u_rpt` | 426,021 | 0 |
-| `u_sur` | 149,061 | 24 |
-| `u_grant` | 74,334 | 80 |
-| `u_ctx` | 68,650 | 112 |
-| `u_cal` | 66,040 | 320 |
-| `u_gtd` | 37,962 | 0 |
-| `u_stat` | 30,020 | 84 |
-| `u_regs` | 25,271 | 3 |
-| `u_seq` | 13,662 | 0 |
-| `u_act` | 5,126 | 0 |
-| `u_pred` | 4,908 | 4 |
-| joins and top | 1,610 | 0 |
-| total | 902,665 | 627 |
+| instance | standard cells | RAM macros | WC setup slack | BC hold slack |
+| --- | ---: | ---: | ---: | ---: |
+| `u_rpt` | 427,499 | 0 | -28.6 ps | +32.7 ps |
+| `u_sur` | 149,380 | 24 | +281.7 ps | +11.4 ps |
+| `u_grant` | 76,625 | 80 | +878.8 ps | +11.7 ps |
+| `u_ctx` | 68,650 | 112 | +751.9 ps | +26.2 ps |
+| `u_cal` | 66,086 | 320 | +665.2 ps | +9.0 ps |
+| `u_gtd` | 38,412 | 0 | +467.7 ps | +36.7 ps |
+| `u_stat` | 30,094 | 84 | +678.8 ps | +22.3 ps |
+| `u_regs` | 25,277 | 3 | +649.5 ps | +10.7 ps |
+| `u_seq` | 13,662 | 0 | +665.4 ps | +22.7 ps |
+| `u_act` | 5,126 | 0 | +1,317.7 ps | +50.9 ps |
+| `u_pred` | 4,854 | 4 | +567.8 ps | +36.7 ps |
+| joins and top | 1,738 | 0 | +711.3 ps | +59.8 ps |
+| total | 907,403 | 627 | -28.6 ps | +9.0 ps |
 
 | corner | worst setup slack | worst hold slack |
 | --- | ---: | ---: |
-| WC | -131.8 ps (-1,082.6 ps before driver resizing) | +29.2 ps |
-| BC | +1,124.4 ps | -2.3 ps |
+| WC | -28.6 ps (-657.9 ps before buffering) | +29.2 ps |
+| BC | +1,065.7 ps | +9.0 ps (-2.3 ps before buffering) |
 
-The setup miss is in `u_grant`, from the seal's start-time arithmetic through the shared list-record
-bus into the list-record flops of every port's stream. The hold misses are flops that drive RAM
-macro data pins directly, which hold repair after clock-tree synthesis fixes. Every port has a
-minimum and a maximum delay in `syn/constraints.sdc`, so hold on flop-to-output paths is timed
-against the neighbour's hold requirement.
+The setup miss is a path of 55 cells across three units, from the colorless grant queue's count in
+`u_pred` through the context request join and `u_ctx` into the count of an ingest FIFO in `u_rpt`.
+The list-record bus from the seal to the eight streams, which missed by 131.8 ps in the previous
+run, now has a register stage and passes with more than 800 ps. Without buffering, one seal cell drove
+128 stream flops at a 2.5 ns slew. The hold figure before buffering is a flop that drives a RAM
+macro data pin directly, against the 50 ps hold of the macro model at every corner. Every port
+has a minimum and a maximum delay in `syn/constraints.sdc`, so hold on flop-to-output paths is
+timed against the neighbour's hold requirement, and the timing step fails on a port without both.
+`make synth-unit UNIT=sgn_grant` synthesizes and times one unit from the same config and SDC in a
+few minutes. Paths inside the unit are timed as in the full design, and its interface ports get
+the SDC's unit budget.
 
 ## Known issues
 
 - The SRAM activity target is missed after two designs of the access pattern: 214.1 accesses per port frame against 103.8 in `activity_sparse` (calendar 70.6, context and request 66.1, statistics 36.7, ledger and lists 32.0, surplus 8.7), listed as a known failure. Every report and usage record still reads its context and request word and writes the request back instead of being folded into the next visit, each calendar event costs about 12 accesses, and each grant and usage record a statistics read-modify-write. The fixed pass reads the request word of every Alloc-ID it visits, although a fixed-like one needs it only after a modify has changed its type since its walk.
-- The complete design misses setup at 480 MHz at the slow corner by 131.8 ps after synthesis: the list-record flops added to each port's stream to save list-buffer accesses sit behind the seal's start-time arithmetic and a bus shared by eight ports. The design before those flops met setup with +138 ps. The path needs a register stage at the stream input.
+- The complete design misses setup at 480 MHz at the slow corner by 28.6 ps after synthesis, the best figure after two attempts (131.8 ps before). The failing path runs combinationally from the colorless grant queue's count in `u_pred` through the context request join and `u_ctx` into an ingest FIFO count in `u_rpt`, 55 cells, and it will lose more once wires are placed. It needs a register stage in the context request path. The slacks come without wire load, so nets that cross the die are optimistic.
 - Layout of the complete design and a power figure from the saturation test have not been run.
-- `sgn_rpt` synthesizes to 426,021 cells around its 28,672 bitmap flops, nearly half the block, and no layout of it has been run.
+- `sgn_rpt` synthesizes to 427,499 cells around its 28,672 bitmap flops, nearly half the block, and no layout of it has been run.
 - Continuous integration does not run `make coverage`, although every unit now runs at the top level. The coverage builds and a second regression on them took 124 CPU-minutes (81 minutes of wall time with `JOBS=3` on a loaded machine), which would take the run past its half-hour aim, and `sgn_gtd_post.sv` misses the branch goal (below), so the stage would fail.
 - Branches of `sgn_gtd_post.sv` miss the coverage goal at 78.6%. The flags that mark a calendar insert, a surplus visit or a colorless note as already taken are never set, because in every test the calendar, the surplus unit and the colorless unit take all the outputs of a visit in one cycle. A test would need the calendar insert queue full while the demand pass runs. Branch points are counted per instance, so a branch that only a unit testbench reaches still counts as missed in the top-level instance.
 - The SImax guarantee holds only while the urgent events of each list fit `CAPACITY`, and admission by booking divided by `OFFSET` does not bound them when placements with `RANGE` = 0 meet in one slot. A build that delayed the list writes and the publish by one cycle, before deadline-first service landed, missed SImax once in `ingest_guarantee` seed 1 (port 5, frame 6910). The landed design keeps the publish on time and passes, but the cause is not removed.
