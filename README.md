@@ -48,8 +48,8 @@ cutoff. The block runs on one 480 MHz clock and targets ASAP7. The specification
 The passes of a job run one after another, so four joins (`sgn_ctx_mux`, `sgn_insert_mux`,
 `sgn_bitmap_mux` and `sgn_alloc_mux`) put them on the one context port, insert channel, bitmap
 channel and ledger channel. The context and ledger joins route every answer back to the pass that
-asked. The demand pass
-hands its visits to `sgn_sur` and its predictive Alloc-IDs to `sgn_pred` in visit order. Every unit
+asked. The demand pass hands its visits to `sgn_sur` in visit order, and both passes hand the
+predictive Alloc-IDs they grant to `sgn_pred`. Every unit
 sends its statistics events and error pulses to `sgn_stat`.
 
 ## Features
@@ -65,8 +65,9 @@ sends its statistics events and error pulses to `sgn_stat`.
 - Report and usage ingest through per-port input FIFOs. A report is reduced by the bytes still
   outstanding, records from before an activation are dropped behind a guard bit, and the queue of
   a non-reporting Alloc-ID is inferred from a full or short burst.
-- The guaranteed phase: unconditional fixed grants, then the demand pass, which validates assured
-  grants by reports and raises a small request to the minimum grant.
+- The guaranteed phase: every event at its deadline first, whatever its service type, then the
+  fixed grants that can still wait, then the demand pass, which validates assured grants by
+  reports and raises a small request to the minimum grant.
 - Serial-number and ranging quiet windows of programmed size and period, placed after the fixed
   grants and deferred when they do not fit.
 - Predictive colorless grants sized from the companion's rate estimate and the report age, made
@@ -221,6 +222,7 @@ the SDC's unit budget.
 - Continuous integration does not run `make coverage`, although every unit now runs at the top level. The coverage builds and a second regression on them took 124 CPU-minutes (81 minutes of wall time with `JOBS=3` on a loaded machine), which would take the run past its half-hour aim, and `sgn_gtd_post.sv` misses the branch goal (below), so the stage would fail.
 - Branches of `sgn_gtd_post.sv` miss the coverage goal at 78.6%. The flags that mark a calendar insert, a surplus visit or a colorless note as already taken are never set, because in every test the calendar, the surplus unit and the colorless unit take all the outputs of a visit in one cycle. A test would need the calendar insert queue full while the demand pass runs. Branch points are counted per instance, so a branch that only a unit testbench reaches still counts as missed in the top-level instance.
 - The SImax guarantee holds only while the urgent events of each list fit `CAPACITY`, and admission by booking divided by `OFFSET` does not bound them when placements with `RANGE` = 0 meet in one slot. A build that delayed the list writes and the publish by one cycle, before deadline-first service landed, missed SImax once in `ingest_guarantee` seed 1 (port 5, frame 6910). The landed design keeps the publish on time and passes, but the cause is not removed.
+- The ledger rule has two models in the testbenches, `dv/unit/common/sgn_grant_model.sv` for the unit testbenches and `dv/tb/sgn_tb_ledger.svh` in the top-level reference model, which repeat the same admission checks, chains and seal.
 - `sgn_ram_front` callers must never read and write the same RAM in one cycle, and no assertion checks it, because the wrapper has no reset to qualify one with.
 - The surplus cost rule keeps the burst overhead of an ONU with several contenders in the ceiling search even when its first contender's share drops, so the search never budgets below what the ledger charges. When every contender of such an ONU drops, the reserved overhead goes to the leftover pass in round-robin order rather than by weight.
 - Continuous integration misses the 10-minute aim that held while units were still joining the top level, and meets the half-hour aim that the requirements set once every unit runs there: `.ci/run` took 14.8 minutes of wall time and 99 CPU-minutes with 8 jobs, with lint, the regression, elaboration, the mutants and the proofs, while a synthesis run held 3 of the 8 processors. The regression alone is led by `ingest_guarantee`, `surplus_random`, `fixed_guarantee` and `fixed_eight_ports` at 4 to 6 CPU-minutes each, and every test that has passed is kept.
