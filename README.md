@@ -152,7 +152,7 @@ target on the seeds of `dv/tests/regress.txt`.
 | surplus spread of 64 equal-weight best-effort Alloc-IDs, 1,000 frames | 0.003% | within 1% | `make test`, `surplus_fairness` |
 | SImax misses, 2,000 frames, fixed load admitted at 90% | 0 | 0 | `make test`, `fixed_guarantee` |
 | SImax misses, 2,019 lists, reporting and fixed load admitted at 90.0% on one port, loop delays 2 to 8 | 0 | 0 | `make test`, `ingest_guarantee` |
-| SImax misses, every phase on eight ports at 90% admitted load with surplus on top, 2,000 frames | 0 on seeds 1 and 2 (run before the RAM FIFO and the RAM front landed, which left the logs of every test compared before and after unchanged, cycle counts included) | 0 | `make long`, `surplus_random` (200 frames of seed 1 in `make test`) |
+| SImax misses, every phase on eight ports at 90% admitted load with surplus on top, 2,000 frames | 0 on seeds 1 and 2 | 0 | `make long`, `surplus_random` (200 frames of seed 1 in `make test`) |
 | SImax misses, due events of one list at twice `CAPACITY` with the urgent ones fitting, ports 0 and 1 | 0 | 0 | `make test`, `deadline_first` |
 | SRAM accesses with 5% of Alloc-IDs reporting, 64 port frames | 13,704 (214.1 per port frame), missed | below 6,640 (4 per due or reporting Alloc-ID plus 64 per port frame, 636 due or reporting) | `make test`, `activity_sparse` |
 | engine clock enables off, same run | 97.9% (`u_grant`) to 99.9% (`u_act`, `u_pred`) | at least 85% | `make test`, `activity_sparse` |
