@@ -935,11 +935,24 @@ instance of the block counts: contexts, requests, wheel heads, links, booking, t
 contender list, the ledger tables, the list buffers, the statistics banks and their queue, and any
 other.
 
-The figure is measured at the top level with 5% of the Alloc-IDs reporting and the rest provisioned
-with their SImax events running. Its total over every port and frame of the measurement is compared
-with the sum, over the same ports and frames, of 4 per due or reporting Alloc-ID plus 64. The count
-of each RAM is reported beside the total. An Alloc-ID is due or reporting in a frame when its SImax
-event was walked or carried for that list or an accepted report of it arrived in that frame.
+The figure is measured at the top level in two mixes. Both have 5% of the Alloc-IDs reporting (26
+per port, with traffic) and the rest fixed and non-reporting with their SImax events running. In
+the first the fixed SImax values are spread from 16 to 512 frames, and in the second every fixed
+SImax is 8, which gives about 60 fixed services per port frame. The total over every port frame of
+the measurement must stay below the sum, over the same port frames, of 4 per due or reporting
+Alloc-ID plus 64. The count of each RAM is reported beside the total.
+
+A port frame runs from one tick of the port to the next. An Alloc-ID counts once in a port frame
+when any of these holds:
+
+* its SImax event was walked or carried for that list, so it is due,
+* it is status-reporting and a report of it was accepted in that frame,
+* it is status-reporting and its request is nonzero at the cutoff of the frame's job.
+
+The request at the cutoff is the one this document defines with every record taken before the
+cutoff applied, not the value held in the design, which can lag while records wait in a buffer. A
+non-reporting Alloc-ID counts only when it is due, even while a full burst has marked its queue
+backlogged, and a fixed Alloc-ID never counts as reporting.
 
 The scheduling bitmaps are flops, so walks, reports and jobs set and clear single bits without a
 RAM access, and each visit of an Alloc-ID reads its context and request word in one access of each

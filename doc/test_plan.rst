@@ -142,8 +142,14 @@ Each top-level test runs on seed 1, and a few also on seed 2.
      - A reset with records on the streams, and records offered in the first cycle after reset and
        after the sweep.
    * - activity_sparse
-     - SRAM accesses with 5% of Alloc-IDs reporting, compared in total with the allowance, and the
-       engine clock enables. Known failure, because the SRAM accesses exceed the allowance.
+     - SRAM accesses with 26 reporting Alloc-IDs per port and the other 486 fixed and non-reporting
+       with SImax spread from 16 to 512, compared in total with 4 per due or reporting Alloc-ID plus
+       64 per port frame, and the engine clock enables. It prints the model's counts per port frame
+       (due, accepted reports, nonzero requests, visits, fixed services, SImax and SImin events,
+       records) and the accesses of every RAM instance.
+   * - activity_fixed8
+     - The same mix and checks with every fixed SImax at 8, so about 60 fixed services per port
+       frame.
    * - colorless_companion
      - A predictive Alloc-ID whose companion is deactivated, reactivated on another ONU and moved
        back, with no colorless grant outside an active companion on the same ONU.
@@ -180,6 +186,23 @@ Each top-level test runs on seed 1, and a few also on seed 2.
      - Every phase on all eight ports at 90% admitted guaranteed load with surplus on top, no SImax
        miss, and a reset in mid-traffic. It runs 200 frames in the regression and its default
        2,000 frames on seeds 1 and 2 in ``make long`` (``dv/tests/regress_long.txt``).
+   * - usage_during_job
+     - Port 1 seals 160 records just ahead of port 0, so port 0's job is queued and then runs while
+       usage records and reports of the Alloc-IDs in that job are taken. Every list, the request
+       words and the statistics (and so the outstanding bytes) follow the model, and both phases of
+       the job must have met records.
+   * - modify_keeps_state
+     - Parameter changes of reporting Alloc-IDs with a standing request, bytes outstanding and
+       granted bytes. The context, request word and statistics read back after the list built with
+       the new parameters, and every later list, follow the model.
+   * - stat_read_order
+     - Indirect statistics reads back to back on eight Alloc-IDs granted in every list with their
+       usage streaming in. Each read equals the counters after one update of that Alloc-ID, no
+       earlier than the read before it, and the reads after the traffic has drained equal the model.
+   * - insert_queue_full
+     - Four ports of 512 non-assured Alloc-IDs due in every list and granted surplus with SImin 2
+       to 9, with cutoffs a few cycles apart, so each job posts up to 1,024 inserts while those of
+       the jobs before it drain. ``ERR_QUEUE`` must count, and every list follows the model.
    * - deadline_first
      - Ports 0 and 1 at about 57% admitted load, where the due events of one list need twice
        ``CAPACITY`` (32,352 of 16,000 bytes on port 0) and its urgent ones 10,232. Alloc-IDs that

@@ -18,8 +18,9 @@ class sgn_env;
   int unsigned tick_guard_before = 200;  // no staging this close ahead of the port's tick
   int unsigned tick_guard_after = 600;  // nor this soon after it, while its commit may run
 
-  // Expected ERR_OVERRUN count per port, or -1 when the test does not know it
+  // Expected ERR_OVERRUN and ERR_QUEUE counts per port, or -1 when the test does not know it
   int overrun_expected[NUM_PORTS];
+  int queue_expected[NUM_PORTS];
   bit started;
 
   function new(virtual sgn_ctrl_if ctrl, virtual sgn_axil_if axil, virtual sgn_port_if port_vif[NUM_PORTS],
@@ -37,6 +38,7 @@ class sgn_env;
     foreach (framer[p]) begin
       framer[p] = new(p, port_vif[p], model, scoreboard);
       overrun_expected[p] = 0;
+      queue_expected[p] = 0;
     end
   endfunction
 
@@ -347,6 +349,7 @@ class sgn_env;
           ERR_DROPPED: expected = (model.dropped_slack[p] == 0) ? int'(model.err_count[p][c]) : -1;
           ERR_LATE: expected = int'(scoreboard.late_lists[p]);
           ERR_OVERRUN: expected = overrun_expected[p];
+          ERR_QUEUE: expected = queue_expected[p];
           default: expected = 0;
         endcase
         read_reg(port_reg(p, PREG_ERR_COUNT0 + 8'(4 * c)), count);

@@ -44,7 +44,9 @@ class sgn_framer;
   int unsigned report_lag;  // further frames before the reports, so they meet the next list's usage
   int unsigned offer_percent = 100;  // chance per cycle that a waiting record is offered
   int unsigned gate_before = 400;  // no record is offered from this close to the cutoff until the list is seen
+  int unsigned open_after_cutoff;  // when not 0, the gate opens again this long after the cutoff
   bit ungated;  // the test times its records itself
+  bit hold;  // no new record is offered while set
   sgn_onu owner[ALLOCS_PER_PORT];
   sgn_onu onus[$];
   loop_item_t usage_queue[$];
@@ -62,6 +64,7 @@ class sgn_framer;
   int unsigned reports_taken;
   int unsigned both_taken;  // cycles with a usage record and a report taken together
   int unsigned near_cutoff;  // records taken where the job may or may not have started
+  longint unsigned in_job_cycles[$];  // records taken after the cutoff while the list was not yet seen
   longint unsigned last_usage_cycle;
   longint unsigned last_report_cycle;
   longint unsigned first_take_cycle;  // first record taken since the last reset
@@ -279,6 +282,7 @@ class sgn_framer;
     if (ungated || ticks_sent == 0) return 1;
     cutoff_cycle = last_tick_cycle + model.cfg_now[port].cutoff;
     if (cycle + gate_before < cutoff_cycle) return 1;
+    if (open_after_cutoff != 0 && cycle >= cutoff_cycle + open_after_cutoff) return 1;
     return list_seen_valid && list_seen == FRAME_W'(last_frame + 1'b1);
   endfunction
 
@@ -287,7 +291,12 @@ class sgn_framer;
     if (first_take_cycle == 0) first_take_cycle = cycle;
     if (ungated || ticks_sent == 0) return;
     cutoff_cycle = last_tick_cycle + model.cfg_now[port].cutoff;
-    if (cycle + 4 >= cutoff_cycle && !(list_seen_valid && list_seen == FRAME_W'(last_frame + 1'b1))) begin
+    if (list_seen_valid && list_seen == FRAME_W'(last_frame + 1'b1)) return;
+    if (open_after_cutoff != 0 && cycle >= cutoff_cycle + open_after_cutoff) begin
+      in_job_cycles.push_back(cycle);
+      return;
+    end
+    if (cycle + 4 >= cutoff_cycle) begin
       near_cutoff++;
       if (near_cutoff <= 4)
         $display("INFO: port %0d cycle %0d: record taken %0d cycles from the cutoff of list %0d", port, cycle,
@@ -323,6 +332,13 @@ class sgn_framer;
     open = gate_open(cycle);
     usage_new = 0;
     report_new = 0;
+    if (hold) begin
+      if (usage_valid != usage_driven) vif.usg_valid <= usage_valid;
+      usage_driven = usage_valid;
+      if (report_valid != report_driven) vif.rpt_valid <= report_valid;
+      report_driven = report_valid;
+      return;
+    end
     if (!usage_valid && usage_queue.size() > 0 && released(usage_queue[0]) &&
         (open || usage_queue[0].immediate) && (offer_percent >= 100 || $urandom_range(99) < offer_percent)) begin
       usage_valid = 1;

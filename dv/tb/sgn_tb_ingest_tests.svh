@@ -1094,14 +1094,19 @@ endclass
 // ACTIVITY_SPARSE
 // Every port full of provisioned Alloc-IDs with their SImax events running and 5% of them reporting. SRAM
 // accesses are compared in total with 4 per due or reporting Alloc-ID plus 64 per port and frame, and the
-// engine clock enables with 85% off.
+// engine clock enables with 85% off. The fixed Alloc-IDs have SImax spread from 16 to 512 frames, or all
+// the same SImax when one is given.
 class sgn_test_activity_sparse extends sgn_ingest_test;
   localparam int unsigned REPORTING = 26;  // 5% of 512
+  localparam int unsigned FRAME_ALLOWANCE = 64;
+  localparam int unsigned ALLOC_ALLOWANCE = 4;
   int unsigned allocs_per_port = ALLOCS_PER_PORT;
+  int unsigned fixed_si_max;
   int unsigned measured_frames;
 
-  function new(sgn_env env);
-    super.new("activity_sparse", env);
+  function new(sgn_env env, string name = "activity_sparse", int unsigned fixed_si_max = 0);
+    super.new(name, env);
+    this.fixed_si_max = fixed_si_max;
     period = 60_000;
     frames_from_plusarg(8);
     measured_frames = frames;
@@ -1122,6 +1127,53 @@ class sgn_test_activity_sparse extends sgn_ingest_test;
     return kind;
   endfunction
 
+  static function real per_frame(longint unsigned count, int unsigned frames);
+    return real'(count) / real'((frames == 0) ? 1 : frames);
+  endfunction
+
+  static function void add_frame(ref frame_activity_t sum, input frame_activity_t item);
+    sum.due_or_reporting += item.due_or_reporting;
+    sum.due += item.due;
+    sum.reports += item.reports;
+    sum.standing += item.standing;
+    sum.reports_applied += item.reports_applied;
+    sum.usage_applied += item.usage_applied;
+    sum.visits += item.visits;
+    sum.fixed_services += item.fixed_services;
+    sum.simax_inserts += item.simax_inserts;
+    sum.simin_walked += item.simin_walked;
+    sum.simin_inserts += item.simin_inserts;
+    sum.surplus_grants += item.surplus_grants;
+    sum.records += item.records;
+  endfunction
+
+  static function string frame_text(frame_activity_t item);
+    return $sformatf({"due %0d, reports accepted %0d, nonzero requests %0d, due or reporting %0d, ",
+                      "reports %0d, usage %0d, visits %0d, fixed services %0d, SImax events %0d, ",
+                      "SImin events %0d walked %0d posted, surplus grants %0d, records %0d"},
+                     item.due, item.reports, item.standing, item.due_or_reporting, item.reports_applied,
+                     item.usage_applied, item.visits, item.fixed_services, item.simax_inserts, item.simin_walked,
+                     item.simin_inserts, item.surplus_grants, item.records);
+  endfunction
+
+  static function string frame_average(frame_activity_t sum, int unsigned frames);
+    return $sformatf({"due %0.1f, reports accepted %0.1f, nonzero requests %0.1f, due or reporting %0.1f, ",
+                      "reports %0.1f, usage %0.1f, visits %0.1f, fixed services %0.1f, SImax events %0.1f, ",
+                      "SImin events %0.1f walked %0.1f posted, surplus grants %0.1f, records %0.1f"},
+                     per_frame(sum.due, frames), per_frame(sum.reports, frames), per_frame(sum.standing, frames),
+                     per_frame(sum.due_or_reporting, frames), per_frame(sum.reports_applied, frames),
+                     per_frame(sum.usage_applied, frames), per_frame(sum.visits, frames),
+                     per_frame(sum.fixed_services, frames), per_frame(sum.simax_inserts, frames),
+                     per_frame(sum.simin_walked, frames), per_frame(sum.simin_inserts, frames),
+                     per_frame(sum.surplus_grants, frames), per_frame(sum.records, frames));
+  endfunction
+
+  function sgn_alloc_spec fixed_spec(int unsigned port, int unsigned local_index);
+    int unsigned si_max;
+    si_max = (fixed_si_max != 0) ? fixed_si_max : $urandom_range(512, 16);
+    return make_spec(port, local_index, local_index / 2, SVC_FIXED, 0, 64, si_max);
+  endfunction
+
   virtual task run();
     sgn_alloc_spec specs[NUM_PORTS][$];
     bit [FRAME_W-1:0] first[NUM_PORTS];
@@ -1129,8 +1181,8 @@ class sgn_test_activity_sparse extends sgn_ingest_test;
     longint unsigned window_end;
     longint unsigned accesses;
     longint unsigned allowance;
-    longint unsigned due_total;
     int unsigned frames_counted;
+    frame_activity_t sum;
     real worst_off;
     string worst_gate;
     longint unsigned per_unit[string];
@@ -1145,15 +1197,13 @@ class sgn_test_activity_sparse extends sgn_ingest_test;
       env.write_port_cfg(p, cfg, 1);
       for (int unsigned i = 0; i < allocs_per_port; i++) begin
         sgn_alloc_spec spec;
-        int unsigned si_max;
-        si_max = $urandom_range(512, 16);
         if (i < REPORTING) begin
           sgn_traffic_cbr source;
           spec = make_spec(p, i, i / 2, service_e'(1 + i % 3), 1, 100, $urandom_range(16, 4), 300, 4);
           source = new(real'($urandom_range(200, 10)));
           spec.source = source;
         end else begin
-          spec = make_spec(p, i, i / 2, SVC_FIXED, 0, 64, si_max);
+          spec = fixed_spec(p, i);
         end
         specs[p].push_back(spec);
       end
@@ -1178,19 +1228,24 @@ class sgn_test_activity_sparse extends sgn_ingest_test;
 
     // Allowance over the frames whose tick fell in the window
     allowance = 0;
-    due_total = 0;
     frames_counted = 0;
+    sum = '{default: 0};
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       foreach (env.model.activity[p][i]) begin
         frame_activity_t item;
+        int unsigned frame_allowance;
         item = env.model.activity[p][i];
         if (item.tick_cycle < window_start || item.tick_cycle >= window_end) continue;
-        allowance += 4 * item.due_or_reporting + 64;
-        due_total += item.due_or_reporting;
+        frame_allowance = ALLOC_ALLOWANCE * item.due_or_reporting + FRAME_ALLOWANCE;
+        allowance += frame_allowance;
+        add_frame(sum, item);
         frames_counted++;
+        $display("INFO: port %0d list %0d: %s, allowance %0d", p, item.list_frame, frame_text(item),
+                 frame_allowance);
       end
     end
 
+    // Accesses per RAM instance, per kind of RAM and per unit
     accesses = 0;
     foreach (sgn_activity_counter::rams[i]) begin
       string path;
@@ -1211,21 +1266,27 @@ class sgn_test_activity_sparse extends sgn_ingest_test;
       ram = ram_kind(path.substr(0, path.len() - 18));
       if (per_ram.exists(ram)) per_ram[ram] += counter.count;
       else per_ram[ram] = counter.count;
+      if (counter.count != 0)
+        $display("INFO: RAM instance %s accesses %0d, %0.2f per port frame", path.substr(0, path.len() - 18),
+                 counter.count, per_frame(counter.count, frames_counted));
     end
     foreach (per_ram[ram])
       if (per_ram[ram] != 0)
         $display("INFO: RAM %s accesses %0d, %0.1f per port frame", ram, per_ram[ram],
-                 real'(per_ram[ram]) / real'((frames_counted == 0) ? 1 : frames_counted));
+                 per_frame(per_ram[ram], frames_counted));
     foreach (per_unit[unit])
       $display("INFO: RAM accesses in %s %0d, %0.1f per port frame", unit, per_unit[unit],
-               real'(per_unit[unit]) / real'((frames_counted == 0) ? 1 : frames_counted));
-    $display("INFO: SRAM accesses %0d in %0d cycles over %0d port frames, allowance %0d (%0d due or reporting, %0.1f per port frame), %0.1f accesses per port frame",
-             accesses, sgn_activity_counter::cycles, frames_counted, allowance, due_total,
-             real'(due_total) / real'((frames_counted == 0) ? 1 : frames_counted),
-             real'(accesses) / real'((frames_counted == 0) ? 1 : frames_counted));
+               per_frame(per_unit[unit], frames_counted));
+    $display("INFO: total over %0d port frames: %s", frames_counted, frame_text(sum));
+    $display("INFO: per port frame: %s", frame_average(sum, frames_counted));
+    $display("RESULT: %s SRAM accesses %0d (%0.1f per port frame) in %0d cycles over %0d port frames, allowance %0d (%0.1f per port frame) from %0d due or reporting Alloc-IDs (%0.1f per port frame)",
+             name, accesses, per_frame(accesses, frames_counted), sgn_activity_counter::cycles, frames_counted,
+             allowance, per_frame(allowance, frames_counted), sum.due_or_reporting,
+             per_frame(sum.due_or_reporting, frames_counted));
     if (sgn_activity_counter::rams.size() == 0) fail("no RAM probe bound");
     if (frames_counted < NUM_PORTS * (measured_frames - 1))
       fail($sformatf("%0d port frames in the window, expected about %0d", frames_counted, NUM_PORTS * measured_frames));
+    if (sum.reports == 0 || sum.due == 0) fail("the window holds no accepted report or no due Alloc-ID");
     if (accesses >= allowance)
       fail($sformatf("SRAM accesses %0d, not under the allowance %0d", accesses, allowance));
 
@@ -1248,6 +1309,14 @@ class sgn_test_activity_sparse extends sgn_ingest_test;
     if (worst_off < 85.0) fail($sformatf("clock enable of %s off only %0.1f%% of cycles", worst_gate, worst_off));
     for (int unsigned p = 0; p < NUM_PORTS; p++) expect_ingest(p, 1, 1);
   endtask
+endclass
+
+// ACTIVITY_FIXED8
+// The same mix with every fixed SImax at 8, which gives about 60 fixed services per port frame.
+class sgn_test_activity_fixed8 extends sgn_test_activity_sparse;
+  function new(sgn_env env);
+    super.new(env, "activity_fixed8", 8);
+  endfunction
 endclass
 
 // COLORLESS_COMPANION

@@ -60,11 +60,42 @@ typedef struct {
 } demand_visit_t;
 
 // FRAME ACTIVITY
+// Counts of one port frame, from its tick to the next. An Alloc-ID counts once in due_or_reporting however
+// many of the other counts it appears in.
 typedef struct {
   longint unsigned tick_cycle;
   bit [FRAME_W-1:0] list_frame;
   int unsigned due_or_reporting;
+  int unsigned due;  // SImax events walked, carried ones included
+  int unsigned reports;  // reports accepted
+  int unsigned standing;  // status-reporting Alloc-IDs with a nonzero request at the cutoff
+  int unsigned reports_applied;
+  int unsigned usage_applied;
+  int unsigned visits;  // fixed and demand pass
+  int unsigned fixed_services;  // fixed-like Alloc-IDs granted by the fixed pass
+  int unsigned simax_inserts;  // served and carried
+  int unsigned simin_walked;
+  int unsigned simin_inserts;
+  int unsigned surplus_grants;
+  int unsigned records;
 } frame_activity_t;
+
+// STATISTICS POINT
+// Byte counters of one Alloc-ID after one update, in the order the updates were applied.
+typedef struct {
+  longint unsigned granted;
+  longint unsigned used;
+  longint unsigned idle;
+} stat_point_t;
+
+// STATE AT A MODIFY
+typedef struct {
+  int unsigned local_index;
+  bit [FRAME_W-1:0] frame;
+  int unsigned request;
+  longint unsigned outstanding;
+  longint unsigned granted;
+} modify_point_t;
 
 // EXPECTED LIST
 class sgn_job_result;
@@ -143,6 +174,9 @@ class sgn_ref_model;
   int unsigned raised_to_min[NUM_PORTS];  // guaranteed requests lifted to the minimum grant
   ingest_record_t record_log[NUM_PORTS][$];
   bit keep_record_log;
+  bit stat_watch[NUM_PORTS][ALLOCS_PER_PORT];  // keep every statistics point of these Alloc-IDs
+  stat_point_t stat_history[NUM_PORTS][ALLOCS_PER_PORT][$];
+  modify_point_t modify_log[NUM_PORTS][$];
 
   // ACTIVITY
   bit touched[NUM_PORTS][ALLOCS_PER_PORT];
@@ -181,7 +215,9 @@ class sgn_ref_model;
       carries[p] = 0;
       dropped_slack[p] = 0;
       record_log[p].delete();
+      modify_log[p].delete();
       frame_open[p] = 0;
+      open_frame[p] = '{default: 0};
       touched_count[p] = 0;
       activity[p].delete();
       foreach (err_count[p][e]) err_count[p][e] = 0;
@@ -197,6 +233,7 @@ class sgn_ref_model;
         misses[p][a] = 0;
         committed[p][a] = 0;
         touched[p][a] = 0;
+        stat_history[p][a].delete();
         for (int unsigned m = 0; m < NUM_MAPS; m++) maps[p][m][a] = 0;
       end
 `ifdef SGN_TB_ALLOC_MODEL
@@ -351,6 +388,13 @@ class sgn_ref_model;
   function void add_usage(int unsigned port, int unsigned local_index, ingest_record_t record);
     used[port][local_index] = (used[port][local_index] + record.used) & ((64'd1 << COUNTER_W) - 1);
     idle[port][local_index] = (idle[port][local_index] + record.idle) & ((64'd1 << COUNTER_W) - 1);
+    note_stat(port, local_index);
+  endfunction
+
+  function void note_stat(int unsigned port, int unsigned local_index);
+    if (!stat_watch[port][local_index]) return;
+    stat_history[port][local_index].push_back('{granted: granted[port][local_index], used: used[port][local_index],
+                                                idle: idle[port][local_index]});
   endfunction
 
   function void set_nonzero(int unsigned port, int unsigned local_index);
@@ -375,6 +419,7 @@ class sgn_ref_model;
     a = record.alloc_id[LOCAL_W-1:0];
     value = ctx[port][a];
     reports_applied[port]++;
+    open_frame[port].reports_applied++;
     if (!value.active || value.service == SVC_FIXED || !value.reporting) begin
       drop(port, a, cycle);
       return;
@@ -388,6 +433,7 @@ class sgn_ref_model;
     request[port][a].last_report_frame = record.frame;
     set_nonzero(port, a);
     reports_accepted[port]++;
+    open_frame[port].reports++;
     mark_touched(port, a);
   endfunction
 
@@ -399,6 +445,7 @@ class sgn_ref_model;
     a = record.alloc_id[LOCAL_W-1:0];
     value = ctx[port][a];
     usage_applied[port]++;
+    open_frame[port].usage_applied++;
     if (!value.active) begin
       add_usage(port, a, record);
       return;
@@ -460,6 +507,7 @@ class sgn_ref_model;
       activity[port].push_back(open_frame[port]);
     end
     frame_open[port] = 0;
+    open_frame[port] = '{default: 0};
     touched_count[port] = 0;
     foreach (touched[port][a]) touched[port][a] = 0;
   endfunction
@@ -469,6 +517,17 @@ class sgn_ref_model;
     frame_open[port] = 1;
     open_frame[port].tick_cycle = tick_event.cycle;
     open_frame[port].list_frame = tick_event.list_frame;
+  endfunction
+
+  // A status-reporting Alloc-ID with a request left standing at the cutoff counts as reporting, whether or
+  // not a report of it came in this frame. Non-reporting ones count only when due.
+  function void count_standing(int unsigned port);
+    for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) begin
+      if (!ctx[port][a].active || ctx[port][a].service == SVC_FIXED || !ctx[port][a].reporting) continue;
+      if (request[port][a].request == 0) continue;
+      open_frame[port].standing++;
+      mark_touched(port, a);
+    end
   endfunction
 
   // CALENDAR
@@ -527,6 +586,7 @@ class sgn_ref_model;
     simin[port][local_index].wanted = frame + FRAME_W'(ctx[port][local_index].si_min);
     simin[port][local_index].live = 1;
     if (simin[port][local_index].linked) return;
+    open_frame[port].simin_inserts++;
     simin[port][local_index].linked = 1;
     simin[port][local_index].slot = slot_of(simin[port][local_index].wanted);
   endfunction
@@ -555,6 +615,7 @@ class sgn_ref_model;
     used[port][local_index] = 0;
     idle[port][local_index] = 0;
     misses[port][local_index] = 0;
+    note_stat(port, local_index);
     if (value.service == SVC_NON_ASSURED) maps[port][MAP_ELIGIBLE_NA][local_index] = 1;
     if (value.service == SVC_BEST_EFFORT) maps[port][MAP_ELIGIBLE_BE][local_index] = 1;
 
@@ -573,6 +634,8 @@ class sgn_ref_model;
       err_count[port][ERR_COMMIT]++;
       return;
     end
+    modify_log[port].push_back('{local_index: local_index, frame: frame, request: request[port][local_index].request,
+                                 outstanding: outstanding(port, local_index), granted: granted[port][local_index]});
     value.active = 1;
     ctx[port][local_index] = value;
     node[port][local_index].fixed_like = fixed_like(value);
@@ -628,6 +691,7 @@ class sgn_ref_model;
     for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) begin
       if (node[port][a].state == NODE_LINKED && walked[node[port][a].slot]) begin
         node[port][a].state = NODE_DUE;
+        open_frame[port].due++;
         mark_touched(port, a);
         if (node[port][a].missed || (int'(node[port][a].deadline) % WHEEL_SLOTS == node[port][a].slot))
           maps[port][MAP_DUE_CARRY][a] = 1;
@@ -644,6 +708,7 @@ class sgn_ref_model;
       slot = slot_of(walked_frame);
       for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) begin
         if (!simin[port][a].linked || simin[port][a].slot != slot) continue;
+        open_frame[port].simin_walked++;
         if (simin[port][a].live && frame_before(walked_frame, simin[port][a].wanted)) begin
           simin[port][a].slot = slot_of(simin[port][a].wanted);
         end else begin
@@ -665,11 +730,13 @@ class sgn_ref_model;
     node[port][local_index].deadline = frame + value.si_max;
     node[port][local_index].missed = 0;
     node[port][local_index].carry = 0;
+    open_frame[port].simax_inserts++;
     place(port, local_index, frame + value.offset, value.range, booking_amount(value, cfg[port]));
   endfunction
 
   function void carry_event(int unsigned port, int unsigned local_index, bit [FRAME_W-1:0] frame);
     carries[port]++;
+    open_frame[port].simax_inserts++;
     node[port][local_index].carry = 1;
     link(port, local_index, slot_of(frame + 1'b1), 0);
     if (frame_at_or_before(node[port][local_index].deadline, frame) && !node[port][local_index].missed)
@@ -688,6 +755,7 @@ class sgn_ref_model;
     bit flag;
     value = ctx[port][local_index];
     if (!value.active) return;
+    open_frame[port].visits++;
     asked = request[port][local_index].request;
     bytes = guaranteed_request(port, value, asked, flag);
     if (bytes == 0) polls[port]++;
@@ -697,6 +765,7 @@ class sgn_ref_model;
     end
 
     serve_event(port, local_index, value, frame);
+    if (fixed_like(value)) open_frame[port].fixed_services++;
     if (value.reporting && given > 0)
       request[port][local_index].request = REPORT_W'((asked > given) ? asked - given : 0);
     if (value.predictive && value.reporting) noted.push_back(local_index);
@@ -784,6 +853,7 @@ class sgn_ref_model;
 
       if (value.predictive && value.reporting && due && !refused) noted.push_back(a);
       visits.push_back('{local_index: a, left: left});
+      open_frame[port].visits++;
     end
   endfunction
 
@@ -909,13 +979,20 @@ class sgn_ref_model;
 `ifdef SGN_TB_ALLOC_MODEL
     surplus_model[port].run(ledger, na, be, received);
 `endif
-    foreach (received[a]) if (received[a] > 0) result.surplus[a] = received[a];
+    foreach (received[a])
+      if (received[a] > 0) begin
+        result.surplus[a] = received[a];
+        open_frame[port].surplus_grants++;
+      end
 
     write_back(port, frame, visits, received);
     ledger.seal(port, result.records);
+    open_frame[port].records += result.records.size();
     foreach (result.records[i])
-      if (result.records[i].kind == REC_DATA)
+      if (result.records[i].kind == REC_DATA) begin
         granted[port][result.records[i].alloc_id[LOCAL_W-1:0]] += result.records[i].size;
+        note_stat(port, result.records[i].alloc_id[LOCAL_W-1:0]);
+      end
     result.carried = carries[port] - result.carried;
     return result;
   endfunction
@@ -939,6 +1016,12 @@ class sgn_ref_model;
     while (events[port].size() > 0 && events[port][0].kind != EVENT_TICK &&
            events[port][0].cycle < tick_event.cutoff_cycle)
       apply_event(port, events[port].pop_front());
+  endfunction
+
+  // Applies the records and register writes that wait ahead of the port's next tick, as the block does once
+  // the last list has sealed. A test calls it only while the port takes no records.
+  function void apply_records(int unsigned port);
+    while (events[port].size() > 0 && events[port][0].kind != EVENT_TICK) apply_event(port, events[port].pop_front());
   endfunction
 
   function void skip_job(int unsigned port, bit [FRAME_W-1:0] frame);
@@ -965,6 +1048,7 @@ class sgn_ref_model;
       end
       apply_tick(port, event_item);
       apply_until_cutoff(port, event_item);
+      count_standing(port);
       if (event_item.list_frame == frame) begin
         result = run_job(port, event_item);
         result.skipped = passed;
@@ -986,6 +1070,7 @@ class sgn_ref_model;
       end
       apply_tick(port, event_item);
       apply_until_cutoff(port, event_item);
+      count_standing(port);
       skip_job(port, event_item.list_frame);
       unseen.push_back(event_item.list_frame);
     end

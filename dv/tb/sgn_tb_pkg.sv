@@ -32,6 +32,7 @@ package sgn_tb_pkg;
   `include "sgn_tb_window_tests.svh"
   `include "sgn_tb_tier_tests.svh"
   `include "sgn_tb_deadline_tests.svh"
+  `include "sgn_tb_review_tests.svh"
 endpackage
 // verilator lint_on UNDRIVEN
 // verilator lint_on UNUSEDSIGNAL

@@ -265,6 +265,10 @@ module tb_top;
         sgn_test_activity_sparse chosen = new(env);
         return chosen;
       end
+      "activity_fixed8": begin
+        sgn_test_activity_fixed8 chosen = new(env);
+        return chosen;
+      end
       "colorless_companion": begin
         sgn_test_colorless_companion chosen = new(env);
         return chosen;
@@ -273,6 +277,7 @@ module tb_top;
         sgn_test chosen = make_window_test(name, env);
         if (chosen == null) chosen = make_tier_test(name, env);
         if (chosen == null) chosen = make_deadline_test(name, env);
+        if (chosen == null) chosen = make_review_test(name, env);
         return chosen;
       end
     endcase
