@@ -203,6 +203,11 @@ Each top-level test runs on seed 1, and a few also on seed 2.
      - Four ports of 512 non-assured Alloc-IDs due in every list and granted surplus with SImin 2
        to 9, with cutoffs a few cycles apart, so each job posts up to 1,024 inserts while those of
        the jobs before it drain. ``ERR_QUEUE`` must count, and every list follows the model.
+   * - headroom_simin
+     - One port of 512 reporting non-assured Alloc-IDs due in every list and granted surplus under
+       SImin 2 to 9, so each job also posts its SImin events. Reports start once all 512 are active,
+       so one list grants surplus to all of them. Every job runs alone and must seal within 3,750
+       cycles of its cutoff, with lists of 512 records.
    * - deadline_first
      - Ports 0 and 1 at about 57% admitted load, where the due events of one list need twice
        ``CAPACITY`` (32,352 of 16,000 bytes on port 0) and its urgent ones 10,232. Alloc-IDs that
@@ -265,7 +270,7 @@ The measured figures are in the README, each with the make target that measured 
      - Tests
      - Status
    * - Headroom: each list sealed within 3,750 cycles of its cutoff
-     - surplus_headroom, fixed_512
+     - surplus_headroom, fixed_512, headroom_simin
      - met
    * - Guarantees: no SImax miss over 2,000 frames at 90% admitted load
      - fixed_guarantee, ingest_guarantee, surplus_random, overhead_booking

@@ -474,7 +474,23 @@ class sgn_test_insert_queue_full extends sgn_review_test;
     end
     wait_until_ticks_done(mask);
     for (int unsigned p = 0; p < PORTS; p++) env.framer[p].next_tick_cycle = base + 4 * p;
-    wait_ticks(0, stress_frames + 1);
+
+    // Port 0's job is the first of each group, so its own cycles are those of a lone job
+    for (int unsigned frame = 0; frame < stress_frames; frame++) begin
+      bit [AXI_DATA_W-1:0] job_cycles;
+      int unsigned waits[$];
+      wait_ticks(PORTS - 1, 1);
+      wait_list(PORTS - 1, env.framer[PORTS-1].last_frame + 1'b1);
+      env.read_reg(port_reg(0, PREG_JOB_CYCLES), job_cycles);
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        int unsigned count;
+        read_error_count(p, ERR_QUEUE, count);
+        waits.push_back(count);
+      end
+      $display("INFO: stress list %0d: port 0 job %0d cycles from cutoff to seal, ERR_QUEUE so far %p", frame,
+               job_cycles[15:0], waits);
+    end
+    wait_ticks(0, 1);
     env.finish(32);
 
     total = 0;
@@ -495,6 +511,79 @@ class sgn_test_insert_queue_full extends sgn_review_test;
   endtask
 endclass
 
+// HEADROOM_SIMIN
+// One port of 512 reporting non-assured Alloc-IDs due in every list, each granted surplus under an SImin of
+// 2 to 9, so every job also posts its SImin events. Reports start once all of them are active, so the first
+// list with requests grants surplus to all 512 at once. Each job runs alone and must seal within the job
+// budget.
+class sgn_test_headroom_simin extends sgn_review_test;
+  int unsigned full_frames = 10;
+
+  function new(sgn_env env);
+    super.new("headroom_simin", env);
+    period = 16_000;
+    cycle_limit = 4_000_000;
+  endfunction
+
+  virtual task run();
+    sgn_alloc_spec specs[NUM_PORTS][$];
+    bit [FRAME_W-1:0] first[NUM_PORTS];
+    int unsigned worst;
+    int unsigned over;
+    int unsigned surplus_before;
+    port_cfg_t cfg;
+
+    env.start();
+    env.scoreboard.keep_history = 1;
+    cfg = plain_cfg(6_000, 6_000 + JOB_BUDGET);
+    cfg.loop_delay = 2;
+    env.write_port_cfg(0, cfg, 1);
+    for (int unsigned i = 0; i < ALLOCS_PER_PORT; i++) begin
+      sgn_alloc_spec spec;
+      sgn_traffic_cbr source;
+      spec = make_spec(0, i, i / 8, SVC_NON_ASSURED, 1, 32, 1, 96, 2 + i % 8);
+      source = new(1_000.0);
+      spec.source = source;
+      specs[0].push_back(spec);
+    end
+    attach_specs(0, specs[0]);
+    env.scoreboard.miss_target_zero[0] = 1;
+    first = '{default: 0};
+    first[0] = FRAME_W'($urandom);
+    start_ports(NUM_PORTS'(1), 0, first);
+    provision_ports(NUM_PORTS'(1), specs);
+    wait_after_tick(0, 1_000);
+    loop_on(0, cfg.loop_delay);
+
+    worst = 0;
+    over = 0;
+    surplus_before = env.scoreboard.surplus_grants[0];
+    for (int unsigned frame = 0; frame < full_frames; frame++) begin
+      bit [AXI_DATA_W-1:0] job_cycles;
+      bit [FRAME_W-1:0] list_frame;
+      sgn_grant_list list;
+      wait_ticks(0, 1);
+      list_frame = env.framer[0].last_frame + 1'b1;
+      wait_list(0, list_frame);
+      env.read_reg(port_reg(0, PREG_JOB_CYCLES), job_cycles);
+      list = list_of(0, list_frame);
+      $display("INFO: list %0d: %0d records, %0d surplus grants, job %0d cycles from cutoff to seal", list_frame,
+               (list == null) ? 0 : list.records.size(), env.scoreboard.surplus_grants[0] - surplus_before,
+               job_cycles[15:0]);
+      surplus_before = env.scoreboard.surplus_grants[0];
+      if (job_cycles[15:0] > worst) worst = job_cycles[15:0];
+      if (job_cycles[15:0] > JOB_BUDGET) over++;
+    end
+    env.finish(64);
+    $display("RESULT: headroom_simin worst job %0d cycles from cutoff to seal, %0d of %0d jobs over the budget %0d",
+             worst, over, full_frames, JOB_BUDGET);
+    if (env.scoreboard.max_records[0] != MAX_RECORDS)
+      fail($sformatf("longest list %0d records, expected %0d", env.scoreboard.max_records[0], MAX_RECORDS));
+    if (over > 0) fail($sformatf("%0d jobs sealed later than %0d cycles after the cutoff, worst %0d", over, JOB_BUDGET, worst));
+    expect_ingest(0, 1, 1);
+  endtask
+endclass
+
 function automatic sgn_test make_review_test(string name, sgn_env env);
   case (name)
     "usage_during_job": begin
@@ -507,6 +596,10 @@ function automatic sgn_test make_review_test(string name, sgn_env env);
     end
     "stat_read_order": begin
       sgn_test_stat_read_order chosen = new(env);
+      return chosen;
+    end
+    "headroom_simin": begin
+      sgn_test_headroom_simin chosen = new(env);
       return chosen;
     end
     "insert_queue_full": begin
