@@ -10,6 +10,7 @@ class sgn_grant_model;
   } request_t;
 
   // SETTINGS OF THE JOB
+  port_cfg_t cfg;
   int unsigned port;
   int unsigned capacity;
   int unsigned min_grant;
@@ -44,6 +45,7 @@ class sgn_grant_model;
     onu_order.delete();
     window_kind.delete();
     window_size.delete();
+    this.cfg = cfg;
     port = job_port;
     capacity = int'(cfg.capacity);
     min_grant = int'(cfg.min_grant);
