@@ -54,7 +54,9 @@ lint:
 	$(SLANG) -q -D SGN_SMALL -f $(RTL_F) --top sgn_top
 
 # SIMULATION
-$(BUILD)/tb/Vtb_top: $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(wildcard dv/tb/*.sv dv/tb/*.svh) $(TB_F)
+# Plain builds serve single runs, make long and the mutant stage.
+$(BUILD)/tb/Vtb_top: $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(wildcard dv/tb/*.sv dv/tb/*.svh) $(TB_F) \
+                     $(UNIT_COMMON)
 	$(call verilate,$(BUILD)/tb,tb_top,Vtb_top,-f $(RTL_F) $(CHECKERS) -f $(TB_F))
 
 define unit_rule
@@ -66,8 +68,32 @@ $(foreach u,$(UNIT_TBS),$(eval $(call unit_rule,$(u))))
 
 SIM_BINARIES := $(BUILD)/tb/Vtb_top $(foreach u,$(UNIT_TBS),$(BUILD)/unit_$(u)/Vtb)
 
-test: $(SIM_BINARIES)
-	scripts/run_tests.sh $(BUILD) $(JOBS)
+# COVERAGE BUILDS
+# The regression runs on these, with line and branch coverage and assertions on, but no toggles.
+COV_FLAGS := --coverage-line --coverage-user dv/coverage/exclusions.vlt
+
+$(BUILD)/cov/tb/Vtb_top: $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(wildcard dv/tb/*.sv dv/tb/*.svh) $(TB_F) \
+                         $(UNIT_COMMON) dv/coverage/exclusions.vlt
+	$(call verilate,$(BUILD)/cov/tb,tb_top,Vtb_top,$(COV_FLAGS) -f $(RTL_F) $(CHECKERS) -f $(TB_F))
+
+define cov_unit_rule
+$(BUILD)/cov/unit_$(1)/Vtb: $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(wildcard dv/unit/$(1)/*.sv dv/unit/$(1)/*.svh) \
+                            $(UNIT_COMMON) dv/unit/$(1)/tb_$(1).f dv/coverage/exclusions.vlt
+	$$(call verilate,$(BUILD)/cov/unit_$(1),tb_$(1),Vtb,$(COV_FLAGS) -f dv/unit/$(1)/tb_$(1).f)
+endef
+$(foreach u,$(UNIT_TBS),$(eval $(call cov_unit_rule,$(u))))
+
+COV_BINARIES := $(BUILD)/cov/tb/Vtb_top $(foreach u,$(UNIT_TBS),$(BUILD)/cov/unit_$(u)/Vtb)
+
+# REGRESSION AND COVERAGE
+# The regression runs once, on the coverage builds. Its logs go to $(BUILD)/logs, where the mutant
+# stage looks for the runs without a fault, and its data to $(BUILD)/cov/data for the report.
+test: $(COV_BINARIES)
+	rm -rf $(BUILD)/cov/data
+	COVERAGE_DIR=$(BUILD)/cov/data LOGS=$(BUILD)/logs scripts/run_tests.sh $(BUILD)/cov $(JOBS)
+
+coverage: test
+	scripts/coverage.sh $(BUILD)/cov
 
 # LONG RUNS
 # The requirements' 2,000-frame random run on two seeds, outside continuous integration because each
@@ -88,7 +114,7 @@ elab:
 mutants: $(SIM_BINARIES)
 	scripts/mutants.sh check
 	scripts/mutants.sh equiv $(BUILD) $(JOBS)
-	nice -n 10 scripts/mutants.sh run $(BUILD) $(JOBS) $(if $(filter test,$(MAKECMDGOALS)),beside)
+	nice -n 10 scripts/mutants.sh run $(BUILD) $(JOBS) $(if $(filter test coverage,$(MAKECMDGOALS)),beside)
 
 # FORMAL
 # Bounded proofs at the small build, run beside each other. Each proof's depth is in its .sby file.
@@ -97,24 +123,6 @@ FORMAL_PROOFS := cal seal
 formal:
 	@mkdir -p $(BUILD)/formal
 	scripts/formal.sh $(BUILD)/formal $(FORMAL_PROOFS)
-
-# COVERAGE
-# Line and branch coverage of the regression, without toggles, in a build of its own.
-COV_FLAGS := --coverage-line --coverage-user dv/coverage/exclusions.vlt
-
-$(BUILD)/cov/tb/Vtb_top: $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(wildcard dv/tb/*.sv dv/tb/*.svh) $(TB_F) \
-                         dv/coverage/exclusions.vlt
-	$(call verilate,$(BUILD)/cov/tb,tb_top,Vtb_top,$(COV_FLAGS) -f $(RTL_F) $(CHECKERS) -f $(TB_F))
-
-define cov_unit_rule
-$(BUILD)/cov/unit_$(1)/Vtb: $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(wildcard dv/unit/$(1)/*.sv dv/unit/$(1)/*.svh) \
-                            $(UNIT_COMMON) dv/unit/$(1)/tb_$(1).f dv/coverage/exclusions.vlt
-	$$(call verilate,$(BUILD)/cov/unit_$(1),tb_$(1),Vtb,$(COV_FLAGS) -f dv/unit/$(1)/tb_$(1).f)
-endef
-$(foreach u,$(UNIT_TBS),$(eval $(call cov_unit_rule,$(u))))
-
-coverage: $(BUILD)/cov/tb/Vtb_top $(foreach u,$(UNIT_TBS),$(BUILD)/cov/unit_$(u)/Vtb)
-	scripts/coverage.sh $(BUILD)/cov $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,16 +1,17 @@
 #!/usr/bin/env bash
-# Runs every test of a test list (dv/tests/regress.txt unless REGRESS names another) and prints one
-# line per test and a closing count.
-# With COVERAGE_DIR set, each run writes its coverage data there as TEST.SEED.dat.
+# Runs every test of a test list (dv/tests/regress.txt unless REGRESS names another) on the binaries
+# of one build folder and prints one line per test and a closing count. Logs go to LOGS, or else to
+# the build folder. With COVERAGE_DIR set, each run writes its coverage data there as TEST.SEED.dat.
 set -u
 build=${1:-build}
 jobs=${2:-2}
 list=${REGRESS:-dv/tests/regress.txt}
 known=dv/tests/known_failures.txt
-logs=$build/logs
+logs=${LOGS:-$build/logs}
 # A run past this many seconds fails, so one stuck test cannot hold the regression past the CI limit.
 export test_limit=${TEST_LIMIT:-1200}
 mkdir -p "$logs"
+[ -n "${COVERAGE_DIR:-}" ] && mkdir -p "$COVERAGE_DIR"
 
 # The mutant stage waits on this mark while the regression runs beside it.
 rm -f "$logs/finished"

@@ -102,41 +102,53 @@ sends its statistics events and error pulses to `sgn_stat`.
 
 ## Building and testing
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, lcov and GNU make. The
-test command, which continuous integration runs through `.ci/run`, is:
+The tools are Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang`,
+SymbiYosys and GNU make. The test command, which continuous integration runs through `.ci/run`, is:
 
 ```
-make lint test elab mutants formal
+make lint test elab coverage formal mutants
 ```
 
 `.ci/run` runs these stages under one make with a job per processor, so lint, elaboration, the proofs
-and the mutant builds run beside the simulation builds and the regression. A failing stage fails the
+and the mutant builds run beside the coverage builds and the regression. A failing stage fails the
 run, and every stage still runs to its end.
 
 - `make lint` runs Verilator `-Wall` and slang on the full-size build and on the small build
   (`SGN_SMALL`: 2 ports, 8 Alloc-IDs, an 8-slot wheel). Every waiver carries its reason.
-- `make test` builds the unit and top-level testbenches with assertions on and runs every entry of
-  `dv/tests/regress.txt` from random initial state on fixed seeds. It ends with a count of passed
-  and failed tests. A test listed in `dv/tests/known_failures.txt` does not fail the run.
+- `make test` builds the unit and top-level testbenches with line and branch coverage and with
+  assertions on, and runs every entry of `dv/tests/regress.txt` once, from random initial state on
+  fixed seeds. It ends with a count of passed and failed tests. A test listed in
+  `dv/tests/known_failures.txt` does not fail the run. Each run leaves its coverage data in
+  `BUILD/cov/data`.
+- `make coverage` reads the data of that regression, running it first when needed, and lists every
+  RTL file against the goal of 90% of lines and 90% of branches, followed by the test plan's cover
+  points. Verilator counts points per instance, so the top-level runs and each unit testbench are
+  merged apart, and a file is judged on the higher of its top-level and unit figures, for lines and
+  branches separately. The stage fails on a file below the goal, a cover point that no test hits, a
+  run that left no data (unless its test is a known failure), a line of the data it cannot parse
+  and an exclusion in `dv/coverage/exclusions.vlt` without its reason.
 - `make elab` reads the whole design in Yosys and fails on any latch, combinational loop, undriven
   or multiply driven net.
 - `make mutants` applies the rows of `dv/mutants/mutants.tsv` to one copy of the RTL per
-  testbench. In the copy each planted line keeps its original next to the fault, and the fault is
-  selected at run time by a plusarg of its own, so the rows of one testbench share a build. Each row
-  runs its tests in order until one fails, which kills it. A build error or a wall-clock time-out is
-  never a kill. A row whose line cannot take the selection gets a copy of its own. A row's old text
-  must occur exactly once in its file (`scripts/mutants.sh check`), and its tests must pass without
-  the fault. The two rows waived as equivalent are settled by Yosys equivalence proofs
-  (`equiv_make`, `equiv_induct`).
+  testbench. The copies are plain builds without coverage, and they take every object that a row
+  leaves alone from the compiler cache that the plain builds fill. In the copy each planted line
+  keeps its original next to the fault, and the fault is selected at run time by a plusarg of its
+  own, so the rows of one testbench share a build. Each row runs its tests in order until one
+  fails, which kills it. A build error or a wall-clock time-out is never a kill. A row whose line
+  cannot take the selection gets a copy of its own. A row's old text must occur exactly once in its
+  file (`scripts/mutants.sh check`), and its tests must pass without the fault, which the stage
+  reads from the regression's logs. The two rows waived as equivalent are settled by Yosys
+  equivalence proofs (`equiv_make`, `equiv_induct`).
 - `make formal` runs the bounded SymbiYosys proofs of `dv/formal/` at the small build.
 - `make long` runs `surplus_random` at its default 2,000 frames on seeds 1 and 2
-  (`dv/tests/regress_long.txt`), about an hour per seed, outside continuous integration.
-- `make coverage` rebuilds the testbenches with line and branch coverage, runs the regression and
-  lists every RTL file against the 90% goal, followed by the test plan's cover points.
+  (`dv/tests/regress_long.txt`) on the plain build, about an hour per seed, outside continuous
+  integration.
 
 `BUILD` names the build folder and `JOBS` the number of tests run at once, for example
-`make BUILD=build JOBS=2 test`. One test runs on its own as `build/tb/Vtb_top +TEST=frame_wrap +SEED=1`,
-or `build/unit_sur/Vtb +TEST=tb_sur +SEED=1` for a unit testbench.
+`make BUILD=build JOBS=2 test`. A single test is best run on a plain build, which compiles faster
+and runs without coverage counters: `make build/tb/Vtb_top` and then
+`build/tb/Vtb_top +TEST=frame_wrap +SEED=1`, or `build/unit_sur/Vtb +TEST=tb_sur +SEED=1` for a
+unit testbench.
 
 ## Measured results
 
