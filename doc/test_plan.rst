@@ -190,10 +190,11 @@ Each top-level test runs on seed 1, and a few also on seed 2.
 Line and branch coverage
 ------------------------
 
-``make coverage`` builds the testbenches with ``--coverage-line --coverage-user`` and no toggle
-coverage, runs the whole regression, merges the data with ``verilator_coverage`` and lists every
-file under ``rtl/`` with its line and branch rate. The goal is 90% of lines and 90% of branches in
-every file. Branches count Verilator's block points beside its if, else and case arms.
+``make test`` builds the testbenches with ``--coverage-line --coverage-user`` and no toggle
+coverage, and ``make coverage`` merges the data of that one regression with ``verilator_coverage``
+and lists every file under ``rtl/`` with its line and branch rate. The goal is 90% of lines and 90%
+of branches in every file, taken from the top-level tests or from the unit testbench, whichever
+gives the higher figure. Branches count Verilator's block points beside its if, else and case arms.
 
 Every exclusion sits in ``dv/coverage/exclusions.vlt`` as a ``coverage_off`` line with its reason
 in the comment above it.
