@@ -87,10 +87,12 @@ COV_BINARIES := $(BUILD)/cov/tb/Vtb_top $(foreach u,$(UNIT_TBS),$(BUILD)/cov/uni
 
 # REGRESSION AND COVERAGE
 # The regression runs once, on the coverage builds. Its logs go to $(BUILD)/logs, where the mutant
-# stage looks for the runs without a fault, and its data to $(BUILD)/cov/data for the report.
+# stage looks for the runs without a fault, and its data to $(BUILD)/cov/data for the report. The
+# coverage counters make a run about twice as slow as on a plain build, so the wall-clock limit of
+# a run is twice the plain one.
 test: $(COV_BINARIES)
 	rm -rf $(BUILD)/cov/data
-	COVERAGE_DIR=$(BUILD)/cov/data LOGS=$(BUILD)/logs scripts/run_tests.sh $(BUILD)/cov $(JOBS)
+	COVERAGE_DIR=$(BUILD)/cov/data LOGS=$(BUILD)/logs TEST_LIMIT=2400 scripts/run_tests.sh $(BUILD)/cov $(JOBS)
 
 coverage: test
 	scripts/coverage.sh $(BUILD)/cov
