@@ -55,7 +55,8 @@ verilator_coverage --write "$cov/merged.dat" ${group_files[*]} || exit 1
 # LINE AND BRANCH GOAL
 # A file passes on the higher of its top-level and unit figures, each taken separately for lines
 # and branches. Verilator's block points count as branches beside its if, else and case points.
-modules=$(grep -l -E '^\s*module\b' $(grep -E '^rtl/.*\.sv$' rtl/sgn.f) | tr '\n' ' ')
+# A file with procedural code must have points. One made only of instances and assignments has none.
+procedural=$(grep -l -E '^\s*(always|initial)' $(grep -E '^rtl/.*\.sv$' rtl/sgn.f) | tr '\n' ' ')
 echo
 printf '%-28s %9s %9s %9s %9s %9s %9s\n' file "top line" "top br" "unit line" "unit br" lines branches
 for binary in "${!group_files[@]}"; do
@@ -68,7 +69,7 @@ for binary in "${!group_files[@]}"; do
     { print "unparsed", FILENAME ":" FNR ": " $0; bad = 1 }
     END { exit bad }
   ' "$cov/$binary.info" || status=1
-done | awk -v goal="$goal" -v modules="$modules" '
+done | awk -v goal="$goal" -v procedural="$procedural" '
   $1 == "unparsed" { print "coverage: " $0; bad = 1; next }
   {
     group = ($1 == "tb") ? "top" : "unit"
@@ -82,9 +83,9 @@ done | awk -v goal="$goal" -v modules="$modules" '
   }
   function show(value) { return value == "" ? "-" : sprintf("%.1f%%", value) }
   END {
-    count = split(modules, module_files, " ")
+    count = split(procedural, procedural_files, " ")
     for (i = 1; i <= count; i++)
-      if (!(module_files[i] in seen)) { printf "%-28s no coverage data\n", module_files[i] | "sort"; short++ }
+      if (!(procedural_files[i] in seen)) { printf "%-28s no coverage data\n", procedural_files[i] | "sort"; short++ }
     for (file in seen) {
       top_line = ((file, "top", "line") in best) ? best[file, "top", "line"] : ""
       top_branch = ((file, "top", "branch") in best) ? best[file, "top", "branch"] : ""
