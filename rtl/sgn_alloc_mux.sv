@@ -78,20 +78,34 @@ module sgn_alloc_mux
   };
 
   // JOIN
+  // The ledger answers every request, in order. Its decision pipeline holds at most a few, so
+  // eight owners in flight never hold the channel back.
+  typedef struct packed {
+    logic               granted;
+    logic [BYTES_W-1:0] bytes;
+  } alloc_response_t;
+
+  alloc_response_t response;
+
   sgn_req_mux #(
-      .NUM_CLIENTS(NUM_CLIENTS),
-      .REQUEST_W  ($bits(alloc_request_t))
+      .NUM_CLIENTS (NUM_CLIENTS),
+      .REQUEST_W   ($bits(alloc_request_t)),
+      .RESPONSE_W  ($bits(alloc_response_t)),
+      .ANSWER_DEPTH(8)
   ) u_join (
       .clk             (clk),
       .rst_n           (rst_n),
       .client_valid    (client_valid),
       .client_ready    (client_ready),
       .client_request  (client_request),
+      .client_answered ({NUM_CLIENTS{1'b1}}),
       .client_rsp_valid(client_rsp_valid),
+      .client_response (response),
       .req_valid       (ledger.req_valid),
       .req_ready       (ledger.req_ready),
       .request         (request),
-      .rsp_valid       (ledger.rsp_valid)
+      .rsp_valid       (ledger.rsp_valid),
+      .response        ({ledger.rsp_granted, ledger.rsp_bytes})
   );
 
   // LEDGER
@@ -114,13 +128,13 @@ module sgn_alloc_mux
   assign colorless.rsp_valid = client_rsp_valid[CLIENT_COLORLESS];
   assign surplus.rsp_valid = client_rsp_valid[CLIENT_SURPLUS];
 
-  assign guaranteed.rsp_granted = ledger.rsp_granted;
-  assign guaranteed.rsp_bytes = ledger.rsp_bytes;
-  assign windows.rsp_granted = ledger.rsp_granted;
-  assign windows.rsp_bytes = ledger.rsp_bytes;
-  assign colorless.rsp_granted = ledger.rsp_granted;
-  assign colorless.rsp_bytes = ledger.rsp_bytes;
-  assign surplus.rsp_granted = ledger.rsp_granted;
-  assign surplus.rsp_bytes = ledger.rsp_bytes;
+  assign guaranteed.rsp_granted = response.granted;
+  assign guaranteed.rsp_bytes = response.bytes;
+  assign windows.rsp_granted = response.granted;
+  assign windows.rsp_bytes = response.bytes;
+  assign colorless.rsp_granted = response.granted;
+  assign colorless.rsp_bytes = response.bytes;
+  assign surplus.rsp_granted = response.granted;
+  assign surplus.rsp_bytes = response.bytes;
 
 endmodule

@@ -62,20 +62,38 @@ module sgn_ctx_mux
   };
 
   // JOIN
+  // Every op but a plain write is answered, and answers return in request order.
+  typedef struct packed {
+    logic [CTX_DATA_W-1:0] rdata;
+    logic [REQUEST_W-1:0]  request;
+  } ctx_response_t;
+
+  logic [NUM_CLIENTS-1:0] client_answered;
+  ctx_response_t response;
+
+  assign client_answered[CLIENT_GUARANTEED] = guaranteed.req_op != CTX_WRITE;
+  assign client_answered[CLIENT_COLORLESS] = colorless.req_op != CTX_WRITE;
+  assign client_answered[CLIENT_SURPLUS] = surplus.req_op != CTX_WRITE;
+
   sgn_req_mux #(
-      .NUM_CLIENTS(NUM_CLIENTS),
-      .REQUEST_W  ($bits(ctx_request_t))
+      .NUM_CLIENTS (NUM_CLIENTS),
+      .REQUEST_W   ($bits(ctx_request_t)),
+      .RESPONSE_W  ($bits(ctx_response_t)),
+      .ANSWER_DEPTH(CTX_RSP_LATENCY + 2)
   ) u_join (
       .clk             (clk),
       .rst_n           (rst_n),
       .client_valid    (client_valid),
       .client_ready    (client_ready),
       .client_request  (client_request),
+      .client_answered (client_answered),
       .client_rsp_valid(client_rsp_valid),
+      .client_response (response),
       .req_valid       (engine.req_valid),
       .req_ready       (engine.req_ready),
       .request         (request),
-      .rsp_valid       (engine.rsp_valid)
+      .rsp_valid       (engine.rsp_valid),
+      .response        ({engine.rsp_rdata, engine.rsp_request})
   );
 
   // ENGINE
@@ -95,11 +113,11 @@ module sgn_ctx_mux
   assign colorless.rsp_valid = client_rsp_valid[CLIENT_COLORLESS];
   assign surplus.rsp_valid = client_rsp_valid[CLIENT_SURPLUS];
 
-  assign guaranteed.rsp_rdata = engine.rsp_rdata;
-  assign guaranteed.rsp_request = engine.rsp_request;
-  assign colorless.rsp_rdata = engine.rsp_rdata;
-  assign colorless.rsp_request = engine.rsp_request;
-  assign surplus.rsp_rdata = engine.rsp_rdata;
-  assign surplus.rsp_request = engine.rsp_request;
+  assign guaranteed.rsp_rdata = response.rdata;
+  assign guaranteed.rsp_request = response.request;
+  assign colorless.rsp_rdata = response.rdata;
+  assign colorless.rsp_request = response.request;
+  assign surplus.rsp_rdata = response.rdata;
+  assign surplus.rsp_request = response.request;
 
 endmodule

@@ -282,23 +282,41 @@ module sgn_gtd
     end
   end
 
-  // Hit of every read in flight, aligned with its response
-  hit_t read_hit[CTX_RSP_LATENCY];
+  // ACCESSES IN FLIGHT
+  // The context join registers both ways and the bank may hold a request, so answers come back in
+  // order after a varying delay. Each access keeps its hit here until its answer arrives. The
+  // join holds at most nine accesses unanswered (two staged, six at the bank, one answer).
+  localparam int unsigned FLIGHT_DEPTH = 12;
 
-  always_ff @(posedge gated_clk) begin
-    read_hit[0] <= hit_head;
-    for (int stage = 1; stage < int'(CTX_RSP_LATENCY); stage++) begin
-      read_hit[stage] <= read_hit[stage-1];
-    end
-  end
+  typedef struct packed {
+    logic lower;  // a subtract, whose answer this unit drops
+    hit_t hit;
+  } flight_t;
 
-  // The bank answers a subtract with the new request word, which this unit drops.
-  logic [CTX_RSP_LATENCY-1:0] lower_flight;
+  logic flight_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic flight_room;  // always set, because the join bounds the accesses in flight
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [$bits(flight_t)-1:0] flight_data;
+  logic [$clog2(FLIGHT_DEPTH+1)-1:0] flight_count;
+  flight_t flight_head;
 
-  always_ff @(posedge gated_clk) begin
-    if (!rst_n) lower_flight <= '0;
-    else lower_flight <= {lower_flight[CTX_RSP_LATENCY-2:0], lower_issue};
-  end
+  sgn_fifo #(
+      .DEPTH(FLIGHT_DEPTH),
+      .WIDTH($bits(flight_t))
+  ) u_flight_fifo (
+      .clk       (gated_clk),
+      .rst_n     (rst_n),
+      .push_valid(read_issue || lower_issue),
+      .push_ready(flight_room),
+      .push_data (flight_t'{lower: lower_issue, hit: hit_head}),
+      .pop_valid (flight_valid),
+      .pop_ready (ctx.rsp_valid),
+      .pop_data  (flight_data),
+      .count     (flight_count)
+  );
+
+  assign flight_head = flight_t'(flight_data);
 
   // RESPONSE STAGE
   logic response_valid;
@@ -308,13 +326,13 @@ module sgn_gtd
 
   always_ff @(posedge gated_clk) begin
     if (!rst_n) response_valid <= 1'b0;
-    else response_valid <= ctx.rsp_valid && !lower_flight[CTX_RSP_LATENCY-1];
+    else response_valid <= ctx.rsp_valid && flight_valid && !flight_head.lower;
   end
 
   always_ff @(posedge gated_clk) begin
     response_context <= context_t'(ctx.rsp_rdata[CONTEXT_W-1:0]);
     response_request <= request_t'(ctx.rsp_request);
-    response_hit     <= read_hit[CTX_RSP_LATENCY-1];
+    response_hit     <= flight_head.hit;
   end
 
   // Inputs this unit has no use for. Whole requests are granted in full, so the granted byte
@@ -535,8 +553,16 @@ module sgn_gtd
         visited: left_visited,
         demand_pass: demand_pass,
         due: left_due,
-        lower: !demand_pass && left_visited.reporting && (left_bytes != '0) &&
-            (left_visited.request.request != '0),
+        lower:
+        !
+        demand_pass
+        &&
+        left_visited.reporting
+        && (
+        left_bytes != '0
+        ) && (
+        left_visited.request.request != '0
+        ),
         bytes: left_bytes,
         booking: left_booking,
         left_granted: left_granted,
@@ -583,6 +609,6 @@ module sgn_gtd
   // the pending queue this covers everything from the hit to the last output. The demand pass
   // must not read a request word before its subtract has left the bank.
   assign drained = (hit_count == '0) && (reserved_count == '0) && (pending_count == '0) &&
-      !clear_valid && (lower_count == '0) && (lower_flight == '0);
+      !clear_valid && (lower_count == '0) && (flight_count == '0);
 
 endmodule

@@ -2,25 +2,107 @@
 module sgn_insert_mux
   import sgn_pkg::*;
 (
+    input logic clk,
+    input logic rst_n,
+
     sgn_insert_if.sink   guaranteed,
     sgn_insert_if.sink   surplus,
     sgn_insert_if.source calendar
 );
 
-  // The surplus write-back starts after the last insert of the guaranteed phase has been taken.
-  assign calendar.valid = guaranteed.valid || surplus.valid;
-  assign calendar.kind = guaranteed.valid ? guaranteed.kind : surplus.kind;
-  assign calendar.port = guaranteed.valid ? guaranteed.port : surplus.port;
-  assign calendar.local_index = guaranteed.valid ? guaranteed.local_index : surplus.local_index;
-  assign calendar.service = guaranteed.valid ? guaranteed.service : surplus.service;
-  assign calendar.list_frame = guaranteed.valid ? guaranteed.list_frame : surplus.list_frame;
-  assign calendar.si_max = guaranteed.valid ? guaranteed.si_max : surplus.si_max;
-  assign calendar.si_min = guaranteed.valid ? guaranteed.si_min : surplus.si_min;
-  assign calendar.offset = guaranteed.valid ? guaranteed.offset : surplus.offset;
-  assign calendar.range = guaranteed.valid ? guaranteed.range : surplus.range;
-  assign calendar.booking = guaranteed.valid ? guaranteed.booking : surplus.booking;
+  localparam int unsigned NUM_CLIENTS = 2;
+  localparam int unsigned CLIENT_GUARANTEED = 0;
+  localparam int unsigned CLIENT_SURPLUS = 1;
 
-  assign guaranteed.ready = calendar.ready;
-  assign surplus.ready = calendar.ready;
+  typedef struct packed {
+    insert_kind_e       kind;
+    logic [PORT_W-1:0]  port;
+    logic [LOCAL_W-1:0] local_index;
+    service_e           service;
+    logic [FRAME_W-1:0] list_frame;
+    logic [SI_W-1:0]    si_max;
+    logic [SI_W-1:0]    si_min;
+    logic [SI_W-1:0]    offset;
+    logic [RANGE_W-1:0] range;
+    logic [BYTES_W-1:0] booking;
+  } insert_t;
+
+  logic [NUM_CLIENTS-1:0] client_valid;
+  logic [NUM_CLIENTS-1:0] client_ready;
+  insert_t [NUM_CLIENTS-1:0] client_request;
+  insert_t request;
+
+  // CLIENTS
+  // The surplus write-back starts after the last insert of the guaranteed phase has been taken.
+  assign client_valid[CLIENT_GUARANTEED] = guaranteed.valid;
+  assign client_valid[CLIENT_SURPLUS] = surplus.valid;
+
+  assign client_request[CLIENT_GUARANTEED] = '{
+          kind: guaranteed.kind,
+          port: guaranteed.port,
+          local_index: guaranteed.local_index,
+          service: guaranteed.service,
+          list_frame: guaranteed.list_frame,
+          si_max: guaranteed.si_max,
+          si_min: guaranteed.si_min,
+          offset: guaranteed.offset,
+          range: guaranteed.range,
+          booking: guaranteed.booking
+      };
+  assign client_request[CLIENT_SURPLUS] = '{
+          kind: surplus.kind,
+          port: surplus.port,
+          local_index: surplus.local_index,
+          service: surplus.service,
+          list_frame: surplus.list_frame,
+          si_max: surplus.si_max,
+          si_min: surplus.si_min,
+          offset: surplus.offset,
+          range: surplus.range,
+          booking: surplus.booking
+      };
+
+  // JOIN
+  // Inserts are never answered.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_CLIENTS-1:0] client_rsp_valid;
+  logic unused_response;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sgn_req_mux #(
+      .NUM_CLIENTS (NUM_CLIENTS),
+      .REQUEST_W   ($bits(insert_t)),
+      .RESPONSE_W  (1),
+      .ANSWER_DEPTH(1)
+  ) u_join (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .client_valid    (client_valid),
+      .client_ready    (client_ready),
+      .client_request  (client_request),
+      .client_answered ('0),
+      .client_rsp_valid(client_rsp_valid),
+      .client_response (unused_response),
+      .req_valid       (calendar.valid),
+      .req_ready       (calendar.ready),
+      .request         (request),
+      .rsp_valid       (1'b0),
+      .response        (1'b0)
+  );
+
+  // CALENDAR
+  assign calendar.kind = request.kind;
+  assign calendar.port = request.port;
+  assign calendar.local_index = request.local_index;
+  assign calendar.service = request.service;
+  assign calendar.list_frame = request.list_frame;
+  assign calendar.si_max = request.si_max;
+  assign calendar.si_min = request.si_min;
+  assign calendar.offset = request.offset;
+  assign calendar.range = request.range;
+  assign calendar.booking = request.booking;
+
+  assign guaranteed.ready = client_ready[CLIENT_GUARANTEED];
+  assign surplus.ready = client_ready[CLIENT_SURPLUS];
 
 endmodule

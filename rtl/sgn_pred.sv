@@ -84,8 +84,8 @@ module sgn_pred
   // CONTEXT READS
   logic ctx_accepted;
   logic [FLIGHT_W-1:0] in_flight;  // context reads whose outcome is not in the grant queue yet
-  logic [CTX_RSP_LATENCY-1:0] flight_valid;
-  flight_t [CTX_RSP_LATENCY-1:0] flight;
+  flight_t flight_entry;
+  logic [$bits(flight_t)-1:0] flight_data;
   logic answer_valid;
   flight_t answered;
 
@@ -237,36 +237,37 @@ module sgn_pred
   // Report age in frames, clamped to 1..15
   assign age = list_frame - queued.last_report_frame;
 
-  always_ff @(posedge engine_clk) begin
-    if (!rst_n || state == STATE_COLLECT) begin
-      flight_valid <= '0;
-    end else begin
-      flight_valid <= {flight_valid[CTX_RSP_LATENCY-2:0], ctx_accepted};
-    end
+  // The context join answers in order after a varying delay, so each read keeps its note here
+  // until the answer arrives. Reads in flight are bounded by the grant queue credits.
+  always_comb begin
+    flight_entry.companion = queued.companion;
+    flight_entry.onu_id = queued.onu_id;
+    flight_entry.pred_cap = queued.pred_cap;
+    if (age == '0) flight_entry.elapsed = ELAPSED_W'(1);
+    else if (age > FRAME_W'(ELAPSED_MAX)) flight_entry.elapsed = ELAPSED_MAX;
+    else flight_entry.elapsed = ELAPSED_W'(age);
   end
 
-  always_ff @(posedge engine_clk) begin
-    flight[0] <= '{
-        companion: queued.companion,
-        onu_id: queued.onu_id,
-        pred_cap: queued.pred_cap,
-        elapsed:
-        (
-        age == '0
-        ) ?
-        ELAPSED_W'(1)
-        : (
-        age > FRAME_W'(ELAPSED_MAX)
-        ) ?
-        ELAPSED_MAX
-        :
-        ELAPSED_W
-        '(
-        age
-        )
-    };
-    for (int stage = 1; stage < CTX_RSP_LATENCY; stage++) flight[stage] <= flight[stage-1];
-  end
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic flight_room;  // always set, because reads in flight stay under GRANT_DEPTH
+  logic flight_pending;
+  logic [$clog2(GRANT_DEPTH+1)-1:0] flight_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sgn_fifo #(
+      .DEPTH(GRANT_DEPTH),
+      .WIDTH($bits(flight_t))
+  ) u_flight_fifo (
+      .clk       (engine_clk),
+      .rst_n     (rst_n),
+      .push_valid(ctx_accepted),
+      .push_ready(flight_room),
+      .push_data (flight_entry),
+      .pop_valid (flight_pending),
+      .pop_ready (ctx.rsp_valid),
+      .pop_data  (flight_data),
+      .count     (flight_count)
+  );
 
   always_ff @(posedge engine_clk) begin
     if (!rst_n || state == STATE_COLLECT) begin
@@ -279,11 +280,11 @@ module sgn_pred
   // COMPANION CHECK
   // The companion must be active on the ONU of the predictive Alloc-ID, so a grant never lands on
   // a deactivated or reassigned Alloc-ID.
-  assign answered = flight[CTX_RSP_LATENCY-1];
+  assign answered = flight_t'(flight_data);
   assign companion_context = context_t'(ctx.rsp_rdata[CONTEXT_W-1:0]);
   assign companion_request = request_t'(ctx.rsp_request);
 
-  assign answer_valid = flight_valid[CTX_RSP_LATENCY-1];
+  assign answer_valid = ctx.rsp_valid && flight_pending;
 
   always_ff @(posedge engine_clk) begin
     if (!rst_n || state == STATE_COLLECT) begin

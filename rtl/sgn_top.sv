@@ -270,12 +270,16 @@ module sgn_top
   );
 
   sgn_insert_mux u_insert_mux (
+      .clk       (clk),
+      .rst_n     (rst_n),
       .guaranteed(gtd_insert.sink),
       .surplus   (sur_insert.sink),
       .calendar  (insert.source)
   );
 
   sgn_bitmap_mux u_bitmap_mux (
+      .clk       (clk),
+      .rst_n     (rst_n),
       .guaranteed(gtd_bits.sink),
       .surplus   (sur_bits.sink),
       .bitmaps   (engine_bits.source)

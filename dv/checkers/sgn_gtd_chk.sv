@@ -102,7 +102,7 @@ module sgn_gtd_chk
   logic job_open;
   logic fixed_seen;
   logic windows_seen;
-  logic [CTX_RSP_LATENCY-1:0] read_due;
+  logic [7:0] read_due;  // context accesses not answered yet
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -120,7 +120,7 @@ module sgn_gtd_chk
       end
       if (fixed_done) fixed_seen <= 1'b1;
       if (windows_done) windows_seen <= 1'b1;
-      read_due <= {read_due[CTX_RSP_LATENCY-2:0], ctx_issue};
+      read_due <= read_due + 8'(ctx_issue) - 8'(ctx_rsp_valid);
     end
   end
 
@@ -213,9 +213,8 @@ module sgn_gtd_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     ctx_req_valid |-> ctx_req_op == CTX_READ_BOTH || ctx_req_op == CTX_SUB_REQUEST && !demand_pass);
 
-  ctx_response_exact :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ctx_rsp_valid == read_due[CTX_RSP_LATENCY-1]);
+  ctx_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_rsp_valid |-> read_due != '0);
 
   // LEDGER
   // A whole request is granted exactly its bytes, which the unit relies on to work out both
