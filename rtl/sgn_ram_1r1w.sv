@@ -1,7 +1,7 @@
 // Two-port RAM wrapper, one read and one write port, with the ASAP7 macro mapping.
 module sgn_ram_1r1w #(
-    parameter int unsigned DEPTH = 128,
-    parameter int unsigned WIDTH = 64,
+    parameter  int unsigned DEPTH  = 128,
+    parameter  int unsigned WIDTH  = 64,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -14,8 +14,52 @@ module sgn_ram_1r1w #(
 );
 
 `ifdef SYNTHESIS
-  localparam int unsigned MACRO_DEPTH = 128;
-  localparam int unsigned MACRO_WIDTH = 64;
+  // MACRO SHAPES
+  localparam int unsigned NUM_SHAPES = 3;
+
+  function automatic int unsigned shape_depth(input int unsigned shape);
+    case (shape)
+      0:       return 32;
+      1:       return 64;
+      default: return 128;
+    endcase
+  endfunction
+
+  function automatic int unsigned shape_width(input int unsigned shape);
+    case (shape)
+      0:       return 46;
+      default: return 64;
+    endcase
+  endfunction
+
+  // The shape with the fewest unused bits, and of those the one with the fewest macros
+  function automatic int unsigned best_shape();
+    longint unsigned best_waste;
+    longint unsigned best_count;
+    int unsigned best;
+    best = 0;
+    best_waste = '1;
+    best_count = '1;
+    for (int unsigned shape = 0; shape < NUM_SHAPES; shape++) begin
+      longint unsigned rows;
+      longint unsigned cols;
+      longint unsigned waste;
+      rows  = (DEPTH + shape_depth(shape) - 1) / shape_depth(shape);
+      cols  = (WIDTH + shape_width(shape) - 1) / shape_width(shape);
+      waste = rows * cols * shape_depth(shape) * shape_width(shape) - DEPTH * WIDTH;
+      if (waste < best_waste || (waste == best_waste && rows * cols < best_count)) begin
+        best = shape;
+        best_waste = waste;
+        best_count = rows * cols;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam int unsigned SHAPE = best_shape();
+  localparam int unsigned MACRO_DEPTH = shape_depth(SHAPE);
+  localparam int unsigned MACRO_WIDTH = shape_width(SHAPE);
+  localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
@@ -26,29 +70,64 @@ module sgn_ram_1r1w #(
     logic [ROW_W-1:0] read_row;
     logic [ROW_W-1:0] read_row_q;
     logic [ROW_W-1:0] write_row;
+    logic [MACRO_ADDR_W-1:0] macro_read_addr;
+    logic [MACRO_ADDR_W-1:0] macro_write_addr;
 
-    logic [$clog2(MACRO_DEPTH)-1:0] macro_read_addr;
-    logic [$clog2(MACRO_DEPTH)-1:0] macro_write_addr;
-
-    assign macro_read_addr = $clog2(MACRO_DEPTH)'(read_addr);
-    assign macro_write_addr = $clog2(MACRO_DEPTH)'(write_addr);
+    assign macro_read_addr = MACRO_ADDR_W'(read_addr);
+    assign macro_write_addr = MACRO_ADDR_W'(write_addr);
     assign wide_wdata = (COLS * MACRO_WIDTH)'(write_data);
-    assign read_row = (ROWS > 1) ? ROW_W'(read_addr >> $clog2(MACRO_DEPTH)) : '0;
-    assign write_row = (ROWS > 1) ? ROW_W'(write_addr >> $clog2(MACRO_DEPTH)) : '0;
+    assign read_row = (ROWS > 1) ? ROW_W'(read_addr >> MACRO_ADDR_W) : '0;
+    assign write_row = (ROWS > 1) ? ROW_W'(write_addr >> MACRO_ADDR_W) : '0;
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar col = 0; col < COLS; col++) begin : g_col
-        fakeregfile_128x64 u_macro (
-            .rclk     (clk),
-            .wclk     (clk),
-            .ren_in   (read_enable && (read_row == ROW_W'(row))),
-            .raddr_in (macro_read_addr),
-            .rdata_out(row_data[row][col*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wen_in   (write_enable && (write_row == ROW_W'(row))),
-            .waddr_in (macro_write_addr),
-            .wdata_in (wide_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wmask_in ('1)
-        );
+        logic                   macro_read;
+        logic                   macro_write;
+        logic [MACRO_WIDTH-1:0] macro_wdata;
+        logic [MACRO_WIDTH-1:0] macro_rdata;
+
+        assign macro_read = read_enable && (read_row == ROW_W'(row));
+        assign macro_write = write_enable && (write_row == ROW_W'(row));
+        assign macro_wdata = wide_wdata[col*MACRO_WIDTH+:MACRO_WIDTH];
+        assign row_data[row][col*MACRO_WIDTH+:MACRO_WIDTH] = macro_rdata;
+
+        if (SHAPE == 0) begin : g_32x46
+          fakeregfile_32x46 u_macro (
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (macro_read),
+              .raddr_in (macro_read_addr),
+              .rdata_out(macro_rdata),
+              .wen_in   (macro_write),
+              .waddr_in (macro_write_addr),
+              .wdata_in (macro_wdata),
+              .wmask_in ('1)
+          );
+        end else if (SHAPE == 1) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (macro_read),
+              .raddr_in (macro_read_addr),
+              .rdata_out(macro_rdata),
+              .wen_in   (macro_write),
+              .waddr_in (macro_write_addr),
+              .wdata_in (macro_wdata),
+              .wmask_in ('1)
+          );
+        end else begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (macro_read),
+              .raddr_in (macro_read_addr),
+              .rdata_out(macro_rdata),
+              .wen_in   (macro_write),
+              .waddr_in (macro_write_addr),
+              .wdata_in (macro_wdata),
+              .wmask_in ('1)
+          );
+        end
       end
     end
 

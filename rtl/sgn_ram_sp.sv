@@ -1,7 +1,7 @@
 // One-port RAM wrapper with a simulation model and the ASAP7 macro mapping.
 module sgn_ram_sp #(
-    parameter int unsigned DEPTH = 512,
-    parameter int unsigned WIDTH = 32,
+    parameter  int unsigned DEPTH  = 512,
+    parameter  int unsigned WIDTH  = 32,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -13,8 +13,57 @@ module sgn_ram_sp #(
 );
 
 `ifdef SYNTHESIS
-  localparam int unsigned MACRO_DEPTH = 256;
-  localparam int unsigned MACRO_WIDTH = 32;
+  // MACRO SHAPES
+  localparam int unsigned NUM_SHAPES = 5;
+
+  function automatic int unsigned shape_depth(input int unsigned shape);
+    case (shape)
+      0:       return 64;
+      1:       return 256;
+      2:       return 2048;
+      3:       return 128;
+      default: return 256;
+    endcase
+  endfunction
+
+  function automatic int unsigned shape_width(input int unsigned shape);
+    case (shape)
+      0:       return 256;
+      1:       return 256;
+      2:       return 39;
+      3:       return 64;
+      default: return 32;
+    endcase
+  endfunction
+
+  // The shape with the fewest unused bits, and of those the one with the fewest macros
+  function automatic int unsigned best_shape();
+    longint unsigned best_waste;
+    longint unsigned best_count;
+    int unsigned best;
+    best = 0;
+    best_waste = '1;
+    best_count = '1;
+    for (int unsigned shape = 0; shape < NUM_SHAPES; shape++) begin
+      longint unsigned rows;
+      longint unsigned cols;
+      longint unsigned waste;
+      rows  = (DEPTH + shape_depth(shape) - 1) / shape_depth(shape);
+      cols  = (WIDTH + shape_width(shape) - 1) / shape_width(shape);
+      waste = rows * cols * shape_depth(shape) * shape_width(shape) - DEPTH * WIDTH;
+      if (waste < best_waste || (waste == best_waste && rows * cols < best_count)) begin
+        best = shape;
+        best_waste = waste;
+        best_count = rows * cols;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam int unsigned SHAPE = best_shape();
+  localparam int unsigned MACRO_DEPTH = shape_depth(SHAPE);
+  localparam int unsigned MACRO_WIDTH = shape_width(SHAPE);
+  localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
@@ -24,23 +73,68 @@ module sgn_ram_sp #(
     logic [COLS*MACRO_WIDTH-1:0] wide_wdata;
     logic [ROW_W-1:0] row_sel;
     logic [ROW_W-1:0] row_sel_q;
+    logic [MACRO_ADDR_W-1:0] macro_addr;
 
-    logic [$clog2(MACRO_DEPTH)-1:0] macro_addr;
-
-    assign macro_addr = $clog2(MACRO_DEPTH)'(addr);
+    assign macro_addr = MACRO_ADDR_W'(addr);
     assign wide_wdata = (COLS * MACRO_WIDTH)'(wdata);
-    assign row_sel = (ROWS > 1) ? ROW_W'(addr >> $clog2(MACRO_DEPTH)) : '0;
+    assign row_sel = (ROWS > 1) ? ROW_W'(addr >> MACRO_ADDR_W) : '0;
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar col = 0; col < COLS; col++) begin : g_col
-        fakeram7_256x32 u_macro (
-            .clk    (clk),
-            .ce_in  (enable && (row_sel == ROW_W'(row))),
-            .we_in  (write),
-            .addr_in(macro_addr),
-            .wd_in  (wide_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
-            .rd_out (row_data[row][col*MACRO_WIDTH+:MACRO_WIDTH])
-        );
+        logic                   macro_enable;
+        logic [MACRO_WIDTH-1:0] macro_wdata;
+        logic [MACRO_WIDTH-1:0] macro_rdata;
+
+        assign macro_enable = enable && (row_sel == ROW_W'(row));
+        assign macro_wdata = wide_wdata[col*MACRO_WIDTH+:MACRO_WIDTH];
+        assign row_data[row][col*MACRO_WIDTH+:MACRO_WIDTH] = macro_rdata;
+
+        if (SHAPE == 0) begin : g_64x256
+          fakeram7_64x256 u_macro (
+              .clk    (clk),
+              .ce_in  (macro_enable),
+              .we_in  (write),
+              .addr_in(macro_addr),
+              .wd_in  (macro_wdata),
+              .rd_out (macro_rdata)
+          );
+        end else if (SHAPE == 1) begin : g_256x256
+          fakeram7_256x256 u_macro (
+              .clk    (clk),
+              .ce_in  (macro_enable),
+              .we_in  (write),
+              .addr_in(macro_addr),
+              .wd_in  (macro_wdata),
+              .rd_out (macro_rdata)
+          );
+        end else if (SHAPE == 2) begin : g_2048x39
+          fakeram7_2048x39 u_macro (
+              .clk    (clk),
+              .ce_in  (macro_enable),
+              .we_in  (write),
+              .addr_in(macro_addr),
+              .wd_in  (macro_wdata),
+              .rd_out (macro_rdata)
+          );
+        end else if (SHAPE == 3) begin : g_128x64
+          fakeram7_128x64 u_macro (
+              .clk    (clk),
+              .ce_in  (macro_enable),
+              .we_in  (write),
+              .addr_in(macro_addr),
+              .wd_in  (macro_wdata),
+              .rd_out (macro_rdata)
+          );
+        end else begin : g_256x32
+          fakeram7_256x32 u_macro (
+              .clk    (clk),
+              .ce_in  (macro_enable),
+              .we_in  (write),
+              .addr_in(macro_addr),
+              .wd_in  (macro_wdata),
+              .rd_out (macro_rdata)
+          );
+        end
       end
     end
 
