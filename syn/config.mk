@@ -22,10 +22,11 @@ export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE =
 
 # MACROS
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
-                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_256x32.lib \
-                         $(LIB_DIR)/fakeregfile_128x64.lib
+# Every shape that the RAM wrappers can choose, whether or not the current sizes use it.
+SGN_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 fakeram7_128x64 fakeram7_256x32 \
+             fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(SGN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SGN_MACROS),$(LIB_DIR)/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
 # CORNERS
@@ -40,3 +41,14 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# UNIT FLOORPLANS
+# Small units have more ports than the edge of a 40% core can hold (sgn_act has 1,907 against 1,784
+# pin slots), so their cores are made larger to give the pins perimeter.
+ifneq ($(filter sgn_act sgn_pred,$(DESIGN_NAME)),)
+  export CORE_UTILIZATION = 15
+endif
+
+# SIZE LAID OUT
+# SGN_SIZE names the size set of rtl/sgn_pkg.sv that a unit is built with, and the reports print it.
+export SGN_SIZE ?= full
