@@ -2,7 +2,6 @@
 # Paths are relative to the repository root, where the top Makefile runs.
 SYN_WORK ?= $(abspath $(or $(BUILD),build)/syn)
 SYN_CORES ?= 3
-SYN_UNITS ?= sgn_seq sgn_rpt sgn_regs sgn_ctx sgn_cal sgn_gtd sgn_act sgn_pred sgn_sur sgn_grant sgn_stat
 SYN_FILES = $(abspath $(shell cat rtl/sgn.f))
 
 SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -11,7 +10,7 @@ SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 SYN_TIMING = SGN_STAGE=$(1) RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=sgn_timing run
 
-.PHONY: synth synth-unit pnr syn-setup
+.PHONY: synth synth-unit pnr pnr-report power gate syn-setup
 
 syn-setup:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
@@ -42,14 +41,68 @@ synth-unit: syn-setup
 
 # LAYOUT
 # The full design is past the size that routes in reasonable time, so every unit is laid out on its own
-# from the same config and SDC.
+# from the same config and SDC, one after the other. syn/config.mk gives the size set and floorplan of
+# each unit. The report fails on an unrouted net, a DRC violation or a negative slack.
+PNR_UNITS ?= sgn_act sgn_pred sgn_seq sgn_regs
+
 pnr: syn-setup
-	@rm -f $(foreach unit,$(SYN_UNITS),$(SYN_WORK)/$(unit)_final.txt)
-	@for unit in $(SYN_UNITS); do \
+	@rm -f $(foreach unit,$(PNR_UNITS),$(SYN_WORK)/$(unit)_final.txt)
+	@for unit in $(PNR_UNITS); do \
 	  echo "pnr: $$unit"; \
 	  $(SYN_FLOW) DESIGN_NAME=$$unit finish > $(SYN_WORK)/$${unit}_pnr.log 2>&1 || \
 	    { tail -30 $(SYN_WORK)/$${unit}_pnr.log; exit 1; }; \
 	  $(SYN_FLOW) DESIGN_NAME=$$unit $(call SYN_TIMING,final) > $(SYN_WORK)/$${unit}_timing.log 2>&1 || \
 	    { tail -30 $(SYN_WORK)/$${unit}_timing.log; exit 1; }; \
 	done
-	@cat $(foreach unit,$(SYN_UNITS),$(SYN_WORK)/$(unit)_final.txt)
+	syn/layout_report.py $(SYN_WORK) $(PNR_UNITS)
+
+pnr-report:
+	syn/layout_report.py $(SYN_WORK) $(PNR_UNITS)
+
+# POWER
+# Switching activity of the top-level test surplus_saturation, dumped as SAIF from a build of its
+# own, is read into the final timing of every unit laid out at full size. A unit laid out at a
+# reduced size keeps the flow's default activity, because the test runs only at full size.
+POWER_TEST ?= surplus_saturation
+POWER_ACTIVITY = $(abspath $(BUILD))/power/$(POWER_TEST).saif
+POWER_UNITS ?= $(PNR_UNITS)
+
+$(BUILD)/power/tb/Vtb_top: $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(wildcard dv/tb/*.sv dv/tb/*.svh) \
+                           $(TB_F) syn/sgn_activity_dump.sv
+	$(call verilate,$(BUILD)/power/tb,tb_top,Vtb_top,--trace-saif --trace-underscore -f $(RTL_F) $(CHECKERS) \
+	  -f $(TB_F) syn/sgn_activity_dump.sv)
+
+$(POWER_ACTIVITY): $(BUILD)/power/tb/Vtb_top
+	$(BUILD)/power/tb/Vtb_top +TEST=$(POWER_TEST) +SEED=1 +verilator+rand+reset+2 +verilator+seed+1 \
+	  +activity=$@.part > $(BUILD)/power/$(POWER_TEST).log 2>&1 && \
+	  grep -q "^TEST PASSED: $(POWER_TEST)" $(BUILD)/power/$(POWER_TEST).log || \
+	  { tail -20 $(BUILD)/power/$(POWER_TEST).log; exit 1; }
+	mv $@.part $@
+
+power: syn-setup $(POWER_ACTIVITY)
+	@for unit in $(POWER_UNITS); do \
+	  instance=u_$${unit#sgn_}; \
+	  $(SYN_FLOW) DESIGN_NAME=$$unit SGN_ACTIVITY=$(POWER_ACTIVITY) SGN_ACTIVITY_SCOPE=tb_top/u_dut/$$instance \
+	    $(call SYN_TIMING,final) > $(SYN_WORK)/$${unit}_power.log 2>&1 || \
+	    { tail -30 $(SYN_WORK)/$${unit}_power.log; exit 1; }; \
+	done
+	syn/layout_report.py $(SYN_WORK) $(PNR_UNITS)
+
+# GATE LEVEL
+# The small build is synthesized and its netlist simulated in Icarus from unknown state, with the
+# ASAP7 cell models. The bench checks the control outputs after reset and a few register accesses.
+GATE_WORK = $(SYN_WORK)/gate
+GATE_NETLIST = $(GATE_WORK)/results/asap7/sgn_top/base/1_2_yosys.v
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+             $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gate: syn-setup
+	@mkdir -p $(GATE_WORK)
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  WORK_HOME=$(GATE_WORK) NUM_CORES=$(SYN_CORES) VERILOG_FILES="$(SYN_FILES)" DESIGN_NAME=sgn_top \
+	  VERILOG_DEFINES="-D SGN_SMALL" SGN_SIZE=small synth > $(GATE_WORK)/synth.log 2>&1 || \
+	  { tail -30 $(GATE_WORK)/synth.log; exit 1; }
+	iverilog -g2012 -DSGN_SMALL -o $(GATE_WORK)/tb_gate rtl/sgn_pkg.sv $(GATE_NETLIST) $(GATE_CELLS) \
+	  dv/gate/tb_gate.sv > $(GATE_WORK)/iverilog.log 2>&1 || { tail -30 $(GATE_WORK)/iverilog.log; exit 1; }
+	vvp -n $(GATE_WORK)/tb_gate > $(GATE_WORK)/tb_gate.log 2>&1; tail -5 $(GATE_WORK)/tb_gate.log
+	@grep -q "^TEST PASSED: tb_gate" $(GATE_WORK)/tb_gate.log

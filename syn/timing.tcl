@@ -113,6 +113,7 @@ if {$stage eq "synth"} {
 set report [open $::env(WORK_HOME)/${design}_${stage}.txt w]
 puts $report "design $design, stage $stage, clock period [format %.0f [get_property [get_clocks clk] period]] ps"
 puts $report "standard cells $cells, macros $macros, [llength $ports] ports with minimum and maximum delays"
+puts $report "size [expr {[info exists ::env(SGN_SIZE)] ? $::env(SGN_SIZE) : {full}}]"
 puts $report ""
 puts $report "instance         cells  macros"
 foreach unit [lsort [dict keys $units]] {
@@ -129,6 +130,44 @@ if {[dict size $raw_slack] > 0} {
   puts $report "\nbefore buffering and resizing"
   foreach corner $::env(CORNERS) {
     puts $report [format "%-6s  %16.1f  %15.1f" $corner {*}[dict get $raw_slack $corner]]
+  }
+}
+
+# LAYOUT
+# A signal net with two or more pins and no wire was left unrouted. The power figure takes the
+# switching activity of SGN_ACTIVITY (a SAIF or VCD file, with SGN_ACTIVITY_SCOPE naming the unit's
+# instance in it) and otherwise the flow's default activity.
+if {$stage eq "final"} {
+  set block [ord::get_db_block]
+  set unrouted 0
+  foreach net [$block getNets] {
+    if {[$net getSigType] in {POWER GROUND} || [$net isSpecial]} {
+      continue
+    }
+    set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+    if {$pins > 1 && [$net getWire] eq "NULL"} {
+      incr unrouted
+    }
+  }
+  puts $report "\nunrouted nets $unrouted"
+
+  set activity default
+  if {[info exists ::env(SGN_ACTIVITY)] && $::env(SGN_ACTIVITY) ne ""} {
+    set activity $::env(SGN_ACTIVITY)
+    if {[string match *.saif $activity]} {
+      read_saif -scope $::env(SGN_ACTIVITY_SCOPE) $activity
+    } else {
+      read_vcd -scope $::env(SGN_ACTIVITY_SCOPE) $activity
+    }
+  }
+  package require json
+  foreach corner $::env(CORNERS) {
+    set power_file [file join $::env(OBJECTS_DIR) sgn_power_$corner.json]
+    report_power -corner $corner -format json > $power_file
+    set handle [open $power_file]
+    set power [::json::json2dict [read $handle]]
+    close $handle
+    puts $report [format "power %s %.6f W, activity %s" $corner [dict get $power Total total] $activity]
   }
 }
 

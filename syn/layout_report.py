@@ -1,0 +1,98 @@
+#!/usr/bin/env python3
+import json
+import re
+import sys
+from pathlib import Path
+
+# Every line of a unit's final timing report matches one of these.
+KNOWN_LINES = [
+    r"design \S+, stage final, clock period \d+ ps",
+    r"standard cells \d+, macros \d+, \d+ ports with minimum and maximum delays",
+    r"size \S+",
+    r"instance\s+cells\s+macros",
+    r"\S+\s+\d+\s+\d+",
+    r"corner\s+setup slack \(ps\)\s+hold slack \(ps\)",
+    r"(WC|BC)\s+-?[\d.]+\s+-?[\d.]+",
+    r"unrouted nets \d+",
+    r"power (WC|BC) [\d.e+-]+ W, activity \S+",
+    r"worst (max|min) paths at (WC|BC): slack \(ps\), depth, start -> end",
+    r"all\s+-?[\d.]+\s+\d+\s+\S+ -> \S+",
+    r"",
+]
+
+
+def fail(message):
+    print(f"layout_report: {message}", file=sys.stderr)
+    sys.exit(1)
+
+
+def metric(path, key):
+    if not path.is_file():
+        fail(f"missing report {path}")
+    values = json.loads(path.read_text())
+    if key not in values:
+        fail(f"{path} has no {key}")
+    return values[key]
+
+
+def unit_summary(work, unit):
+    report = work / f"{unit}_final.txt"
+    if not report.is_file():
+        fail(f"missing report {report}")
+    text = report.read_text()
+    for number, line in enumerate(text.splitlines(), 1):
+        if not any(re.fullmatch(pattern, line) for pattern in KNOWN_LINES):
+            fail(f"{report}:{number}: unparsed line: {line}")
+
+    def field(pattern):
+        found = re.search(pattern, text, re.MULTILINE)
+        if not found:
+            fail(f"{report} has no section matching '{pattern}'")
+        return found.groups()
+
+    slack = {}
+    for corner in ("WC", "BC"):
+        setup, hold = field(rf"^{corner}\s+(-?[\d.]+)\s+(-?[\d.]+)$")
+        slack[corner] = (float(setup), float(hold))
+    (size,) = field(r"^size (\S+)$")
+    (cells,) = field(r"^standard cells (\d+),")
+    (unrouted,) = field(r"^unrouted nets (\d+)$")
+    power, activity = field(r"^power WC ([\d.e+-]+) W, activity (\S+)$")
+
+    logs = work / "logs" / "asap7" / unit / "base"
+    area = metric(logs / "6_report.json", "finish__design__instance__area")
+    utilisation = metric(logs / "6_report.json", "finish__design__instance__utilization")
+    drc = metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
+
+    problems = []
+    if int(unrouted) > 0:
+        problems.append(f"{unrouted} unrouted nets")
+    if int(drc) > 0:
+        problems.append(f"{drc} DRC violations")
+    for corner, (setup, hold) in slack.items():
+        if setup < 0 or hold < 0:
+            problems.append(f"negative slack at {corner} (setup {setup}, hold {hold})")
+
+    row = (f"{unit:<9} {size:<7} {int(cells):>7} {area:>10.1f} {100 * utilisation:>5.1f} "
+           f"{slack['WC'][0]:>9.1f} {slack['BC'][1]:>8.1f} {int(drc):>4} {1000 * float(power):>9.3f}  "
+           f"{Path(activity).name}")
+    return row, problems
+
+
+def main():
+    if len(sys.argv) < 3:
+        fail("usage: layout_report.py WORK_FOLDER UNIT...")
+    work = Path(sys.argv[1])
+    print("unit      size      cells  area (um2) util%  WC setup  BC hold  DRC  power mW  activity")
+    problems = []
+    for unit in sys.argv[2:]:
+        row, unit_problems = unit_summary(work, unit)
+        print(row)
+        problems += [f"{unit}: {problem}" for problem in unit_problems]
+    for problem in problems:
+        print(f"layout_report: {problem}", file=sys.stderr)
+    sys.exit(1 if problems else 0)
+
+
+if __name__ == "__main__":
+    main()
