@@ -62,7 +62,9 @@ pnr-report:
 # POWER
 # Switching activity of the top-level test surplus_saturation, dumped as SAIF from a build of its
 # own, is read into the final timing of every unit laid out at full size. A unit laid out at a
-# reduced size keeps the flow's default activity, because the test runs only at full size.
+# reduced size keeps the flow's default activity, because the test runs only at full size. Verilator
+# writes every package as a top-level instance, which read_saif refuses, so only the testbench's
+# tree is kept.
 POWER_TEST ?= surplus_saturation
 POWER_ACTIVITY = $(abspath $(BUILD))/power/$(POWER_TEST).saif
 POWER_UNITS ?= $(PNR_UNITS)
@@ -77,7 +79,9 @@ $(POWER_ACTIVITY): $(BUILD)/power/tb/Vtb_top
 	  +activity=$@.part > $(BUILD)/power/$(POWER_TEST).log 2>&1 && \
 	  grep -q "^TEST PASSED: $(POWER_TEST)" $(BUILD)/power/$(POWER_TEST).log || \
 	  { tail -20 $(BUILD)/power/$(POWER_TEST).log; exit 1; }
-	mv $@.part $@
+	awk '/^ \(INSTANCE /{keep = ($$2 == "tb_top"); started = 1} !started || keep; END{if (!keep) print ")"}' \
+	  $@.part > $@
+	rm $@.part
 
 power: syn-setup $(POWER_ACTIVITY)
 	@for unit in $(POWER_UNITS); do \
