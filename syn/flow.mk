@@ -61,7 +61,7 @@ pnr-report:
 
 # POWER
 # Switching activity of the top-level test surplus_saturation, dumped as SAIF from a build of its
-# own, is read into the final timing of every unit laid out at full size. A unit laid out at a
+# own, is cut down to each unit and read into the final timing of every unit laid out at full size. A unit laid out at a
 # reduced size keeps the flow's default activity, because the test runs only at full size. Verilator
 # writes every package as a top-level instance, which read_saif refuses, so only the testbench's
 # tree is kept.
@@ -86,7 +86,9 @@ $(POWER_ACTIVITY): $(BUILD)/power/tb/Vtb_top
 power: syn-setup $(POWER_ACTIVITY)
 	@for unit in $(POWER_UNITS); do \
 	  instance=u_$${unit#sgn_}; \
-	  $(SYN_FLOW) DESIGN_NAME=$$unit SGN_ACTIVITY=$(POWER_ACTIVITY) SGN_ACTIVITY_SCOPE=tb_top/u_dut/$$instance \
+	  syn/unit_activity.py $(POWER_ACTIVITY) rtl/sgn_top.sv tb_top/u_dut $$instance \
+	    $(dir $(POWER_ACTIVITY))$$unit.saif || exit 1; \
+	  $(SYN_FLOW) DESIGN_NAME=$$unit SGN_ACTIVITY=$(dir $(POWER_ACTIVITY))$$unit.saif SGN_ACTIVITY_SCOPE=$$instance \
 	    $(call SYN_TIMING,final) > $(SYN_WORK)/$${unit}_power.log 2>&1 || \
 	    { tail -30 $(SYN_WORK)/$${unit}_power.log; exit 1; }; \
 	done
