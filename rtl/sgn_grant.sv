@@ -64,13 +64,14 @@ module sgn_grant
   logic [ONU_W-1:0] order_onu;
   logic burst_read;
   logic [ONU_IDX_W-1:0] burst_slot;
-  logic [LOCAL_W-1:0] burst_head;
+  ledger_ref_t burst_head;
   logic [RECORD_CNT_W-1:0] burst_records;
   logic [PROFILE_W-1:0] burst_profile;
   logic chain_read;
   logic chain_follow;
-  logic [LOCAL_W-1:0] chain_index;
-  logic [LOCAL_W-1:0] chain_next;
+  ledger_ref_t chain_index;
+  ledger_ref_t chain_next;
+  logic [LOCAL_W-1:0] chain_local;
   logic [BYTES_W-1:0] chain_bytes;
   logic list_write;
   logic [RECORD_IDX_W-1:0] list_index;
@@ -81,9 +82,12 @@ module sgn_grant
   logic [NUM_PORTS-1:0] fill_buffer;
 
   // STREAM INPUT STAGE
+  logic [LANE_W-1:0] list_lane;
+  logic word_done;
+  list_word_t list_word;  // records of the word being filled
   logic [NUM_PORTS-1:0] stream_write;
-  logic [RECORD_IDX_W-1:0] stream_index;
-  grant_record_t stream_record;
+  logic [LIST_WORD_IDX_W-1:0] stream_index;
+  list_word_t stream_word;
 
   // PHASE
   // The phase runs on the free clock because the clock enable is built from it.
@@ -183,6 +187,7 @@ module sgn_grant
       .chain_follow   (chain_follow),
       .chain_index    (chain_index),
       .chain_next     (chain_next),
+      .chain_local    (chain_local),
       .chain_bytes    (chain_bytes)
   );
 
@@ -218,6 +223,7 @@ module sgn_grant
       .chain_follow (chain_follow),
       .chain_index  (chain_index),
       .chain_next   (chain_next),
+      .chain_local  (chain_local),
       .chain_bytes  (chain_bytes),
       .list_write   (list_write),
       .list_index   (list_index),
@@ -226,25 +232,39 @@ module sgn_grant
   );
 
   // STREAM INPUT STAGE
-  // Every list write reaches the streams one cycle after the seal issues it, so the start-time sum
-  // does not run into the held records of eight ports. The publish is not delayed, as the seal
-  // finishes at least one cycle after its last write and the sealed pulse follows a cycle later.
-  // Delaying it too would hold back every list by a cycle and shift the buffer flags that the
-  // sequencer reads.
+  // Records are gathered into list words, and a word is written when its last lane or the last
+  // record of the list arrives. Lanes past the end of a list keep stale records, which the stream
+  // never reads.
+  //
+  // Every word write reaches the streams one cycle after the seal issues its last record, so the
+  // start-time sum does not run into the held words of eight ports. The publish is not delayed, as
+  // the seal finishes at least one cycle after its last write and the sealed pulse follows a cycle
+  // later. Delaying it too would hold back every list by a cycle and shift the buffer flags that
+  // the sequencer reads.
+  assign list_lane = LANE_W'(list_index);
+  assign word_done = list_write && (32'(list_lane) == LIST_LANES - 1
+      || RECORD_CNT_W'(list_index) == record_count - 1'b1);
+
+  always_ff @(posedge clk) begin
+    if (list_write) list_word[list_lane] <= list_record;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stream_write <= '0;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        stream_write[port] <= list_write && job_port == PORT_W'(port);
+        stream_write[port] <= word_done && job_port == PORT_W'(port);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (list_write) begin
-      stream_index  <= list_index;
-      stream_record <= list_record;
+    if (word_done) begin
+      stream_index <= LIST_WORD_IDX_W'(list_index >> LANE_W);
+      for (int lane = 0; lane < LIST_LANES; lane++) begin
+        stream_word[lane] <= (lane == 32'(list_lane)) ? list_record : list_word[lane];
+      end
     end
   end
 
@@ -256,7 +276,7 @@ module sgn_grant
         .rst_n        (rst_n),
         .write        (stream_write[port]),
         .write_index  (stream_index),
-        .write_record (stream_record),
+        .write_word   (stream_word),
         .publish      (job.sealed && job_port == PORT_W'(port)),
         .publish_count(record_count),
         .publish_late (job.late),

@@ -32,48 +32,51 @@ module sgn_grant_ledger
     sgn_alloc_if.ledger alloc,
 
     // SEAL READS
-    input  logic                    order_read,
-    input  logic [RECORD_IDX_W-1:0] order_index,
-    output logic [       ONU_W-1:0] order_onu,
-    input  logic                    burst_read,
-    input  logic [   ONU_IDX_W-1:0] burst_slot,
-    output logic [     LOCAL_W-1:0] burst_head,
-    output logic [RECORD_CNT_W-1:0] burst_records,
-    output logic [   PROFILE_W-1:0] burst_profile,
-    input  logic                    chain_read,
-    input  logic                    chain_follow,
-    input  logic [     LOCAL_W-1:0] chain_index,
-    output logic [     LOCAL_W-1:0] chain_next,
-    output logic [     BYTES_W-1:0] chain_bytes
+    input  logic                           order_read,
+    input  logic        [RECORD_IDX_W-1:0] order_index,
+    output logic        [       ONU_W-1:0] order_onu,
+    input  logic                           burst_read,
+    input  logic        [   ONU_IDX_W-1:0] burst_slot,
+    output ledger_ref_t                    burst_head,
+    output logic        [RECORD_CNT_W-1:0] burst_records,
+    output logic        [   PROFILE_W-1:0] burst_profile,
+    input  logic                           chain_read,
+    input  logic                           chain_follow,
+    input  ledger_ref_t                    chain_index,
+    output ledger_ref_t                    chain_next,
+    output logic        [     LOCAL_W-1:0] chain_local,
+    output logic        [     BYTES_W-1:0] chain_bytes
 );
 
   localparam int unsigned BASE_W = OVERHEAD_W + 1;  // overhead and report field
   localparam int unsigned COST_W = BYTES_W + 1;  // overhead, report field and grant together
   localparam int unsigned VARIANTS = 4;  // bit 0 opens a burst, bit 1 charges the report field
-  localparam int unsigned HELD_BURSTS = (MAX_RECORDS < 64) ? MAX_RECORDS : 64;
+  localparam int unsigned ORDER_DEPTH = MAX_RECORDS - LEDGER_FRONT;  // bursts past the front
+  localparam int unsigned ORDER_ADDR_W = (ORDER_DEPTH > 1) ? $clog2(ORDER_DEPTH) : 1;
 
   typedef struct packed {
-    logic [LOCAL_W-1:0]      head;
-    logic [LOCAL_W-1:0]      tail;
+    ledger_ref_t head;
+    ledger_ref_t tail;
     logic [RECORD_CNT_W-1:0] records;
-    logic [PROFILE_W-1:0]    profile;
-    logic [RECORD_IDX_W-1:0] order;    // position of the burst in the order
+    logic [PROFILE_W-1:0] profile;
   } burst_entry_t;
 
   localparam int unsigned BURST_ENTRY_W = $bits(burst_entry_t);
 
-  // First bursts of the order, with the ONU in the bits that the order RAM keeps
-  typedef struct packed {
-    logic [LOCAL_W-1:0]      head;
-    logic [RECORD_CNT_W-1:0] records;
-    logic [PROFILE_W-1:0]    profile;
-    logic [ONU_W-1:0]        onu;
-  } held_burst_t;
-
-  localparam held_burst_t JOIN_FIELDS = '{records: '1, default: '0};
-
   // PRESENT BITS
   logic [ALLOCS_PER_PORT-1:0] alloc_present;
+
+  // FRONT TABLES
+  // Slot n holds the n-th Alloc-ID and the n-th burst of the job. A valid bit is set with the key
+  // in the decision stage, the data follow in the update stage.
+  logic [LEDGER_FRONT-1:0] front_alloc_valid;
+  logic [LEDGER_FRONT-1:0][LOCAL_W-1:0] front_local;
+  logic [LEDGER_FRONT-1:0][BYTES_W-1:0] front_sum;
+  ledger_ref_t [LEDGER_FRONT-1:0] front_next;
+  logic [LEDGER_FRONT-1:0] front_burst_valid;
+  logic [LEDGER_FRONT-1:0][ONU_W-1:0] front_onu;
+  burst_entry_t [LEDGER_FRONT-1:0] front_entry;
+  logic [RECORD_CNT_W-1:0] alloc_count;  // Alloc-IDs listed so far
 
   // LOOKUP STAGE
   logic accepted;
@@ -104,6 +107,14 @@ module sgn_grant_ledger
   logic [VARIANTS-1:0][COST_W-1:0] variant_need;
   logic [VARIANTS-1:0][COST_W-1:0] variant_floor;
 
+  logic [LEDGER_FRONT-1:0] alloc_hits;
+  logic [LEDGER_FRONT-1:0] burst_hits;
+  logic alloc_forward;
+  logic burst_forward;
+  ledger_ref_t lookup_ref;  // where a listed Alloc-ID keeps its byte sum
+  logic lookup_burst_front;
+  logic [FRONT_IDX_W-1:0] lookup_burst_slot;
+
   // DECISION STAGE
   logic decide_valid;
   logic [LOCAL_W-1:0] decide_local;
@@ -123,6 +134,9 @@ module sgn_grant_ledger
   logic [BASE_W-1:0] decide_base;
   logic [COST_W-1:0] decide_need;
   logic [COST_W-1:0] decide_floor;
+  ledger_ref_t decide_ref;
+  logic decide_burst_front;
+  logic [FRONT_IDX_W-1:0] decide_burst_slot;
 
   logic [BYTES_W-1:0] room;  // capacity minus every byte charged so far
   logic [BYTES_W-1:0] capacity;
@@ -143,6 +157,9 @@ module sgn_grant_ledger
   logic [BYTES_W-1:0] room_after;
   logic [BYTES_W-1:0] prior_bytes;
   burst_entry_t prior_entry;
+  logic alloc_front_room;
+  logic burst_front_room;
+  ledger_ref_t new_ref;
 
   // UPDATE STAGE
   logic update_valid;
@@ -153,16 +170,22 @@ module sgn_grant_ledger
   logic update_new_alloc;
   logic update_opens;
   logic [BYTES_W-1:0] update_bytes;
-  logic [BYTES_W-1:0] update_base;
+  logic [BYTES_W-1:0] update_prior;
   burst_entry_t update_entry;
+  ledger_ref_t update_ref;
+  logic update_burst_front;
+  logic [FRONT_IDX_W-1:0] update_burst_slot;
+  logic [RECORD_IDX_W-1:0] update_order;
 
+  logic [BYTES_W-1:0] update_base;
   logic [BYTES_W-1:0] update_sum;
-  logic bytes_lookup;
-  logic entry_lookup;
+  burst_entry_t burst_prior;
   logic entry_write;
   burst_entry_t entry_data;
   logic link_write;
   logic order_write;
+  logic bytes_lookup;
+  logic entry_lookup;
 
   // WRITTEN STAGE
   logic written_valid;
@@ -172,20 +195,30 @@ module sgn_grant_ledger
   logic [ONU_IDX_W-1:0] written_slot;
   burst_entry_t written_entry;
 
-  // HELD BURSTS
-  logic order_from_held;
-  logic burst_from_held;
-  held_burst_t order_opened;
-  held_burst_t order_joined;
-  held_burst_t order_read_data;
-  logic [LOCAL_W-1:0] burst_held_head;
+  // SEAL READ STAGE
+  logic order_from_front;
+  logic order_front_read;
+  logic [ONU_W-1:0] order_held_onu;
+  ledger_ref_t order_held_head;
+  logic [RECORD_CNT_W-1:0] order_held_records;
+  logic [PROFILE_W-1:0] order_held_profile;
+  logic burst_from_front;
+  ledger_ref_t burst_held_head;
   logic [RECORD_CNT_W-1:0] burst_held_records;
   logic [PROFILE_W-1:0] burst_held_profile;
+  logic chain_from_front;
+  ledger_ref_t chain_held_next;
+  logic [BYTES_W-1:0] chain_held_sum;
+  logic [LOCAL_W-1:0] chain_front_local;
 
   // RAM PORTS
   logic [BYTES_W-1:0] bytes_read_data;
   logic [BURST_ENTRY_W-1:0] entry_read_data;
   burst_entry_t entry_read;
+  logic [LEDGER_REF_W-1:0] chain_read_data;
+  logic [ONU_W-1:0] order_read_data;
+  logic chain_ram_write;
+  logic order_ram_write;
 
   // ACCEPT
   // Ready is masked by the reset because the phase is unknown until the first edge of a reset.
@@ -250,6 +283,34 @@ module sgn_grant_ledger
     assign variant_floor[index] = COST_W'(variant_base[index]) + COST_W'(min_grant_up);
   end
 
+  // Front slots
+  // The keys of the front are matched against the request, and the request one ahead is folded in
+  // as above. Each key appears at most once in a job, so the hits are one-hot.
+  for (genvar slot = 0; slot < LEDGER_FRONT; slot++) begin : g_match
+    assign alloc_hits[slot] = front_alloc_valid[slot] && front_local[slot] == lookup_local;
+    assign burst_hits[slot] = front_burst_valid[slot] && ONU_IDX_W'(front_onu[slot]) == lookup_slot;
+  end
+
+  assign alloc_forward = data_granted && decide_new_alloc && decide_local == lookup_local;
+  assign burst_forward = data_granted && decide_opens && decide_slot == lookup_slot;
+
+  always_comb begin
+    lookup_ref = '{front: |alloc_hits, index: '0};
+    lookup_burst_front = |burst_hits;
+    lookup_burst_slot = '0;
+    for (int slot = 0; slot < LEDGER_FRONT; slot++) begin
+      if (alloc_hits[slot]) lookup_ref.index |= LOCAL_W'(slot);
+      if (burst_hits[slot]) lookup_burst_slot |= FRONT_IDX_W'(slot);
+    end
+    if (!lookup_ref.front) lookup_ref.index = lookup_local;
+
+    if (alloc_forward) lookup_ref = new_ref;
+    if (burst_forward) begin
+      lookup_burst_front = burst_front_room;
+      lookup_burst_slot  = FRONT_IDX_W'(burst_count);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       decide_valid <= 1'b0;
@@ -260,23 +321,26 @@ module sgn_grant_ledger
 
   always_ff @(posedge clk) begin
     if (lookup_valid) begin
-      decide_local     <= lookup_local;
-      decide_onu       <= lookup_onu;
-      decide_slot      <= lookup_slot;
-      decide_profile   <= lookup_profile;
-      decide_report    <= lookup_report;
-      decide_new_alloc <= new_alloc;
-      decide_opens     <= opens;
-      decide_poll      <= poll;
-      decide_whole     <= lookup_whole || lookup_window;
-      decide_data      <= lookup_data;
-      decide_window    <= lookup_window;
-      decide_kind      <= lookup_kind;
-      decide_amount    <= amount;
-      decide_amount_ok <= amount >= min_grant;
-      decide_base      <= variant_base[variant];
-      decide_need      <= variant_need[variant];
-      decide_floor     <= variant_floor[variant];
+      decide_local       <= lookup_local;
+      decide_onu         <= lookup_onu;
+      decide_slot        <= lookup_slot;
+      decide_profile     <= lookup_profile;
+      decide_report      <= lookup_report;
+      decide_new_alloc   <= new_alloc;
+      decide_opens       <= opens;
+      decide_poll        <= poll;
+      decide_whole       <= lookup_whole || lookup_window;
+      decide_data        <= lookup_data;
+      decide_window      <= lookup_window;
+      decide_kind        <= lookup_kind;
+      decide_amount      <= amount;
+      decide_amount_ok   <= amount >= min_grant;
+      decide_base        <= variant_base[variant];
+      decide_need        <= variant_need[variant];
+      decide_floor       <= variant_floor[variant];
+      decide_ref         <= lookup_ref;
+      decide_burst_front <= lookup_burst_front;
+      decide_burst_slot  <= lookup_burst_slot;
     end
   end
 
@@ -362,16 +426,45 @@ module sgn_grant_ledger
       windows[window_count[WINDOW_CNT_W-2:0]] <= '{kind: decide_kind, size: decide_amount};
   end
 
+  // PRESENT BITS AND FRONT KEYS
+  // A new Alloc-ID takes the next Alloc-ID slot and an opening one the next burst slot, in the front
+  // while there is room and in RAM by its own index after that.
+  assign alloc_front_room = 32'(alloc_count) < LEDGER_FRONT;
+  assign burst_front_room = 32'(burst_count) < LEDGER_FRONT;
+  assign new_ref = '{
+          front: alloc_front_room,
+          index: alloc_front_room ? LOCAL_W'(alloc_count) : decide_local
+      };
+
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
-      alloc_present <= '0;
-      alloc_flagged <= '0;
-      onu_present   <= '0;
+      alloc_present     <= '0;
+      alloc_flagged     <= '0;
+      onu_present       <= '0;
+      front_alloc_valid <= '0;
+      front_burst_valid <= '0;
+      alloc_count       <= '0;
+      burst_count       <= '0;
     end else if (data_granted) begin
       alloc_present[decide_local] <= 1'b1;
       if (decide_report) alloc_flagged[decide_local] <= 1'b1;
       if (decide_opens) onu_present[decide_slot] <= 1'b1;
+      if (decide_new_alloc) begin
+        alloc_count <= alloc_count + 1'b1;
+        if (alloc_front_room) front_alloc_valid[FRONT_IDX_W'(alloc_count)] <= 1'b1;
+      end
+      if (decide_opens) begin
+        burst_count <= burst_count + 1'b1;
+        if (burst_front_room) front_burst_valid[FRONT_IDX_W'(burst_count)] <= 1'b1;
+      end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_granted && decide_new_alloc && alloc_front_room)
+      front_local[FRONT_IDX_W'(alloc_count)] <= decide_local;
+    if (data_granted && decide_opens && burst_front_room)
+      front_onu[FRONT_IDX_W'(burst_count)] <= decide_onu;
   end
 
   always_ff @(posedge clk) begin
@@ -387,8 +480,9 @@ module sgn_grant_ledger
   end
 
   // TABLE FORWARDING
-  // The tables were read in the lookup stage, before the writes of the two requests ahead had
-  // landed, so those writes take the place of the RAM data.
+  // The RAM tables were read in the lookup stage, before the writes of the two requests ahead had
+  // landed, so those writes take the place of the RAM data. Front tables need none, as the update
+  // stage reads and writes them in one cycle.
   assign entry_read = burst_entry_t'(entry_read_data);
 
   always_comb begin
@@ -419,15 +513,19 @@ module sgn_grant_ledger
 
   always_ff @(posedge clk) begin
     if (decide_valid) begin
-      update_local     <= decide_local;
-      update_onu       <= decide_onu;
-      update_slot      <= decide_slot;
-      update_profile   <= decide_profile;
-      update_new_alloc <= decide_new_alloc;
-      update_opens     <= decide_opens;
-      update_bytes     <= grant_bytes;
-      update_base      <= decide_new_alloc ? '0 : prior_bytes;
-      update_entry     <= prior_entry;
+      update_local       <= decide_local;
+      update_onu         <= decide_onu;
+      update_slot        <= decide_slot;
+      update_profile     <= decide_profile;
+      update_new_alloc   <= decide_new_alloc;
+      update_opens       <= decide_opens;
+      update_bytes       <= grant_bytes;
+      update_prior       <= decide_new_alloc ? '0 : prior_bytes;
+      update_entry       <= prior_entry;
+      update_ref         <= decide_new_alloc ? new_ref : decide_ref;
+      update_burst_front <= decide_opens ? burst_front_room : decide_burst_front;
+      update_burst_slot  <= decide_opens ? FRONT_IDX_W'(burst_count) : decide_burst_slot;
+      update_order       <= RECORD_IDX_W'(burst_count);
     end
   end
 
@@ -440,29 +538,31 @@ module sgn_grant_ledger
   always_comb begin
     if (update_opens) begin
       entry_data = '{
-          head: update_local,
-          tail: update_local,
+          head: update_ref,
+          tail: update_ref,
           records: RECORD_CNT_W'(1),
-          profile: update_profile,
-          order: RECORD_IDX_W'(burst_count)
+          profile: update_profile
       };
     end else begin
       entry_data = '{
-          head: update_entry.head,
-          tail: update_local,
-          records: update_entry.records + 1'b1,
-          profile: update_entry.profile,
-          order: update_entry.order
+          head: burst_prior.head,
+          tail: update_ref,
+          records: burst_prior.records + 1'b1,
+          profile: burst_prior.profile
       };
     end
   end
 
+  // A front Alloc-ID or burst is read here, in the cycle of its write
+  assign update_base = (update_ref.front && !update_new_alloc)
+      ? front_sum[FRONT_IDX_W'(update_ref.index)] : update_prior;
+  assign burst_prior = update_burst_front ? front_entry[update_burst_slot] : update_entry;
+
   always_ff @(posedge clk) begin
-    if (!rst_n || start) begin
-      burst_count <= '0;
-    end else if (order_write) begin
-      burst_count <= burst_count + 1'b1;
-    end
+    if (update_valid && update_ref.front) front_sum[FRONT_IDX_W'(update_ref.index)] <= update_sum;
+    if (entry_write && update_burst_front) front_entry[update_burst_slot] <= entry_data;
+    if (link_write && burst_prior.tail.front)
+      front_next[FRONT_IDX_W'(burst_prior.tail.index)] <= update_ref;
   end
 
   always_ff @(posedge clk) begin
@@ -484,25 +584,28 @@ module sgn_grant_ledger
 
   assign drained = !lookup_valid && !decide_valid && !update_valid;
 
-  // TABLES
-  // Entries are only meaningful where the present bits say so. Everything else is left over
+  // RAM TABLES
+  // RAM entries are only meaningful where the present bits say so. Everything else is left over
   // from earlier jobs or from power-up and is never read as valid.
   //
   // A lookup reads the byte sum only for an Alloc-ID already listed, and the burst entry only for
   // a new Alloc-ID of an ONU already listed, which is when the update stage uses them. The
   // present bits of the request one ahead are folded in, so both reads are never needed at once.
-  assign bytes_lookup = lookup_valid && lookup_data && seen_alloc;
-  assign entry_lookup = lookup_valid && new_alloc && seen_onu;
+  // Neither read is made when the front holds the answer.
+  assign bytes_lookup = lookup_valid && lookup_data && seen_alloc && !lookup_ref.front;
+  assign entry_lookup = lookup_valid && new_alloc && seen_onu && !lookup_burst_front;
+  assign chain_ram_write = link_write && !burst_prior.tail.front;
+  assign order_ram_write = order_write && !update_burst_front;
 
   sgn_ram_1r1w #(
       .DEPTH(ALLOCS_PER_PORT),
       .WIDTH(BYTES_W)
   ) u_bytes_ram (
       .clk         (clk),
-      .read_enable (sealing ? chain_read : bytes_lookup),
-      .read_addr   (sealing ? chain_index : lookup_local),
+      .read_enable (sealing ? (chain_read && !chain_index.front) : bytes_lookup),
+      .read_addr   (sealing ? chain_index.index : lookup_local),
       .read_data   (bytes_read_data),
-      .write_enable(update_valid),
+      .write_enable(update_valid && !update_ref.front),
       .write_addr  (update_local),
       .write_data  (update_sum)
   );
@@ -512,72 +615,76 @@ module sgn_grant_ledger
       .WIDTH(BURST_ENTRY_W)
   ) u_burst_ram (
       .clk         (clk),
-      .read_enable (sealing ? (burst_read && !order_from_held) : entry_lookup),
+      .read_enable (sealing ? (burst_read && !order_from_front) : entry_lookup),
       .read_addr   (sealing ? burst_slot : lookup_slot),
       .read_data   (entry_read_data),
-      .write_enable(entry_write),
+      .write_enable(entry_write && !update_burst_front),
       .write_addr  (update_slot),
       .write_data  (entry_data)
   );
 
   sgn_ram_sp #(
       .DEPTH(ALLOCS_PER_PORT),
-      .WIDTH(LOCAL_W)
+      .WIDTH(LEDGER_REF_W)
   ) u_chain_ram (
       .clk   (clk),
-      .enable(sealing ? chain_follow : link_write),
+      .enable(sealing ? (chain_follow && !chain_index.front) : chain_ram_write),
       .write (!sealing),
-      .addr  (sealing ? chain_index : update_entry.tail),
-      .wdata (update_local),
-      .rdata (chain_next)
+      .addr  (sealing ? chain_index.index : burst_prior.tail.index),
+      .wdata (update_ref),
+      .rdata (chain_read_data)
   );
 
-  // The first bursts of the order are also held in flops, ONU and burst entry, so the seal of a
-  // short list reads neither the order RAM nor the burst RAM. A join updates the record count of
-  // its burst in both places.
-  assign order_opened = '{
-          head: update_local,
-          records: RECORD_CNT_W'(1),
-          profile: update_profile,
-          onu: update_onu
-      };
-  assign order_joined = '{records: entry_data.records, default: '0};
-
-  sgn_ram_front #(
-      .DEPTH      (MAX_RECORDS),
-      .WIDTH      (ONU_W),
-      .FRONT      (HELD_BURSTS),
-      .FRONT_WIDTH($bits(held_burst_t)),
-      .UPDATE_MASK(JOIN_FIELDS),
-      .ONE_PORT   (1'b1)
+  // Bursts past the front keep their ONU here, by position in the order
+  sgn_ram_sp #(
+      .DEPTH(ORDER_DEPTH),
+      .WIDTH(ONU_W)
   ) u_order_ram (
-      .clk         (clk),
-      .read_enable (order_read),
-      .read_addr   (order_index),
-      .read_data   (order_read_data),
-      .read_front  (order_from_held),
-      .write_enable(order_write),
-      .write_addr  (RECORD_IDX_W'(burst_count)),
-      .write_data  (order_opened),
-      .update      (link_write),
-      .update_addr (update_entry.order),
-      .update_data (order_joined)
+      .clk   (clk),
+      .enable(sealing ? (order_read && !order_front_read) : order_ram_write),
+      .write (!sealing),
+      .addr  (ORDER_ADDR_W'(sealing ? order_index : update_order) - ORDER_ADDR_W'(LEDGER_FRONT)),
+      .wdata (update_onu),
+      .rdata (order_read_data)
   );
+
+  // SEAL READS
+  // Front reads answer one cycle later, as the RAMs do, so the seal sees one latency for both.
+  assign order_front_read = 32'(order_index) < LEDGER_FRONT;
 
   always_ff @(posedge clk) begin
+    if (order_read) begin
+      order_from_front   <= order_front_read;
+      order_held_onu     <= front_onu[FRONT_IDX_W'(order_index)];
+      order_held_head    <= front_entry[FRONT_IDX_W'(order_index)].head;
+      order_held_records <= front_entry[FRONT_IDX_W'(order_index)].records;
+      order_held_profile <= front_entry[FRONT_IDX_W'(order_index)].profile;
+    end
     if (burst_read) begin
-      burst_from_held    <= order_from_held;
-      burst_held_head    <= order_read_data.head;
-      burst_held_records <= order_read_data.records;
-      burst_held_profile <= order_read_data.profile;
+      burst_from_front   <= order_from_front;
+      burst_held_head    <= order_held_head;
+      burst_held_records <= order_held_records;
+      burst_held_profile <= order_held_profile;
     end
   end
 
-  assign order_onu = order_read_data.onu;
+  assign order_onu = order_from_front ? order_held_onu : order_read_data;
+  assign burst_head = burst_from_front ? burst_held_head : entry_read.head;
+  assign burst_records = burst_from_front ? burst_held_records : entry_read.records;
+  assign burst_profile = burst_from_front ? burst_held_profile : entry_read.profile;
 
-  assign chain_bytes = bytes_read_data;
-  assign burst_head = burst_from_held ? burst_held_head : entry_read.head;
-  assign burst_records = burst_from_held ? burst_held_records : entry_read.records;
-  assign burst_profile = burst_from_held ? burst_held_profile : entry_read.profile;
+  assign chain_front_local = front_local[FRONT_IDX_W'(chain_index.index)];
+
+  always_ff @(posedge clk) begin
+    if (chain_read) begin
+      chain_from_front <= chain_index.front;
+      chain_held_next  <= front_next[FRONT_IDX_W'(chain_index.index)];
+      chain_held_sum   <= front_sum[FRONT_IDX_W'(chain_index.index)];
+      chain_local      <= chain_index.front ? chain_front_local : chain_index.index;
+    end
+  end
+
+  assign chain_next  = chain_from_front ? chain_held_next : ledger_ref_t'(chain_read_data);
+  assign chain_bytes = chain_from_front ? chain_held_sum : bytes_read_data;
 
 endmodule

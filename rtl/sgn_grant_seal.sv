@@ -21,19 +21,20 @@ module sgn_grant_seal
     input window_entry_t [WINDOW_SLOTS-1:0] windows,
 
     // LEDGER TABLES
-    output logic                    order_read,
-    output logic [RECORD_IDX_W-1:0] order_index,
-    input  logic [       ONU_W-1:0] order_onu,
-    output logic                    burst_read,
-    output logic [   ONU_IDX_W-1:0] burst_slot,
-    input  logic [     LOCAL_W-1:0] burst_head,
-    input  logic [RECORD_CNT_W-1:0] burst_records,
-    input  logic [   PROFILE_W-1:0] burst_profile,
-    output logic                    chain_read,
-    output logic                    chain_follow,
-    output logic [     LOCAL_W-1:0] chain_index,
-    input  logic [     LOCAL_W-1:0] chain_next,
-    input  logic [     BYTES_W-1:0] chain_bytes,
+    output logic                           order_read,
+    output logic        [RECORD_IDX_W-1:0] order_index,
+    input  logic        [       ONU_W-1:0] order_onu,
+    output logic                           burst_read,
+    output logic        [   ONU_IDX_W-1:0] burst_slot,
+    input  ledger_ref_t                    burst_head,
+    input  logic        [RECORD_CNT_W-1:0] burst_records,
+    input  logic        [   PROFILE_W-1:0] burst_profile,
+    output logic                           chain_read,
+    output logic                           chain_follow,
+    output ledger_ref_t                    chain_index,
+    input  ledger_ref_t                    chain_next,
+    input  logic        [     LOCAL_W-1:0] chain_local,
+    input  logic        [     BYTES_W-1:0] chain_bytes,
 
     // LIST BUFFER
     output logic                             list_write,
@@ -51,7 +52,7 @@ module sgn_grant_seal
 
   typedef struct packed {
     logic [ONU_W-1:0]        onu;
-    logic [LOCAL_W-1:0]      head;
+    ledger_ref_t             head;
     logic [RECORD_CNT_W-1:0] records;
     logic [PROFILE_W-1:0]    profile;
   } burst_t;
@@ -91,7 +92,7 @@ module sgn_grant_seal
   logic [PROFILE_W-1:0] walk_profile;
   logic need_burst;
   logic chain_pending;
-  logic [LOCAL_W-1:0] held_next;
+  ledger_ref_t held_next;
   logic [EVENT_CNT_W-1:0] reserved;  // events in flight or queued
   logic event_room;
 
@@ -198,7 +199,7 @@ module sgn_grant_seal
   assign need_burst = remaining == '0;
   assign event_room = reserved < EVENT_CNT_W'(EVENT_DEPTH);
   assign chain_read = running && windows_laid && event_room && (!need_burst || queue_count != '0);
-  assign queue_pop  = chain_read && need_burst;
+  assign queue_pop = chain_read && need_burst;
 
   // The link of the last record of a burst leads nowhere, so it is not read.
   assign chain_follow = chain_read
@@ -270,13 +271,14 @@ module sgn_grant_seal
 
   always_ff @(posedge clk) begin
     if (chain_read) begin
-      first_local   <= chain_index;
       first_onu     <= need_burst ? queue_front.onu : walk_onu;
       first_profile <= need_burst ? queue_front.profile : walk_profile;
       first_leads   <= need_burst;
     end
   end
 
+  // The ledger gives the local index of each record with its byte sum
+  assign first_local = chain_local;
   assign first_flag = alloc_flagged[first_local];
   assign first_lead = first_leads ? overhead[first_profile] : '0;
   assign first_span = BYTES_W'(first_lead) + chain_bytes + BYTES_W'(first_flag ? report_bytes : '0);

@@ -1,19 +1,20 @@
 // List buffers of one port and the grant stream that drains them.
 module sgn_grant_stream
   import sgn_pkg::*;
+  import sgn_grant_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
     // SEAL
     input  logic                             write,
-    input  logic          [RECORD_IDX_W-1:0] write_index,
-    input  grant_record_t                    write_record,
+    input  logic       [LIST_WORD_IDX_W-1:0] write_index,
+    input  list_word_t                       write_word,
     input  logic                             publish,
-    input  logic          [RECORD_CNT_W-1:0] publish_count,
+    input  logic       [   RECORD_CNT_W-1:0] publish_count,
     input  logic                             publish_late,
-    input  logic          [     FRAME_W-1:0] publish_frame,
-    output logic          [             1:0] buffer_full,
+    input  logic       [        FRAME_W-1:0] publish_frame,
+    output logic       [                1:0] buffer_full,
     output logic                             fill_buffer,
 
     // STREAM
@@ -25,11 +26,11 @@ module sgn_grant_stream
 );
 
   localparam int unsigned BUFFERS = 2;
-  localparam int unsigned BUFFER_ADDR_W = RECORD_IDX_W + 1;
+  localparam int unsigned BUFFER_ADDR_W = LIST_WORD_IDX_W + 1;
   localparam int unsigned OUTPUT_DEPTH = 2;
   localparam int unsigned OUTPUT_CNT_W = 2;
-  // The first records of each buffer are held in flops, so a short list never touches the RAM.
-  localparam int unsigned HELD_RECORDS = (MAX_RECORDS < 4) ? MAX_RECORDS : 4;
+  // The first word of each buffer is held in flops, so a short list never touches the RAM.
+  localparam int unsigned HELD_WORDS = 1;
 
   localparam grant_record_t EMPTY_RECORD = '{kind: REC_EMPTY, default: '0};
 
@@ -62,7 +63,11 @@ module sgn_grant_stream
   logic pending_last;
   logic pending_empty;
   logic [GRANT_TUSER_W-1:0] pending_user;
-  logic [GRANT_TDATA_W-1:0] read_data;
+  logic [LANE_W-1:0] read_lane;
+  logic [LANE_W-1:0] pending_lane;
+  list_word_t read_data;
+  list_word_t held_word;
+  list_word_t pending_word;
 
   beat_t output_beat[OUTPUT_DEPTH];
   logic output_head;
@@ -114,7 +119,9 @@ module sgn_grant_stream
 
   // READ
   // Reads run ahead of the stream by the two output slots. A slot freed by a beat taken in this
-  // cycle counts, so a port that never stalls gets one beat per cycle.
+  // cycle counts, so a port that never stalls gets one beat per cycle. A word is read at its first
+  // lane and held for the others.
+  assign read_lane = LANE_W'(read_index);
   assign read_count = count[read_select];
   assign list_empty = read_count == '0;
   assign last_beat = list_empty || RECORD_CNT_W'(read_index) == read_count - 1'b1;
@@ -123,21 +130,21 @@ module sgn_grant_stream
   assign issue = unread[read_select] && space;
 
   sgn_ram_front #(
-      .DEPTH   (BUFFERS * MAX_RECORDS),
-      .WIDTH   (GRANT_TDATA_W),
+      .DEPTH   (BUFFERS * LIST_WORDS),
+      .WIDTH   ($bits(list_word_t)),
       .SEGMENTS(BUFFERS),
-      .FRONT   (HELD_RECORDS)
+      .FRONT   (HELD_WORDS)
   ) u_list_ram (
       .clk         (clk),
-      .read_enable (issue && !list_empty),
-      .read_addr   ({read_select, read_index}),
+      .read_enable (issue && !list_empty && read_lane == '0),
+      .read_addr   ({read_select, LIST_WORD_IDX_W'(read_index >> LANE_W)}),
       .read_data   (read_data),
       /* verilator lint_off PINCONNECTEMPTY */
       .read_front  (),
       /* verilator lint_on PINCONNECTEMPTY */
       .write_enable(write),
       .write_addr  (BUFFER_ADDR_W'({fill_select, write_index})),
-      .write_data  (write_record),
+      .write_data  (write_word),
       .update      (1'b0),
       .update_addr ('0),
       .update_data ('0)
@@ -156,7 +163,14 @@ module sgn_grant_stream
       pending_last  <= last_beat;
       pending_empty <= list_empty;
       pending_user  <= user[read_select];
+      pending_lane  <= read_lane;
     end
+  end
+
+  assign pending_word = (pending_lane == '0) ? read_data : held_word;
+
+  always_ff @(posedge clk) begin
+    if (pending_valid && pending_lane == '0) held_word <= read_data;
   end
 
   // OUTPUT SLOTS
@@ -177,7 +191,7 @@ module sgn_grant_stream
   always_ff @(posedge clk) begin
     if (pending_valid) begin
       output_beat[output_tail] <= '{
-          record: pending_empty ? EMPTY_RECORD : grant_record_t'(read_data),
+          record: pending_empty ? EMPTY_RECORD : grant_record_t'(pending_word[pending_lane]),
           last: pending_last,
           user: pending_user
       };

@@ -11,6 +11,8 @@ module tb_grant;
   localparam longint WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned WAIT_LIMIT = 40_000;  // cycles any single wait may take
   localparam int unsigned SEAL_BUDGET = 560;  // seal share of the job budget at 512 records
+  localparam int unsigned LEDGER_FLOPS = 32;  // Alloc-IDs and bursts of a job that touch no ledger RAM
+  localparam int unsigned LANES = 4;  // records per list-buffer word
 
   typedef sgn_grant_model::request_t request_t;
 
@@ -121,6 +123,8 @@ module tb_grant;
   int unsigned most_records;
   int unsigned seal_of_512;
   int unsigned granule_jobs[MAX_GRANULE_LOG+1];
+  longint ledger_ram_cycles;  // enabled ports of the ledger RAMs
+  longint list_ram_cycles;  // enabled ports of the list-buffer RAMs
 
   function automatic string record_text(grant_record_t record);
     return $sformatf("kind %0d alloc 0x%03h onu %0d start %0d size %0d profile %0d report %0b spare %0b",
@@ -137,6 +141,33 @@ module tb_grant;
     for (int port = 0; port < NUM_PORTS; port++)
       gnt_tready[port] <= !stalled[port] && ($urandom_range(99) < ready_percent[port]);
     stat.ready <= $urandom_range(99) < stat_percent;
+  end
+
+  // RAM PROBES
+  // The wrapper enables are counted as the activity figure counts them.
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      ledger_ram_cycles <= ledger_ram_cycles + longint'(u_dut.u_ledger.u_bytes_ram.read_enable === 1'b1)
+          + longint'(u_dut.u_ledger.u_bytes_ram.write_enable === 1'b1)
+          + longint'(u_dut.u_ledger.u_burst_ram.read_enable === 1'b1)
+          + longint'(u_dut.u_ledger.u_burst_ram.write_enable === 1'b1)
+          + longint'(u_dut.u_ledger.u_chain_ram.enable === 1'b1)
+          + longint'(u_dut.u_ledger.u_order_ram.enable === 1'b1);
+    end
+  end
+
+  logic [NUM_PORTS-1:0] list_read_enable;
+  logic [NUM_PORTS-1:0] list_write_enable;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_list_probe
+    assign list_read_enable[port] = u_dut.g_port[port].u_stream.u_list_ram.g_two_port.u_ram.read_enable;
+    assign list_write_enable[port] = u_dut.g_port[port].u_stream.u_list_ram.g_two_port.u_ram.write_enable;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1)
+      list_ram_cycles <= list_ram_cycles + longint'($countones(list_read_enable))
+          + longint'($countones(list_write_enable));
   end
 
   // MONITOR
@@ -796,6 +827,85 @@ module tb_grant;
     drain("full lists");
   endtask
 
+  // Jobs of exactly as many Alloc-IDs as the ledger holds in flops, and one more, as one burst each, in
+  // bursts of four and as one burst. The Alloc-IDs and ONUs are drawn afresh for every job, so a job that
+  // follows one that spilled must not find its entries. Each list is streamed out before the next job, so
+  // the list RAM count of each job is its own.
+  task automatic phase_front();
+    request_t items[$];
+    int unsigned seal_cycles;
+    int unsigned per_onu_choices[3];
+    longint expected_words;
+    longint ledger_before;
+    longint list_before;
+
+    stat_percent = 100;
+    foreach (ready_percent[port]) ready_percent[port] = 100;
+    for (int unsigned round = 0; round < 2; round++) begin
+      for (int unsigned count = LEDGER_FLOPS - 1; count <= LEDGER_FLOPS + 1; count++) begin
+        per_onu_choices = '{1, 4, count};
+        foreach (per_onu_choices[c]) begin
+          int unsigned pool[$];
+          int unsigned onu_pool[$];
+          int unsigned locals[$];
+          int unsigned onus[$];
+          int unsigned port;
+          for (int unsigned i = 0; i < ALLOCS_PER_PORT; i++) pool.push_back(i);
+          for (int unsigned i = 0; i < NUM_ONUS; i++) onu_pool.push_back(i);
+          pool.shuffle();
+          onu_pool.shuffle();
+          for (int unsigned i = 0; i < count; i++) begin
+            locals.push_back(pool[i]);
+            onus.push_back(onu_pool[i / per_onu_choices[c]]);
+          end
+
+          // Every Alloc-ID once in order of first grant, then repeats that merge into its record
+          items.delete();
+          foreach (locals[i])
+            items.push_back(make_request(locals[i], onus[i], profile_of(onus[i]), 40 + i, i % 3 == 0, 1));
+          repeat (count) begin
+            int unsigned pick;
+            pick = $urandom_range(count - 1);
+            items.insert($urandom_range(items.size(), count / 2),
+                         make_request(locals[pick], onus[pick], profile_of(onus[pick]), $urandom_range(200, 16),
+                                      $urandom_range(1) == 1, 1));
+          end
+
+          port = $urandom_range(NUM_PORTS - 1);
+          port_cfg[port] = make_cfg(MAX_CAPACITY, 16, 0, 4, 64, 32, 16, 0);
+          ledger_before = ledger_ram_cycles;
+          list_before = list_ram_cycles;
+          run_job(port, items, $urandom_range(1) == 0 ? 0 : 20, 0, 0, seal_cycles);
+          drain("front jobs");
+          if (model.records != count)
+            fail($sformatf("front job of %0d Alloc-IDs has %0d records in the model", count, model.records));
+          if (count <= LEDGER_FLOPS && ledger_ram_cycles != ledger_before)
+            fail($sformatf("job of %0d Alloc-IDs, %0d per ONU, used %0d ledger RAM cycles", count,
+                           per_onu_choices[c], ledger_ram_cycles - ledger_before));
+          if (count > LEDGER_FLOPS && ledger_ram_cycles == ledger_before)
+            fail($sformatf("job of %0d Alloc-IDs used no ledger RAM", count));
+
+          // One write and one read per word past the first
+          expected_words = longint'((count + LANES - 1) / LANES);
+          if (list_ram_cycles - list_before != 2 * (expected_words - 1))
+            fail($sformatf("list of %0d records used %0d list RAM cycles, expected %0d", count,
+                           list_ram_cycles - list_before, 2 * (expected_words - 1)));
+        end
+      end
+    end
+
+    // Short lists of every length around the word size, on one buffer after the other
+    port_cfg[6] = make_cfg(MAX_CAPACITY, 16, 0, 4, 64, 32, 16, 0);
+    for (int unsigned count = 0; count <= 3 * LANES + 1; count++) begin
+      items.delete();
+      for (int unsigned i = 0; i < count; i++)
+        items.push_back(make_request(i * 37 % ALLOCS_PER_PORT, i / 3, profile_of(i / 3), 100 + i, i % 2 == 0, 1));
+      run_job(6, items, 0, 0, 0, seal_cycles);
+    end
+    drain("short lists");
+    $display("tb_grant: ledger front jobs of %0d to %0d Alloc-IDs checked", LEDGER_FLOPS - 1, LEDGER_FLOPS + 1);
+  endtask
+
   // Random jobs on random ports under stream and statistics backpressure, with one port stalled a while.
   task automatic phase_random(int unsigned jobs);
     request_t items[$];
@@ -898,6 +1008,8 @@ module tb_grant;
     ledger_checks = 0;
     most_records = 0;
     seal_of_512 = 0;
+    ledger_ram_cycles = 0;
+    list_ram_cycles = 0;
     foreach (granule_jobs[g]) granule_jobs[g] = 0;
     foreach (port_cfg[port]) port_cfg[port] = make_cfg(MAX_CAPACITY, 16, 0, 4, 0, 0, 0, 0);
     foreach (ready_percent[port]) begin
@@ -919,6 +1031,7 @@ module tb_grant;
     phase_hand();
     phase_granules();
     phase_full();
+    phase_front();
     phase_random(1000);
     phase_reset();
 
