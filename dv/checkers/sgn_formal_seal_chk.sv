@@ -1,13 +1,14 @@
-// Record-order checks of the seal: no overlap with burst overhead, and every record within CAPACITY.
+// Record-order checks of the seal: no overlap with burst overhead, one burst per ONU, and every record within CAPACITY.
 module sgn_formal_seal_chk
   import sgn_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    input port_cfg_t                  port_cfg  [NUM_PORTS],
+    input port_cfg_t                  port_cfg   [NUM_PORTS],
     input logic                       job_start,
     input logic          [PORT_W-1:0] job_port,
+    input logic                       job_sealed,
     input logic                       list_write,
     /* verilator lint_off UNUSEDSIGNAL */
     input grant_record_t              list_record
@@ -29,6 +30,11 @@ module sgn_formal_seal_chk
   logic [SPAN_W-1:0] record_end;
   logic gap_ok;
   logic capacity_ok;
+  logic onu_ok;
+  logic [NUM_ONUS-1:0] onu_done;  // ONUs whose burst has been laid in this list
+  logic [RECORD_CNT_W-1:0] list_records;
+  logic [RECORD_CNT_W-1:0] list_bursts;
+  logic full_list_sealed;  // a list of every record in two bursts or more, for the reach task
 
   // JOB SETTINGS
   always_ff @(posedge clk) begin
@@ -48,6 +54,9 @@ module sgn_formal_seal_chk
       + SPAN_W'(list_record.report ? report_bytes : '0);
   assign gap_ok = SPAN_W'(list_record.start) >= last_end + lead;
   assign capacity_ok = record_end <= SPAN_W'(capacity);
+  assign onu_ok = !new_burst || !onu_done[ONU_IDX_W'(list_record.onu_id)];
+  assign full_list_sealed = job_sealed && list_records == RECORD_CNT_W'(MAX_RECORDS)
+      && list_bursts >= RECORD_CNT_W'(2);
 
   always_ff @(posedge clk) begin
     if (!rst_n || job_start) begin
@@ -62,6 +71,20 @@ module sgn_formal_seal_chk
     end
   end
 
+  // A burst is closed once a record of another burst or a window follows it
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      onu_done     <= '0;
+      list_records <= '0;
+      list_bursts  <= '0;
+    end else if (list_write) begin
+      if (!first_record && last_data && (list_record.kind != REC_DATA || list_record.onu_id != last_onu))
+        onu_done[ONU_IDX_W'(last_onu)] <= 1'b1;
+      list_records <= list_records + 1'b1;
+      if (new_burst) list_bursts <= list_bursts + 1'b1;
+    end
+  end
+
   // PROPERTIES
   // The formal harness states the same two properties as single expressions.
 `ifndef FORMAL
@@ -70,6 +93,12 @@ module sgn_formal_seal_chk
 
   seal_within_capacity :
   assert property (@(posedge clk) disable iff (!rst_n) list_write |-> capacity_ok);
+
+  seal_burst_per_onu :
+  assert property (@(posedge clk) disable iff (!rst_n) list_write |-> onu_ok);
+
+  seal_full_list :
+  cover property (@(posedge clk) disable iff (!rst_n) full_list_sealed);
 `endif
 
 endmodule

@@ -146,27 +146,26 @@ module sgn_formal_seal
   end
 
   // PROPERTIES
-`ifndef REACH
   always_comb begin
     if (rst_n) begin
-`ifndef SEAL_CAPACITY_ONLY
+`ifdef SEAL_GAP
       seal_no_overlap : assert (!u_grant.u_formal_seal_chk.list_write || u_grant.u_formal_seal_chk.gap_ok);
 `endif
-`ifndef SEAL_GAP_ONLY
+`ifdef SEAL_CAPACITY
+      // This task stops at depth 14, which reaches lists of one record only. A longer list makes the
+      // solver add the same charges in two orders, which does not finish in the time allowed, so
+      // longer lists rest on the capacity assertions of the simulation checkers.
       seal_within_capacity : assert (!u_grant.u_formal_seal_chk.list_write || u_grant.u_formal_seal_chk.capacity_ok);
 `endif
-    end
-  end
-`else
-  // REACH
-  // The reach task expects this to fail, which shows that within the proof depth a list of
-  // two bursts is sealed.
-  always_comb begin
-    if (rst_n) begin
-      seal_two_bursts : assert (!(u_grant.u_formal_seal_chk.list_write
-          && u_grant.u_formal_seal_chk.new_burst && !u_grant.u_formal_seal_chk.first_record));
-    end
-  end
+`ifdef SEAL_ONU
+      seal_burst_per_onu : assert (!u_grant.u_formal_seal_chk.list_write || u_grant.u_formal_seal_chk.onu_ok);
 `endif
+`ifdef REACH
+      // The reach task expects this to fail, which shows that a list of every record in two bursts
+      // or more is sealed within the proof depth.
+      seal_full_list : assert (!u_grant.u_formal_seal_chk.full_list_sealed);
+`endif
+    end
+  end
 
 endmodule

@@ -835,7 +835,8 @@ module tb_grant;
     request_t items[$];
     int unsigned seal_cycles;
     int unsigned per_onu_choices[3];
-    longint expected_words;
+    int unsigned words;
+    longint expected_cycles;
     longint ledger_before;
     longint list_before;
 
@@ -886,10 +887,11 @@ module tb_grant;
             fail($sformatf("job of %0d Alloc-IDs used no ledger RAM", count));
 
           // One write and one read per word past the first
-          expected_words = longint'((count + LANES - 1) / LANES);
-          if (list_ram_cycles - list_before != 2 * (expected_words - 1))
+          words = (count + LANES - 1) / LANES;
+          expected_cycles = 2 * (longint'(words) - 1);
+          if (list_ram_cycles - list_before != expected_cycles)
             fail($sformatf("list of %0d records used %0d list RAM cycles, expected %0d", count,
-                           list_ram_cycles - list_before, 2 * (expected_words - 1)));
+                           list_ram_cycles - list_before, expected_cycles));
         end
       end
     end
