@@ -948,13 +948,15 @@ RAM. Other accesses are left out wherever flops already hold the answer:
 * The statistics event queue and the calendar insert queue hand an event straight to an
   eight-entry flop FIFO at their head while their RAM is empty. Each queue RAM is written and read
   only behind a deeper backlog.
-* The ledger reads the byte sum of an Alloc-ID only when the Alloc-ID is already in the list, and
-  the burst entry of an ONU only when a new Alloc-ID joins that burst. The first 64 bursts of the
-  order are held in flops with their burst entries, and the seal does not read the link of the
-  last record of a burst.
-* The first four records of each list buffer and the first eight visit records of a job are held
-  in flops. These and the first bursts of the order sit in ``sgn_ram_front``, which keeps the first
-  words of a RAM in flops and enables its RAM only for the other words.
+* The byte sums, chain links and burst entries of the first 32 Alloc-IDs and the first 32 bursts
+  of a job are held in ledger flops, so a job of up to 32 Alloc-IDs makes no ledger RAM access.
+  Past them, the ledger reads the byte sum of an Alloc-ID only when the Alloc-ID is already in the
+  list, and the burst entry of an ONU only when a new Alloc-ID joins that burst, and the seal does
+  not read the link of the last record of a burst.
+* A list-buffer word holds four records, written once at the seal and read once by the stream.
+  The first word of each list buffer and the first eight visit records of a job are held in flops
+  in ``sgn_ram_front``, which keeps the first words of a RAM in flops and enables its RAM only for
+  the other words.
 * A placement reads the second booking word only when its window of candidate slots reaches it.
 
 None of these changes what is seen at the ports. Each engine runs behind one ``sgn_clock_gate``

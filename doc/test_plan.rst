@@ -263,7 +263,7 @@ The measured figures are in the README, each with the make target that measured 
 Formal properties
 -----------------
 
-``make formal`` proves four properties with SymbiYosys at the small build (``SGN_SMALL``: 2 ports,
+``make formal`` proves five properties with SymbiYosys at the small build (``SGN_SMALL``: 2 ports,
 4 Alloc-IDs per port, an 8-slot wheel). The same properties are written as concurrent assertions
 in ``dv/checkers/sgn_formal_*_chk.sv``, which every top-level test runs at full size.
 
@@ -289,6 +289,9 @@ in ``dv/checkers/sgn_formal_*_chk.sv``, which every top-level test runs at full 
    * - ``seal_within_capacity``
      - Every record ends within ``CAPACITY``.
      - ``sgn_grant``
+   * - ``seal_burst_per_onu``
+     - A record that opens a burst belongs to an ONU with no earlier burst in the list.
+     - ``sgn_grant``
 
 Each proof is bounded. Its depth in clock cycles from reset is set in its ``.sby`` file, and a
 reach task beside it must fail, which shows how far into a run the depth reaches.
@@ -300,8 +303,10 @@ reach task beside it must fail, which shows how far into a run the depth reaches
    ======================== ======= ===========================================================
    ``cal_due_once``         38      an activated event is first marked due at cycle 34
    ``cal_due_in_time``      38      as above
-   ``seal_no_overlap``      18      a list of two bursts is sealed at cycle 14
-   ``seal_within_capacity`` 14      lists of one burst only
+   ``seal_no_overlap``      22      a list of four records in two bursts or more is sealed at
+                                    cycle 21
+   ``seal_within_capacity`` 14      lists of one record only
+   ``seal_burst_per_onu``   22      as for ``seal_no_overlap``
    ======================== ======= ===========================================================
 
 The calendar depth covers activation, modify and deactivation commits and the first walks of each

@@ -164,8 +164,9 @@ target on the seeds of `dv/tests/regress.txt`.
 | --- | --- | --- |
 | `cal_due_once` | 38 | pass |
 | `cal_due_in_time` | 38 | pass |
-| `seal_no_overlap` | 18 | pass |
+| `seal_no_overlap` | 22 | pass |
 | `seal_within_capacity` | 14 | pass |
+| `seal_burst_per_onu` | 22 | pass |
 
 ## Synthesis
 
@@ -226,4 +227,4 @@ the SDC's unit budget.
 - `sgn_ram_front` callers must never read and write the same RAM in one cycle, and no assertion checks it, because the wrapper has no reset to qualify one with.
 - The surplus cost rule keeps the burst overhead of an ONU with several contenders in the ceiling search even when its first contender's share drops, so the search never budgets below what the ledger charges. When every contender of such an ONU drops, the reserved overhead goes to the leftover pass in round-robin order rather than by weight.
 - Continuous integration misses the 10-minute aim that held while units were still joining the top level, and meets the half-hour aim that the requirements set once every unit runs there: `.ci/run` took 14.8 minutes of wall time and 99 CPU-minutes with 8 jobs, with lint, the regression, elaboration, the mutants and the proofs, while a synthesis run held 3 of the 8 processors. The regression alone is led by `ingest_guarantee`, `surplus_random`, `fixed_guarantee` and `fixed_eight_ports` at 4 to 6 CPU-minutes each, and every test that has passed is kept.
-- The formal proofs are shallow: the calendar proof ends 4 cycles after the first walk marks an event due, and the capacity proof covers lists of one burst. The same properties run at full size in every top-level test.
+- The formal proofs are shallow: the calendar proof ends 4 cycles after the first walk marks an event due, and the capacity proof covers lists of one record. The same properties run at full size in every top-level test.
