@@ -316,49 +316,29 @@ module sgn_cal
 
   // READ DATA
   // Read data comes back two cycles after the request, from the bank that each RAM kind read.
-  logic [PORT_W-1:0] head_port;
-  logic [PORT_W-1:0] max_next_port;
-  logic [PORT_W-1:0] max_prev_port;
-  logic [PORT_W-1:0] min_next_port;
   logic [PORT_W-1:0] node_port;
   logic [PORT_W-1:0] min_node_port;
-  logic [BOOK_BANKS-1:0][PORT_W-1:0] book_port;
-  logic [PORT_W-1:0] head_port_q;
-  logic [PORT_W-1:0] max_next_port_q;
-  logic [PORT_W-1:0] max_prev_port_q;
-  logic [PORT_W-1:0] min_next_port_q;
+  logic [WORD_BANKS-1:0][PORT_W-1:0] word_port;
   logic [PORT_W-1:0] node_port_q;
   logic [PORT_W-1:0] min_node_port_q;
-  logic [BOOK_BANKS-1:0][PORT_W-1:0] book_port_q;
+  logic [WORD_BANKS-1:0][PORT_W-1:0] word_port_q;
 
   always_ff @(posedge clk) begin
-    head_port_q <= req.head.read_port;
-    max_next_port_q <= req.max_next.port;
-    max_prev_port_q <= req.max_prev.port;
-    min_next_port_q <= req.min_next.read_port;
     node_port_q <= req.node.port;
     min_node_port_q <= req.min_node.port;
-    head_port <= head_port_q;
-    max_next_port <= max_next_port_q;
-    max_prev_port <= max_prev_port_q;
-    min_next_port <= min_next_port_q;
     node_port <= node_port_q;
     min_node_port <= min_node_port_q;
-    for (int unsigned bank = 0; bank < BOOK_BANKS; bank++) begin
-      book_port_q[bank] <= req.book[bank].port;
-      book_port[bank]   <= book_port_q[bank];
+    for (int unsigned bank = 0; bank < WORD_BANKS; bank++) begin
+      word_port_q[bank] <= req.word[bank].port;
+      word_port[bank]   <= word_port_q[bank];
     end
   end
 
   always_comb begin
-    rsp.head = bank_rsp[head_port].head;
-    rsp.max_next = bank_rsp[max_next_port].max_next;
-    rsp.max_prev = bank_rsp[max_prev_port].max_prev;
-    rsp.min_next = bank_rsp[min_next_port].min_next;
     rsp.node = bank_rsp[node_port].node;
     rsp.min_node = bank_rsp[min_node_port].min_node;
-    for (int unsigned bank = 0; bank < BOOK_BANKS; bank++) begin
-      rsp.book[bank] = bank_rsp[book_port[bank]].book[bank];
+    for (int unsigned bank = 0; bank < WORD_BANKS; bank++) begin
+      rsp.word[bank] = bank_rsp[word_port[bank]].word[bank];
     end
   end
 

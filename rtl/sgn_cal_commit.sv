@@ -22,10 +22,7 @@ module sgn_cal_commit
 
     // RAMS
     output ram_req_t req,
-    // Each engine reads only some of the RAMs.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  ram_rsp_t rsp,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // PLACEMENT
     output logic      place_valid,
@@ -43,7 +40,7 @@ module sgn_cal_commit
     output logic      [LOCAL_W-1:0] local_index
 );
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     COMMIT_IDLE,
     COMMIT_READ,
     COMMIT_READ_WAIT,
@@ -52,6 +49,10 @@ module sgn_cal_commit
     COMMIT_FETCH_WAIT,
     COMMIT_TAKE,
     COMMIT_UNLINK,
+    COMMIT_PREV_READ,
+    COMMIT_NEXT_READ,
+    COMMIT_PREV_WRITE,
+    COMMIT_NEXT_WRITE,
     COMMIT_APPLY,
     COMMIT_ELIGIBLE,
     COMMIT_PLACE,
@@ -74,12 +75,10 @@ module sgn_cal_commit
   logic [RANGE_W-1:0] range;
   logic [BYTES_W-1:0] booking;
 
-  node_t node;
+  node_t node;  // state as seen before the walk of the list frame
   min_node_t min_node;
-  logic [LOCAL_W-1:0] prev;
-  logic [LOCAL_W-1:0] next;
-  head_t slot_head;  // head and booking word of the linked slot
-  book_word_t slot_word;
+  logic min_pending;  // SImin event linked and still to be walked
+  slot_word_t slot_word;
 
   logic linked;
   logic changed;
@@ -89,6 +88,7 @@ module sgn_cal_commit
   logic missing;
   logic retier;
   logic moves;  // a modify of an Alloc-ID with an event, which moves its surplus bits
+  logic middle;
   logic surplus_tier;
   map_mask_t tier_maps;  // eligible map of the own tier, none for fixed and assured
   map_mask_t modify_maps;  // own nonzero map, and the eligible map unless an SImin event is live
@@ -96,6 +96,7 @@ module sgn_cal_commit
   logic [FRAME_W-1:0] deadline;
   logic [FRAME_W-1:0] move_frame;
   logic [WORD_W-1:0] node_word;
+  logic [LANE_W-1:0] node_lane;
 
   // DECISIONS
   assign linked = node.state == NODE_LINKED;
@@ -107,10 +108,11 @@ module sgn_cal_commit
   assign deadline = frame_add(node.prev_service, si_max);
   assign overdue = frame_before(deadline, list_frame);
   assign missing = (op == COMMIT_MODIFY) && linked && changed && !node.missed && overdue;
-  assign retier = (op == COMMIT_MODIFY) && min_node.linked && (min_node.service != service);
+  assign retier = (op == COMMIT_MODIFY) && min_pending && (min_node.service != service);
   assign moves = (op == COMMIT_MODIFY) && (node.state != NODE_IDLE);
   assign move_frame = frame_max(frame_add(node.prev_service, offset), list_frame);
-  assign node_word = word_of(node.slot);
+  assign node_word = word_of(slot_of(node.frame));
+  assign node_lane = lane_of(slot_of(node.frame));
 
   // SEQUENCE
   always_ff @(posedge clk) begin
@@ -125,7 +127,11 @@ module sgn_cal_commit
         COMMIT_FETCH: state <= remove ? COMMIT_FETCH_WAIT : COMMIT_APPLY;
         COMMIT_FETCH_WAIT: state <= COMMIT_TAKE;
         COMMIT_TAKE: state <= COMMIT_UNLINK;
-        COMMIT_UNLINK: state <= COMMIT_APPLY;
+        COMMIT_UNLINK: state <= middle ? COMMIT_PREV_READ : COMMIT_APPLY;
+        COMMIT_PREV_READ: state <= COMMIT_NEXT_READ;
+        COMMIT_NEXT_READ: state <= COMMIT_PREV_WRITE;
+        COMMIT_PREV_WRITE: state <= COMMIT_NEXT_WRITE;
+        COMMIT_NEXT_WRITE: state <= COMMIT_APPLY;
         COMMIT_APPLY: begin
           if ((op == COMMIT_ACTIVATE) || (moves && surplus_tier)) begin
             state <= COMMIT_ELIGIBLE;
@@ -150,20 +156,20 @@ module sgn_cal_commit
   // setting the nonzero bit, which the write-back corrects when the request is 0.
   assign tier_maps = eligible_map(service);
   assign surplus_tier = tier_maps != '0;
-  assign modify_maps = (min_node.live ? '0 : tier_maps)
+  assign modify_maps = ((min_pending && min_node.live) ? '0 : tier_maps)
       | ((service == SVC_NON_ASSURED) ? map_mask_t'(1) << MAP_NONZERO_NA : '0)
       | ((service == SVC_BEST_EFFORT) ? map_mask_t'(1) << MAP_NONZERO_BE : '0);
   always_comb begin
     bits_valid = 1'b0;
-    bits_set = 1'b0;
-    bits_maps = '1;
+    bits_set   = 1'b0;
+    bits_maps  = '1;
     if (state == COMMIT_APPLY) begin
       bits_valid = clear || moves;
-      bits_maps = clear ? '1 : SURPLUS_MAPS;
+      bits_maps  = clear ? '1 : SURPLUS_MAPS;
     end else if (state == COMMIT_ELIGIBLE) begin
       bits_valid = surplus_tier;
-      bits_set = 1'b1;
-      bits_maps = (op == COMMIT_MODIFY) ? modify_maps : tier_maps;
+      bits_set   = 1'b1;
+      bits_maps  = (op == COMMIT_MODIFY) ? modify_maps : tier_maps;
     end
   end
   assign miss_valid = (state == COMMIT_MISS) && missing;
@@ -182,15 +188,12 @@ module sgn_cal_commit
       booking     <= start_booking;
     end
     if (state == COMMIT_LOOK) begin
-      node     <= rsp.node;
-      min_node <= rsp.min_node;
-      prev     <= rsp.max_prev;
-      next     <= rsp.max_next;
+      node        <= rsp.node;
+      node.state  <= node_state(rsp.node, list_frame - 1'b1);
+      min_node    <= rsp.min_node;
+      min_pending <= min_linked(rsp.min_node, list_frame - 1'b1);
     end
-    if (state == COMMIT_TAKE) begin
-      slot_head <= rsp.head;
-      slot_word <= rsp.book[bank_of(node_word)];
-    end
+    if (state == COMMIT_TAKE) slot_word <= rsp.word[bank_of(node_word)];
   end
 
   // PLACEMENT
@@ -223,91 +226,109 @@ module sgn_cal_commit
     end
   end
 
-  // RAM REQUESTS
-  head_t head;
+  // UNLINK
+  // The previous link of a head and the next link of a tail are never read, so only an event in
+  // the middle of its list rewrites its neighbours.
+  /* verilator lint_off UNUSEDSIGNAL */  // the SImin head stays in the word
+  slot_t lane;
+  /* verilator lint_on UNUSEDSIGNAL */
+  slot_word_t released;
   logic is_head;
   logic is_tail;
-  book_word_t released;
-  logic [BOOK_W-1:0] lane_value;
 
   always_comb begin
-    head = slot_head;
-    is_head = head.max_valid && (head.max_head == local_index);
-    is_tail = head.max_valid && (head.max_tail == local_index);
-    if (is_head && is_tail) begin
-      head.max_valid = 1'b0;
-    end else if (is_head) begin
-      head.max_head = next;
-    end else if (is_tail) begin
-      head.max_tail = prev;
-    end
-
-    lane_value = slot_word[lane_of(node.slot)];
+    lane = slot_word[node_lane];
+    is_head = lane.max_valid && (lane.max_head == local_index);
+    is_tail = lane.max_valid && (lane.max_tail == local_index);
+    middle = !is_head && !is_tail;
     released = slot_word;
-    released[lane_of(node.slot)] = (lane_value > BOOK_W'(node.booked)) ?
-        lane_value - BOOK_W'(node.booked) : '0;
+    if (is_head && is_tail) begin
+      released[node_lane].max_valid = 1'b0;
+    end else if (is_head) begin
+      released[node_lane].max_head = node.next;
+    end else if (is_tail) begin
+      released[node_lane].max_tail = node.prev;
+    end
+    released[node_lane].booked = (lane.booked > BOOK_W'(node.booked)) ?
+        lane.booked - BOOK_W'(node.booked) : '0;
+  end
+
+  // RAM REQUESTS
+  node_t stored;
+
+  // A node is stored linked, so one that is due keeps the frame it was walked in.
+  always_comb begin
+    stored = node;
+    stored.state = (node.state == NODE_IDLE) ? NODE_IDLE : NODE_LINKED;
+    stored.fixed_like = fixed_like;
+    stored.si_max = si_max;
+    stored.offset = offset;
+    stored.range = range;
+    stored.deadline = deadline;
   end
 
   always_comb begin
     req = '0;
 
-    // Node, links and SImin state
+    // Node and SImin state
     req.node.enable = state == COMMIT_READ;
     req.node.port = port;
     req.node.addr = local_index;
     req.min_node.enable = state == COMMIT_READ;
     req.min_node.port = port;
     req.min_node.addr = local_index;
-    req.max_next.enable = state == COMMIT_READ;
-    req.max_next.port = port;
-    req.max_next.addr = local_index;
-    req.max_prev.enable = state == COMMIT_READ;
-    req.max_prev.port = port;
-    req.max_prev.addr = local_index;
 
-    // Head and booking word of the linked slot
-    req.head.read = (state == COMMIT_FETCH) && remove;
-    req.head.read_port = port;
-    req.head.read_slot = node.slot;
-    req.book[bank_of(node_word)].enable = (state == COMMIT_FETCH) && remove;
-    req.book[bank_of(node_word)].port = port;
-    req.book[bank_of(node_word)].addr = bank_addr_of(node_word);
+    // Slot word of the linked slot
+    req.word[bank_of(node_word)].enable = (state == COMMIT_FETCH) && remove;
+    req.word[bank_of(node_word)].port = port;
+    req.word[bank_of(node_word)].addr = bank_addr_of(node_word);
 
     // Unlink and release
     if (state == COMMIT_UNLINK) begin
-      req.head.write = is_head || is_tail;
-      req.head.write_port = port;
-      req.head.write_slot = node.slot;
-      req.head.write_data = head;
-      req.max_next.enable = !is_head && !is_tail;
-      req.max_next.write = 1'b1;
-      req.max_next.addr = prev;
-      req.max_next.data = next;
-      req.max_prev.enable = !is_head && !is_tail;
-      req.max_prev.write = 1'b1;
-      req.max_prev.addr = next;
-      req.max_prev.data = prev;
-      req.book[bank_of(node_word)].enable = 1'b1;
-      req.book[bank_of(node_word)].write = 1'b1;
-      req.book[bank_of(node_word)].data = released;
+      req.word[bank_of(node_word)].enable = 1'b1;
+      req.word[bank_of(node_word)].write  = 1'b1;
+      req.word[bank_of(node_word)].data   = released;
     end
+
+    // Neighbours, read back to back and written as their data arrives
+    case (state)
+      COMMIT_PREV_READ: begin
+        req.node.enable = 1'b1;
+        req.node.addr   = node.prev;
+      end
+      COMMIT_NEXT_READ: begin
+        req.node.enable = 1'b1;
+        req.node.addr   = node.next;
+      end
+      COMMIT_PREV_WRITE: begin
+        req.node.enable = 1'b1;
+        req.node.write = 1'b1;
+        req.node.addr = node.prev;
+        req.node.data = rsp.node;
+        req.node.data.next = node.next;
+      end
+      COMMIT_NEXT_WRITE: begin
+        req.node.enable = 1'b1;
+        req.node.write = 1'b1;
+        req.node.addr = node.next;
+        req.node.data = rsp.node;
+        req.node.data.prev = node.prev;
+      end
+      default: ;
+    endcase
 
     // Node and SImin state of a commit that places nothing. A linked SImin event takes the tier
     // of a modify, so it sets the eligible bit of the tier the Alloc-ID has when it fires.
     if (state == COMMIT_APPLY) begin
-      req.min_node.enable = (clear && min_node.live) || retier;
+      req.min_node.enable = (op != COMMIT_MODIFY) || retier;
       req.min_node.write = 1'b1;
       req.min_node.data = min_node;
+      req.min_node.data.active = (op == COMMIT_MODIFY) ? min_node.active : (op == COMMIT_ACTIVATE);
       req.min_node.data.live = min_node.live && !clear;
       req.min_node.data.service = service;
       req.node.enable = !place && (node.state != NODE_IDLE);
       req.node.write = 1'b1;
-      req.node.data = node;
-      req.node.data.fixed_like = fixed_like;
-      req.node.data.si_max = si_max;
-      req.node.data.offset = offset;
-      req.node.data.range = range;
-      req.node.data.deadline = deadline;
+      req.node.data = stored;
       if (op == COMMIT_DEACTIVATE) req.node.data = '0;
     end
   end

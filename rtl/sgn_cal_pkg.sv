@@ -1,22 +1,33 @@
-// Node, head and booking formats of the calendar and the access records of its RAM banks.
+// Node and slot word formats of the calendar and the access records of its RAM banks.
 package sgn_cal_pkg;
   import sgn_pkg::*;
 
-  // BOOKING LAYOUT
+  // SLOT WORDS
   localparam int unsigned CANDIDATES = 1 << RANGE_W;
   // Eight slots per word, so the window of a placement spans two words, one from each bank.
   localparam int unsigned SLOTS_PER_WORD =
       (WHEEL_SLOTS >= 2 * CANDIDATES) ? CANDIDATES : WHEEL_SLOTS / 2;
   localparam int unsigned LANE_W = $clog2(SLOTS_PER_WORD);
-  localparam int unsigned BOOK_WORDS = WHEEL_SLOTS / SLOTS_PER_WORD;
-  localparam int unsigned WORD_W = $clog2(BOOK_WORDS);
-  localparam int unsigned BOOK_BANKS = 2;
-  localparam int unsigned BANK_DEPTH = BOOK_WORDS / BOOK_BANKS;
+  localparam int unsigned SLOT_WORDS = WHEEL_SLOTS / SLOTS_PER_WORD;
+  localparam int unsigned WORD_W = $clog2(SLOT_WORDS);
+  localparam int unsigned WORD_BANKS = 2;
+  localparam int unsigned BANK_DEPTH = SLOT_WORDS / WORD_BANKS;
   localparam int unsigned BANK_ADDR_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
   // Every booking of a port can sit in one slot without the sum wrapping.
   localparam int unsigned BOOK_W = BYTES_W + LOCAL_W;
 
-  typedef logic [SLOTS_PER_WORD-1:0][BOOK_W-1:0] book_word_t;
+  // The SImax list is terminated by its tail, so the next link of a tail and the previous link of
+  // a head are never read.
+  typedef struct packed {
+    logic [BOOK_W-1:0] booked;
+    logic max_valid;
+    logic [LOCAL_W-1:0] max_head;
+    logic [LOCAL_W-1:0] max_tail;
+    logic min_valid;
+    logic [LOCAL_W-1:0] min_head;
+  } slot_t;
+
+  typedef slot_t [SLOTS_PER_WORD-1:0] slot_word_t;
 
   // QUEUE
   localparam int unsigned QUEUE_ADDR_W = $clog2(INSERT_QUEUE_DEPTH);
@@ -36,7 +47,9 @@ package sgn_cal_pkg;
     logic [BYTES_W-1:0] booking;
   } insert_entry_t;
 
-  // NODES AND LISTS
+  // NODES
+  // The walk writes no node, so a linked event whose frame has been walked is due. NODE_DUE is
+  // never stored and only names that case once a node has been read.
   typedef enum logic [1:0] {
     NODE_IDLE = 2'd0,
     NODE_LINKED = 2'd1,
@@ -48,36 +61,27 @@ package sgn_cal_pkg;
     logic carry;
     logic missed;
     logic fixed_like;
-    logic [SLOT_W-1:0] slot;
+    logic [FRAME_W-1:0] frame;  // frame whose walk finds the event
     logic [FRAME_W-1:0] prev_service;
     logic [FRAME_W-1:0] deadline;
     logic [BYTES_W-1:0] booked;
     logic [SI_W-1:0] si_max;
     logic [SI_W-1:0] offset;
     logic [RANGE_W-1:0] range;
+    logic [LOCAL_W-1:0] next;
+    logic [LOCAL_W-1:0] prev;
   } node_t;
 
   typedef struct packed {
-    logic linked;
+    logic active;  // set by an activation, cleared by a deactivation
+    logic linked;  // linked for frame, until that frame is walked
     logic live;  // cleared by a deactivation, so the event fires nothing
     service_e service;  // the tier whose eligible bit the event sets
     logic [FRAME_W-1:0] target;  // frame from which the Alloc-ID is eligible
+    logic [FRAME_W-1:0] frame;
+    logic next_valid;
+    logic [LOCAL_W-1:0] next;
   } min_node_t;
-
-  typedef struct packed {
-    logic valid;
-    logic [LOCAL_W-1:0] index;
-  } min_link_t;
-
-  // The SImax list is terminated by its tail, so the next link of a tail and the previous link of
-  // a head are never read and never written.
-  typedef struct packed {
-    logic max_valid;
-    logic [LOCAL_W-1:0] max_head;
-    logic [LOCAL_W-1:0] max_tail;
-    logic min_valid;
-    logic [LOCAL_W-1:0] min_head;
-  } head_t;
 
   // PLACEMENT OPERATIONS
   typedef enum logic [1:0] {
@@ -96,38 +100,10 @@ package sgn_cal_pkg;
     logic [RANGE_W-1:0] window;  // candidates after the first
     logic [BYTES_W-1:0] booking;
     service_e service;  // tier of an SImin event
-    node_t node;  // node written, slot filled in by the placement
+    node_t node;  // node written, frame and links filled in by the placement
   } place_op_t;
 
   // RAM ACCESS RECORDS
-  typedef struct packed {
-    logic read;
-    logic [PORT_W-1:0] read_port;
-    logic [SLOT_W-1:0] read_slot;
-    logic write;
-    logic [PORT_W-1:0] write_port;
-    logic [SLOT_W-1:0] write_slot;
-    head_t write_data;
-  } head_req_t;
-
-  typedef struct packed {
-    logic enable;
-    logic write;
-    logic [PORT_W-1:0] port;
-    logic [LOCAL_W-1:0] addr;
-    logic [LOCAL_W-1:0] data;
-  } link_req_t;
-
-  typedef struct packed {
-    logic read;
-    logic [PORT_W-1:0] read_port;
-    logic [LOCAL_W-1:0] read_addr;
-    logic write;
-    logic [PORT_W-1:0] write_port;
-    logic [LOCAL_W-1:0] write_addr;
-    min_link_t write_data;
-  } min_link_req_t;
-
   typedef struct packed {
     logic enable;
     logic write;
@@ -149,27 +125,19 @@ package sgn_cal_pkg;
     logic write;
     logic [PORT_W-1:0] port;
     logic [BANK_ADDR_W-1:0] addr;
-    book_word_t data;
-  } book_req_t;
+    slot_word_t data;
+  } word_req_t;
 
   typedef struct packed {
-    head_req_t head;
-    link_req_t max_next;
-    link_req_t max_prev;
-    min_link_req_t min_next;
     node_req_t node;
     min_node_req_t min_node;
-    book_req_t [BOOK_BANKS-1:0] book;
+    word_req_t [WORD_BANKS-1:0] word;
   } ram_req_t;
 
   typedef struct packed {
-    head_t head;
-    logic [LOCAL_W-1:0] max_next;
-    logic [LOCAL_W-1:0] max_prev;
-    min_link_t min_next;
     node_t node;
     min_node_t min_node;
-    book_word_t [BOOK_BANKS-1:0] book;
+    slot_word_t [WORD_BANKS-1:0] word;
   } ram_rsp_t;
 
   // HELPERS
@@ -196,8 +164,6 @@ package sgn_cal_pkg;
     return frame[SLOT_W-1:0];
   endfunction
 
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Frame a strictly before frame b, modulo 2^16.
   function automatic logic frame_before(input logic [FRAME_W-1:0] a, input logic [FRAME_W-1:0] b);
     return frame_at_or_before(a, b) && (a != b);
@@ -213,6 +179,23 @@ package sgn_cal_pkg;
                                                    input logic [SI_W-1:0] frames);
     return frame + FRAME_W'(frames);
   endfunction
+
+  // State of a node read after the walks up to walked_frame. An event left due for 2^15 frames
+  // would read as linked again, which the engines rule out by serving or carrying every due event
+  // at the next job.
+  function automatic node_state_e node_state(input node_t node,
+                                             input logic [FRAME_W-1:0] walked_frame);
+    if (node.state == NODE_IDLE) return NODE_IDLE;
+    return frame_at_or_before(node.frame, walked_frame) ? NODE_DUE : NODE_LINKED;
+  endfunction
+
+  // An SImin event still waits in a slot that is walked after walked_frame.
+  function automatic logic min_linked(input min_node_t node,
+                                      input logic [FRAME_W-1:0] walked_frame);
+    return node.linked && !frame_at_or_before(node.frame, walked_frame);
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Bitmap of a due SImax event. An event that must be served in this list, or has already missed,
   // goes to the map scanned first whatever its type, so a short list refuses events that can still

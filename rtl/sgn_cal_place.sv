@@ -15,10 +15,7 @@ module sgn_cal_place
 
     // RAMS
     output ram_req_t req,
-    // Each engine reads only some of the RAMs.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  ram_rsp_t rsp,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // RESULTS
     output logic               retire,
@@ -32,125 +29,140 @@ module sgn_cal_place
 
   localparam int unsigned PAIRS = CANDIDATES * (CANDIDATES - 1) / 2;
 
-  // An operation enters every third cycle, and never in the cycle in which the one ahead writes
-  // its node and booking word. An operation that enters while the one ahead is in the compare
-  // stage reads those words a cycle before they are written, so it takes them from the write
-  // record instead. The head of the last slot linked stays in the head cache, so a run of inserts
-  // into one slot reads and writes that head once.
-  logic                                           issue;
-  logic                                           book_read;
+  // An operation enters every third cycle. It reads its own node and the one or two slot words
+  // of its window, and writes in its choose stage, which is never a cycle in which another
+  // operation enters. The slot word last linked into stays in the word cache, and the SImax node
+  // last linked is held until the next SImax link of the port is known, so a run of inserts into
+  // one slot writes each node once with both links and the slot word once. An operation that
+  // reads a word or node in the cycle before it is written takes it from the write record.
+  typedef struct packed {
+    logic [PORT_W-1:0]  port;
+    logic [LOCAL_W-1:0] tail;
+    logic [LOCAL_W-1:0] next;
+  } fix_t;
+
+  typedef enum logic [2:0] {
+    FIX_IDLE,
+    FIX_READ,
+    FIX_WAIT,
+    FIX_TAKE,
+    FIX_WRITE
+  } fix_state_e;
+
+  logic                                          issue;
 
   // Request in the bank registers
-  logic                                           read_valid;
-  place_op_t                                      read_op;
-  logic                                           read_book;
-  logic                                           read_over_budget;
-  logic        [    BYTES_W-1:0]                  read_limit;
-  logic        [ BOOK_BANKS-1:0][BANK_ADDR_W-1:0] read_addr;
+  logic                                          read_valid;
+  place_op_t                                     read_op;
+  logic                                          read_book;
+  logic                                          read_over_budget;
+  logic        [   BYTES_W-1:0]                  read_limit;
+  logic        [WORD_BANKS-1:0][BANK_ADDR_W-1:0] read_addr;
 
   // Read data arriving
-  logic                                           take_valid;
-  place_op_t                                      take_op;
-  logic                                           take_book;
-  logic                                           take_over_budget;
-  logic        [    BYTES_W-1:0]                  take_limit;
-  logic        [ BOOK_BANKS-1:0][BANK_ADDR_W-1:0] take_addr;
+  logic                                          take_valid;
+  place_op_t                                     take_op;
+  logic                                          take_book;
+  logic                                          take_over_budget;
+  logic        [   BYTES_W-1:0]                  take_limit;
+  logic        [WORD_BANKS-1:0][BANK_ADDR_W-1:0] take_addr;
 
-  logic                                           s1_valid;
-  place_op_t                                      s1_op;
-  logic                                           s1_book;  // placement reads the booking words
-  logic                                           s1_over_budget;
-  logic        [    BYTES_W-1:0]                  s1_limit;
-  node_t                                          s1_node;
-  logic                                           s1_min_linked;
-  book_word_t  [ BOOK_BANKS-1:0]                  s1_words;
+  logic                                          s1_valid;
+  place_op_t                                     s1_op;
+  logic                                          s1_book;  // placement books its slot
+  logic                                          s1_over_budget;
+  logic        [   BYTES_W-1:0]                  s1_limit;
+  node_t                                         s1_node;
+  min_node_t                                     s1_min_node;
+  slot_word_t  [WORD_BANKS-1:0]                  s1_words;
 
-  logic                                           s2_valid;
-  place_kind_e                                    s2_kind;
-  logic        [     PORT_W-1:0]                  s2_port;
-  logic        [    LOCAL_W-1:0]                  s2_local;
-  logic        [    FRAME_W-1:0]                  s2_base;
-  service_e                                       s2_service;
-  node_t                                          s2_template;
-  logic                                           s2_apply;
-  logic                                           s2_min_update;
-  logic                                           s2_miss;
-  node_t                                          s2_node;
-  logic        [ CANDIDATES-1:0]                  s2_fit;
-  logic        [ CANDIDATES-1:0]                  s2_in_window;
-  logic        [      PAIRS-1:0]                  s2_not_above;
-  logic        [ CANDIDATES-1:0][     BOOK_W-1:0] s2_sum;
-  logic        [ CANDIDATES-1:0][     SLOT_W-1:0] s2_slots;
-  logic        [ CANDIDATES-1:0]                  s2_hits;
-  book_word_t  [ BOOK_BANKS-1:0]                  s2_words;
+  logic                                          s2_valid;
+  place_kind_e                                   s2_kind;
+  logic        [    PORT_W-1:0]                  s2_port;
+  logic        [   LOCAL_W-1:0]                  s2_local;
+  logic        [   FRAME_W-1:0]                  s2_base;
+  service_e                                      s2_service;
+  node_t                                         s2_template;
+  logic                                          s2_apply;
+  logic                                          s2_min_update;
+  logic                                          s2_miss;
+  logic                                          s2_book;
+  node_t                                         s2_node;
+  min_node_t                                     s2_min_node;
+  logic        [CANDIDATES-1:0]                  s2_fit;
+  logic        [CANDIDATES-1:0]                  s2_in_window;
+  logic        [     PAIRS-1:0]                  s2_not_above;
+  logic        [CANDIDATES-1:0][     BOOK_W-1:0] s2_sum;
+  logic        [CANDIDATES-1:0][     SLOT_W-1:0] s2_slots;
+  slot_word_t  [WORD_BANKS-1:0]                  s2_words;
 
-  logic                                           s3_valid;
-  logic                                           s3_wait;  // head read data is on its way
-  place_kind_e                                    s3_kind;
-  logic        [     PORT_W-1:0]                  s3_port;
-  logic        [    LOCAL_W-1:0]                  s3_local;
-  logic                                           s3_link;
-  logic                                           s3_hit;
-  logic        [     SLOT_W-1:0]                  s3_slot;
+  // Word cache
+  logic                                          cache_valid;
+  logic        [    PORT_W-1:0]                  cache_port;
+  logic        [    WORD_W-1:0]                  cache_word;
+  slot_word_t                                    cache_data;
 
-  logic                                           s4_valid;
-  place_kind_e                                    s4_kind;
-  logic        [     PORT_W-1:0]                  s4_port;
-  logic        [    LOCAL_W-1:0]                  s4_local;
-  logic                                           s4_link;
-  logic                                           s4_max_valid;  // head before the link
-  logic        [    LOCAL_W-1:0]                  s4_max_tail;
-  logic                                           s4_min_valid;
-  logic        [    LOCAL_W-1:0]                  s4_min_head;
+  // Held SImax node, the tail of its list
+  logic                                          held_valid;
+  logic        [    PORT_W-1:0]                  held_port;
+  logic        [   LOCAL_W-1:0]                  held_local;
+  node_t                                         held_data;
 
-  logic                                           cache_valid;
-  logic        [     PORT_W-1:0]                  cache_port;
-  logic        [     SLOT_W-1:0]                  cache_slot;
-  head_t                                          cache_head;
+  // Writes of the last cycle
+  logic                                          written_node;
+  logic        [    PORT_W-1:0]                  written_node_port;
+  logic        [   LOCAL_W-1:0]                  written_node_local;
+  node_t                                         written_node_data;
+  logic                                          written_min_node;
+  logic        [    PORT_W-1:0]                  written_min_port;
+  logic        [   LOCAL_W-1:0]                  written_min_local;
+  min_node_t                                     written_min_data;
+  logic                                          written_word;
+  logic        [    PORT_W-1:0]                  written_word_port;
+  logic        [    WORD_W-1:0]                  written_word_index;
+  slot_word_t                                    written_word_data;
 
-  // Writes of the choose stage in the last cycle
-  logic                                           written_node;
-  logic                                           written_min_node;
-  logic        [     PORT_W-1:0]                  written_port;
-  logic        [    LOCAL_W-1:0]                  written_local;
-  node_t                                          written_node_data;
-  logic        [ BOOK_BANKS-1:0]                  written_book;
-  logic        [BANK_ADDR_W-1:0]                  written_book_addr;
-  book_word_t                                     written_book_data;
+  // Old tails whose next link is rewritten
+  fix_state_e                                    fix_state;
+  logic        [           1:0]                  fix_valid;
+  fix_t        [           1:0]                  fix_entry;
+  node_t                                         fix_data;
+  logic                                          fix_busy;
+  logic                                          fix_push;
+  fix_t                                          fix_new;
+  logic                                          fix_read;
+  logic                                          fix_write;
 
-  logic                                           stages_busy;
+  logic                                          stages_busy;
+  logic                                          node_write;
+  logic                                          held_flush;
+  logic                                          word_flush;
 
-  assign op_ready = !read_valid && !take_valid && !s2_valid;
+  assign fix_busy = fix_valid != '0;
+  assign op_ready = !read_valid && !take_valid && !s2_valid && !fix_busy;
   assign issue = op_valid && op_ready;
-  assign stages_busy = issue || read_valid || take_valid || s1_valid || s2_valid || s3_wait
-      || s3_valid || s4_valid;
-  assign busy = stages_busy || cache_valid;
+  assign stages_busy = issue || read_valid || take_valid || s1_valid || s2_valid;
+  assign busy = stages_busy || cache_valid || held_valid || fix_busy;
   assign miss_pending = read_valid || take_valid || s1_valid;
 
-  // STAGE 0: READ NODE AND BOOKING WORDS
+  // STAGE 0: READ NODE AND SLOT WORDS
   logic [WORD_W-1:0] base_word;
   logic [WORD_W-1:0] next_word;
-  logic [BOOK_BANKS-1:0][BANK_ADDR_W-1:0] book_addr;
-  logic [BOOK_BANKS-1:0] book_bank_read;
+  logic [WORD_BANKS-1:0][BANK_ADDR_W-1:0] word_addr;
+  logic [WORD_BANKS-1:0] word_read;
   logic spans_words;
 
-  assign book_read = (op.kind == PLACE_SERVED) || (op.kind == PLACE_COMMIT);
-  assign base_word = word_of(slot_of(op.base));
-  assign next_word = base_word + 1'b1;
+  assign base_word   = word_of(slot_of(op.base));
+  assign next_word   = base_word + 1'b1;
 
   // The word after the base is read only when the window runs into it. Candidates outside the
   // window never take part in the choice, so the unread bank's data is not looked at.
   assign spans_words = (32'(lane_of(slot_of(op.base))) + 32'(op.window)) >= SLOTS_PER_WORD;
 
   always_comb begin
-    for (int unsigned bank = 0; bank < BOOK_BANKS; bank++) begin
-      book_bank_read[bank] = book_read && ((bank_of(base_word) == bank[0]) || spans_words);
-    end
-  end
-
-  always_comb begin
-    for (int unsigned bank = 0; bank < BOOK_BANKS; bank++) begin
-      book_addr[bank] = bank_addr_of((bank_of(base_word) == bank[0]) ? base_word : next_word);
+    for (int unsigned bank = 0; bank < WORD_BANKS; bank++) begin
+      word_read[bank] = (bank_of(base_word) == bank[0]) || spans_words;
+      word_addr[bank] = bank_addr_of((bank_of(base_word) == bank[0]) ? base_word : next_word);
     end
   end
 
@@ -167,8 +179,8 @@ module sgn_cal_place
   always_ff @(posedge clk) begin
     if (issue) begin
       read_op <= op;
-      read_book <= book_read;
-      read_addr <= book_addr;
+      read_book <= (op.kind == PLACE_SERVED) || (op.kind == PLACE_COMMIT);
+      read_addr <= word_addr;
       {read_over_budget, read_limit} <= {1'b0, budget[op.port]} - {1'b0, op.booking};
     end
     if (read_valid) begin
@@ -181,19 +193,29 @@ module sgn_cal_place
   end
 
   // CAPTURE READ DATA
+  logic forward_held;
   logic forward_node;
   logic forward_min_node;
-  logic [BOOK_BANKS-1:0] forward_book;
+  logic [WORD_BANKS-1:0][WORD_W-1:0] take_word;
+  logic [WORD_BANKS-1:0] forward_cache;
+  logic [WORD_BANKS-1:0] forward_word;
+  node_t take_node;
 
-  assign forward_node = written_node && (written_port == take_op.port)
-      && (written_local == take_op.local_index);
-  assign forward_min_node = written_min_node && (written_port == take_op.port)
-      && (written_local == take_op.local_index);
+  assign forward_held = held_valid && (held_port == take_op.port)
+      && (held_local == take_op.local_index);
+  assign forward_node = written_node && (written_node_port == take_op.port)
+      && (written_node_local == take_op.local_index);
+  assign forward_min_node = written_min_node && (written_min_port == take_op.port)
+      && (written_min_local == take_op.local_index);
+  assign take_node = forward_held ? held_data : (forward_node ? written_node_data : rsp.node);
 
   always_comb begin
-    for (int unsigned bank = 0; bank < BOOK_BANKS; bank++) begin
-      forward_book[bank] = written_book[bank] && (written_port == take_op.port)
-          && (written_book_addr == take_addr[bank]);
+    for (int unsigned bank = 0; bank < WORD_BANKS; bank++) begin
+      take_word[bank] = WORD_W'({take_addr[bank], bank[0]});
+      forward_cache[bank] = cache_valid && (cache_port == take_op.port)
+          && (cache_word == take_word[bank]);
+      forward_word[bank] = written_word && (written_word_port == take_op.port)
+          && (written_word_index == take_word[bank]);
     end
   end
 
@@ -211,10 +233,13 @@ module sgn_cal_place
       s1_book <= take_book;
       s1_over_budget <= take_over_budget;
       s1_limit <= take_limit;
-      s1_node <= forward_node ? written_node_data : rsp.node;
-      s1_min_linked <= forward_min_node || rsp.min_node.linked;
-      for (int unsigned bank = 0; bank < BOOK_BANKS; bank++) begin
-        s1_words[bank] <= forward_book[bank] ? written_book_data : rsp.book[bank];
+      s1_node <= take_node;
+      s1_node.state <= node_state(take_node, take_op.list_frame);
+      s1_min_node <= forward_min_node ? written_min_data : rsp.min_node;
+      for (int unsigned bank = 0; bank < WORD_BANKS; bank++) begin
+        if (forward_cache[bank]) s1_words[bank] <= cache_data;
+        else if (forward_word[bank]) s1_words[bank] <= written_word_data;
+        else s1_words[bank] <= rsp.word[bank];
       end
     end
   end
@@ -226,28 +251,17 @@ module sgn_cal_place
   logic [PAIRS-1:0] not_above;
   logic [CANDIDATES-1:0][BOOK_W-1:0] sum;
   logic [CANDIDATES-1:0][SLOT_W-1:0] cand_slot;
-  logic [CANDIDATES-1:0] cand_hit;
   logic apply;
   logic min_update;
   logic carry_miss;
   logic late_miss;
-  logic tag_valid;
-  logic [PORT_W-1:0] tag_port;
-  logic [SLOT_W-1:0] tag_slot;
-
-  // The head cache takes the slot of the operation ahead at the end of this cycle, so the hit of
-  // every candidate is found against that slot, off the path of the choice.
-  assign tag_valid = (s3_valid && s3_link) || cache_valid;
-  assign tag_port  = (s3_valid && s3_link) ? s3_port : cache_port;
-  assign tag_slot  = (s3_valid && s3_link) ? s3_slot : cache_slot;
 
   always_comb begin
     for (int unsigned cand = 0; cand < CANDIDATES; cand++) begin
       logic [WORD_W-1:0] cand_word;
       cand_slot[cand] = slot_of(s1_op.base) + SLOT_W'(cand);
       cand_word = word_of(cand_slot[cand]);
-      cand_hit[cand] = tag_valid && (tag_port == s1_op.port) && (tag_slot == cand_slot[cand]);
-      value[cand] = s1_words[bank_of(cand_word)][lane_of(cand_slot[cand])];
+      value[cand] = s1_words[bank_of(cand_word)][lane_of(cand_slot[cand])].booked;
       in_window[cand] = cand <= 32'(s1_op.window);
       fit[cand] = in_window[cand] && s1_book && !s1_over_budget
           && (value[cand] <= BOOK_W'(s1_limit));
@@ -271,10 +285,10 @@ module sgn_cal_place
   always_comb begin
     case (s1_op.kind)
       PLACE_SERVED, PLACE_CARRY: apply = s1_node.state == NODE_DUE;
-      PLACE_SI_MIN: apply = s1_node.state != NODE_IDLE;
+      PLACE_SI_MIN: apply = s1_min_node.active;
       default: apply = 1'b1;
     endcase
-    min_update = (s1_op.kind == PLACE_SI_MIN) && s1_min_linked;
+    min_update = (s1_op.kind == PLACE_SI_MIN) && min_linked(s1_min_node, s1_op.list_frame);
     carry_miss = (s1_op.kind == PLACE_CARRY) && apply && !s1_node.missed &&
         frame_at_or_before(s1_node.deadline, s1_op.list_frame);
 
@@ -302,29 +316,35 @@ module sgn_cal_place
       s2_apply      <= apply;
       s2_min_update <= min_update;
       s2_miss       <= carry_miss || late_miss;
+      s2_book       <= s1_book;
       s2_node       <= s1_node;
+      s2_min_node   <= s1_min_node;
       s2_fit        <= fit;
       s2_in_window  <= in_window;
       s2_not_above  <= not_above;
       s2_sum        <= sum;
       s2_slots      <= cand_slot;
-      s2_hits       <= cand_hit;
       s2_words      <= s1_words;
     end
   end
 
-  // STAGE 2: CHOOSE, BOOK AND WRITE THE NODE
+  // STAGE 2: CHOOSE, BOOK AND LINK
   logic [CANDIDATES-1:0] least;
   logic [RANGE_W-1:0] pick;
   logic [SLOT_W-1:0] chosen_slot;
   logic [WORD_W-1:0] chosen_word;
-  book_word_t booked_word;
+  logic [LANE_W-1:0] chosen_lane;
+  /* verilator lint_off UNUSEDSIGNAL */  // the booking and head come from the word
+  slot_t old_lane;
+  /* verilator lint_on UNUSEDSIGNAL */
+  slot_word_t linked_word;
   node_t node_new;
+  min_node_t min_node_new;
   logic link;
+  logic link_max;
   logic hit;
-  logic node_write;
+  logic tail_held;
   logic min_node_write;
-  logic book_write;
 
   // First candidate that fits the budget, else the least booked, the first one on ties.
   always_comb begin
@@ -353,10 +373,27 @@ module sgn_cal_place
 
   assign chosen_slot = s2_slots[pick];
   assign chosen_word = word_of(chosen_slot);
+  assign chosen_lane = lane_of(chosen_slot);
+  assign old_lane = s2_words[bank_of(chosen_word)][chosen_lane];
+
+  assign link = s2_valid && s2_apply && !s2_min_update;
+  assign link_max = link && (s2_kind != PLACE_SI_MIN);
+  assign hit = cache_valid && (cache_port == s2_port) && (cache_word == chosen_word);
+  assign tail_held = held_valid && (held_port == s2_port) && old_lane.max_valid
+      && (old_lane.max_tail == held_local);
+  assign min_node_write = s2_valid && s2_apply && (s2_kind == PLACE_SI_MIN);
 
   always_comb begin
-    booked_word = s2_words[bank_of(chosen_word)];
-    booked_word[lane_of(chosen_slot)] = s2_sum[pick];
+    linked_word = s2_words[bank_of(chosen_word)];
+    if (s2_book) linked_word[chosen_lane].booked = s2_sum[pick];
+    if (s2_kind == PLACE_SI_MIN) begin
+      linked_word[chosen_lane].min_valid = 1'b1;
+      linked_word[chosen_lane].min_head  = s2_local;
+    end else begin
+      if (!old_lane.max_valid) linked_word[chosen_lane].max_head = s2_local;
+      linked_word[chosen_lane].max_valid = 1'b1;
+      linked_word[chosen_lane].max_tail  = s2_local;
+    end
   end
 
   always_comb begin
@@ -372,129 +409,161 @@ module sgn_cal_place
       end
       default:      ;
     endcase
-    node_new.slot = chosen_slot;
+    node_new.frame = s2_base + FRAME_W'(pick);
+    node_new.prev  = old_lane.max_valid ? old_lane.max_tail : '0;
+    node_new.next  = '0;
   end
 
-  assign link = s2_valid && s2_apply && !s2_min_update;
-  assign hit = s2_hits[pick];
-  assign node_write = s2_valid && s2_apply && (s2_kind != PLACE_SI_MIN);
-  assign min_node_write = s2_valid && s2_apply && (s2_kind == PLACE_SI_MIN);
-  assign book_write = s2_valid && s2_apply
-      && ((s2_kind == PLACE_SERVED) || (s2_kind == PLACE_COMMIT));
+  always_comb begin
+    min_node_new = s2_min_node;
+    min_node_new.live = 1'b1;
+    min_node_new.service = s2_service;
+    min_node_new.target = s2_base;
+    if (!s2_min_update) begin
+      min_node_new.linked = 1'b1;
+      min_node_new.frame = s2_base;
+      min_node_new.next_valid = old_lane.min_valid;
+      min_node_new.next = old_lane.min_head;
+    end
+  end
 
   assign miss = s2_valid && s2_miss;
   assign miss_port = s2_port;
   assign miss_local = s2_local;
+  assign retire = s2_valid && (s2_kind != PLACE_COMMIT);
+  assign retire_port = s2_port;
 
-  // WRITE RECORD
+  // HELD NODE
+  // The held node is written when the next SImax link of the port is chosen, with that node as
+  // its next link when the two share a slot. Otherwise the old tail of the slot gets its next
+  // link from a read and a write of its own.
+  node_t held_out;
+
+  assign node_write = (link_max && held_valid) || held_flush;
+  assign held_flush = held_valid && !stages_busy && !fix_busy;
+  assign fix_push = link_max && old_lane.max_valid && !tail_held;
+  assign fix_new = '{port: s2_port, tail: old_lane.max_tail, next: s2_local};
+
+  always_comb begin
+    held_out = held_data;
+    if (link_max && tail_held) held_out.next = s2_local;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      written_node     <= 1'b0;
-      written_min_node <= 1'b0;
-      written_book     <= '0;
+      held_valid <= 1'b0;
+    end else if (link_max) begin
+      held_valid <= 1'b1;
+    end else if (held_flush) begin
+      held_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (link_max) begin
+      held_port  <= s2_port;
+      held_local <= s2_local;
+      held_data  <= node_new;
+    end
+  end
+
+  // OLD TAILS
+  // A rewrite holds back new operations, so only the choose stage of the one already on its way
+  // competes for the node RAM.
+  assign fix_read  = (fix_state == FIX_READ) && !node_write;
+  assign fix_write = (fix_state == FIX_WRITE) && !node_write;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fix_state <= FIX_IDLE;
+      fix_valid <= '0;
     end else begin
-      written_node     <= node_write;
-      written_min_node <= min_node_write;
-      for (int unsigned bank = 0; bank < BOOK_BANKS; bank++) begin
-        written_book[bank] <= book_write && (bank_of(chosen_word) == bank[0]);
+      case (fix_state)
+        FIX_IDLE: if (fix_valid[0]) fix_state <= FIX_READ;
+        FIX_READ: if (fix_read) fix_state <= FIX_WAIT;
+        FIX_WAIT: fix_state <= FIX_TAKE;
+        FIX_TAKE: fix_state <= FIX_WRITE;
+        default:  if (fix_write) fix_state <= FIX_IDLE;
+      endcase
+      if (fix_write) begin
+        fix_valid <= {1'b0, fix_valid[1]} | (fix_push ? {fix_valid[1], !fix_valid[1]} : 2'b00);
+      end else if (fix_push) begin
+        fix_valid <= {fix_valid[0], 1'b1};
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s2_valid) begin
-      written_port      <= s2_port;
-      written_local     <= s2_local;
-      written_node_data <= node_new;
-      written_book_addr <= bank_addr_of(chosen_word);
-      written_book_data <= booked_word;
+    if (fix_write) begin
+      fix_entry[0] <= fix_valid[1] ? fix_entry[1] : fix_new;
+      fix_entry[1] <= fix_new;
+    end else if (fix_push) begin
+      if (fix_valid[0]) fix_entry[1] <= fix_new;
+      else fix_entry[0] <= fix_new;
+    end
+    if (fix_state == FIX_TAKE) begin
+      fix_data <= rsp.node;
+      fix_data.next <= fix_entry[0].next;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s3_valid <= 1'b0;
-      s3_wait  <= 1'b0;
-    end else begin
-      s3_wait  <= s2_valid;
-      s3_valid <= s3_wait;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s2_valid) begin
-      s3_kind  <= s2_kind;
-      s3_port  <= s2_port;
-      s3_local <= s2_local;
-      s3_link  <= link;
-      s3_hit   <= hit;
-      s3_slot  <= chosen_slot;
-    end
-  end
-
-  // STAGE 3: NEW HEAD
-  head_t old_head;
-  head_t new_head;
-
-  assign old_head = s3_hit ? cache_head : rsp.head;
-
-  always_comb begin
-    new_head = old_head;
-    if (s3_kind == PLACE_SI_MIN) begin
-      new_head.min_valid = 1'b1;
-      new_head.min_head  = s3_local;
-    end else begin
-      if (!old_head.max_valid) new_head.max_head = s3_local;
-      new_head.max_valid = 1'b1;
-      new_head.max_tail  = s3_local;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s4_valid <= 1'b0;
-    end else begin
-      s4_valid <= s3_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s3_valid) begin
-      s4_kind      <= s3_kind;
-      s4_port      <= s3_port;
-      s4_local     <= s3_local;
-      s4_link      <= s3_link;
-      s4_max_valid <= old_head.max_valid;
-      s4_max_tail  <= old_head.max_tail;
-      s4_min_valid <= old_head.min_valid;
-      s4_min_head  <= old_head.min_head;
-    end
-  end
-
-  // STAGE 4: LINK
-  assign retire = s4_valid && (s4_kind != PLACE_COMMIT);
-  assign retire_port = s4_port;
-
-  // HEAD CACHE
-  logic flush;
-
-  assign flush = cache_valid && !stages_busy;
+  // WORD CACHE
+  assign word_flush = cache_valid && !stages_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cache_valid <= 1'b0;
-    end else if (s3_valid && s3_link) begin
+    end else if (link) begin
       cache_valid <= 1'b1;
-    end else if (flush || (link && !hit)) begin
+    end else if (word_flush) begin
       cache_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s3_valid && s3_link) begin
-      cache_port <= s3_port;
-      cache_slot <= s3_slot;
-      cache_head <= new_head;
+    if (link) begin
+      cache_port <= s2_port;
+      cache_word <= chosen_word;
+      cache_data <= linked_word;
+    end
+  end
+
+  // WRITE RECORD
+  logic word_write;
+
+  assign word_write = (link && !hit && cache_valid) || word_flush;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written_node     <= 1'b0;
+      written_min_node <= 1'b0;
+      written_word     <= 1'b0;
+    end else begin
+      written_node     <= node_write || fix_write;
+      written_min_node <= min_node_write;
+      written_word     <= word_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (node_write) begin
+      written_node_port  <= held_port;
+      written_node_local <= held_local;
+      written_node_data  <= held_out;
+    end else if (fix_write) begin
+      written_node_port  <= fix_entry[0].port;
+      written_node_local <= fix_entry[0].tail;
+      written_node_data  <= fix_data;
+    end
+    if (min_node_write) begin
+      written_min_port  <= s2_port;
+      written_min_local <= s2_local;
+      written_min_data  <= min_node_new;
+    end
+    if (word_write) begin
+      written_word_port  <= cache_port;
+      written_word_index <= cache_word;
+      written_word_data  <= cache_data;
     end
   end
 
@@ -503,61 +572,50 @@ module sgn_cal_place
     req = '0;
 
     // Stage 0 reads
-    req.node.port = issue ? op.port : s2_port;
-    req.node.addr = issue ? op.local_index : s2_local;
-    req.node.enable = issue && (op.kind != PLACE_COMMIT);
-    req.min_node.port = issue ? op.port : s2_port;
-    req.min_node.addr = issue ? op.local_index : s2_local;
+    req.node.enable = issue && ((op.kind == PLACE_SERVED) || (op.kind == PLACE_CARRY));
+    req.node.port = op.port;
+    req.node.addr = op.local_index;
     req.min_node.enable = issue && (op.kind == PLACE_SI_MIN);
-    for (int unsigned bank = 0; bank < BOOK_BANKS; bank++) begin
-      req.book[bank].enable = issue && book_bank_read[bank];
-      req.book[bank].port   = op.port;
-      req.book[bank].addr   = book_addr[bank];
+    req.min_node.port = op.port;
+    req.min_node.addr = op.local_index;
+    for (int unsigned bank = 0; bank < WORD_BANKS; bank++) begin
+      req.word[bank].enable = issue && word_read[bank];
+      req.word[bank].port   = op.port;
+      req.word[bank].addr   = word_addr[bank];
     end
 
-    // Stage 2 writes
+    // Held node, or an old tail with its new next link
     if (node_write) begin
       req.node.enable = 1'b1;
       req.node.write  = 1'b1;
-      req.node.data   = node_new;
+      req.node.port   = held_port;
+      req.node.addr   = held_local;
+      req.node.data   = held_out;
+    end else if (fix_read || fix_write) begin
+      req.node.enable = 1'b1;
+      req.node.write  = fix_write;
+      req.node.port   = fix_entry[0].port;
+      req.node.addr   = fix_entry[0].tail;
+      req.node.data   = fix_data;
     end
+
+    // Own SImin node
     if (min_node_write) begin
       req.min_node.enable = 1'b1;
       req.min_node.write  = 1'b1;
-      req.min_node.data   = '{linked: 1'b1, live: 1'b1, service: s2_service, target: s2_base};
-    end
-    if (book_write) begin
-      req.book[bank_of(chosen_word)].enable = 1'b1;
-      req.book[bank_of(chosen_word)].write  = 1'b1;
-      req.book[bank_of(chosen_word)].port   = s2_port;
-      req.book[bank_of(chosen_word)].addr   = bank_addr_of(chosen_word);
-      req.book[bank_of(chosen_word)].data   = booked_word;
+      req.min_node.port   = s2_port;
+      req.min_node.addr   = s2_local;
+      req.min_node.data   = min_node_new;
     end
 
-    // Stage 2 head read, with the cached head written back when another slot is needed
-    req.head.read = link && !hit;
-    req.head.read_port = s2_port;
-    req.head.read_slot = chosen_slot;
-    req.head.write = (link && !hit && cache_valid) || flush;
-    req.head.write_port = cache_port;
-    req.head.write_slot = cache_slot;
-    req.head.write_data = cache_head;
-
-    // Stage 4 link writes
-    req.max_prev.port = s4_port;
-    req.max_prev.addr = s4_local;
-    req.max_prev.data = s4_max_tail;
-    req.max_prev.enable = s4_valid && s4_link && (s4_kind != PLACE_SI_MIN) && s4_max_valid;
-    req.max_prev.write = 1'b1;
-    req.max_next.port = s4_port;
-    req.max_next.addr = s4_max_tail;
-    req.max_next.data = s4_local;
-    req.max_next.enable = s4_valid && s4_link && (s4_kind != PLACE_SI_MIN) && s4_max_valid;
-    req.max_next.write = 1'b1;
-    req.min_next.write = s4_valid && s4_link && (s4_kind == PLACE_SI_MIN);
-    req.min_next.write_port = s4_port;
-    req.min_next.write_addr = s4_local;
-    req.min_next.write_data = '{valid: s4_min_valid, index: s4_min_head};
+    // Cached word, written back when another word is linked into or the pipeline empties
+    if (word_write) begin
+      req.word[bank_of(cache_word)].enable = 1'b1;
+      req.word[bank_of(cache_word)].write  = 1'b1;
+      req.word[bank_of(cache_word)].port   = cache_port;
+      req.word[bank_of(cache_word)].addr   = bank_addr_of(cache_word);
+      req.word[bank_of(cache_word)].data   = cache_data;
+    end
   end
 
 endmodule

@@ -47,5 +47,7 @@ bind sgn_cal sgn_cal_chk u_cal_chk (
     .queue_pop(drain_issue),
     .place_valid(place_valid),
     .place_busy(place_busy),
+    .relink_write(u_walk.relink_write),
+    .relink_slot({u_walk.relink_word, u_walk.relink_lane}),
     .req(req)
 );

@@ -54,14 +54,17 @@ module sgn_cal_chk
     input logic                         queue_pop,
     input logic                         place_valid,
     input logic                         place_busy,
+    input logic                         relink_write,
+    input logic     [       SLOT_W-1:0] relink_slot,
     input ram_req_t                     req
 );
 
-  // A slot costs three cycles to read and clear its head. Behind it an SImax event costs three
-  // and an SImin event five, the last two for a relink, because read data returns two cycles
-  // after the request.
+  // A slot costs three cycles to read and clear its word. Behind it an SImax event costs two
+  // cycles and an SImin event two, or six when it is relinked, because read data returns two
+  // cycles after the request. A commit that unlinks from the middle of a list and places the
+  // event again, with an old tail to rewrite, takes about 35 cycles.
   localparam int unsigned WALK_LIMIT = 3 * WHEEL_SLOTS + 8 * ALLOCS_PER_PORT + 16;
-  localparam int unsigned COMMIT_LIMIT = 32;
+  localparam int unsigned COMMIT_LIMIT = 48;
   localparam int unsigned WAIT_W = $clog2(WALK_LIMIT + 2);
 
   logic stat_stalled;
@@ -220,32 +223,36 @@ module sgn_cal_chk
 
   sweep_owns_rams :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sweep |-> !(req.head.read || req.head.write || req.node.enable || req.min_node.enable
-                || req.max_next.enable || req.max_prev.enable || req.min_next.read
-                || req.min_next.write || req.book[0].enable || req.book[1].enable));
+    sweep |-> !(req.node.enable || req.min_node.enable || req.word[0].enable
+                || req.word[1].enable));
 
   // LISTS
-  // A walk empties the heads of its own slots and relinks SImin events only past its last
-  // frame, so a live head is never written into a slot that the walk has still to read.
-  walk_heads_outside_request :
+  // A walk empties its own slots and relinks SImin events only past its last frame, so a live
+  // head is never written into a slot that the walk has still to read.
+  walk_relinks_outside_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-    walking && req.head.write && (req.head.write_data.max_valid || req.head.write_data.min_valid)
-      |-> (32'(SLOT_W'(req.head.write_slot - walked_slot)) >= 32'(walked_count)));
+    walking && relink_write |-> (32'(SLOT_W'(relink_slot - walked_slot)) >= 32'(walked_count)));
 
   walk_stays_on_port :
   assert property (@(posedge clk) disable iff (!rst_n)
-    walking && req.head.write |-> req.head.write_port == walked_port);
+    walking && (req.word[0].enable || req.word[1].enable)
+      |-> (!req.word[0].enable || req.word[0].port == walked_port)
+        && (!req.word[1].enable || req.word[1].port == walked_port));
 
-  walk_marks_due :
+  walk_writes_no_node :
+  assert property (@(posedge clk) disable iff (!rst_n) walking |-> !(req.node.enable && req.node.write));
+
+  walk_writes_simin_only_to_relink :
   assert property (@(posedge clk) disable iff (!rst_n)
-    walking && req.node.enable && req.node.write |-> req.node.data.state == NODE_DUE);
+    walking && req.min_node.enable && req.min_node.write |-> relink_write);
 
   drain_links :
   assert property (@(posedge clk) disable iff (!rst_n)
     draining && req.node.enable && req.node.write |-> req.node.data.state == NODE_LINKED);
 
-  drain_writes_live_heads :
+  drain_links_simin :
   assert property (@(posedge clk) disable iff (!rst_n)
-    draining && req.head.write |-> req.head.write_data.max_valid || req.head.write_data.min_valid);
+    draining && req.min_node.enable && req.min_node.write
+      |-> req.min_node.data.linked && req.min_node.data.live);
 
 endmodule

@@ -83,6 +83,7 @@ module tb_cal;
   localparam int WALK_BUDGET = 1_150;
   localparam int FULL_SLOT = 512;
   localparam int FLOOD_LEAD = 600;  // cycles of inserts ahead of the walk that stalls the drain
+  localparam int RUN_LENGTH = 40;
 
   logic   clk;
   logic   rst_n;
@@ -204,13 +205,17 @@ module tb_cal;
   int unlink_middle;
   int unlink_end;
   int queue_full_cycles;
+  int chained_links;  // SImax links that complete the next link of the held node
+  int tail_rewrites;
 
   function automatic void count_probes();
     if (u_dut.u_place.link && u_dut.u_place.hit) head_hits++;
     if (u_dut.u_place.link && !u_dut.u_place.hit && u_dut.u_place.cache_valid) head_evictions++;
     if (u_dut.u_walk.relink) walk_relinks++;
-    if (u_dut.u_commit.req.max_next.enable && u_dut.u_commit.req.max_next.write) unlink_middle++;
-    if (u_dut.u_commit.req.head.write) unlink_end++;
+    if (u_dut.u_commit.state.name() == "COMMIT_PREV_WRITE") unlink_middle++;
+    if ((u_dut.u_commit.state.name() == "COMMIT_UNLINK") && !u_dut.u_commit.middle) unlink_end++;
+    if (u_dut.u_place.link_max && u_dut.u_place.tail_held) chained_links++;
+    if (u_dut.u_place.fix_push) tail_rewrites++;
     if (insert.valid && !insert.ready && init_done) queue_full_cycles++;
   endfunction
 
@@ -879,6 +884,54 @@ module tb_cal;
     wait_quiet();
   endtask
 
+  // A run of inserts into one slot, drained while a walk of another port takes the unit, then
+  // removals and a move inside the run and at its ends, waiting on the drain.
+  task automatic insert_runs(int port, int other);
+    int unsigned list_frame;
+    int chained_before;
+    params_t values;
+    params_t moved;
+    chained_before = chained_links;
+    list_frame = next_frame[port];
+    values = fixed_params(8, 8, 0, 10);
+    values.service = SVC_BEST_EFFORT;
+    values.si_min = 3;
+    for (int index = 0; index < RUN_LENGTH; index++) begin
+      commit_op(COMMIT_ACTIVATE, port, index, list_frame, values);
+    end
+    walk_frames(port, list_frame, 1);
+    next_frame[port] = sgn_cal_model::wrap(list_frame + 1);
+
+    insert_burst = 1'b1;
+    for (int index = 0; index < RUN_LENGTH; index++) begin
+      post(INSERT_SERVED, port, index, list_frame);
+      if ((index % 4) == 1) post(INSERT_SI_MIN, port, index, list_frame);
+      apply_clear(port, index);
+    end
+    walk_frames(other, next_frame[other], 1);
+    next_frame[other] = sgn_cal_model::wrap(next_frame[other] + 1);
+
+    moved = values;
+    moved.offset = 5;
+    commit_op(COMMIT_DEACTIVATE, port, RUN_LENGTH / 2, next_frame[port], values);
+    commit_op(COMMIT_MODIFY, port, RUN_LENGTH / 2 + 2, next_frame[port], moved);
+    commit_op(COMMIT_DEACTIVATE, port, 0, next_frame[port], values);
+    commit_op(COMMIT_MODIFY, port, RUN_LENGTH - 1, next_frame[port], moved);
+    insert_burst = 1'b0;
+    if (chained_links - chained_before < RUN_LENGTH - 2) begin
+      fail($sformatf("a run of %0d inserts chained only %0d links", RUN_LENGTH,
+                     chained_links - chained_before));
+    end
+
+    for (int frame = 0; frame < 20; frame++) tick(port, 1, 0, 100, 0, 30);
+    for (int index = 0; index < RUN_LENGTH; index++) begin
+      if (params[port][index].active) begin
+        commit_op(COMMIT_DEACTIVATE, port, index, next_frame[port], values);
+      end
+    end
+    wait_quiet();
+  endtask
+
   // Random ticks over every port, with catch-up walks now and then.
   task automatic random_traffic(int ticks, int catchup_percent);
     for (int step = 0; step < ticks; step++) begin
@@ -968,6 +1021,7 @@ module tb_cal;
     interval_edges(2);
     booking_race(3);
     commit_races(4);
+    insert_runs(5, 6);
     random_traffic(3000, 3);
     wait_quiet();
     for (int round = 0; round < 3; round++) begin
@@ -987,8 +1041,11 @@ module tb_cal;
            model.least_booked
            ));
     end
-    if ((head_hits < 1000) || (head_evictions < 1000)) fail("too few head cache hits or evictions");
+    if ((head_hits < 1000) || (head_evictions < 1000)) fail("too few word cache hits or evictions");
     if (walk_relinks < 20) fail("too few SImin events carried on by a walk");
+    if ((chained_links < 1000) || (tail_rewrites < 1000)) begin
+      fail($sformatf("%0d chained links, %0d old tails rewritten", chained_links, tail_rewrites));
+    end
     if ((unlink_middle < 20) || (unlink_end < 20))
       fail("too few unlinks inside and at the ends of lists");
     if (queue_full_cycles == 0) fail("the insert queue never filled");
@@ -1006,7 +1063,9 @@ module tb_cal;
     end
     $display("tb_cal: placements %0d first, %0d later, %0d least booked", model.first_fits,
              model.later_fits, model.least_booked);
-    $display("tb_cal: head cache %0d hits, %0d evictions", head_hits, head_evictions);
+    $display("tb_cal: word cache %0d hits, %0d evictions", head_hits, head_evictions);
+    $display("tb_cal: %0d SImax links chained to the held node, %0d old tails rewritten",
+             chained_links, tail_rewrites);
     $display(
         "tb_cal: eligible bits set by walks %0d/%0d (non-assured/best effort), %0d by activations, %0d tier changes of linked events, %0d modify sets",
         tier_sets[0], tier_sets[1], activation_sets, retiered, modify_moves);
