@@ -88,6 +88,8 @@ module sgn_cal
   logic [LOCAL_W-1:0] place_miss_local;
 
   logic [NUM_PORTS-1:0][BYTES_W-1:0] budget;
+  logic [NUM_PORTS-1:0][STAMP_W-1:0] walked;  // slots walked per port
+  logic walk_slot_done;
 
   // MISSES
   typedef struct packed {
@@ -232,6 +234,7 @@ module sgn_cal
       .clk         (engine_clk),
       .rst_n       (rst_n),
       .budget      (budget),
+      .walked      (walked),
       .op_valid    (place_valid),
       .op_ready    (place_ready),
       .op          (place_op),
@@ -257,6 +260,8 @@ module sgn_cal
       .done       (walk_done),
       .req        (walk_req),
       .rsp        (rsp),
+      .walked     (walked[walk_port]),
+      .slot_done  (walk_slot_done),
       .bits_valid (walk_bits_valid),
       .bits_local (walk_bits_local),
       .bits_maps  (walk_bits_maps),
@@ -281,6 +286,7 @@ module sgn_cal
       .done            (commit_done),
       .req             (commit_req),
       .rsp             (rsp),
+      .walked          (walked),
       .place_valid     (commit_place_valid),
       .place_ready     (place_ready),
       .place_op        (commit_place_op),
@@ -293,6 +299,15 @@ module sgn_cal
       .port            (commit_port),
       .local_index     (commit_local)
   );
+
+  // SLOT COUNTS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walked <= '0;
+    end else if (walk_slot_done) begin
+      walked[walk_port] <= walked[walk_port] + 1'b1;
+    end
+  end
 
   // RAM BANKS
   always_comb begin

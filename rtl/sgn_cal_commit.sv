@@ -21,8 +21,9 @@ module sgn_cal_commit
     output logic                     done,
 
     // RAMS
-    output ram_req_t req,
-    input  ram_rsp_t rsp,
+    output ram_req_t                              req,
+    input  ram_rsp_t                              rsp,
+    input  logic     [NUM_PORTS-1:0][STAMP_W-1:0] walked,
 
     // PLACEMENT
     output logic      place_valid,
@@ -111,8 +112,8 @@ module sgn_cal_commit
   assign retier = (op == COMMIT_MODIFY) && min_pending && (min_node.service != service);
   assign moves = (op == COMMIT_MODIFY) && (node.state != NODE_IDLE);
   assign move_frame = frame_max(frame_add(node.prev_service, offset), list_frame);
-  assign node_word = word_of(slot_of(node.frame));
-  assign node_lane = lane_of(slot_of(node.frame));
+  assign node_word = word_of(node.slot);
+  assign node_lane = lane_of(node.slot);
 
   // SEQUENCE
   always_ff @(posedge clk) begin
@@ -189,9 +190,9 @@ module sgn_cal_commit
     end
     if (state == COMMIT_LOOK) begin
       node        <= rsp.node;
-      node.state  <= node_state(rsp.node, list_frame - 1'b1);
+      node.state  <= node_state(rsp.node, walked[port]);
       min_node    <= rsp.min_node;
-      min_pending <= min_linked(rsp.min_node, list_frame - 1'b1);
+      min_pending <= min_linked(rsp.min_node, walked[port]);
     end
     if (state == COMMIT_TAKE) slot_word <= rsp.word[bank_of(node_word)];
   end
@@ -256,7 +257,7 @@ module sgn_cal_commit
   // RAM REQUESTS
   node_t stored;
 
-  // A node is stored linked, so one that is due keeps the frame it was walked in.
+  // A node is stored linked, so one that is due keeps the stamp it was walked at.
   always_comb begin
     stored = node;
     stored.state = (node.state == NODE_IDLE) ? NODE_IDLE : NODE_LINKED;

@@ -48,8 +48,13 @@ package sgn_cal_pkg;
   } insert_entry_t;
 
   // NODES
-  // The walk writes no node, so a linked event whose frame has been walked is due. NODE_DUE is
-  // never stored and only names that case once a node has been read.
+  // Each port counts the slots it has walked, modulo 2^16, and a linked node keeps the count at
+  // which the walk finds it. The walk writes no node, so a linked event whose stamp has been
+  // reached is due. The count keeps rising when the frame number jumps back, where a stamp in
+  // frames would leave events that were walked before the jump looking linked. NODE_DUE is never
+  // stored and only names that case once a node has been read.
+  localparam int unsigned STAMP_W = FRAME_W;
+
   typedef enum logic [1:0] {
     NODE_IDLE = 2'd0,
     NODE_LINKED = 2'd1,
@@ -61,7 +66,8 @@ package sgn_cal_pkg;
     logic carry;
     logic missed;
     logic fixed_like;
-    logic [FRAME_W-1:0] frame;  // frame whose walk finds the event
+    logic [SLOT_W-1:0] slot;
+    logic [STAMP_W-1:0] stamp;  // slot count of the walk that finds the event
     logic [FRAME_W-1:0] prev_service;
     logic [FRAME_W-1:0] deadline;
     logic [BYTES_W-1:0] booked;
@@ -74,11 +80,11 @@ package sgn_cal_pkg;
 
   typedef struct packed {
     logic active;  // set by an activation, cleared by a deactivation
-    logic linked;  // linked for frame, until that frame is walked
+    logic linked;  // linked until the walk of its stamp
     logic live;  // cleared by a deactivation, so the event fires nothing
     service_e service;  // the tier whose eligible bit the event sets
     logic [FRAME_W-1:0] target;  // frame from which the Alloc-ID is eligible
-    logic [FRAME_W-1:0] frame;
+    logic [STAMP_W-1:0] stamp;
     logic next_valid;
     logic [LOCAL_W-1:0] next;
   } min_node_t;
@@ -100,7 +106,7 @@ package sgn_cal_pkg;
     logic [RANGE_W-1:0] window;  // candidates after the first
     logic [BYTES_W-1:0] booking;
     service_e service;  // tier of an SImin event
-    node_t node;  // node written, frame and links filled in by the placement
+    node_t node;  // node written, slot, stamp and links filled in by the placement
   } place_op_t;
 
   // RAM ACCESS RECORDS
@@ -180,19 +186,17 @@ package sgn_cal_pkg;
     return frame + FRAME_W'(frames);
   endfunction
 
-  // State of a node read after the walks up to walked_frame. An event left due for 2^15 frames
+  // State of a node read when its port has walked walked slots. An event left due for 2^15 slots
   // would read as linked again, which the engines rule out by serving or carrying every due event
   // at the next job.
-  function automatic node_state_e node_state(input node_t node,
-                                             input logic [FRAME_W-1:0] walked_frame);
+  function automatic node_state_e node_state(input node_t node, input logic [STAMP_W-1:0] walked);
     if (node.state == NODE_IDLE) return NODE_IDLE;
-    return frame_at_or_before(node.frame, walked_frame) ? NODE_DUE : NODE_LINKED;
+    return frame_at_or_before(node.stamp, walked) ? NODE_DUE : NODE_LINKED;
   endfunction
 
-  // An SImin event still waits in a slot that is walked after walked_frame.
-  function automatic logic min_linked(input min_node_t node,
-                                      input logic [FRAME_W-1:0] walked_frame);
-    return node.linked && !frame_at_or_before(node.frame, walked_frame);
+  // An SImin event still waits in a slot that the port has not walked.
+  function automatic logic min_linked(input min_node_t node, input logic [STAMP_W-1:0] walked);
+    return node.linked && !frame_at_or_before(node.stamp, walked);
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

@@ -7,6 +7,7 @@ module sgn_cal_place
     input logic rst_n,
 
     input logic [NUM_PORTS-1:0][BYTES_W-1:0] budget,
+    input logic [NUM_PORTS-1:0][STAMP_W-1:0] walked,
 
     // OPERATIONS
     input  logic      op_valid,
@@ -54,6 +55,8 @@ module sgn_cal_place
   // Request in the bank registers
   logic                                          read_valid;
   place_op_t                                     read_op;
+  logic        [   STAMP_W-1:0]                  read_walked;
+  logic        [   STAMP_W-1:0]                  read_stamp;
   logic                                          read_book;
   logic                                          read_over_budget;
   logic        [   BYTES_W-1:0]                  read_limit;
@@ -62,6 +65,8 @@ module sgn_cal_place
   // Read data arriving
   logic                                          take_valid;
   place_op_t                                     take_op;
+  logic        [   STAMP_W-1:0]                  take_walked;
+  logic        [   STAMP_W-1:0]                  take_stamp;
   logic                                          take_book;
   logic                                          take_over_budget;
   logic        [   BYTES_W-1:0]                  take_limit;
@@ -69,6 +74,8 @@ module sgn_cal_place
 
   logic                                          s1_valid;
   place_op_t                                     s1_op;
+  logic        [   STAMP_W-1:0]                  s1_walked;
+  logic        [   STAMP_W-1:0]                  s1_stamp;
   logic                                          s1_book;  // placement books its slot
   logic                                          s1_over_budget;
   logic        [   BYTES_W-1:0]                  s1_limit;
@@ -77,6 +84,7 @@ module sgn_cal_place
   slot_word_t  [WORD_BANKS-1:0]                  s1_words;
 
   logic                                          s2_valid;
+  logic        [   STAMP_W-1:0]                  s2_stamp;  // stamp of the first candidate
   place_kind_e                                   s2_kind;
   logic        [    PORT_W-1:0]                  s2_port;
   logic        [   LOCAL_W-1:0]                  s2_local;
@@ -151,9 +159,12 @@ module sgn_cal_place
   logic [WORD_BANKS-1:0][BANK_ADDR_W-1:0] word_addr;
   logic [WORD_BANKS-1:0] word_read;
   logic spans_words;
+  logic [FRAME_W-1:0] walked_frame;
 
-  assign base_word   = word_of(slot_of(op.base));
-  assign next_word   = base_word + 1'b1;
+  // A job's inserts follow the walk of their list frame, and a commit comes before it.
+  assign walked_frame = (op.kind == PLACE_COMMIT) ? op.list_frame - 1'b1 : op.list_frame;
+  assign base_word = word_of(slot_of(op.base));
+  assign next_word = base_word + 1'b1;
 
   // The word after the base is read only when the window runs into it. Candidates outside the
   // window never take part in the choice, so the unread bank's data is not looked at.
@@ -179,12 +190,16 @@ module sgn_cal_place
   always_ff @(posedge clk) begin
     if (issue) begin
       read_op <= op;
+      read_walked <= walked[op.port];
+      read_stamp <= walked[op.port] + STAMP_W'(op.base - walked_frame);
       read_book <= (op.kind == PLACE_SERVED) || (op.kind == PLACE_COMMIT);
       read_addr <= word_addr;
       {read_over_budget, read_limit} <= {1'b0, budget[op.port]} - {1'b0, op.booking};
     end
     if (read_valid) begin
       take_op <= read_op;
+      take_walked <= read_walked;
+      take_stamp <= read_stamp;
       take_book <= read_book;
       take_addr <= read_addr;
       take_over_budget <= read_over_budget;
@@ -230,11 +245,13 @@ module sgn_cal_place
   always_ff @(posedge clk) begin
     if (take_valid) begin
       s1_op <= take_op;
+      s1_walked <= take_walked;
+      s1_stamp <= take_stamp;
       s1_book <= take_book;
       s1_over_budget <= take_over_budget;
       s1_limit <= take_limit;
       s1_node <= take_node;
-      s1_node.state <= node_state(take_node, take_op.list_frame);
+      s1_node.state <= node_state(take_node, take_walked);
       s1_min_node <= forward_min_node ? written_min_data : rsp.min_node;
       for (int unsigned bank = 0; bank < WORD_BANKS; bank++) begin
         if (forward_cache[bank]) s1_words[bank] <= cache_data;
@@ -288,7 +305,7 @@ module sgn_cal_place
       PLACE_SI_MIN: apply = s1_min_node.active;
       default: apply = 1'b1;
     endcase
-    min_update = (s1_op.kind == PLACE_SI_MIN) && min_linked(s1_min_node, s1_op.list_frame);
+    min_update = (s1_op.kind == PLACE_SI_MIN) && min_linked(s1_min_node, s1_walked);
     carry_miss = (s1_op.kind == PLACE_CARRY) && apply && !s1_node.missed &&
         frame_at_or_before(s1_node.deadline, s1_op.list_frame);
 
@@ -308,6 +325,7 @@ module sgn_cal_place
   always_ff @(posedge clk) begin
     if (s1_valid) begin
       s2_kind       <= s1_op.kind;
+      s2_stamp      <= s1_stamp;
       s2_port       <= s1_op.port;
       s2_local      <= s1_op.local_index;
       s2_base       <= s1_op.base;
@@ -409,7 +427,8 @@ module sgn_cal_place
       end
       default:      ;
     endcase
-    node_new.frame = s2_base + FRAME_W'(pick);
+    node_new.slot  = chosen_slot;
+    node_new.stamp = s2_stamp + STAMP_W'(pick);
     node_new.prev  = old_lane.max_valid ? old_lane.max_tail : '0;
     node_new.next  = '0;
   end
@@ -421,7 +440,7 @@ module sgn_cal_place
     min_node_new.target = s2_base;
     if (!s2_min_update) begin
       min_node_new.linked = 1'b1;
-      min_node_new.frame = s2_base;
+      min_node_new.stamp = s2_stamp;
       min_node_new.next_valid = old_lane.min_valid;
       min_node_new.next = old_lane.min_head;
     end

@@ -17,6 +17,10 @@ module sgn_cal_walk
     output ram_req_t req,
     input  ram_rsp_t rsp,
 
+    // SLOT COUNT
+    input  logic [STAMP_W-1:0] walked,
+    output logic               slot_done,
+
     // BITMAPS
     output logic                    bits_valid,
     output logic      [LOCAL_W-1:0] bits_local,
@@ -115,6 +119,7 @@ module sgn_cal_walk
       || ((state == WALK_CHASE) && phase && min_active && !min_wait && !relinking);
 
   assign chase_end = !max_active && !max_wait && !min_active && !min_wait && !relinking;
+  assign slot_done = slot_end;
   assign slot_end = ((state == WALK_CLEAR) && !lane.max_valid && !lane.min_valid)
       || ((state == WALK_CHASE) && chase_end);
 
@@ -202,7 +207,7 @@ module sgn_cal_walk
       max_seen_missed <= rsp.node.missed;
       max_seen_fixed_like <= rsp.node.fixed_like;
       max_seen_deadline <= slot_of(rsp.node.deadline);
-      max_seen_slot <= slot_of(rsp.node.frame);
+      max_seen_slot <= rsp.node.slot;
     end
     if (min_fire) begin
       min_seen_node    <= min_node;
@@ -223,7 +228,7 @@ module sgn_cal_walk
     relinked_word[relink_lane].min_head = relink_node;
     relinked_node = relink_data;
     relinked_node.linked = 1'b1;
-    relinked_node.frame = relink_data.target;
+    relinked_node.stamp = walked + 1'b1 + STAMP_W'(relink_data.target - frame);
     relinked_node.next_valid = rsp.word[bank_of(relink_word)][relink_lane].min_valid;
     relinked_node.next = rsp.word[bank_of(relink_word)][relink_lane].min_head;
   end

@@ -28,7 +28,7 @@ module sgn_plan_cover
   plan_commit_in_firing_slot :
   cover property (@(posedge clk) disable iff (!rst_n)
     commit_done && commit_op == COMMIT_MODIFY && commit_node.state == NODE_LINKED
-      && commit_node.frame == commit_frame);
+      && commit_node.slot == slot_of(commit_frame));
 
   plan_deactivate_pending_event :
   cover property (@(posedge clk) disable iff (!rst_n)
