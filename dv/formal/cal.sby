@@ -2,10 +2,12 @@
 prove
 reach
 
+# Bounded at 40 cycles from reset. Two turns of the 8-slot wheel take at least 63 cycles, and each
+# step past 38 takes minutes with abc bmc3, so the bound stops short of them.
 [options]
 mode bmc
-prove: depth 38
-reach: depth 38
+prove: depth 40
+reach: depth 40
 reach: expect fail
 
 [engines]

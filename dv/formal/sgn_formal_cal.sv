@@ -195,9 +195,28 @@ module sgn_formal_cal
   assign commit.range = commit_hold ? held_commit_range : commit_range;
   assign commit.booking = commit_hold ? held_commit_booking : commit_booking;
 
-  // Inserts come from a job, which never runs beside a commit, and a walk waits for them.
+  // Inserts come from a job, which never runs beside a commit, and a walk waits for them. A job
+  // of a port starts after its walk, so no insert of the port comes while its walk is offered or
+  // running.
+  logic walk_open;
+  logic [PORT_W-1:0] walk_open_port;
+  logic insert_blocked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) walk_open <= 1'b0;
+    else if (walk_accept) walk_open <= 1'b1;
+    else if (walk.done) walk_open <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_accept) walk_open_port <= walk.port;
+  end
+
+  assign insert_blocked = ((walk_hold || walk_offer) && (insert_port == walk.port))
+      || (walk_open && (insert_port == walk_open_port));
   assign commit.valid = rst_n && (commit_hold || (commit_offer && !insert_hold));
-  assign insert.valid = rst_n && (insert_hold || (insert_offer && !commit_open && !commit.valid));
+  assign insert.valid = rst_n && (insert_hold
+      || (insert_offer && !commit_open && !commit.valid && !insert_blocked));
   assign walk.valid = rst_n && (walk_hold || (walk_offer && !insert.valid));
 
   // LEGAL PARAMETERS
