@@ -207,6 +207,8 @@ module tb_cal;
   int queue_full_cycles;
   int chained_links;  // SImax links that complete the next link of the held node
   int tail_rewrites;
+  int walk_drain_waits;  // cycles a walk waits on the inserts of its own port
+  int commit_drain_waits;
 
   function automatic void count_probes();
     if (u_dut.u_place.link && u_dut.u_place.hit) head_hits++;
@@ -216,6 +218,8 @@ module tb_cal;
     if ((u_dut.u_commit.state.name() == "COMMIT_UNLINK") && !u_dut.u_commit.middle) unlink_end++;
     if (u_dut.u_place.link_max && u_dut.u_place.tail_held) chained_links++;
     if (u_dut.u_place.fix_push) tail_rewrites++;
+    if (walk.valid && walk.inserts_pending[walk.port]) walk_drain_waits++;
+    if (commit.valid && walk.inserts_pending[commit.port]) commit_drain_waits++;
     if (insert.valid && !insert.ready && init_done) queue_full_cycles++;
   endfunction
 
@@ -911,6 +915,9 @@ module tb_cal;
     walk_frames(other, next_frame[other], 1);
     next_frame[other] = sgn_cal_model::wrap(next_frame[other] + 1);
 
+    // A walk and commits of the port wait while the run drains
+    commit_drain_waits = 0;
+    walk_drain_waits = 0;
     moved = values;
     moved.offset = 5;
     commit_op(COMMIT_DEACTIVATE, port, RUN_LENGTH / 2, next_frame[port], values);
@@ -924,6 +931,10 @@ module tb_cal;
     end
 
     for (int frame = 0; frame < 20; frame++) tick(port, 1, 0, 100, 0, 30);
+    if ((commit_drain_waits == 0) || (walk_drain_waits == 0)) begin
+      fail($sformatf("commits waited %0d cycles and walks %0d cycles on a draining run",
+                     commit_drain_waits, walk_drain_waits));
+    end
     for (int index = 0; index < RUN_LENGTH; index++) begin
       if (params[port][index].active) begin
         commit_op(COMMIT_DEACTIVATE, port, index, next_frame[port], values);
