@@ -88,6 +88,8 @@ module sgn_cal
   logic [LOCAL_W-1:0] place_miss_local;
 
   logic [NUM_PORTS-1:0][BYTES_W-1:0] budget;
+  logic [NUM_PORTS-1:0][STAMP_W-1:0] walked;  // slots walked per port
+  logic walk_slot_done;
 
   // MISSES
   typedef struct packed {
@@ -232,6 +234,7 @@ module sgn_cal
       .clk         (engine_clk),
       .rst_n       (rst_n),
       .budget      (budget),
+      .walked      (walked),
       .op_valid    (place_valid),
       .op_ready    (place_ready),
       .op          (place_op),
@@ -257,6 +260,8 @@ module sgn_cal
       .done       (walk_done),
       .req        (walk_req),
       .rsp        (rsp),
+      .walked     (walked[walk_port]),
+      .slot_done  (walk_slot_done),
       .bits_valid (walk_bits_valid),
       .bits_local (walk_bits_local),
       .bits_maps  (walk_bits_maps),
@@ -281,6 +286,7 @@ module sgn_cal
       .done            (commit_done),
       .req             (commit_req),
       .rsp             (rsp),
+      .walked          (walked),
       .place_valid     (commit_place_valid),
       .place_ready     (place_ready),
       .place_op        (commit_place_op),
@@ -293,6 +299,15 @@ module sgn_cal
       .port            (commit_port),
       .local_index     (commit_local)
   );
+
+  // SLOT COUNTS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walked <= '0;
+    end else if (walk_slot_done) begin
+      walked[walk_port] <= walked[walk_port] + 1'b1;
+    end
+  end
 
   // RAM BANKS
   always_comb begin
@@ -316,49 +331,29 @@ module sgn_cal
 
   // READ DATA
   // Read data comes back two cycles after the request, from the bank that each RAM kind read.
-  logic [PORT_W-1:0] head_port;
-  logic [PORT_W-1:0] max_next_port;
-  logic [PORT_W-1:0] max_prev_port;
-  logic [PORT_W-1:0] min_next_port;
   logic [PORT_W-1:0] node_port;
   logic [PORT_W-1:0] min_node_port;
-  logic [BOOK_BANKS-1:0][PORT_W-1:0] book_port;
-  logic [PORT_W-1:0] head_port_q;
-  logic [PORT_W-1:0] max_next_port_q;
-  logic [PORT_W-1:0] max_prev_port_q;
-  logic [PORT_W-1:0] min_next_port_q;
+  logic [WORD_BANKS-1:0][PORT_W-1:0] word_port;
   logic [PORT_W-1:0] node_port_q;
   logic [PORT_W-1:0] min_node_port_q;
-  logic [BOOK_BANKS-1:0][PORT_W-1:0] book_port_q;
+  logic [WORD_BANKS-1:0][PORT_W-1:0] word_port_q;
 
   always_ff @(posedge clk) begin
-    head_port_q <= req.head.read_port;
-    max_next_port_q <= req.max_next.port;
-    max_prev_port_q <= req.max_prev.port;
-    min_next_port_q <= req.min_next.read_port;
     node_port_q <= req.node.port;
     min_node_port_q <= req.min_node.port;
-    head_port <= head_port_q;
-    max_next_port <= max_next_port_q;
-    max_prev_port <= max_prev_port_q;
-    min_next_port <= min_next_port_q;
     node_port <= node_port_q;
     min_node_port <= min_node_port_q;
-    for (int unsigned bank = 0; bank < BOOK_BANKS; bank++) begin
-      book_port_q[bank] <= req.book[bank].port;
-      book_port[bank]   <= book_port_q[bank];
+    for (int unsigned bank = 0; bank < WORD_BANKS; bank++) begin
+      word_port_q[bank] <= req.word[bank].port;
+      word_port[bank]   <= word_port_q[bank];
     end
   end
 
   always_comb begin
-    rsp.head = bank_rsp[head_port].head;
-    rsp.max_next = bank_rsp[max_next_port].max_next;
-    rsp.max_prev = bank_rsp[max_prev_port].max_prev;
-    rsp.min_next = bank_rsp[min_next_port].min_next;
     rsp.node = bank_rsp[node_port].node;
     rsp.min_node = bank_rsp[min_node_port].min_node;
-    for (int unsigned bank = 0; bank < BOOK_BANKS; bank++) begin
-      rsp.book[bank] = bank_rsp[book_port[bank]].book[bank];
+    for (int unsigned bank = 0; bank < WORD_BANKS; bank++) begin
+      rsp.word[bank] = bank_rsp[word_port[bank]].word[bank];
     end
   end
 
