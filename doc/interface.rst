@@ -296,7 +296,8 @@ values after the command, so software rewrites only the words that change.
 Indirect read spaces
 ~~~~~~~~~~~~~~~~~~~~
 
-``IND_CMD`` reads one word of the context RAM, the request RAM or the statistics RAM. The word is
+``IND_CMD`` reads the context or the request state of an Alloc-ID, which are two parts of its
+Alloc-ID word, or its statistics. The word is
 the packed structure of ``sgn_pkg`` (``context_t``, ``request_t`` or ``stat_word_t``), zero-extended
 to 160 bits and split over the data registers, with bits [31:0] in ``IND_DATA0`` and bits [159:128]
 in ``IND_DATA4``. All five data registers change in the same cycle.
@@ -473,10 +474,10 @@ Each entry is applied as follows:
 * **Activate.** The context becomes the staged one with ``active`` set. An Alloc-ID that was already
   active is first deactivated. The request word is cleared except ``activation_frame`` = *L*,
   ``guard`` = 1 and ``eligible`` = 1, a non-assured or best-effort Alloc-ID has its bit set in the
-  eligible map of its own tier only (``MAP_ELIGIBLE_NA`` or ``MAP_ELIGIBLE_BE``), the statistics
-  word is cleared and the calendar places the first SImax event.
-* **Modify.** For an active Alloc-ID the context becomes the staged one, the request word is kept
-  and the calendar adjusts the pending event. The nonzero and eligible bits of both tiers are
+  eligible map of its own tier only (``MAP_ELIGIBLE_NA`` or ``MAP_ELIGIBLE_BE``), the outstanding
+  bytes and the statistics are cleared and the calendar places the first SImax event.
+* **Modify.** For an active Alloc-ID the context becomes the staged one, the request word, the
+  outstanding bytes and the statistics are kept, and the calendar adjusts the pending event. The nonzero and eligible bits of both tiers are
   cleared. A non-assured or best-effort Alloc-ID then gets the nonzero bit of its new tier, so the
   next demand pass offers the kept request in that tier, and the eligible bit of that tier when no
   SImin event of it is live. In its own tier only a surplus grant clears the eligible bit, and
@@ -763,10 +764,13 @@ Alloc-ID's statistics ``granted``. The list goes into a free buffer of the port 
 Reports, usage and outstanding bytes
 ------------------------------------
 
-The bytes outstanding for an Alloc-ID are granted - used - idle, taken from its statistics word
-modulo 2^48 as a signed value and treated as 0 when negative. They are the bytes granted whose
-usage has not come back yet. Because the activation clears the statistics, they count only the
-current instance.
+The bytes outstanding for an Alloc-ID are the bytes granted to it whose usage has not come back
+yet. They are kept as a 32-bit field of its Alloc-ID word, modulo 2^32, and read as a signed
+value that is treated as 0 when negative. Every grant raises them by its size when the list that
+holds it is built, and every usage record that adds its bytes to the statistics lowers them by used
++ idle. The activation clears them, so they count only the current instance. They therefore equal
+granted - used - idle of the statistics word for as long as that difference stays within
+±2^31.
 
 A report on port *p* is handled in this order:
 
@@ -816,8 +820,8 @@ Statistics, errors and the interrupt
 Each Alloc-ID has a statistics word with 48-bit ``granted``, ``used`` and ``idle`` counters, which
 wrap, and a 16-bit ``misses`` counter, which saturates. Grants are counted at the seal, usage
 records when they are applied, misses when the calendar counts them, and the activation clears the
-word. Every statistics access of a port, indirect reads and the outstanding-bytes read of a report
-included, passes through one ordered queue. A read therefore sees every event that entered the
+word. Every statistics access of a port, indirect reads included, passes through one ordered
+queue. A read therefore sees every event that entered the
 queue before it.
 
 Each error cause of ``err_cause_e`` has, per port, a status bit in ``ERR_STATUS``, an enable bit in
@@ -942,8 +946,10 @@ of each RAM is reported beside the total. An Alloc-ID is due or reporting in a f
 event was walked or carried for that list or an accepted report of it arrived in that frame.
 
 The scheduling bitmaps are flops, so walks, reports and jobs set and clear single bits without a
-RAM access, and each visit of an Alloc-ID reads its context and request word in one access of each
-RAM. Other accesses are left out wherever flops already hold the answer:
+RAM access. The context, request state, outstanding bytes and statistics deltas of an Alloc-ID
+share one word, so a visit reads it in one access and writes it back in one, and an applied report
+or usage record reads and writes it once. Other accesses are left out wherever flops already hold
+the answer:
 
 * The statistics event queue and the calendar insert queue hand an event straight to an
   eight-entry flop FIFO at their head while their RAM is empty. Each queue RAM is written and read
@@ -952,7 +958,7 @@ RAM. Other accesses are left out wherever flops already hold the answer:
   the burst entry of an ONU only when a new Alloc-ID joins that burst. The first 64 bursts of the
   order are held in flops with their burst entries, and the seal does not read the link of the
   last record of a burst.
-* The first four records of each list buffer and the first eight visit records of a job are held
+* The first four records of each list buffer and the first 32 visit records of a job are held
   in flops. These and the first bursts of the order sit in ``sgn_ram_front``, which keeps the first
   words of a RAM in flops and enables its RAM only for the other words.
 * A placement reads the second booking word only when its window of candidate slots reaches it.

@@ -18,6 +18,7 @@ rtl/if/sgn_csr_if.sv
 rtl/if/sgn_ingest_if.sv
 rtl/if/sgn_visit_if.sv
 rtl/if/sgn_note_if.sv
+rtl/if/sgn_colorless_if.sv
 rtl/if/sgn_ledger_if.sv
 rtl/sgn_ram_sp.sv
 rtl/sgn_ram_1r1w.sv
@@ -43,7 +44,6 @@ rtl/sgn_cal_commit.sv
 rtl/sgn_cal_bank.sv
 rtl/sgn_cal.sv
 rtl/sgn_rpt_fifo.sv
-rtl/sgn_rpt_outstanding.sv
 rtl/sgn_rpt_rate.sv
 rtl/sgn_rpt_ingest.sv
 rtl/sgn_rpt_bitmap.sv

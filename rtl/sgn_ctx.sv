@@ -1,4 +1,4 @@
-// Context and request RAMs of every port, with per-bank arbitration and access pipelines.
+// Alloc-ID word RAMs of every port, with per-bank arbitration and access pipelines.
 module sgn_ctx
   import sgn_pkg::*;
 (
@@ -27,65 +27,60 @@ module sgn_ctx
   localparam int unsigned INDIRECT_WAIT_LIMIT = 16;
   localparam int unsigned WAIT_W = $clog2(INDIRECT_WAIT_LIMIT + 1);
 
-  logic     [NUM_CLIENTS-1:0]                 req_valid;
-  logic     [NUM_CLIENTS-1:0]                 req_ready;
-  ctx_op_e  [NUM_CLIENTS-1:0]                 req_op;
-  ctx_ram_e [NUM_CLIENTS-1:0]                 req_ram;
-  logic     [NUM_CLIENTS-1:0][    PORT_W-1:0] req_port;
-  logic     [NUM_CLIENTS-1:0][   LOCAL_W-1:0] req_local;
-  logic     [NUM_CLIENTS-1:0][CTX_DATA_W-1:0] req_wdata;
-  logic     [NUM_CLIENTS-1:0][CTX_DATA_W-1:0] req_mask;
-  logic     [NUM_CLIENTS-1:0]                 rsp_valid;
-  logic     [NUM_CLIENTS-1:0][CTX_DATA_W-1:0] rsp_rdata;
-  logic     [NUM_CLIENTS-1:0][ REQUEST_W-1:0] rsp_request;
+  logic    [NUM_CLIENTS-1:0]              req_valid;
+  logic    [NUM_CLIENTS-1:0]              req_ready;
+  ctx_op_e [NUM_CLIENTS-1:0]              req_op;
+  logic    [NUM_CLIENTS-1:0][ PORT_W-1:0] req_port;
+  logic    [NUM_CLIENTS-1:0][LOCAL_W-1:0] req_local;
+  alloc_word_t   [NUM_CLIENTS-1:0]              req_wdata;
+  alloc_word_t   [NUM_CLIENTS-1:0]              req_mask;
+  tally_t  [NUM_CLIENTS-1:0]              req_tally;
+  logic    [NUM_CLIENTS-1:0]              rsp_valid;
+  alloc_word_t   [NUM_CLIENTS-1:0]              rsp_word;
 
   assign req_valid[CLIENT_COMMIT] = commit_port.req_valid;
   assign req_op[CLIENT_COMMIT] = commit_port.req_op;
-  assign req_ram[CLIENT_COMMIT] = commit_port.req_ram;
   assign req_port[CLIENT_COMMIT] = commit_port.req_port;
   assign req_local[CLIENT_COMMIT] = commit_port.req_local;
   assign req_wdata[CLIENT_COMMIT] = commit_port.req_wdata;
   assign req_mask[CLIENT_COMMIT] = commit_port.req_mask;
+  assign req_tally[CLIENT_COMMIT] = commit_port.req_tally;
   assign commit_port.req_ready = req_ready[CLIENT_COMMIT];
   assign commit_port.rsp_valid = rsp_valid[CLIENT_COMMIT];
-  assign commit_port.rsp_rdata = rsp_rdata[CLIENT_COMMIT];
-  assign commit_port.rsp_request = rsp_request[CLIENT_COMMIT];
+  assign commit_port.rsp_word = rsp_word[CLIENT_COMMIT];
 
   assign req_valid[CLIENT_ENGINE] = engine_port.req_valid;
   assign req_op[CLIENT_ENGINE] = engine_port.req_op;
-  assign req_ram[CLIENT_ENGINE] = engine_port.req_ram;
   assign req_port[CLIENT_ENGINE] = engine_port.req_port;
   assign req_local[CLIENT_ENGINE] = engine_port.req_local;
   assign req_wdata[CLIENT_ENGINE] = engine_port.req_wdata;
   assign req_mask[CLIENT_ENGINE] = engine_port.req_mask;
+  assign req_tally[CLIENT_ENGINE] = engine_port.req_tally;
   assign engine_port.req_ready = req_ready[CLIENT_ENGINE];
   assign engine_port.rsp_valid = rsp_valid[CLIENT_ENGINE];
-  assign engine_port.rsp_rdata = rsp_rdata[CLIENT_ENGINE];
-  assign engine_port.rsp_request = rsp_request[CLIENT_ENGINE];
+  assign engine_port.rsp_word = rsp_word[CLIENT_ENGINE];
 
   assign req_valid[CLIENT_INGEST] = ingest_port.req_valid;
   assign req_op[CLIENT_INGEST] = ingest_port.req_op;
-  assign req_ram[CLIENT_INGEST] = ingest_port.req_ram;
   assign req_port[CLIENT_INGEST] = ingest_port.req_port;
   assign req_local[CLIENT_INGEST] = ingest_port.req_local;
   assign req_wdata[CLIENT_INGEST] = ingest_port.req_wdata;
   assign req_mask[CLIENT_INGEST] = ingest_port.req_mask;
+  assign req_tally[CLIENT_INGEST] = ingest_port.req_tally;
   assign ingest_port.req_ready = req_ready[CLIENT_INGEST];
   assign ingest_port.rsp_valid = rsp_valid[CLIENT_INGEST];
-  assign ingest_port.rsp_rdata = rsp_rdata[CLIENT_INGEST];
-  assign ingest_port.rsp_request = rsp_request[CLIENT_INGEST];
+  assign ingest_port.rsp_word = rsp_word[CLIENT_INGEST];
 
   assign req_valid[CLIENT_INDIRECT] = indirect_port.req_valid;
   assign req_op[CLIENT_INDIRECT] = indirect_port.req_op;
-  assign req_ram[CLIENT_INDIRECT] = indirect_port.req_ram;
   assign req_port[CLIENT_INDIRECT] = indirect_port.req_port;
   assign req_local[CLIENT_INDIRECT] = indirect_port.req_local;
   assign req_wdata[CLIENT_INDIRECT] = indirect_port.req_wdata;
   assign req_mask[CLIENT_INDIRECT] = indirect_port.req_mask;
+  assign req_tally[CLIENT_INDIRECT] = indirect_port.req_tally;
   assign indirect_port.req_ready = req_ready[CLIENT_INDIRECT];
   assign indirect_port.rsp_valid = rsp_valid[CLIENT_INDIRECT];
-  assign indirect_port.rsp_rdata = rsp_rdata[CLIENT_INDIRECT];
-  assign indirect_port.rsp_request = rsp_request[CLIENT_INDIRECT];
+  assign indirect_port.rsp_word = rsp_word[CLIENT_INDIRECT];
 
   // INIT SWEEP
   logic sweeping;
@@ -134,8 +129,7 @@ module sgn_ctx
   logic [NUM_PORTS-1:0][NUM_CLIENTS-1:0] bank_grant;
   logic [NUM_PORTS-1:0][CLIENT_W-1:0] bank_choice;
   logic [NUM_PORTS-1:0] bank_valid;
-  logic [NUM_PORTS-1:0] context_read_blocked;
-  logic [NUM_PORTS-1:0] request_read_blocked;
+  logic [NUM_PORTS-1:0] read_blocked;
 
   for (genvar bank = 0; bank < NUM_PORTS; bank++) begin : g_arbiter
     logic [NUM_CLIENTS-1:0] hit;
@@ -160,15 +154,7 @@ module sgn_ctx
       end
     end
 
-    always_comb begin
-      if (req_op[choice] == CTX_READ_BOTH) begin
-        blocked = context_read_blocked[bank] || request_read_blocked[bank];
-      end else if (req_ram[choice] == CTX_RAM_CONTEXT) begin
-        blocked = (req_op[choice] != CTX_WRITE) && context_read_blocked[bank];
-      end else begin
-        blocked = (req_op[choice] != CTX_WRITE) && request_read_blocked[bank];
-      end
-    end
+    assign blocked = (req_op[choice] != CTX_WRITE) && read_blocked[bank];
 
     assign bank_choice[bank] = choice;
     assign bank_valid[bank]  = init_done && hit[choice] && !blocked;
@@ -199,75 +185,50 @@ module sgn_ctx
   );
 
   // BANKS
-  logic [NUM_PORTS-1:0] context_read;
-  logic [NUM_PORTS-1:0] context_write;
-  logic [NUM_PORTS-1:0][LOCAL_W-1:0] context_addr;
-  logic [NUM_PORTS-1:0][CONTEXT_W-1:0] context_wdata;
-  logic [NUM_PORTS-1:0][CONTEXT_W-1:0] context_rdata;
-  logic [NUM_PORTS-1:0] request_read;
-  logic [NUM_PORTS-1:0] request_write;
-  logic [NUM_PORTS-1:0][LOCAL_W-1:0] request_addr;
-  logic [NUM_PORTS-1:0][REQUEST_W-1:0] request_wdata;
-  logic [NUM_PORTS-1:0][REQUEST_W-1:0] request_rdata;
+  logic [NUM_PORTS-1:0] ram_read;
+  logic [NUM_PORTS-1:0] ram_write;
+  logic [NUM_PORTS-1:0][LOCAL_W-1:0] ram_addr;
+  alloc_word_t [NUM_PORTS-1:0] ram_wdata;
+  alloc_word_t [NUM_PORTS-1:0] ram_rdata;
   logic [NUM_PORTS-1:0][NUM_CLIENTS-1:0] bank_rsp_client;
-  logic [NUM_PORTS-1:0][CTX_DATA_W-1:0] bank_rsp_data;
-  logic [NUM_PORTS-1:0][REQUEST_W-1:0] bank_rsp_request;
+  alloc_word_t [NUM_PORTS-1:0] bank_rsp_word;
 
   for (genvar bank = 0; bank < NUM_PORTS; bank++) begin : g_bank
     sgn_ctx_bank #(
         .NUM_CLIENTS(NUM_CLIENTS)
     ) u_bank (
-        .clk                 (clk),
-        .gated_clk           (gated_clk),
-        .rst_n               (rst_n),
-        .op_valid            (bank_valid[bank]),
-        .op_client           (bank_grant[bank]),
-        .op_code             (req_op[bank_choice[bank]]),
-        .op_ram              (req_ram[bank_choice[bank]]),
-        .op_local            (req_local[bank_choice[bank]]),
-        .op_wdata            (req_wdata[bank_choice[bank]]),
-        .op_mask             (req_mask[bank_choice[bank]]),
-        .context_read_blocked(context_read_blocked[bank]),
-        .request_read_blocked(request_read_blocked[bank]),
-        .busy                (bank_busy[bank]),
-        .context_read        (context_read[bank]),
-        .context_write       (context_write[bank]),
-        .context_addr        (context_addr[bank]),
-        .context_wdata       (context_wdata[bank]),
-        .context_rdata       (context_rdata[bank]),
-        .request_read        (request_read[bank]),
-        .request_write       (request_write[bank]),
-        .request_addr        (request_addr[bank]),
-        .request_wdata       (request_wdata[bank]),
-        .request_rdata       (request_rdata[bank]),
-        .rsp_client          (bank_rsp_client[bank]),
-        .rsp_data            (bank_rsp_data[bank]),
-        .rsp_request         (bank_rsp_request[bank])
+        .clk         (clk),
+        .gated_clk   (gated_clk),
+        .rst_n       (rst_n),
+        .op_valid    (bank_valid[bank]),
+        .op_client   (bank_grant[bank]),
+        .op_code     (req_op[bank_choice[bank]]),
+        .op_local    (req_local[bank_choice[bank]]),
+        .op_wdata    (req_wdata[bank_choice[bank]]),
+        .op_mask     (req_mask[bank_choice[bank]]),
+        .op_tally    (req_tally[bank_choice[bank]]),
+        .read_blocked(read_blocked[bank]),
+        .busy        (bank_busy[bank]),
+        .ram_read    (ram_read[bank]),
+        .ram_write   (ram_write[bank]),
+        .ram_addr    (ram_addr[bank]),
+        .ram_wdata   (ram_wdata[bank]),
+        .ram_rdata   (ram_rdata[bank]),
+        .rsp_client  (bank_rsp_client[bank]),
+        .rsp_word    (bank_rsp_word[bank])
     );
 
-    // The sweep owns both RAMs until it ends, and no op is taken meanwhile.
+    // The sweep owns the RAM until it ends, and no op is taken meanwhile.
     sgn_ram_sp #(
         .DEPTH(ALLOCS_PER_PORT),
-        .WIDTH(CONTEXT_W)
-    ) u_context_ram (
+        .WIDTH(ALLOC_WORD_W)
+    ) u_word_ram (
         .clk   (gated_clk),
-        .enable(sweeping || context_read[bank] || context_write[bank]),
-        .write (sweeping || context_write[bank]),
-        .addr  (sweeping ? sweep_addr : context_addr[bank]),
-        .wdata (sweeping ? '0 : context_wdata[bank]),
-        .rdata (context_rdata[bank])
-    );
-
-    sgn_ram_sp #(
-        .DEPTH(ALLOCS_PER_PORT),
-        .WIDTH(REQUEST_W)
-    ) u_request_ram (
-        .clk   (gated_clk),
-        .enable(sweeping || request_read[bank] || request_write[bank]),
-        .write (sweeping || request_write[bank]),
-        .addr  (sweeping ? sweep_addr : request_addr[bank]),
-        .wdata (sweeping ? '0 : request_wdata[bank]),
-        .rdata (request_rdata[bank])
+        .enable(sweeping || ram_read[bank] || ram_write[bank]),
+        .write (sweeping || ram_write[bank]),
+        .addr  (sweeping ? sweep_addr : ram_addr[bank]),
+        .wdata (sweeping ? '0 : ram_wdata[bank]),
+        .rdata (ram_rdata[bank])
     );
   end
 
@@ -275,13 +236,11 @@ module sgn_ctx
   // A client has at most one op per accept cycle, so at most one bank answers it at a time.
   always_comb begin
     for (int unsigned client = 0; client < NUM_CLIENTS; client++) begin
-      rsp_valid[client]   = 1'b0;
-      rsp_rdata[client]   = '0;
-      rsp_request[client] = '0;
+      rsp_valid[client] = 1'b0;
+      rsp_word[client]  = '0;
       for (int unsigned bank = 0; bank < NUM_PORTS; bank++) begin
         rsp_valid[client] |= bank_rsp_client[bank][client];
-        rsp_rdata[client] |= bank_rsp_data[bank] & {CTX_DATA_W{bank_rsp_client[bank][client]}};
-        rsp_request[client] |= bank_rsp_request[bank] & {REQUEST_W{bank_rsp_client[bank][client]}};
+        rsp_word[client] |= bank_rsp_word[bank] & {ALLOC_WORD_W{bank_rsp_client[bank][client]}};
       end
       rsp_valid[client] &= rst_n;
     end

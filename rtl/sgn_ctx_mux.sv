@@ -17,12 +17,12 @@ module sgn_ctx_mux
   localparam int unsigned CLIENT_SURPLUS = 2;
 
   typedef struct packed {
-    ctx_op_e               op;
-    ctx_ram_e              ram;
-    logic [PORT_W-1:0]     port;
-    logic [LOCAL_W-1:0]    local_index;
-    logic [CTX_DATA_W-1:0] wdata;
-    logic [CTX_DATA_W-1:0] mask;
+    ctx_op_e            op;
+    logic [PORT_W-1:0]  port;
+    logic [LOCAL_W-1:0] local_index;
+    alloc_word_t              wdata;
+    alloc_word_t              mask;
+    tally_t             tally;
   } ctx_request_t;
 
   logic [NUM_CLIENTS-1:0] client_valid;
@@ -38,27 +38,27 @@ module sgn_ctx_mux
 
   assign client_request[CLIENT_GUARANTEED] = {
     guaranteed.req_op,
-    guaranteed.req_ram,
     guaranteed.req_port,
     guaranteed.req_local,
     guaranteed.req_wdata,
-    guaranteed.req_mask
+    guaranteed.req_mask,
+    guaranteed.req_tally
   };
   assign client_request[CLIENT_COLORLESS] = {
     colorless.req_op,
-    colorless.req_ram,
     colorless.req_port,
     colorless.req_local,
     colorless.req_wdata,
-    colorless.req_mask
+    colorless.req_mask,
+    colorless.req_tally
   };
   assign client_request[CLIENT_SURPLUS] = {
     surplus.req_op,
-    surplus.req_ram,
     surplus.req_port,
     surplus.req_local,
     surplus.req_wdata,
-    surplus.req_mask
+    surplus.req_mask,
+    surplus.req_tally
   };
 
   // JOIN
@@ -80,11 +80,11 @@ module sgn_ctx_mux
 
   // ENGINE
   assign engine.req_op = request.op;
-  assign engine.req_ram = request.ram;
   assign engine.req_port = request.port;
   assign engine.req_local = request.local_index;
   assign engine.req_wdata = request.wdata;
   assign engine.req_mask = request.mask;
+  assign engine.req_tally = request.tally;
 
   // ANSWERS
   assign guaranteed.req_ready = client_ready[CLIENT_GUARANTEED];
@@ -95,11 +95,8 @@ module sgn_ctx_mux
   assign colorless.rsp_valid = client_rsp_valid[CLIENT_COLORLESS];
   assign surplus.rsp_valid = client_rsp_valid[CLIENT_SURPLUS];
 
-  assign guaranteed.rsp_rdata = engine.rsp_rdata;
-  assign guaranteed.rsp_request = engine.rsp_request;
-  assign colorless.rsp_rdata = engine.rsp_rdata;
-  assign colorless.rsp_request = engine.rsp_request;
-  assign surplus.rsp_rdata = engine.rsp_rdata;
-  assign surplus.rsp_request = engine.rsp_request;
+  assign guaranteed.rsp_word = engine.rsp_word;
+  assign colorless.rsp_word = engine.rsp_word;
+  assign surplus.rsp_word = engine.rsp_word;
 
 endmodule

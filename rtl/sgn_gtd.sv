@@ -216,8 +216,8 @@ module sgn_gtd
   assign ffs.hit_ready = hit_ready;
   assign hit_head = hit_t'(hit_data);
 
-  // REQUEST LOWERING
-  // Subtracts of fixed-pass grants wait here for the bank, so the hand-over never waits on it.
+  // FIXED-PASS GRANTS
+  // Word updates of fixed-pass grants wait here for the bank, so the hand-over never waits on it.
   logic lower_push_valid;
   logic lower_push_ready;
   logic lower_valid;
@@ -226,7 +226,8 @@ module sgn_gtd
   logic [LOWER_W-1:0] lower_data;
   logic [LOWER_COUNT_W-1:0] lower_count;
   lower_t lower_head;
-  request_t lower_operand;
+  alloc_word_t lower_operand;
+  tally_t lower_tally;
 
   sgn_fifo #(
       .DEPTH(LOWER_DEPTH),
@@ -247,12 +248,14 @@ module sgn_gtd
 
   always_comb begin
     lower_operand = '0;
-    lower_operand.request = REPORT_W'(lower_head.bytes);
+    lower_operand.request_word.request = lower_head.subtract ? REPORT_W'(lower_head.bytes) : '0;
+    lower_tally = '0;
+    lower_tally.granted = lower_head.bytes;
   end
 
   // CONTEXT READ
-  // Both passes take the context and the request word in one access. A subtract goes ahead of
-  // the next read, and a request left waiting by the bank is offered again unchanged.
+  // Both passes take the whole word in one access. A grant update goes ahead of the next read,
+  // and a request left waiting by the bank is offered again unchanged.
   logic [POST_COUNT_W-1:0] reserved_count;
   logic read_valid;
   logic choose_lower;
@@ -263,12 +266,12 @@ module sgn_gtd
   assign choose_lower = ctx_waiting ? waiting_lower : lower_valid;
 
   assign ctx.req_valid = choose_lower || read_valid;
-  assign ctx.req_op = choose_lower ? CTX_SUB_REQUEST : CTX_READ_BOTH;
-  assign ctx.req_ram = choose_lower ? CTX_RAM_REQUEST : CTX_RAM_CONTEXT;
+  assign ctx.req_op = choose_lower ? CTX_SUB_REQUEST : CTX_READ;
   assign ctx.req_port = job_port;
   assign ctx.req_local = choose_lower ? lower_head.local_index : hit_head.local_index;
-  assign ctx.req_wdata = choose_lower ? CTX_DATA_W'(lower_operand) : '0;
+  assign ctx.req_wdata = lower_operand;
   assign ctx.req_mask = '0;
+  assign ctx.req_tally = choose_lower ? lower_tally : '0;
   assign read_issue = read_valid && !choose_lower && ctx.req_ready;
   assign lower_issue = choose_lower && ctx.req_ready;
 
@@ -292,7 +295,7 @@ module sgn_gtd
     end
   end
 
-  // The bank answers a subtract with the new request word, which this unit drops.
+  // The bank answers a grant update with the new word, which this unit drops.
   logic [CTX_RSP_LATENCY-1:0] lower_flight;
 
   always_ff @(posedge gated_clk) begin
@@ -302,8 +305,9 @@ module sgn_gtd
 
   // RESPONSE STAGE
   logic response_valid;
+  alloc_word_t response_word;
   context_t response_context;
-  request_t response_request;
+  logic [REPORT_W-1:0] requested;
   hit_t response_hit;
 
   always_ff @(posedge gated_clk) begin
@@ -312,16 +316,18 @@ module sgn_gtd
   end
 
   always_ff @(posedge gated_clk) begin
-    response_context <= context_t'(ctx.rsp_rdata[CONTEXT_W-1:0]);
-    response_request <= request_t'(ctx.rsp_request);
-    response_hit     <= read_hit[CTX_RSP_LATENCY-1];
+    response_word <= ctx.rsp_word;
+    response_hit  <= read_hit[CTX_RSP_LATENCY-1];
   end
+
+  assign response_context = response_word.context_word;
+  assign requested = response_word.request_word.request;
 
   // Inputs this unit has no use for. Whole requests are granted in full, so the granted byte
   // count is among them.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{cfg.init_done, job.active, job.late, alloc.rsp_bytes, ctx.rsp_rdata};
+  assign unused_inputs = ^{cfg.init_done, job.active, job.late, alloc.rsp_bytes};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Visit decode
@@ -366,7 +372,7 @@ module sgn_gtd
           range: response_context.range,
           companion: response_context.companion,
           pred_cap: response_context.pred_cap,
-          request: response_request
+          word: response_word
       };
 
   // BIT CLEAR
@@ -404,8 +410,8 @@ module sgn_gtd
   logic request_below_ab_min;
   logic request_below_ab_sur;
 
-  assign request_below_ab_min = response_request.request < REPORT_W'(response_context.ab_min);
-  assign request_below_ab_sur = response_request.request < REPORT_W'(response_context.ab_sur);
+  assign request_below_ab_min = requested < REPORT_W'(response_context.ab_min);
+  assign request_below_ab_sur = requested < REPORT_W'(response_context.ab_sur);
 
   always_ff @(posedge gated_clk) begin
     if (!rst_n) clip_valid <= 1'b0;
@@ -415,13 +421,13 @@ module sgn_gtd
   always_ff @(posedge gated_clk) begin
     clip_visited <= response_visited;
     clip_due <= due;
-    clip_poll <= sized && (response_request.request == '0);
+    clip_poll <= sized && (requested == '0);
     clip_eligible <= tier_eligible;
-    clip_bytes    <= (sized && request_below_ab_min) ? BYTES_W'(response_request.request) :
+    clip_bytes    <= (sized && request_below_ab_min) ? BYTES_W'(requested) :
         response_context.ab_min;
     clip_ab_min <= response_context.ab_min;
     clip_ab_sur <= response_context.ab_sur;
-    clip_surplus  <= request_below_ab_sur ? BYTES_W'(response_request.request) :
+    clip_surplus  <= request_below_ab_sur ? BYTES_W'(requested) :
         response_context.ab_sur;
     clip_extra    <= EXTRA_W'(overhead[response_context.profile]) +
         EXTRA_W'(response_context.reporting ? report_bytes : '0);
@@ -498,7 +504,8 @@ module sgn_gtd
   standing_t left_refused;
   logic [REPORT_W:0] left_difference;
 
-  assign left_difference = {1'b0, round_visited.request.request} - (REPORT_W + 1)'(round_bytes);
+  assign left_difference = {1'b0, round_visited.word.request_word.request} -
+      (REPORT_W + 1)'(round_bytes);
 
   always_ff @(posedge gated_clk) begin
     if (!rst_n) left_valid <= 1'b0;
@@ -536,7 +543,7 @@ module sgn_gtd
         demand_pass: demand_pass,
         due: left_due,
         lower: !demand_pass && left_visited.reporting && (left_bytes != '0) &&
-            (left_visited.request.request != '0),
+            (left_visited.word.request_word.request != '0),
         bytes: left_bytes,
         booking: left_booking,
         left_granted: left_granted,
@@ -581,7 +588,7 @@ module sgn_gtd
 
   // Every read is counted in reserved_count until it leaves the post queue, so together with
   // the pending queue this covers everything from the hit to the last output. The demand pass
-  // must not read a request word before its subtract has left the bank.
+  // must not read a word before its fixed-pass grant update has left the bank.
   assign drained = (hit_count == '0) && (reserved_count == '0) && (pending_count == '0) &&
       !clear_valid && (lower_count == '0) && (lower_flight == '0);
 

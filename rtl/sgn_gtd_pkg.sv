@@ -19,7 +19,7 @@ package sgn_gtd_pkg;
     logic [RANGE_W-1:0] range;
     logic [LOCAL_W-1:0] companion;
     logic [BYTES_W-1:0] pred_cap;
-    request_t request;  // as read, request field not yet lowered
+    alloc_word_t word;  // as read, request field not yet lowered
   } visited_t;
 
   // Surplus standing of a visit for one ledger answer
@@ -34,7 +34,7 @@ package sgn_gtd_pkg;
     visited_t visited;
     logic demand_pass;
     logic due;  // sends a guaranteed request and posts an insert
-    logic lower;  // a grant lowers the request word before the demand pass
+    logic lower;  // a grant lowers the request before the demand pass
     logic [BYTES_W-1:0] bytes;  // guaranteed request, 0 for a poll
     logic [BYTES_W-1:0] booking;
     logic [REPORT_W-1:0] left_granted;  // request left after a grant
@@ -44,10 +44,11 @@ package sgn_gtd_pkg;
 
   localparam int unsigned POST_ENTRY_W = $bits(post_entry_t);
 
-  // Request subtract of a fixed-pass grant
+  // Fixed-pass grant, counted in the word and subtracted from a reporting request
   typedef struct packed {
     logic [LOCAL_W-1:0] local_index;
     logic [BYTES_W-1:0] bytes;
+    logic subtract;
   } lower_t;
 
   localparam int unsigned LOWER_W = $bits(lower_t);

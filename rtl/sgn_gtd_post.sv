@@ -21,7 +21,7 @@ module sgn_gtd_post
     output logic pop,  // leaves the post queue, frees its slot
     output logic [PENDING_COUNT_W-1:0] pending_count,
 
-    // REQUEST LOWERING
+    // FIXED-PASS GRANTS
     output logic   lower_valid,
     input  logic   lower_ready,
     output lower_t lower_entry,
@@ -35,6 +35,8 @@ module sgn_gtd_post
 
   // POST QUEUE
   // The reservation made at the context read guarantees room, so push_ready is only checked.
+  localparam int unsigned ENTRY_HALF_W = POST_ENTRY_W / 2;
+
   logic push_ready;
   logic post_valid;
   logic post_ready;
@@ -46,20 +48,44 @@ module sgn_gtd_post
   post_entry_t post_head;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The queue is split in two lanes of flops to stay under the memory size of the synthesis flow.
+  logic [1:0] post_lane_ready;
+  logic [1:0] post_lane_valid;
+  logic [1:0][POST_COUNT_W-1:0] post_lane_count;
+
   sgn_fifo #(
       .DEPTH(POST_DEPTH),
-      .WIDTH(POST_ENTRY_W)
-  ) u_post_fifo (
+      .WIDTH(POST_ENTRY_W - ENTRY_HALF_W)
+  ) u_post_high (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(push_valid),
-      .push_ready(push_ready),
-      .push_data (push_entry),
-      .pop_valid (post_valid),
+      .push_ready(post_lane_ready[1]),
+      .push_data (push_entry[POST_ENTRY_W-1:ENTRY_HALF_W]),
+      .pop_valid (post_lane_valid[1]),
       .pop_ready (post_ready),
-      .pop_data  (post_data),
-      .count     (post_count)
+      .pop_data  (post_data[POST_ENTRY_W-1:ENTRY_HALF_W]),
+      .count     (post_lane_count[1])
   );
+
+  sgn_fifo #(
+      .DEPTH(POST_DEPTH),
+      .WIDTH(ENTRY_HALF_W)
+  ) u_post_low (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push_valid),
+      .push_ready(post_lane_ready[0]),
+      .push_data (push_entry[ENTRY_HALF_W-1:0]),
+      .pop_valid (post_lane_valid[0]),
+      .pop_ready (post_ready),
+      .pop_data  (post_data[ENTRY_HALF_W-1:0]),
+      .count     (post_lane_count[0])
+  );
+
+  assign push_ready = &post_lane_ready;
+  assign post_valid = post_lane_valid[0];
+  assign post_count = post_lane_count[0];
 
   assign post_head = post_entry_t'(post_data);
 
@@ -92,20 +118,43 @@ module sgn_gtd_post
   post_entry_t head;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic [1:0] pending_lane_ready;
+  logic [1:0] pending_lane_valid;
+  logic [1:0][PENDING_COUNT_W-1:0] pending_lane_count;
+
   sgn_fifo #(
       .DEPTH(PENDING_DEPTH),
-      .WIDTH(POST_ENTRY_W)
-  ) u_pending_fifo (
+      .WIDTH(POST_ENTRY_W - ENTRY_HALF_W)
+  ) u_pending_high (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(post_valid && send),
-      .push_ready(pending_push_ready),
-      .push_data (post_data),
-      .pop_valid (pending_valid),
+      .push_ready(pending_lane_ready[1]),
+      .push_data (post_data[POST_ENTRY_W-1:ENTRY_HALF_W]),
+      .pop_valid (pending_lane_valid[1]),
       .pop_ready (finish),
-      .pop_data  (pending_data),
-      .count     (pending_count)
+      .pop_data  (pending_data[POST_ENTRY_W-1:ENTRY_HALF_W]),
+      .count     (pending_lane_count[1])
   );
+
+  sgn_fifo #(
+      .DEPTH(PENDING_DEPTH),
+      .WIDTH(ENTRY_HALF_W)
+  ) u_pending_low (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(post_valid && send),
+      .push_ready(pending_lane_ready[0]),
+      .push_data (post_data[ENTRY_HALF_W-1:0]),
+      .pop_valid (pending_lane_valid[0]),
+      .pop_ready (finish),
+      .pop_data  (pending_data[ENTRY_HALF_W-1:0]),
+      .count     (pending_lane_count[0])
+  );
+
+  assign pending_push_ready = pending_lane_ready[0];
+  assign pending_valid = pending_lane_valid[0];
+  assign pending_count = pending_lane_count[0];
 
   assign head = post_entry_t'(pending_data);
 
@@ -137,16 +186,16 @@ module sgn_gtd_post
   logic granted;
   standing_t outcome;
   logic [REPORT_W-1:0] left;
-  request_t written;
+  alloc_word_t written;
 
   assign resolved = pending_valid && (!head.due || answer_valid);
   assign granted = head.due && answer_granted;
   assign outcome = granted ? head.granted : head.refused;
-  assign left = granted ? head.left_granted : head.visited.request.request;
+  assign left = granted ? head.left_granted : head.visited.word.request_word.request;
 
   always_comb begin
-    written = head.visited.request;
-    written.request = left;
+    written = head.visited.word;
+    written.request_word.request = left;
   end
 
   // FORK
@@ -168,7 +217,7 @@ module sgn_gtd_post
   assign want_insert = head.due;
   assign want_visit = head.demand_pass;
   assign want_note = head.visited.predictive && head.visited.reporting && granted;
-  assign want_lower = head.lower && granted;
+  assign want_lower = !head.demand_pass && granted && (head.bytes != '0);
 
   assign insert.valid = resolved && want_insert && !insert_sent;
   assign visit.valid = resolved && want_visit && !visit_sent;
@@ -195,8 +244,8 @@ module sgn_gtd_post
     end
   end
 
-  // REQUEST LOWERING
-  assign lower_entry = '{local_index: head.visited.local_index, bytes: head.bytes};
+  // FIXED-PASS GRANT
+  assign lower_entry = '{local_index: head.visited.local_index, bytes: head.bytes, subtract: head.lower};
 
   // CALENDAR INSERT
   assign insert.kind = granted ? INSERT_SERVED : INSERT_CARRY;
@@ -221,7 +270,8 @@ module sgn_gtd_post
           onu_id: head.visited.onu_id,
           profile: head.visited.profile,
           si_min: head.visited.si_min,
-          request: written
+          granted: granted ? head.bytes : '0,
+          word: written
       };
 
   // NOTE
@@ -230,13 +280,14 @@ module sgn_gtd_post
           companion: head.visited.companion,
           onu_id: head.visited.onu_id,
           pred_cap: head.visited.pred_cap,
-          last_report_frame: head.visited.request.last_report_frame
+          last_report_frame: head.visited.word.request_word.last_report_frame
       };
 
   // Room flags and the answer level are read by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_levels;
-  assign unused_levels = ^{push_ready, post_count, answer_ready, answer_count};
+  assign unused_levels = ^{push_ready, post_count, answer_ready, answer_count, post_lane_valid[1],
+      pending_lane_ready[1], pending_lane_valid[1], post_lane_count[1], pending_lane_count[1]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -101,24 +101,62 @@ package sgn_pkg;
 
   localparam int unsigned CONTEXT_W = $bits(context_t);
   localparam int unsigned REQUEST_W = $bits(request_t);
-  localparam int unsigned CTX_DATA_W = (CONTEXT_W > REQUEST_W) ? CONTEXT_W : REQUEST_W;
+
+  // ALLOC-ID WORD
+  // Outstanding bytes are kept modulo 2^32 and read as a signed value. A delta is flushed to the
+  // statistics before it can wrap, so DELTA_W only bounds the flush rate.
+  localparam int unsigned OUTSTANDING_W = 32;
+  localparam int unsigned DELTA_W = 24;
+
+  typedef struct packed {
+    logic [DELTA_W-1:0] granted;
+    logic [DELTA_W-1:0] used;
+    logic [DELTA_W-1:0] idle;
+  } delta_t;
+
+  typedef struct packed {
+    delta_t delta;  // statistics bytes since the last flush
+    logic [OUTSTANDING_W-1:0] outstanding;  // granted and not yet returned by usage records
+    context_t context_word;
+    request_t request_word;
+  } alloc_word_t;
+
+  localparam int unsigned ALLOC_WORD_W = $bits(alloc_word_t);
+
+  // Bytes that one access adds to the word
+  typedef struct packed {
+    logic [BYTES_W-1:0] granted;
+    logic [BYTES_W-1:0] used;
+    logic [BYTES_W-1:0] idle;
+  } tally_t;
 
   // CONTEXT ACCESS
   typedef enum logic [2:0] {
-    CTX_READ = 3'd0,  // read, data returned
-    CTX_WRITE = 3'd1,  // full-word write without a read, nothing returned
-    CTX_SWAP = 3'd2,  // full-word write, old word returned
-    CTX_MERGE = 3'd3,  // write the bits set in the mask, old word returned
-    CTX_SUB_REQUEST = 3'd4,  // request field minus operand, floored at zero, new word returned
-    CTX_READ_BOTH = 3'd5  // context in rsp_rdata and request word in rsp_request, one op
+    CTX_READ = 3'd0,  // read, old word returned
+    CTX_WRITE = 3'd1,  // whole-word write with the tally added, no read, nothing returned
+    CTX_SWAP = 3'd2,  // whole-word write with the tally added, old word returned
+    CTX_MERGE = 3'd3,  // bits set in the mask written, tally added, old word returned
+    CTX_SUB_REQUEST = 3'd4  // request minus operand floored at zero, tally added, new word returned
   } ctx_op_e;
 
-  typedef enum logic {
-    CTX_RAM_CONTEXT = 1'b0,
-    CTX_RAM_REQUEST = 1'b1
-  } ctx_ram_e;
-
   localparam int unsigned CTX_RSP_LATENCY = 4;  // cycles from accepted request to response
+
+  // Tally applied to a word, with the outstanding bytes following granted - used - idle
+  function automatic alloc_word_t add_tally(input alloc_word_t word, input tally_t tally);
+    alloc_word_t result;
+    result = word;
+    result.outstanding = word.outstanding + OUTSTANDING_W'(tally.granted) -
+        OUTSTANDING_W'(tally.used) - OUTSTANDING_W'(tally.idle);
+    result.delta.granted = word.delta.granted + DELTA_W'(tally.granted);
+    result.delta.used = word.delta.used + DELTA_W'(tally.used);
+    result.delta.idle = word.delta.idle + DELTA_W'(tally.idle);
+    return result;
+  endfunction
+
+  // A write that leaves any delta in the upper half of its range flushes all three.
+  function automatic logic flush_due(input delta_t delta);
+    return delta.granted[DELTA_W-1] || delta.used[DELTA_W-1] || delta.idle[DELTA_W-1];
+  endfunction
 
   // DEMAND PASS HAND-OVER
   // One entry per Alloc-ID visited by the demand pass, in visit order, for surplus and write-back.
@@ -132,7 +170,8 @@ package sgn_pkg;
     logic [ONU_W-1:0] onu_id;
     logic [PROFILE_W-1:0] profile;
     logic [SI_W-1:0] si_min;
-    request_t request;  // word as read, with the request field already lowered to left
+    logic [BYTES_W-1:0] granted;  // guaranteed bytes granted by the demand pass
+    alloc_word_t word;  // as read, with the request field already lowered to left
   } visit_t;
 
   // One entry per predictive reporting Alloc-ID noted by the demand pass, in visit order.

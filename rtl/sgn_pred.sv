@@ -5,11 +5,12 @@ module sgn_pred
     input logic clk,
     input logic rst_n,
 
-    sgn_cfg_if.user      cfg,
-    sgn_job_if.colorless job,
-    sgn_note_if.sink     note,
-    sgn_ctx_if.client    ctx,
-    sgn_alloc_if.client  alloc
+    sgn_cfg_if.user            cfg,
+    sgn_job_if.colorless       job,
+    sgn_note_if.sink           note,
+    sgn_ctx_if.client          ctx,
+    sgn_alloc_if.client        alloc,
+    sgn_colorless_if.colorless colorless
 );
 
   localparam int unsigned NOTE_W = $bits(note_t);
@@ -18,7 +19,7 @@ module sgn_pred
   localparam int unsigned PRODUCT_W = BYTES_W + ELAPSED_W;
   localparam int unsigned READ_DEPTH = 4;  // notes read ahead of the context requests
   localparam int unsigned READ_CNT_W = $clog2(READ_DEPTH + 1);
-  localparam int unsigned GRANT_DEPTH = 8;  // context latency and two stages, with room to spare
+  localparam int unsigned GRANT_DEPTH = 16;  // a read through its answer and word update
   localparam int unsigned GRANT_CNT_W = $clog2(GRANT_DEPTH + 1);
   localparam int unsigned FLIGHT_W = $clog2(GRANT_DEPTH + 1);
   localparam logic [ELAPSED_W-1:0] ELAPSED_MAX = '1;
@@ -44,6 +45,14 @@ module sgn_pred
   } grant_t;
 
   localparam int unsigned GRANT_W = $bits(grant_t);
+
+  // Granted bytes of a colorless grant, added to the companion's word
+  typedef struct packed {
+    logic [LOCAL_W-1:0] local_index;
+    logic [BYTES_W-1:0] bytes;
+  } tally_entry_t;
+
+  localparam int unsigned TALLY_ENTRY_W = $bits(tally_entry_t);
 
   state_e state;
   logic engine_clk;
@@ -121,10 +130,16 @@ module sgn_pred
   logic [GRANT_CNT_W-1:0] awaited;  // requests whose response is still to come
   logic pass_empty;
 
+  // WORD UPDATES
+  logic [GRANT_CNT_W-1:0] asked_count;
+  logic [GRANT_CNT_W-1:0] queued_tallies;
+  logic [CTX_RSP_LATENCY-1:0] merge_flight;
+
   // STATE
   // The state runs on the free clock because the clock enable is built from it.
   assign pass_empty = read_index == note_count && !read_pending && queued_notes == '0 && in_flight == '0
-      && queued_grants == '0 && awaited == '0;
+      && queued_grants == '0 && awaited == '0 && asked_count == '0 && queued_tallies == '0 &&
+      merge_flight == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -222,17 +237,58 @@ module sgn_pred
       .count     (queued_notes)
   );
 
-  // CONTEXT READS
-  // Every read in flight owns a place in the grant queue, so a stalled ledger never drops an answer.
+  // CONTEXT ACCESS
+  // Every read owns a place in the grant, answer and update queues until its word update is taken,
+  // so neither a stalled ledger nor a busy bank ever drops an answer.
+  // A word update goes ahead of the next read, and a request left waiting by the bank is offered
+  // again unchanged.
+  logic read_valid;
+  logic tally_valid;
+  logic choose_tally;
+  logic ctx_waiting;
+  logic waiting_tally;
+  logic tally_issue;
+  logic [TALLY_ENTRY_W-1:0] tally_data;
+  tally_entry_t tally_head;
+  tally_t tally_operand;
+
   assign queued = note_t'(queue_data);
-  assign ctx.req_valid = queue_valid && GRANT_CNT_W'(in_flight) + queued_grants < GRANT_CNT_W'(GRANT_DEPTH);
-  assign ctx.req_op = CTX_READ_BOTH;
-  assign ctx.req_ram = CTX_RAM_CONTEXT;
+  assign read_valid = queue_valid &&
+      (GRANT_CNT_W + 2)'(in_flight) + (GRANT_CNT_W + 2)'(queued_grants) + (GRANT_CNT_W + 2)'(asked_count) +
+      (GRANT_CNT_W + 2)'(queued_tallies) < (GRANT_CNT_W + 2)'(GRANT_DEPTH);
+  assign tally_head = tally_entry_t'(tally_data);
+  assign choose_tally = ctx_waiting ? waiting_tally : tally_valid;
+
+  always_comb begin
+    tally_operand = '0;
+    tally_operand.granted = tally_head.bytes;
+  end
+
+  assign ctx.req_valid = choose_tally || read_valid;
+  assign ctx.req_op = choose_tally ? CTX_MERGE : CTX_READ;
   assign ctx.req_port = port;
-  assign ctx.req_local = queued.companion;
+  assign ctx.req_local = choose_tally ? tally_head.local_index : queued.companion;
   assign ctx.req_wdata = '0;
   assign ctx.req_mask = '0;
-  assign ctx_accepted = ctx.req_valid && ctx.req_ready;
+  assign ctx.req_tally = choose_tally ? tally_operand : '0;
+  assign ctx_accepted = read_valid && !choose_tally && ctx.req_ready;
+  assign tally_issue = choose_tally && ctx.req_ready;
+
+  always_ff @(posedge engine_clk) begin
+    if (!rst_n) begin
+      ctx_waiting   <= 1'b0;
+      waiting_tally <= 1'b0;
+    end else begin
+      ctx_waiting   <= ctx.req_valid && !ctx.req_ready;
+      waiting_tally <= choose_tally;
+    end
+  end
+
+  // The bank answers a word update with the old word, which this unit drops.
+  always_ff @(posedge engine_clk) begin
+    if (!rst_n) merge_flight <= '0;
+    else merge_flight <= {merge_flight[CTX_RSP_LATENCY-2:0], tally_issue};
+  end
 
   // Report age in frames, clamped to 1..15
   assign age = list_frame - queued.last_report_frame;
@@ -280,8 +336,8 @@ module sgn_pred
   // The companion must be active on the ONU of the predictive Alloc-ID, so a grant never lands on
   // a deactivated or reassigned Alloc-ID.
   assign answered = flight[CTX_RSP_LATENCY-1];
-  assign companion_context = context_t'(ctx.rsp_rdata[CONTEXT_W-1:0]);
-  assign companion_request = request_t'(ctx.rsp_request);
+  assign companion_context = ctx.rsp_word.context_word;
+  assign companion_request = ctx.rsp_word.request_word;
 
   assign answer_valid = flight_valid[CTX_RSP_LATENCY-1];
 
@@ -370,5 +426,66 @@ module sgn_pred
       awaited <= awaited + GRANT_CNT_W'(alloc_accepted) - GRANT_CNT_W'(alloc.rsp_valid && awaited != '0);
     end
   end
+
+  // COMPANION TALLIES
+  // The Alloc-ID of each request waits for its answer, and bytes granted go to its word.
+  logic answer_taken;
+  logic asked_valid;
+  logic [LOCAL_W-1:0] asked_local;
+  logic tally_push;
+  tally_entry_t tally_entry;
+
+  // The read credit keeps both queues from overflowing, and the checker asserts it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic asked_room;
+  logic tally_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign answer_taken = alloc.rsp_valid && asked_valid;
+  assign tally_push   = answer_taken && alloc.rsp_bytes != '0;
+  assign tally_entry  = '{local_index: asked_local, bytes: alloc.rsp_bytes};
+
+  sgn_fifo #(
+      .DEPTH(GRANT_DEPTH),
+      .WIDTH(LOCAL_W)
+  ) u_asked_queue (
+      .clk       (engine_clk),
+      .rst_n     (rst_n),
+      .push_valid(alloc_accepted),
+      .push_ready(asked_room),
+      .push_data (grant_head.local_index),
+      .pop_valid (asked_valid),
+      .pop_ready (answer_taken),
+      .pop_data  (asked_local),
+      .count     (asked_count)
+  );
+
+  sgn_fifo #(
+      .DEPTH(GRANT_DEPTH),
+      .WIDTH(TALLY_ENTRY_W)
+  ) u_tally_queue (
+      .clk       (engine_clk),
+      .rst_n     (rst_n),
+      .push_valid(tally_push),
+      .push_ready(tally_room),
+      .push_data (tally_entry),
+      .pop_valid (tally_valid),
+      .pop_ready (tally_issue),
+      .pop_data  (tally_data),
+      .count     (queued_tallies)
+  );
+
+  // Words updated in this job, looked up by the surplus write-back
+  logic [ALLOCS_PER_PORT-1:0] updated;
+
+  always_ff @(posedge engine_clk) begin
+    if (!rst_n || job.start) begin
+      updated <= '0;
+    end else if (tally_push) begin
+      updated[asked_local] <= 1'b1;
+    end
+  end
+
+  assign colorless.query_hit = updated[colorless.query_local];
 
 endmodule

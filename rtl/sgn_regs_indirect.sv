@@ -42,8 +42,8 @@ module sgn_regs_indirect
   // RESPONSE WORD
   always_comb begin
     case (space)
-      IND_CONTEXT: word = DATA_W'(ctx.rsp_rdata[CONTEXT_W-1:0]);
-      IND_REQUEST: word = DATA_W'(ctx.rsp_rdata[REQUEST_W-1:0]);
+      IND_CONTEXT: word = DATA_W'(ctx.rsp_word.context_word);
+      IND_REQUEST: word = DATA_W'(ctx.rsp_word.request_word);
       default: word = DATA_W'(stat.rsp_data);
     endcase
   end
@@ -84,11 +84,11 @@ module sgn_regs_indirect
   // CONTEXT ACCESS
   assign ctx.req_valid = (state == IND_CTX_REQUEST);
   assign ctx.req_op = CTX_READ;
-  assign ctx.req_ram = (space == IND_REQUEST) ? CTX_RAM_REQUEST : CTX_RAM_CONTEXT;
   assign ctx.req_port = port;
   assign ctx.req_local = local_index;
   assign ctx.req_wdata = '0;
   assign ctx.req_mask = '0;
+  assign ctx.req_tally = '0;
 
   // STATISTICS PORT
   // Shared with the zero requests of the commit engine. A request that is not taken keeps the port

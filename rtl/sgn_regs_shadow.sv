@@ -173,22 +173,35 @@ module sgn_regs_shadow
 
   // COMMIT SEQUENCE
   context_t active_context;
-  context_t active_mask;
+  alloc_word_t activation_word;
+  alloc_word_t deactivation_mask;
+  alloc_word_t modified_word;
+  alloc_word_t held_word;
   logic response_active;
-  request_t activation_request;
 
   always_comb begin
     active_context = entry.context_word;
     active_context.active = 1'b1;
-    active_mask = '0;
-    active_mask.active = 1'b1;
-    activation_request = '0;
-    activation_request.activation_frame = list_frame;
-    activation_request.guard = 1'b1;
-    activation_request.eligible = 1'b1;
+
+    activation_word = '0;
+    activation_word.context_word = active_context;
+    activation_word.request_word.activation_frame = list_frame;
+    activation_word.request_word.guard = 1'b1;
+    activation_word.request_word.eligible = 1'b1;
+
+    deactivation_mask = '0;
+    deactivation_mask.context_word.active = 1'b1;
+    deactivation_mask.request_word = '1;
+
+    modified_word = held_word;
+    modified_word.context_word = active_context;
   end
 
-  assign response_active = |(ctx.rsp_rdata & CTX_DATA_W'(active_mask));
+  assign response_active = ctx.rsp_word.context_word.active;
+
+  always_ff @(posedge clk) begin
+    if (state == COMMIT_CTX_WAIT && ctx.rsp_valid) held_word <= ctx.rsp_word;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -214,14 +227,15 @@ module sgn_regs_shadow
         end
         COMMIT_CTX_WAIT: begin
           if (ctx.rsp_valid) begin
-            if (entry.op == COMMIT_ACTIVATE || response_active) state <= COMMIT_CTX_SECOND;
-            else if (entry.op == COMMIT_MODIFY) state <= COMMIT_REJECT;
-            else state <= COMMIT_HEAD_READ;
+            case (entry.op)
+              COMMIT_ACTIVATE: state <= COMMIT_STAT_ZERO;
+              COMMIT_MODIFY: state <= response_active ? COMMIT_CTX_SECOND : COMMIT_REJECT;
+              default: state <= response_active ? COMMIT_CAL_REQUEST : COMMIT_HEAD_READ;
+            endcase
           end
         end
         COMMIT_CTX_SECOND: begin
-          if (ctx.req_ready)
-            state <= (entry.op == COMMIT_ACTIVATE) ? COMMIT_STAT_ZERO : COMMIT_CAL_REQUEST;
+          if (ctx.req_ready) state <= COMMIT_CAL_REQUEST;
         end
         COMMIT_STAT_ZERO: begin
           if (zero_ready) state <= old_active ? COMMIT_CAL_RELEASE : COMMIT_CAL_REQUEST;
@@ -259,44 +273,31 @@ module sgn_regs_shadow
   assign tick.commit_done  = (state == COMMIT_DONE);
 
   // CONTEXT ACCESS
-  // A modify reads the context first and writes it only when the Alloc-ID is active. A swap with a
-  // restore would be one access shorter but would show an inactive Alloc-ID as active in between.
-  // A deactivation merges the active bit alone and keeps the rest of the word.
+  // An activation writes the whole word and takes the old one back for the calendar release. A
+  // modify reads the word and writes it back with the new context only when the Alloc-ID is
+  // active, so request state, outstanding bytes and deltas survive it. A swap with a restore
+  // would show an inactive Alloc-ID as active in between. A deactivation clears the active bit and
+  // the request state in one merge and keeps the rest of the word.
   always_comb begin
     ctx.req_valid = (state == COMMIT_CTX_FIRST) || (state == COMMIT_CTX_SECOND);
     ctx.req_port  = port;
     ctx.req_local = entry.local_index;
-    ctx.req_mask  = CTX_DATA_W'(active_mask);
-    if (state == COMMIT_CTX_FIRST) begin
-      ctx.req_ram = CTX_RAM_CONTEXT;
+    ctx.req_mask  = '0;
+    ctx.req_tally = '0;
+    ctx.req_wdata = '0;
+    if (state == COMMIT_CTX_SECOND) begin
+      ctx.req_op = CTX_WRITE;
+      ctx.req_wdata = modified_word;
+    end else begin
       case (entry.op)
         COMMIT_ACTIVATE: begin
           ctx.req_op = CTX_SWAP;
-          ctx.req_wdata = CTX_DATA_W'(active_context);
+          ctx.req_wdata = activation_word;
         end
-        COMMIT_MODIFY: begin
-          ctx.req_op = CTX_READ;
-          ctx.req_wdata = '0;
-        end
+        COMMIT_MODIFY: ctx.req_op = CTX_READ;
         default: begin
           ctx.req_op = CTX_MERGE;
-          ctx.req_wdata = '0;
-        end
-      endcase
-    end else begin
-      ctx.req_op = CTX_WRITE;
-      case (entry.op)
-        COMMIT_ACTIVATE: begin
-          ctx.req_ram   = CTX_RAM_REQUEST;
-          ctx.req_wdata = CTX_DATA_W'(activation_request);
-        end
-        COMMIT_MODIFY: begin
-          ctx.req_ram   = CTX_RAM_CONTEXT;
-          ctx.req_wdata = CTX_DATA_W'(active_context);
-        end
-        default: begin
-          ctx.req_ram   = CTX_RAM_REQUEST;
-          ctx.req_wdata = '0;
+          ctx.req_mask = deactivation_mask;
         end
       endcase
     end

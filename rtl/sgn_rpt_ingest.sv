@@ -79,8 +79,8 @@ module sgn_rpt_ingest
   end
 
   // ENTRIES
-  // A record holds an entry from the cycle it leaves its FIFO until its request word is handed
-  // to the context write. Entries are taken and freed in order.
+  // A record holds an entry from the cycle it leaves its FIFO until its word is handed to the
+  // context write. Entries are taken and freed in order.
   logic [ENTRIES-1:0] entry_valid;
   logic [ENTRIES-1:0][PORT_W-1:0] entry_port;
   ingest_record_t [ENTRIES-1:0] entry_record;
@@ -89,9 +89,9 @@ module sgn_rpt_ingest
   entry_index_t [ENTRIES-1:0] entry_parent;
   logic [ENTRIES-1:0] entry_has_child;
   judge_t [ENTRIES-1:0] entry_judge;
-  request_t [ENTRIES-1:0] entry_word;
+  alloc_word_t [ENTRIES-1:0] entry_word;
   logic [ENTRIES-1:0] entry_judged;  // past the classify stage
-  logic [ENTRIES-1:0] entry_write;  // the request word changes
+  logic [ENTRIES-1:0] entry_write;  // the word changes
   logic [ENTRIES-1:0] entry_tier;  // the nonzero bit of its tier follows the request
   logic [ENTRIES-1:0] entry_tier_be;
   logic [ENTRIES-1:0] entry_result_ready;
@@ -157,7 +157,7 @@ module sgn_rpt_ingest
   ctx_op_e ctx_op_q;
   logic [PORT_W-1:0] ctx_port_q;
   logic [LOCAL_W-1:0] ctx_local_q;
-  request_t ctx_word_q;
+  alloc_word_t ctx_word_q;
   entry_index_t ctx_entry_q;
   logic ctx_accept;
   logic ctx_loadable;
@@ -167,7 +167,7 @@ module sgn_rpt_ingest
 
   // ALLOCATION
   // A record of an Alloc-ID that already has a record in flight takes its judge fields and its
-  // request word from that record when it retires, instead of reading them. The context write of
+  // word from that record when it retires, instead of reading them. The context write of
   // the older record is then still ahead in the request flops, so no read can see a stale word.
   logic [ENTRIES-1:0] retiring;
   logic [ENTRIES-1:0] parent_match;
@@ -208,7 +208,7 @@ module sgn_rpt_ingest
     if (!rst_n) begin
       tag_valid_q <= '0;
     end else begin
-      tag_valid_q <= {tag_valid_q[CTX_RSP_LATENCY-2:0], ctx_accept && (ctx_op_q == CTX_READ_BOTH)};
+      tag_valid_q <= {tag_valid_q[CTX_RSP_LATENCY-2:0], ctx_accept && (ctx_op_q == CTX_READ)};
     end
   end
 
@@ -223,7 +223,7 @@ module sgn_rpt_ingest
   context_t response_context;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign response_context = context_t'(ctx.rsp_rdata[CONTEXT_W-1:0]);
+  assign response_context = ctx.rsp_word.context_word;
   assign response_judge = '{
           active: response_context.active,
           service: response_context.service,
@@ -238,7 +238,6 @@ module sgn_rpt_ingest
   entry_index_t c_entry_q;
   action_e c_action_q;
   logic c_stat_q;
-  stat_kind_e c_stat_kind_q;
   logic [PORT_W-1:0] c_port_q;
   logic [LOCAL_W-1:0] c_local_q;
   logic [BYTES_W-1:0] c_used_q;
@@ -269,10 +268,10 @@ module sgn_rpt_ingest
   always_comb begin
     class_record = entry_record[classify_q];
     class_judge = entry_judge[classify_q];
-    class_guard = entry_word[classify_q].guard;
+    class_guard = entry_word[classify_q].request_word.guard;
     class_early = class_guard &&
-        frame_at_or_before(class_record.frame, entry_word[classify_q].activation_frame) &&
-        (class_record.frame != entry_word[classify_q].activation_frame);
+        frame_at_or_before(class_record.frame, entry_word[classify_q].request_word.activation_frame) &&
+        (class_record.frame != entry_word[classify_q].request_word.activation_frame);
     class_counted = (class_record.bytes[BYTES_W-1:0] != '0) || (class_record.idle_bytes != '0);
 
     if (class_record.foreign) begin
@@ -289,7 +288,8 @@ module sgn_rpt_ingest
     end
 
     class_write = (class_action == ACT_REPORT) ||
-        ((class_action == ACT_USAGE) && (class_counted || class_guard));
+        ((class_action == ACT_USAGE) && (class_counted || class_guard)) ||
+        ((class_action == ACT_COUNT_ONLY) && class_counted);
     class_tier = (class_judge.service inside {SVC_NON_ASSURED, SVC_BEST_EFFORT}) &&
         ((class_action == ACT_REPORT) ||
          ((class_action == ACT_USAGE) && !class_judge.reporting && class_counted));
@@ -314,14 +314,12 @@ module sgn_rpt_ingest
     if (c_load) begin
       c_entry_q <= classify_q;
       c_action_q <= class_action;
-      c_stat_q <= (class_action == ACT_REPORT) ||
-          ((class_action inside {ACT_COUNT_ONLY, ACT_USAGE}) && class_counted);
-      c_stat_kind_q <= (class_action == ACT_REPORT) ? STAT_READ : STAT_USAGE;
+      c_stat_q <= (class_action inside {ACT_COUNT_ONLY, ACT_USAGE}) && class_counted;
       c_port_q <= entry_port[classify_q];
       c_local_q <= class_record.local_index;
       c_used_q <= class_record.bytes[BYTES_W-1:0];
       c_idle_q <= class_record.idle_bytes;
-      c_rate_q <= entry_word[classify_q].rate;
+      c_rate_q <= entry_word[classify_q].request_word.rate;
       c_cap_q <= class_judge.pred_cap;
       c_recip_q <= RECIP[class_delay];
       c_granule_q <= (MAX_GRANULE_LOG + 1)'(1) << class_granule_log;
@@ -331,70 +329,70 @@ module sgn_rpt_ingest
 
   // STATISTICS
   assign stat.valid = c_valid_q && c_stat_q;
-  assign stat.kind = c_stat_kind_q;
+  assign stat.kind = STAT_USAGE;
   assign stat.port = c_port_q;
   assign stat.local_index = c_local_q;
-  assign stat.bytes = (c_stat_kind_q == STAT_USAGE) ? c_used_q : '0;
-  assign stat.idle_bytes = (c_stat_kind_q == STAT_USAGE) ? c_idle_q : '0;
+  assign stat.bytes = c_used_q;
+  assign stat.idle_bytes = c_idle_q;
 
-  // Reads answer in queue order, so a FIFO of entry indices names the entry of each answer.
-  entry_index_t read_entry_q[ENTRIES];
-  entry_index_t read_head_q;
-  entry_index_t read_tail_q;
-  logic [ENTRY_COUNT_W-1:0] read_count_q;
-  logic read_push;
-
-  assign read_push = c_advance && (c_action_q == ACT_REPORT);
+  // TALLY
+  // Used and idle bytes go into the entry's own copy of the word, so a record that takes the
+  // word from this one sees them too.
+  logic count_valid_q;
+  entry_index_t count_entry_q;
+  alloc_word_t counted_word;
 
   always_ff @(posedge gated_clk) begin
-    if (!rst_n) begin
-      read_head_q  <= '0;
-      read_tail_q  <= '0;
-      read_count_q <= '0;
-    end else begin
-      if (read_push) read_tail_q <= next_entry(read_tail_q);
-      if (stat.rsp_valid) read_head_q <= next_entry(read_head_q);
-      read_count_q <= read_count_q + ENTRY_COUNT_W'(read_push) - ENTRY_COUNT_W'(stat.rsp_valid);
-    end
+    if (!rst_n) count_valid_q <= 1'b0;
+    else count_valid_q <= c_advance && (c_action_q == ACT_COUNT_ONLY);
   end
 
   always_ff @(posedge gated_clk) begin
-    if (read_push) read_entry_q[read_tail_q] <= c_entry_q;
+    if (c_advance) count_entry_q <= c_entry_q;
   end
+
+  function automatic tally_t usage_tally(input logic [BYTES_W-1:0] used,
+                                         input logic [BYTES_W-1:0] idle);
+    tally_t tally;
+    tally = '0;
+    tally.used = used;
+    tally.idle = idle;
+    return tally;
+  endfunction
+
+  assign counted_word = add_tally(entry_word[count_entry_q], usage_tally(entry_record[count_entry_q].bytes[BYTES_W-1:0], entry_record[count_entry_q].idle_bytes));
 
   // OUTSTANDING BYTES
-  logic outstanding_valid;
-  logic outstanding_busy;
-  entry_index_t outstanding_entry;
-  logic [COUNTER_W-1:0] outstanding;
+  // A report asks for what it reports beyond the bytes still outstanding, which count as zero
+  // while usage records have run ahead of the grants.
+  logic report_valid_q;
+  entry_index_t report_entry_q;
+  alloc_word_t report_word;
 
-  sgn_rpt_outstanding u_outstanding (
-      .clk        (gated_clk),
-      .rst_n      (rst_n),
-      .in_valid   (stat.rsp_valid),
-      .in_entry   (read_entry_q[read_head_q]),
-      .in_word    (stat.rsp_data),
-      .out_valid  (outstanding_valid),
-      .out_entry  (outstanding_entry),
-      .outstanding(outstanding),
-      .busy       (outstanding_busy)
-  );
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) report_valid_q <= 1'b0;
+    else report_valid_q <= c_advance && (c_action_q == ACT_REPORT);
+  end
 
-  request_t report_word;
+  always_ff @(posedge gated_clk) begin
+    if (c_advance) report_entry_q <= c_entry_q;
+  end
 
   always_comb begin
     logic [REPORT_W-1:0] report_bytes;
-    logic [  REPORT_W:0] difference;
+    logic [OUTSTANDING_W-1:0] outstanding;
+    logic [REPORT_W:0] difference;
 
-    report_bytes = entry_record[outstanding_entry].bytes;
+    report_bytes = entry_record[report_entry_q].bytes;
+    outstanding = entry_word[report_entry_q].outstanding;
     difference = {1'b0, report_bytes} - {1'b0, outstanding[REPORT_W-1:0]};
 
-    report_word = entry_word[outstanding_entry];
-    report_word.last_report_frame = entry_record[outstanding_entry].frame;
-    if (outstanding[COUNTER_W-1]) report_word.request = report_bytes;
-    else if ((outstanding[COUNTER_W-2:REPORT_W] != '0) || difference[REPORT_W])
-      report_word.request = '0;
-    else report_word.request = difference[REPORT_W-1:0];
+    report_word = entry_word[report_entry_q];
+    report_word.request_word.last_report_frame = entry_record[report_entry_q].frame;
+    if (outstanding[OUTSTANDING_W-1]) report_word.request_word.request = report_bytes;
+    else if ((outstanding[OUTSTANDING_W-2:REPORT_W] != '0) || difference[REPORT_W])
+      report_word.request_word.request = '0;
+    else report_word.request_word.request = difference[REPORT_W-1:0];
   end
 
   // RATE ESTIMATE
@@ -427,16 +425,16 @@ module sgn_rpt_ingest
       .busy       (rate_busy)
   );
 
-  request_t usage_word;
+  alloc_word_t usage_word;
 
   always_comb begin
-    usage_word = entry_word[rate_entry];
-    usage_word.guard = 1'b0;
+    usage_word = add_tally(entry_word[rate_entry], usage_tally(entry_record[rate_entry].bytes[BYTES_W-1:0], entry_record[rate_entry].idle_bytes));
+    usage_word.request_word.guard = 1'b0;
     if (rate_counted) begin
-      usage_word.rate = rate_value;
+      usage_word.request_word.rate = rate_value;
       if (rate_infer) begin
-        usage_word.queue_empty = rate_idle;
-        usage_word.request = rate_idle ? '0 : '1;
+        usage_word.request_word.queue_empty = rate_idle;
+        usage_word.request_word.request = rate_idle ? '0 : '1;
       end
     end
   end
@@ -464,7 +462,7 @@ module sgn_rpt_ingest
       ctx_word_q  <= entry_word[retire_q];
       ctx_entry_q <= retire_q;
     end else if (alloc_take && needs_read && ctx_loadable) begin
-      ctx_op_q    <= CTX_READ_BOTH;
+      ctx_op_q    <= CTX_READ;
       ctx_port_q  <= pop_port_q;
       ctx_local_q <= pop_record_q.local_index;
       ctx_word_q  <= '0;
@@ -474,11 +472,11 @@ module sgn_rpt_ingest
 
   assign ctx.req_valid = ctx_valid_q;
   assign ctx.req_op = ctx_op_q;
-  assign ctx.req_ram = (ctx_op_q == CTX_WRITE) ? CTX_RAM_REQUEST : CTX_RAM_CONTEXT;
   assign ctx.req_port = ctx_port_q;
   assign ctx.req_local = ctx_local_q;
-  assign ctx.req_wdata = CTX_DATA_W'(ctx_word_q);
+  assign ctx.req_wdata = ctx_word_q;
   assign ctx.req_mask = '0;
+  assign ctx.req_tally = '0;
 
   // BITMAP AND ERRORS
   logic bits_valid_q;
@@ -506,7 +504,7 @@ module sgn_rpt_ingest
 
   always_ff @(posedge gated_clk) begin
     if (retire_go) begin
-      bits_set_q   <= entry_word[retire_q].request != '0;
+      bits_set_q   <= entry_word[retire_q].request_word.request != '0;
       bits_port_q  <= entry_port[retire_q];
       bits_local_q <= entry_record[retire_q].local_index;
       bits_maps_q  <= entry_tier_be[retire_q] ? NONZERO_BE_MASK : NONZERO_NA_MASK;
@@ -561,7 +559,7 @@ module sgn_rpt_ingest
 
       if (ctx.rsp_valid && (response_entry == ENTRY_W'(i))) begin
         entry_judge[i] <= response_judge;
-        entry_word[i] <= request_t'(ctx.rsp_request);
+        entry_word[i] <= ctx.rsp_word;
         entry_data_ready[i] <= 1'b1;
       end
       if (child_of_retire) begin
@@ -578,10 +576,14 @@ module sgn_rpt_ingest
         entry_tier_be[i] <= class_judge.service == SVC_BEST_EFFORT;
       end
       if (c_advance && (c_entry_q == ENTRY_W'(i)) &&
-          (c_action_q inside {ACT_MALFORMED, ACT_DROPPED, ACT_COUNT_ONLY})) begin
+          (c_action_q inside {ACT_MALFORMED, ACT_DROPPED})) begin
         entry_result_ready[i] <= 1'b1;
       end
-      if (outstanding_valid && (outstanding_entry == ENTRY_W'(i))) begin
+      if (count_valid_q && (count_entry_q == ENTRY_W'(i))) begin
+        entry_word[i] <= counted_word;
+        entry_result_ready[i] <= 1'b1;
+      end
+      if (report_valid_q && (report_entry_q == ENTRY_W'(i))) begin
         entry_word[i] <= report_word;
         entry_result_ready[i] <= 1'b1;
       end
@@ -608,8 +610,8 @@ module sgn_rpt_ingest
 
   // CLOCK GATE
   assign gate_enable = !rst_n || (|push_any) || (|(head_valid & ~ingest.hold)) || pop_valid_q ||
-      (entry_count_q != '0) || ctx_valid_q || (|tag_valid_q) || c_valid_q ||
-      (read_count_q != '0) || rate_busy || outstanding_busy || bits_valid_q || (err_q != '0);
+      (entry_count_q != '0) || ctx_valid_q || (|tag_valid_q) || c_valid_q || count_valid_q ||
+      report_valid_q || rate_busy || bits_valid_q || (err_q != '0);
 
   sgn_clock_gate u_clock_gate (
       .clk      (clk),

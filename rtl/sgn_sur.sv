@@ -10,6 +10,7 @@ module sgn_sur
     sgn_visit_if.sink visit,
     sgn_ledger_if.reader ledger,
     sgn_ctx_if.client ctx,
+    sgn_colorless_if.surplus colorless,
     sgn_alloc_if.client alloc,
     sgn_bitmap_if.source bits,
     sgn_insert_if.source insert
@@ -396,7 +397,7 @@ module sgn_sur
   // VISIT RECORDS
   // The first visits of a job are also kept in flops, so a job with few visits leaves the RAM
   // alone.
-  localparam int unsigned HELD_VISITS = (ALLOCS_PER_PORT < 8) ? ALLOCS_PER_PORT : 8;
+  localparam int unsigned HELD_VISITS = (ALLOCS_PER_PORT < 32) ? ALLOCS_PER_PORT : 32;
 
   record_t push_record;
   record_t record_rdata;
@@ -408,7 +409,8 @@ module sgn_sur
           service: push_entry.service,
           contender: push_entry.contender,
           si_min: push_entry.si_min,
-          request: push_entry.request
+          granted: push_entry.granted,
+          word: push_entry.word
       };
 
   sgn_ram_front #(
@@ -545,6 +547,7 @@ module sgn_sur
       .bits_local     (write_bits_local),
       .bits_maps      (write_bits_maps),
       .ctx            (ctx),
+      .colorless      (colorless),
       .insert         (insert)
   );
 

@@ -50,13 +50,14 @@ package sgn_sur_pkg;
   } lane_tag_t;
 
   // VISIT RECORD
-  // The part of a visit that the write-back needs, kept in visit order.
+  // The part of a visit that the write-back needs, kept in visit order with the whole word.
   typedef struct packed {
     logic [LOCAL_W-1:0] local_index;
     service_e service;
     logic contender;
     logic [SI_W-1:0] si_min;
-    request_t request;
+    logic [BYTES_W-1:0] granted;  // guaranteed bytes
+    alloc_word_t word;
   } record_t;
 
   localparam int unsigned RECORD_W = $bits(record_t);

@@ -1,4 +1,4 @@
-// Bitmap clears and request write-back of the Alloc-IDs visited by the demand pass.
+// Bitmap clears and word write-back of the Alloc-IDs visited by the demand pass.
 module sgn_sur_write
   import sgn_pkg::*;
   import sgn_sur_pkg::*;
@@ -37,8 +37,9 @@ module sgn_sur_write
     output map_mask_t               bits_maps,
 
     // OUTPUTS
-    sgn_ctx_if.client    ctx,
-    sgn_insert_if.source insert
+    sgn_ctx_if.client        ctx,
+    sgn_colorless_if.surplus colorless,
+    sgn_insert_if.source     insert
 );
 
   // Three records keep one read per cycle going while a record lands and another moves on.
@@ -211,7 +212,8 @@ module sgn_sur_write
   logic [BYTES_W-1:0] received;
   logic [REPORT_W-1:0] remaining;
   logic surplus_min;
-  request_t word;
+  alloc_word_t word;
+  tally_t tally;
   logic stage_free;
 
   assign head_tier = tier_of(head.service);
@@ -223,14 +225,16 @@ module sgn_sur_write
   assign head_move = head_ready && stage_free;
 
   assign received = head_counted ? held[head_tier][head_line[0]][head_lane] : '0;
-  assign remaining = (head.request.request > REPORT_W'(received)) ?
-      head.request.request - REPORT_W'(received) : '0;
+  assign remaining = (head.word.request_word.request > REPORT_W'(received)) ?
+      head.word.request_word.request - REPORT_W'(received) : '0;
   assign surplus_min = received != '0 && head.si_min > SI_W'(1);
 
   always_comb begin
-    word = head.request;
-    word.request = remaining;
-    if (surplus_min) word.eligible = 1'b0;
+    word = head.word;
+    word.request_word.request = remaining;
+    if (surplus_min) word.request_word.eligible = 1'b0;
+    tally = '0;
+    tally.granted = head.granted + received;
   end
 
   always_ff @(posedge clk) begin
@@ -256,7 +260,9 @@ module sgn_sur_write
   logic [LOCAL_W-1:0] stage_local;
   service_e stage_service;
   logic [SI_W-1:0] stage_si_min;
-  request_t stage_word;
+  alloc_word_t stage_word;
+  tally_t stage_tally;
+  logic stage_merge;  // a colorless grant changed the word after the demand pass read it
   logic head_own;
   logic head_other;
   map_mask_t head_own_maps;
@@ -318,6 +324,8 @@ module sgn_sur_write
       stage_service <= head.service;
       stage_si_min <= head.si_min;
       stage_word <= word;
+      stage_tally <= tally;
+      stage_merge <= colorless.query_hit;
       stage_insert <= surplus_min;
       stage_own <= head_own;
       stage_other <= head_other;
@@ -327,14 +335,25 @@ module sgn_sur_write
     end
   end
 
+  // The held copy is written whole. A word that a colorless grant updated since the demand pass
+  // read it takes a merge of the request state instead, so the colorless bytes stay counted.
+  alloc_word_t request_mask;
+
+  always_comb begin
+    request_mask = '0;
+    request_mask.request_word = '1;
+  end
+
+  assign colorless.query_local = head.local_index;
+
   // Valids are masked by the reset because the state is unknown until its first edge.
   assign ctx.req_valid = stage_valid && !ctx_sent && rst_n;
-  assign ctx.req_op = CTX_WRITE;
-  assign ctx.req_ram = CTX_RAM_REQUEST;
+  assign ctx.req_op = stage_merge ? CTX_MERGE : CTX_WRITE;
   assign ctx.req_port = port;
   assign ctx.req_local = stage_local;
-  assign ctx.req_wdata = CTX_DATA_W'(stage_word);
-  assign ctx.req_mask = '0;
+  assign ctx.req_wdata = stage_word;
+  assign ctx.req_mask = request_mask;
+  assign ctx.req_tally = stage_tally;
 
   assign insert.valid = stage_valid && stage_insert && !insert_sent && rst_n;
   assign insert.kind = INSERT_SI_MIN;
@@ -388,7 +407,7 @@ module sgn_sur_write
   // Context responses never come for writes. The read reservations leave room for every push.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{ctx.rsp_valid, ctx.rsp_rdata, ctx.rsp_request, clear_room, record_room};
+  assign unused_inputs = ^{ctx.rsp_valid, ctx.rsp_word, clear_room, record_room};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -83,6 +83,7 @@ module sgn_top
   sgn_ledger_if ledger ();
   sgn_visit_if visit ();
   sgn_note_if note ();
+  sgn_colorless_if colorless ();
   sgn_ingest_if ingest ();
   sgn_job_if job ();
   sgn_stat_if regs_stat ();
@@ -226,27 +227,29 @@ module sgn_top
 
   // COLORLESS GRANTS
   sgn_pred u_pred (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg.user),
-      .job  (job.colorless),
-      .note (note.sink),
-      .ctx  (pred_ctx.client),
-      .alloc(pred_alloc.client)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg      (cfg.user),
+      .job      (job.colorless),
+      .note     (note.sink),
+      .ctx      (pred_ctx.client),
+      .alloc    (pred_alloc.client),
+      .colorless(colorless.colorless)
   );
 
   // SURPLUS
   sgn_sur u_sur (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .cfg   (cfg.user),
-      .job   (job.surplus),
-      .visit (visit.sink),
-      .ledger(ledger.reader),
-      .ctx   (sur_ctx.client),
-      .alloc (sur_alloc.client),
-      .bits  (sur_bits.source),
-      .insert(sur_insert.source)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg      (cfg.user),
+      .job      (job.surplus),
+      .visit    (visit.sink),
+      .ledger   (ledger.reader),
+      .ctx      (sur_ctx.client),
+      .colorless(colorless.surplus),
+      .alloc    (sur_alloc.client),
+      .bits     (sur_bits.source),
+      .insert   (sur_insert.source)
   );
 
   // ENGINE CHANNELS

@@ -10,32 +10,31 @@ module sgn_ctx_chk
     input logic init_done,
 
     // CLIENTS
-    input logic     [NUM_CLIENTS-1:0]                 req_valid,
-    input logic     [NUM_CLIENTS-1:0]                 req_ready,
-    input ctx_op_e  [NUM_CLIENTS-1:0]                 req_op,
-    input ctx_ram_e [NUM_CLIENTS-1:0]                 req_ram,
-    input logic     [NUM_CLIENTS-1:0][    PORT_W-1:0] req_port,
-    input logic     [NUM_CLIENTS-1:0][   LOCAL_W-1:0] req_local,
-    input logic     [NUM_CLIENTS-1:0][CTX_DATA_W-1:0] req_wdata,
-    input logic     [NUM_CLIENTS-1:0][CTX_DATA_W-1:0] req_mask,
-    input logic     [NUM_CLIENTS-1:0]                 rsp_valid,
+    input logic        [NUM_CLIENTS-1:0]              req_valid,
+    input logic        [NUM_CLIENTS-1:0]              req_ready,
+    input ctx_op_e     [NUM_CLIENTS-1:0]              req_op,
+    input logic        [NUM_CLIENTS-1:0][ PORT_W-1:0] req_port,
+    input logic        [NUM_CLIENTS-1:0][LOCAL_W-1:0] req_local,
+    input alloc_word_t [NUM_CLIENTS-1:0]              req_wdata,
+    input alloc_word_t [NUM_CLIENTS-1:0]              req_mask,
+    input tally_t      [NUM_CLIENTS-1:0]              req_tally,
+    input logic        [NUM_CLIENTS-1:0]              rsp_valid,
 
     // BANKS
     input logic                                  sweeping,
     input logic                                  clock_enable,
     input logic [NUM_PORTS-1:0][NUM_CLIENTS-1:0] bank_grant,
-    input logic [NUM_PORTS-1:0]                  context_read,
-    input logic [NUM_PORTS-1:0]                  context_write,
-    input logic [NUM_PORTS-1:0]                  request_read,
-    input logic [NUM_PORTS-1:0]                  request_write
+    input logic [NUM_PORTS-1:0]                  ram_read,
+    input logic [NUM_PORTS-1:0]                  ram_write
 );
 
   // The winner at a bank may wait up to three cycles for the writes ahead of it to drain.
   localparam int unsigned MAX_INDIRECT_WAIT = WAIT_LIMIT + 3;
   localparam int unsigned STALL_W = $clog2(MAX_INDIRECT_WAIT + 2);
   localparam int unsigned OP_W = $bits(ctx_op_e);
-  localparam int unsigned RAM_SELECT_W = $bits(ctx_ram_e);
-  localparam int unsigned REQUEST_BITS = OP_W + RAM_SELECT_W + PORT_W + LOCAL_W + 2 * CTX_DATA_W;
+  localparam int unsigned REQUEST_BITS = OP_W + PORT_W + LOCAL_W + 2 * ALLOC_WORD_W + $bits(
+      tally_t
+  );
 
   // CLIENT HANDSHAKES
   for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_client
@@ -47,11 +46,11 @@ module sgn_ctx_chk
 
     assign request = {
       req_op[client],
-      req_ram[client],
       req_port[client],
       req_local[client],
       req_wdata[client],
-      req_mask[client]
+      req_mask[client],
+      req_tally[client]
     };
     assign accepted = req_valid[client] && req_ready[client];
     assign answered = accepted && (req_op[client] != CTX_WRITE);
@@ -77,7 +76,7 @@ module sgn_ctx_chk
     op_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
       req_valid[client] |-> req_op[client] inside {
-        CTX_READ, CTX_WRITE, CTX_SWAP, CTX_MERGE, CTX_SUB_REQUEST, CTX_READ_BOTH});
+        CTX_READ, CTX_WRITE, CTX_SWAP, CTX_MERGE, CTX_SUB_REQUEST});
 
     accept_after_init :
     assert property (@(posedge clk) accepted |-> rst_n && init_done);
@@ -124,37 +123,20 @@ module sgn_ctx_chk
   assert property (@(posedge clk) disable iff (!rst_n) sweeping |-> clock_enable);
 
   // BANK PIPELINES
-  logic [NUM_CLIENTS-1:0] both_ops;
-
-  for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_both
-    assign both_ops[client] = req_op[client] == CTX_READ_BOTH;
-  end
-
   for (genvar bank = 0; bank < NUM_PORTS; bank++) begin : g_bank
     one_accept_per_bank :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_grant[bank]));
 
-    context_ram_one_access :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !(context_read[bank] && context_write[bank]));
+    word_ram_one_access :
+    assert property (@(posedge clk) disable iff (!rst_n) !(ram_read[bank] && ram_write[bank]));
 
-    request_ram_one_access :
+    sweep_owns_ram :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !(request_read[bank] && request_write[bank]));
-
-    sweep_owns_rams :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      sweeping |-> !(context_read[bank] || context_write[bank]
-                     || request_read[bank] || request_write[bank]));
-
-    read_both_in_one_cycle :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (bank_grant[bank] & both_ops) != '0 |=> context_read[bank] && request_read[bank]);
+      sweeping |-> !(ram_read[bank] || ram_write[bank]));
 
     access_clocked :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (context_read[bank] || context_write[bank] || request_read[bank] || request_write[bank])
-        |-> clock_enable);
+      (ram_read[bank] || ram_write[bank]) |-> clock_enable);
   end
 
 endmodule

@@ -208,10 +208,10 @@ module sgn_gtd_chk
       (bits_maps & ~(demand_pass ? DEMAND_MAPS : FIXED_PASS_MAPS)) == '0);
 
   // CONTEXT
-  // Request subtracts belong to the fixed pass, so the demand pass reads every request lowered.
+  // Grant updates belong to the fixed pass, so the demand pass reads every word updated.
   ctx_op_of_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctx_req_valid |-> ctx_req_op == CTX_READ_BOTH || ctx_req_op == CTX_SUB_REQUEST && !demand_pass);
+    ctx_req_valid |-> ctx_req_op == CTX_READ || ctx_req_op == CTX_SUB_REQUEST && !demand_pass);
 
   ctx_response_exact :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -46,10 +46,10 @@ module sgn_gtd_post_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     resolved && want_note |-> predictive && reporting && granted);
 
-  // REQUEST LOWERING
+  // FIXED-PASS GRANTS
   lower_after_fixed_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
-    lower_valid |-> resolved && granted && reporting && !demand_pass && lower_bytes != '0);
+    lower_valid |-> resolved && granted && !demand_pass && lower_bytes != '0);
 
   lower_held :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -18,6 +18,7 @@ bind sgn_pred sgn_pred_chk #(
     .ctx_req_local  (ctx.req_local),
     .ctx_rsp_valid  (ctx.rsp_valid),
     .answer_valid   (answer_valid),
+    .merge_answer   (merge_flight[CTX_RSP_LATENCY-1]),
     .alloc_req_valid(alloc.req_valid),
     .alloc_req_ready(alloc.req_ready),
     .alloc_kind     (alloc.kind),
@@ -30,5 +31,9 @@ bind sgn_pred sgn_pred_chk #(
     .note_room      (note_room),
     .grant_push     (grant_push),
     .grant_room     (grant_room),
+    .asked_push     (alloc_accepted),
+    .asked_room     (asked_room),
+    .tally_push     (tally_push),
+    .tally_room     (tally_room),
     .clock_enable   (clock_enable)
 );

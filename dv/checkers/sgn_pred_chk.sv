@@ -27,6 +27,7 @@ module sgn_pred_chk
     input logic    [LOCAL_W-1:0] ctx_req_local,
     input logic                  ctx_rsp_valid,
     input logic                  answer_valid,
+    input logic                  merge_answer,
 
     // LEDGER
     input logic                       alloc_req_valid,
@@ -43,6 +44,10 @@ module sgn_pred_chk
     input logic note_room,
     input logic grant_push,
     input logic grant_room,
+    input logic asked_push,
+    input logic asked_room,
+    input logic tally_push,
+    input logic tally_room,
     input logic clock_enable
 );
 
@@ -103,8 +108,9 @@ module sgn_pred_chk
   read_in_pass :
   assert property (@(posedge clk) disable iff (!rst_n) ctx_req_valid |-> in_pass && predicting);
 
-  read_both :
-  assert property (@(posedge clk) disable iff (!rst_n) ctx_req_valid |-> ctx_req_op == CTX_READ_BOTH);
+  read_or_tally :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctx_req_valid |-> ctx_req_op inside {CTX_READ, CTX_MERGE});
 
   read_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -114,7 +120,12 @@ module sgn_pred_chk
 
   // The context answers after a fixed latency, so the note carried beside each read lines up
   answers_line_up :
-  assert property (@(posedge clk) disable iff (!rst_n) !collecting |-> ctx_rsp_valid == answer_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !collecting |-> ctx_rsp_valid == (answer_valid || merge_answer));
+
+  updates_after_answers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctx_req_valid && ctx_req_op == CTX_MERGE |-> in_pass);
 
   // LEDGER
   grant_in_pass :
@@ -138,6 +149,12 @@ module sgn_pred_chk
 
   grant_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) grant_push |-> grant_room);
+
+  asked_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) asked_push |-> asked_room);
+
+  tally_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) tally_push |-> tally_room);
 
   clock_on_in_pass :
   assert property (@(posedge clk) disable iff (!rst_n) in_pass || note_valid || demand_done |-> clock_enable);

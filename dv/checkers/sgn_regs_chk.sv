@@ -49,17 +49,15 @@ module sgn_regs_chk
     input logic                      ctx_req_valid,
     input logic                      ctx_req_ready,
     input ctx_op_e                   ctx_req_op,
-    input ctx_ram_e                  ctx_req_ram,
-    input logic     [    PORT_W-1:0] ctx_req_port,
-    input logic     [   LOCAL_W-1:0] ctx_req_local,
-    input logic     [CTX_DATA_W-1:0] ctx_req_wdata,
+    input logic        [ PORT_W-1:0] ctx_req_port,
+    input logic        [LOCAL_W-1:0] ctx_req_local,
+    input alloc_word_t               ctx_req_wdata,
     input logic                      ctx_rsp_valid,
     input logic                      ind_req_valid,
     input logic                      ind_req_ready,
     input ctx_op_e                   ind_req_op,
-    input ctx_ram_e                  ind_req_ram,
-    input logic     [    PORT_W-1:0] ind_req_port,
-    input logic     [   LOCAL_W-1:0] ind_req_local,
+    input logic        [ PORT_W-1:0] ind_req_port,
+    input logic        [LOCAL_W-1:0] ind_req_local,
     input logic                      ind_rsp_valid,
 
     // STATISTICS
@@ -234,8 +232,6 @@ module sgn_regs_chk
       ctx_req_valid && !ctx_req_ready |=> ctx_req_valid && $stable(
       ctx_req_op
   ) && $stable(
-      ctx_req_ram
-  ) && $stable(
       ctx_req_port
   ) && $stable(
       ctx_req_local
@@ -250,8 +246,6 @@ module sgn_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       ind_req_valid && !ind_req_ready |=> ind_req_valid && $stable(
       ind_req_op
-  ) && $stable(
-      ind_req_ram
   ) && $stable(
       ind_req_port
   ) && $stable(

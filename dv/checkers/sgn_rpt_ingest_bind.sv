@@ -30,8 +30,6 @@ bind sgn_rpt_ingest sgn_rpt_ingest_chk u_rpt_ingest_chk (
     .stat_local    (stat.local_index),
     .stat_bytes    (stat.bytes),
     .stat_idle     (stat.idle_bytes),
-    .stat_rsp_valid(stat.rsp_valid),
-    .reads_pending (read_count_q),
     .bits_valid    (bits.valid),
     .bits_port     (bits.port),
     .err_pulse     (err.pulse),

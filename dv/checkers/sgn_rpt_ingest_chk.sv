@@ -24,26 +24,24 @@ module sgn_rpt_ingest_chk
     input logic           [      LOCAL_W-1:0]             alloc_local,
 
     // CONTEXT CHANNEL
-    input logic                          ctx_valid,
-    input logic                          ctx_ready,
-    input ctx_op_e                       ctx_op,
-    input logic    [         PORT_W-1:0] ctx_port,
-    input logic    [        LOCAL_W-1:0] ctx_local,
-    input logic    [     CTX_DATA_W-1:0] ctx_wdata,
-    input logic    [        ENTRY_W-1:0] ctx_entry,
-    input logic                          ctx_rsp_valid,
-    input logic    [CTX_RSP_LATENCY-1:0] tag_valid,
+    input logic                              ctx_valid,
+    input logic                              ctx_ready,
+    input ctx_op_e                           ctx_op,
+    input logic        [         PORT_W-1:0] ctx_port,
+    input logic        [        LOCAL_W-1:0] ctx_local,
+    input alloc_word_t                       ctx_wdata,
+    input logic        [        ENTRY_W-1:0] ctx_entry,
+    input logic                              ctx_rsp_valid,
+    input logic        [CTX_RSP_LATENCY-1:0] tag_valid,
 
     // STATISTICS CHANNEL
-    input logic                           stat_valid,
-    input logic                           stat_ready,
-    input stat_kind_e                     stat_kind,
-    input logic       [       PORT_W-1:0] stat_port,
-    input logic       [      LOCAL_W-1:0] stat_local,
-    input logic       [      BYTES_W-1:0] stat_bytes,
-    input logic       [      BYTES_W-1:0] stat_idle,
-    input logic                           stat_rsp_valid,
-    input logic       [ENTRY_COUNT_W-1:0] reads_pending,
+    input logic                     stat_valid,
+    input logic                     stat_ready,
+    input stat_kind_e               stat_kind,
+    input logic       [ PORT_W-1:0] stat_port,
+    input logic       [LOCAL_W-1:0] stat_local,
+    input logic       [BYTES_W-1:0] stat_bytes,
+    input logic       [BYTES_W-1:0] stat_idle,
 
     // BITMAP AND ERRORS
     input logic                     bits_valid,
@@ -74,7 +72,7 @@ module sgn_rpt_ingest_chk
 
   read_never_stale :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctx_valid && ctx_ready && ctx_op == CTX_READ_BOTH |-> older_same == '0);
+    ctx_valid && ctx_ready && ctx_op == CTX_READ |-> older_same == '0);
 
   linked_to_same_alloc :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -85,7 +83,7 @@ module sgn_rpt_ingest_chk
 
   only_reads_and_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctx_valid |-> ctx_op inside {CTX_READ_BOTH, CTX_WRITE});
+    ctx_valid |-> ctx_op inside {CTX_READ, CTX_WRITE});
 
   // HANDSHAKES
   ctx_request_held :
@@ -118,12 +116,8 @@ module sgn_rpt_ingest_chk
       stat_idle
   ));
 
-  stat_only_usage_and_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    stat_valid |-> stat_kind inside {STAT_USAGE, STAT_READ});
-
-  stat_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) stat_rsp_valid |-> reads_pending != '0);
+  stat_only_usage :
+  assert property (@(posedge clk) disable iff (!rst_n) stat_valid |-> stat_kind == STAT_USAGE);
 
   entries_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) int'(entry_count) <= ENTRIES);
@@ -167,7 +161,7 @@ module sgn_rpt_ingest_chk
   // CLOCK GATE
   work_clocked :
   assert property (@(posedge clk)
-    (|push_any) || ctx_rsp_valid || stat_rsp_valid || ctx_valid || stat_valid || !rst_n |->
+    (|push_any) || ctx_rsp_valid || ctx_valid || stat_valid || !rst_n |->
       clock_enable);
 
 endmodule

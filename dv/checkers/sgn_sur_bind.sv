@@ -21,7 +21,6 @@ bind sgn_sur sgn_sur_chk u_sur_chk (
     .ctx_req_valid(ctx.req_valid),
     .ctx_req_ready(ctx.req_ready),
     .ctx_req_op(ctx.req_op),
-    .ctx_req_ram(ctx.req_ram),
     .ctx_req_local(ctx.req_local),
     .ctx_req_wdata(ctx.req_wdata),
     .insert_valid(insert.valid),

@@ -33,9 +33,8 @@ module sgn_sur_chk
     input logic                      ctx_req_valid,
     input logic                      ctx_req_ready,
     input ctx_op_e                   ctx_req_op,
-    input ctx_ram_e                  ctx_req_ram,
-    input logic     [   LOCAL_W-1:0] ctx_req_local,
-    input logic     [CTX_DATA_W-1:0] ctx_req_wdata,
+    input logic        [LOCAL_W-1:0] ctx_req_local,
+    input alloc_word_t               ctx_req_wdata,
 
     // INSERTS
     input logic                       insert_valid,
@@ -97,7 +96,7 @@ module sgn_sur_chk
   // WAITING TRANSFERS
   // A transfer that waits keeps its valid and its payload until it is taken.
   localparam int unsigned NUM_CHANNELS = 3;
-  localparam int unsigned PAYLOAD_W = CTX_DATA_W + LOCAL_W;
+  localparam int unsigned PAYLOAD_W = ALLOC_WORD_W + LOCAL_W;
 
   logic [NUM_CHANNELS-1:0] channel_valid;
   logic [NUM_CHANNELS-1:0] channel_ready;
@@ -170,7 +169,7 @@ module sgn_sur_chk
   // CONTEXT AND INSERTS
   ctx_request_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctx_req_valid |-> ctx_req_op == CTX_WRITE && ctx_req_ram == CTX_RAM_REQUEST);
+    ctx_req_valid |-> ctx_req_op inside {CTX_WRITE, CTX_MERGE});
 
   insert_si_min :
   assert property (@(posedge clk) disable iff (!rst_n)

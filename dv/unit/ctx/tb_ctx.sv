@@ -8,7 +8,7 @@ package tb_ctx_pkg;
 
   `include "sgn_ctx_model.sv"
 
-  typedef logic [CTX_DATA_W-1:0] ctx_word_t;
+  typedef alloc_word_t ctx_word_t;
 
   // Clients in rank order, the urgent indirect read aside
   localparam int NUM_CLIENTS = 4;
@@ -16,7 +16,7 @@ package tb_ctx_pkg;
   localparam int CLIENT_ENGINE = 1;
   localparam int CLIENT_INGEST = 2;
   localparam int CLIENT_INDIRECT = 3;
-  localparam int NUM_OPS = 6;
+  localparam int NUM_OPS = 5;
   localparam int INDIRECT_WAIT_LIMIT = 16;  // cycles before a waiting indirect request outranks
   localparam int HISTORY = 5;
 
@@ -35,11 +35,22 @@ package tb_ctx_pkg;
 
   // RANDOM DATA
   function automatic ctx_word_t random_word();
-    logic [127:0] wide;
-    for (int chunk = 0; chunk < 4; chunk++) begin
+    logic [351:0] wide;
+    for (int chunk = 0; chunk < 11; chunk++) begin
       wide[chunk*32+:32] = $urandom();
     end
-    return wide[CTX_DATA_W-1:0];
+    return wide[ALLOC_WORD_W-1:0];
+  endfunction
+
+  // Tallies are mostly small, and now and then large enough to wrap a delta or outstanding.
+  function automatic tally_t random_tally();
+    tally_t tally;
+    tally = '0;
+    if ($urandom_range(3, 0) == 0) return tally;
+    tally.granted = BYTES_W'($urandom_range(2, 0) == 0 ? $urandom() : $urandom_range(2000, 0));
+    tally.used = BYTES_W'($urandom_range(2, 0) == 0 ? $urandom() : $urandom_range(2000, 0));
+    tally.idle = BYTES_W'($urandom_range(1, 0) == 0 ? 0 : $urandom_range(300, 0));
+    return tally;
   endfunction
 
   function automatic logic [REPORT_W-1:0] random_bytes();
@@ -54,10 +65,7 @@ package tb_ctx_pkg;
   endfunction
 
   function automatic ctx_word_t with_request(ctx_word_t word, logic [REPORT_W-1:0] bytes);
-    request_t fields;
-    fields = request_t'(word[REQUEST_W-1:0]);
-    fields.request = bytes;
-    word[REQUEST_W-1:0] = fields;
+    word.request_word.request = bytes;
     return word;
   endfunction
 
@@ -73,6 +81,10 @@ package tb_ctx_pkg;
       0: mask = '1;
       1: mask = '0;
       2: mask = with_request('0, '1);
+      3: begin
+        mask = '0;
+        mask.request_word = '1;
+      end
       default: mask = random_word();
     endcase
     return mask;
@@ -81,14 +93,14 @@ package tb_ctx_pkg;
   // TRANSACTION
   class ctx_item;
     ctx_op_e op;
-    ctx_ram_e ram;
     int bank;
     int local_index;
     ctx_word_t wdata;
     ctx_word_t mask;
+    tally_t tally;
 
     function string describe();
-      return $sformatf("%s %s bank %0d local %0d", op.name(), ram.name(), bank, local_index);
+      return $sformatf("%s bank %0d local %0d", op.name(), bank, local_index);
     endfunction
   endclass
 
@@ -108,8 +120,6 @@ package tb_ctx_pkg;
     int hot_bank;
     int hot_local;
     ctx_op_e stream_op;
-    ctx_ram_e stream_ram;
-    bit stream_alternate;
     int remaining;  // items left in a stream or scan
     int scan_index;
     int scan_banks[$];
@@ -137,23 +147,21 @@ package tb_ctx_pkg;
       load_percent = load;
     endfunction
 
-    function void set_stream(int bank, ctx_op_e op, ctx_ram_e ram, bit alternate, int count);
+    function void set_stream(int bank, ctx_op_e op, int count);
       mode = TRAFFIC_STREAM;
       hot_bank = bank;
       stream_op = op;
-      stream_ram = ram;
-      stream_alternate = alternate;
       remaining = count;
       load_percent = 100;
     endfunction
 
-    // Reads every word of the banks given to this client, both RAMs.
+    // Reads every word of the banks given to this client.
     function void set_scan();
       mode = TRAFFIC_SCAN;
       scan_banks.delete();
       for (int bank = client; bank < NUM_PORTS; bank += NUM_CLIENTS) scan_banks.push_back(bank);
       scan_index = 0;
-      remaining = scan_banks.size() * 2 * ALLOCS_PER_PORT;
+      remaining = scan_banks.size() * ALLOCS_PER_PORT;
       load_percent = 100;
     endfunction
 
@@ -169,14 +177,13 @@ package tb_ctx_pkg;
 
     function ctx_op_e random_op();
       int pick;
-      pick = $urandom_range(23, 0);
+      pick = $urandom_range(19, 0);
       case (pick)
-        0, 1, 2, 3, 4: return CTX_READ;
-        5, 6, 7: return CTX_WRITE;
-        8, 9, 10: return CTX_SWAP;
-        11, 12, 13, 14: return CTX_MERGE;
-        15, 16, 17, 18: return CTX_SUB_REQUEST;
-        default: return CTX_READ_BOTH;
+        0, 1, 2, 3, 4, 5: return CTX_READ;
+        6, 7, 8: return CTX_WRITE;
+        9, 10, 11: return CTX_SWAP;
+        12, 13, 14, 15: return CTX_MERGE;
+        default: return CTX_SUB_REQUEST;
       endcase
     endfunction
 
@@ -194,6 +201,7 @@ package tb_ctx_pkg;
     function void fill_data(ctx_item item);
       item.wdata = random_word();
       item.mask  = random_mask();
+      item.tally = random_tally();
       if (item.op == CTX_SUB_REQUEST) begin
         if ($urandom_range(4, 0) == 0) item.wdata = with_request(item.wdata, random_bytes());
         else item.wdata = with_request(item.wdata, REPORT_W'($urandom_range(600, 0)));
@@ -208,29 +216,24 @@ package tb_ctx_pkg;
       case (mode)
         TRAFFIC_HOT: begin
           item.op = random_op();
-          item.ram = ctx_ram_e'($urandom_range(1, 0));
           item.bank = hot_bank;
           item.local_index = ($urandom_range(3, 0) == 0) ? (hot_local ^ 1) : hot_local;
         end
         TRAFFIC_STREAM: begin
           item.op = stream_op;
-          if (stream_alternate) item.ram = ctx_ram_e'(remaining % 2);
-          else item.ram = stream_ram;
           item.bank = hot_bank;
           item.local_index = pool_local();
           remaining--;
         end
         TRAFFIC_SCAN: begin
           item.op = CTX_READ;
-          item.bank = scan_banks[scan_index/(2*ALLOCS_PER_PORT)];
-          item.ram = ctx_ram_e'((scan_index / ALLOCS_PER_PORT) % 2);
+          item.bank = scan_banks[scan_index/ALLOCS_PER_PORT];
           item.local_index = scan_index % ALLOCS_PER_PORT;
           scan_index++;
           remaining--;
         end
         default: begin
           item.op = random_op();
-          item.ram = ctx_ram_e'($urandom_range(1, 0));
           item.bank = $urandom_range(NUM_PORTS - 1, 0);
           item.local_index = pool_local();
         end
@@ -267,11 +270,11 @@ package tb_ctx_pkg;
       ctx_item item;
       item = new();
       item.op = ctx_op_e'($urandom_range(NUM_OPS - 1, 0));
-      item.ram = ctx_ram_e'($urandom_range(1, 0));
       item.bank = $urandom_range(NUM_PORTS - 1, 0);
       item.local_index = $urandom_range(ALLOCS_PER_PORT - 1, 0);
       item.wdata = random_word();
       item.mask = random_word();
+      item.tally = random_tally();
       return item;
     endfunction
   endclass
@@ -281,25 +284,23 @@ package tb_ctx_pkg;
     bit valid;
     bit ready;
     bit rsp_valid;
-    ctx_word_t rsp_rdata;
-    request_t rsp_request;
+    ctx_word_t rsp_word;
     ctx_item request;
 
-    function void observe(bit req_valid, bit req_ready, ctx_op_e req_op, ctx_ram_e req_ram,
-                          int req_port, int req_local, ctx_word_t req_wdata, ctx_word_t req_mask,
-                          bit response_valid, ctx_word_t response_data, request_t response_request);
+    function void observe(bit req_valid, bit req_ready, ctx_op_e req_op, int req_port,
+                          int req_local, ctx_word_t req_wdata, ctx_word_t req_mask,
+                          tally_t req_tally, bit response_valid, ctx_word_t response_word);
       valid = req_valid;
       ready = req_ready;
       rsp_valid = response_valid;
-      rsp_rdata = response_data;
-      rsp_request = response_request;
+      rsp_word = response_word;
       request = new();
       request.op = req_op;
-      request.ram = req_ram;
       request.bank = req_port;
       request.local_index = req_local;
       request.wdata = req_wdata;
       request.mask = req_mask;
+      request.tally = req_tally;
     endfunction
   endclass
 
@@ -307,15 +308,12 @@ package tb_ctx_pkg;
   class ctx_expect;
     longint due;
     ctx_word_t data;
-    bit both;  // CTX_READ_BOTH, which also answers the request word
-    request_t request;
     string what;
   endclass
 
   typedef struct {
     bit valid;
     bit writes;
-    ctx_ram_e ram;
     int local_index;
   } accept_record_t;
 
@@ -340,13 +338,10 @@ package tb_ctx_pkg;
 
     // Coverage
     int op_count[NUM_CLIENTS][NUM_OPS];
-    int near_forward[2];
-    int far_forward[2];
-    int after_write[2];
-    int both_near[2];  // CTX_READ_BOTH behind a write, by the RAM written
-    int both_far[2];
-    int both_after[2];
-    int both_mixed;  // CTX_READ_BOTH behind writes to both RAMs
+    int near_forward;
+    int far_forward;
+    int after_write;
+    int chained_writes;  // a read-modify-write behind two writes of its word in adjacent cycles
     int blocked_winners;
     int urgent_accepts;
     int multi_bank_cycles;
@@ -373,15 +368,10 @@ package tb_ctx_pkg;
         accept_count[client] = 0;
         for (int op = 0; op < NUM_OPS; op++) op_count[client][op] = 0;
       end
-      for (int ram = 0; ram < 2; ram++) begin
-        near_forward[ram] = 0;
-        far_forward[ram] = 0;
-        after_write[ram] = 0;
-        both_near[ram] = 0;
-        both_far[ram] = 0;
-        both_after[ram] = 0;
-      end
-      both_mixed = 0;
+      near_forward = 0;
+      far_forward = 0;
+      after_write = 0;
+      chained_writes = 0;
       blocked_winners = 0;
       urgent_accepts = 0;
       multi_bank_cycles = 0;
@@ -468,18 +458,10 @@ package tb_ctx_pkg;
           if ((head == null) || (head.due != cycle)) begin
             fail_client(client, $sformatf("unexpected response in cycle %0d", cycle));
           end
-          if (monitors[client].rsp_rdata !== head.data) begin
+          if (monitors[client].rsp_word !== head.data) begin
             fail_client(
                 client, $sformatf(
-                "%s answered %h, expected %h", head.what, monitors[client].rsp_rdata, head.data));
-          end
-          if (head.both && (monitors[client].rsp_request !== head.request)) begin
-            fail_client(client, $sformatf(
-                        "%s answered request %h, expected %h",
-                        head.what,
-                        monitors[client].rsp_request,
-                        head.request
-                        ));
+                "%s answered %h, expected %h", head.what, monitors[client].rsp_word, head.data));
           end
           void'(expected[client].pop_front());
           responses_checked++;
@@ -508,8 +490,7 @@ package tb_ctx_pkg;
           reads   = request.op != CTX_WRITE;
           if (!init_done) begin
             expect_accept[winner] = 1'b0;
-          end else if (reads && history[bank][2].valid && history[bank][2].writes
-            && ((history[bank][2].ram == request.ram) || (request.op == CTX_READ_BOTH))) begin
+          end else if (reads && history[bank][2].valid && history[bank][2].writes) begin
             blocked_winners++;
           end else begin
             expect_accept[winner] = 1'b1;
@@ -536,7 +517,6 @@ package tb_ctx_pkg;
       for (int client = 0; client < NUM_CLIENTS; client++) begin
         ctx_item   request;
         ctx_word_t answer;
-        request_t  answer_request;
         bit        answers;
         accepted[client] = monitors[client].valid && monitors[client].ready;
         if (!accepted[client]) continue;
@@ -547,69 +527,57 @@ package tb_ctx_pkg;
           fail($sformatf("bank %0d took two ops in cycle %0d", request.bank, cycle));
         end
 
-        if (request.op == CTX_READ_BOTH) begin
-          bit seen[2];
-          seen[0] = 1'b0;
-          seen[1] = 1'b0;
+        if (request.op != CTX_WRITE) begin
           for (int age = 1; age < HISTORY; age++) begin
             accept_record_t earlier;
             earlier = history[request.bank][age];
-            if (earlier.valid && earlier.writes && (earlier.local_index == request.local_index)
-              && !seen[earlier.ram]) begin
-              seen[earlier.ram] = 1'b1;
-              if (age == 1) both_near[earlier.ram]++;
-              else if (age == 2) both_far[earlier.ram]++;
-              else both_after[earlier.ram]++;
-            end
-          end
-          if (seen[0] && seen[1]) both_mixed++;
-        end else if (request.op != CTX_WRITE) begin
-          for (int age = 1; age < HISTORY; age++) begin
-            accept_record_t earlier;
-            earlier = history[request.bank][age];
-            if (earlier.valid && earlier.writes && (earlier.ram == request.ram)
-              && (earlier.local_index == request.local_index)) begin
-              if (age == 1) near_forward[request.ram]++;
-              else if (age == 2) far_forward[request.ram]++;
-              else after_write[request.ram]++;
+            if (earlier.valid && earlier.writes && (earlier.local_index == request.local_index)) begin
+              if (age == 1) near_forward++;
+              else if (age == 2) far_forward++;
+              else after_write++;
               break;
             end
           end
         end
 
+        // A read-modify-write behind writes to its word in each of the two cycles before
+        if ((request.op != CTX_WRITE) && op_writes(request.op) &&
+            (history[request.bank][1].valid && history[request.bank][1].writes &&
+             history[request.bank][1].local_index == request.local_index) &&
+            (history[request.bank][2].valid && history[request.bank][2].writes &&
+             history[request.bank][2].local_index == request.local_index)) begin
+          chained_writes++;
+        end
+
         if (request.op == CTX_SUB_REQUEST) begin
           request_t current;
           request_t operand;
-          current = request_t'(model.peek(request.ram, request.bank, request.local_index));
-          operand = request_t'(request.wdata[REQUEST_W-1:0]);
+          current = model.peek(request.bank, request.local_index).request_word;
+          operand = request.wdata.request_word;
           if (operand.request > current.request) floor_subtracts++;
           else if ((operand.request != 0) && (operand.request < current.request)) plain_subtracts++;
         end
 
         answers = model.apply(
             request.op,
-            request.ram,
             request.bank,
             request.local_index,
             request.wdata,
             request.mask,
-            answer,
-            answer_request
+            request.tally,
+            answer
         );
         if (answers) begin
           ctx_expect entry;
           entry = new();
           entry.due = cycle + longint'(CTX_RSP_LATENCY);
           entry.data = answer;
-          entry.both = request.op == CTX_READ_BOTH;
-          entry.request = answer_request;
           entry.what = $sformatf("%s accepted in cycle %0d", request.describe(), cycle);
           expected[client].push_back(entry);
         end
 
         history[request.bank][0].valid = 1'b1;
         history[request.bank][0].writes = op_writes(request.op);
-        history[request.bank][0].ram = request.ram;
         history[request.bank][0].local_index = request.local_index;
 
         op_count[client][int'(request.op)]++;
@@ -695,11 +663,11 @@ module tb_ctx;
         if (!valid) item = drivers[client].noise();
         channel[client].req_valid = valid;
         channel[client].req_op = item.op;
-        channel[client].req_ram = item.ram;
         channel[client].req_port = PORT_W'(item.bank);
         channel[client].req_local = LOCAL_W'(item.local_index);
         channel[client].req_wdata = item.wdata;
         channel[client].req_mask = item.mask;
+        channel[client].req_tally = item.tally;
       end
     end
 
@@ -707,10 +675,9 @@ module tb_ctx;
       if (scoreboard != null) begin
         scoreboard.monitors[client].observe(
             channel[client].req_valid, channel[client].req_ready, channel[client].req_op,
-            channel[client].req_ram, int'(channel[client].req_port),
-            int'(channel[client].req_local), channel[client].req_wdata, channel[client].req_mask,
-            channel[client].rsp_valid, channel[client].rsp_rdata,
-            request_t'(channel[client].rsp_request));
+            int'(channel[client].req_port), int'(channel[client].req_local),
+            channel[client].req_wdata, channel[client].req_mask, channel[client].req_tally,
+            channel[client].rsp_valid, channel[client].rsp_word);
       end
     end
   end
@@ -783,13 +750,11 @@ module tb_ctx;
   endtask
 
   // One client alone sends a stream, and the accept rate is measured.
-  task automatic measure_stream(string label, ctx_op_e op, ctx_ram_e ram, bit alternate,
-                                int allowed_cycles);
+  task automatic measure_stream(string label, ctx_op_e op, int allowed_cycles);
     int span;
     drain();
     scoreboard.restart_measurement();
-    generators[CLIENT_ENGINE].set_stream($urandom_range(NUM_PORTS - 1, 0), op, ram, alternate,
-                                         STREAM_LENGTH);
+    generators[CLIENT_ENGINE].set_stream($urandom_range(NUM_PORTS - 1, 0), op, STREAM_LENGTH);
     run_until_done();
     drain();
     span = int'(scoreboard.last_accept[CLIENT_ENGINE] - scoreboard.first_accept[CLIENT_ENGINE]) + 1;
@@ -806,9 +771,9 @@ module tb_ctx;
     drain();
     scoreboard.restart_measurement();
     bank = $urandom_range(NUM_PORTS - 1, 0);
-    generators[CLIENT_COMMIT].set_stream(bank, stream_op, CTX_RAM_CONTEXT, 1'b0, 2000);
-    generators[CLIENT_ENGINE].set_stream(bank, stream_op, CTX_RAM_CONTEXT, 1'b0, 2000);
-    generators[CLIENT_INGEST].set_stream(bank, stream_op, CTX_RAM_REQUEST, 1'b0, 2000);
+    generators[CLIENT_COMMIT].set_stream(bank, stream_op, 2000);
+    generators[CLIENT_ENGINE].set_stream(bank, stream_op, 2000);
+    generators[CLIENT_INGEST].set_stream(bank, stream_op, 2000);
     generators[CLIENT_INDIRECT].set_hot(bank, $urandom_range(ALLOCS_PER_PORT - 1, 0), 100);
     wait_cycles(1500);
     drain();
@@ -821,6 +786,52 @@ module tb_ctx;
     if (scoreboard.max_indirect_stall < INDIRECT_WAIT_LIMIT) fail("indirect never contended");
   endtask
 
+  // A visit write-back, a usage tally, a commit and a read of one Alloc-ID in adjacent cycles,
+  // each from its own client, so every forwarding distance carries a different kind of write.
+  task automatic adjacent_updates(int rounds);
+    drain();
+    repeat (rounds) begin
+      int bank;
+      int local_index;
+      bank = $urandom_range(NUM_PORTS - 1, 0);
+      local_index = $urandom_range(ALLOCS_PER_PORT - 1, 0);
+      drivers[CLIENT_ENGINE].pending = new();
+      drivers[CLIENT_ENGINE].pending.op = CTX_WRITE;
+      drivers[CLIENT_ENGINE].pending.bank = bank;
+      drivers[CLIENT_ENGINE].pending.local_index = local_index;
+      drivers[CLIENT_ENGINE].pending.wdata = random_word();
+      drivers[CLIENT_ENGINE].pending.mask = '0;
+      drivers[CLIENT_ENGINE].pending.tally = random_tally();
+      wait_cycles(1);
+      drivers[CLIENT_INGEST].pending = new();
+      drivers[CLIENT_INGEST].pending.op = CTX_MERGE;
+      drivers[CLIENT_INGEST].pending.bank = bank;
+      drivers[CLIENT_INGEST].pending.local_index = local_index;
+      drivers[CLIENT_INGEST].pending.wdata = random_word();
+      drivers[CLIENT_INGEST].pending.mask = random_mask();
+      drivers[CLIENT_INGEST].pending.tally = random_tally();
+      wait_cycles(1);
+      drivers[CLIENT_COMMIT].pending = new();
+      drivers[CLIENT_COMMIT].pending.op = ($urandom_range(1, 0) == 0) ? CTX_SWAP : CTX_SUB_REQUEST;
+      drivers[CLIENT_COMMIT].pending.bank = bank;
+      drivers[CLIENT_COMMIT].pending.local_index = local_index;
+      drivers[CLIENT_COMMIT].pending.wdata = with_request(random_word(), random_bytes());
+      drivers[CLIENT_COMMIT].pending.mask = '0;
+      drivers[CLIENT_COMMIT].pending.tally = random_tally();
+      wait_cycles(1);
+      drivers[CLIENT_INDIRECT].pending = new();
+      drivers[CLIENT_INDIRECT].pending.op = CTX_READ;
+      drivers[CLIENT_INDIRECT].pending.bank = bank;
+      drivers[CLIENT_INDIRECT].pending.local_index = local_index;
+      drivers[CLIENT_INDIRECT].pending.wdata = '0;
+      drivers[CLIENT_INDIRECT].pending.mask = '0;
+      drivers[CLIENT_INDIRECT].pending.tally = '0;
+      run_until_done();
+      wait_cycles(CTX_RSP_LATENCY + 2);
+    end
+    drain();
+  endtask
+
   task automatic reset_in_traffic(int delay, int length);
     random_traffic(delay, $urandom_range(1, 0) == 1);
     apply_reset(length);
@@ -828,15 +839,9 @@ module tb_ctx;
 
   // COVERAGE
   task automatic check_coverage();
-    $display(
-        "tb_ctx: forwarded near %0d/%0d, far %0d/%0d, after the write %0d/%0d (context/request)",
-        scoreboard.near_forward[0], scoreboard.near_forward[1], scoreboard.far_forward[0],
-        scoreboard.far_forward[1], scoreboard.after_write[0], scoreboard.after_write[1]);
-    $display(
-        "tb_ctx: read-both forwarded near %0d/%0d, far %0d/%0d, after the write %0d/%0d, %0d from both RAMs",
-        scoreboard.both_near[0], scoreboard.both_near[1], scoreboard.both_far[0],
-        scoreboard.both_far[1], scoreboard.both_after[0], scoreboard.both_after[1],
-        scoreboard.both_mixed);
+    $display("tb_ctx: forwarded near %0d, far %0d, after the write %0d, %0d behind two writes",
+             scoreboard.near_forward, scoreboard.far_forward, scoreboard.after_write,
+             scoreboard.chained_writes);
     $display("tb_ctx: %0d held-back reads, %0d urgent indirect accepts, %0d multi-bank cycles",
              scoreboard.blocked_winners, scoreboard.urgent_accepts, scoreboard.multi_bank_cycles);
     $display("tb_ctx: %0d ops taken into idle pipelines", scoreboard.lone_accepts);
@@ -851,29 +856,16 @@ module tb_ctx;
         end
       end
     end
-    for (int ram = 0; ram < 2; ram++) begin
-      if ((scoreboard.near_forward[ram] < 20) || (scoreboard.far_forward[ram] < 20)
-          || (scoreboard.after_write[ram] < 20)) begin
-        fail($sformatf(
-             "forwarding on RAM %0d: %0d near, %0d far, %0d after the write",
-             ram,
-             scoreboard.near_forward[ram],
-             scoreboard.far_forward[ram],
-             scoreboard.after_write[ram]
-             ));
-      end
-      if ((scoreboard.both_near[ram] < 10) || (scoreboard.both_far[ram] < 10)
-          || (scoreboard.both_after[ram] < 10)) begin
-        fail($sformatf(
-             "read-both forwarding from RAM %0d: %0d near, %0d far, %0d after the write",
-             ram,
-             scoreboard.both_near[ram],
-             scoreboard.both_far[ram],
-             scoreboard.both_after[ram]
-             ));
-      end
+    if ((scoreboard.near_forward < 20) || (scoreboard.far_forward < 20)
+        || (scoreboard.after_write < 20)) begin
+      fail($sformatf(
+           "forwarding: %0d near, %0d far, %0d after the write",
+           scoreboard.near_forward,
+           scoreboard.far_forward,
+           scoreboard.after_write
+           ));
     end
-    if (scoreboard.both_mixed < 5) fail("too few read-both ops behind writes to both RAMs");
+    if (scoreboard.chained_writes < 10) fail("too few read-modify-writes behind two writes");
     if (scoreboard.blocked_winners < 20) fail("too few held-back reads");
     if (scoreboard.urgent_accepts < 5) fail("too few urgent indirect accepts");
     if (scoreboard.multi_bank_cycles < 100) fail("too few cycles with several banks taking ops");
@@ -913,14 +905,11 @@ module tb_ctx;
     random_traffic(4000, 1'b0);
     random_traffic(3000, 1'b1);
 
-    measure_stream("read-modify-write stream, one RAM", CTX_SWAP, CTX_RAM_CONTEXT, 1'b0,
-                   2 * STREAM_LENGTH);
-    measure_stream("merge stream, one RAM", CTX_MERGE, CTX_RAM_REQUEST, 1'b0, 2 * STREAM_LENGTH);
-    measure_stream("read-modify-write stream, RAMs alternating", CTX_SUB_REQUEST, CTX_RAM_CONTEXT,
-                   1'b1, STREAM_LENGTH);
-    measure_stream("read stream", CTX_READ, CTX_RAM_REQUEST, 1'b0, STREAM_LENGTH);
-    measure_stream("read-both stream", CTX_READ_BOTH, CTX_RAM_CONTEXT, 1'b0, STREAM_LENGTH);
-    measure_stream("write stream", CTX_WRITE, CTX_RAM_CONTEXT, 1'b0, STREAM_LENGTH);
+    measure_stream("read-modify-write stream", CTX_SWAP, 2 * STREAM_LENGTH);
+    measure_stream("merge stream", CTX_MERGE, 2 * STREAM_LENGTH);
+    measure_stream("read stream", CTX_READ, STREAM_LENGTH);
+    measure_stream("write stream", CTX_WRITE, STREAM_LENGTH);
+    adjacent_updates(40);
     measure_indirect_wait(CTX_READ);
     measure_indirect_wait(CTX_MERGE);
 

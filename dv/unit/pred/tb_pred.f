@@ -4,6 +4,7 @@ rtl/if/sgn_alloc_if.sv
 rtl/if/sgn_job_if.sv
 rtl/if/sgn_note_if.sv
 rtl/if/sgn_ctx_if.sv
+rtl/if/sgn_colorless_if.sv
 rtl/sgn_ram_sp.sv
 rtl/sgn_clock_gate.sv
 rtl/sgn_fifo.sv

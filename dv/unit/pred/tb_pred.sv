@@ -27,6 +27,7 @@ module tb_pred;
   sgn_note_if note ();
   sgn_ctx_if ctx ();
   sgn_alloc_if alloc ();
+  sgn_colorless_if updates ();
 
   sgn_pred u_dut (
       .clk  (clk),
@@ -34,8 +35,9 @@ module tb_pred;
       .cfg  (cfg.user),
       .job  (job.colorless),
       .note (note.sink),
-      .ctx  (ctx.client),
-      .alloc(alloc.client)
+      .ctx      (ctx.client),
+      .alloc    (alloc.client),
+      .colorless(updates.colorless)
   );
 
   port_cfg_t port_cfg[NUM_PORTS];
@@ -67,6 +69,10 @@ module tb_pred;
   longint answer_edge[$];
   int unsigned answer_local[$];
   int unsigned ledger_due[LEDGER_LATENCY];
+  int unsigned asked_local[$];  // Alloc-IDs of the requests waiting for their answers
+  int unsigned tally_local[$];  // word updates due, in answer order
+  int unsigned tally_bytes[$];
+  bit updated[ALLOCS_PER_PORT];  // words a colorless grant updated in this job
   bit in_pass;
 
   int unsigned seed;
@@ -80,7 +86,9 @@ module tb_pred;
   longint notes_sent;
   longint reads_seen;
   longint grants_seen;
+  longint tallies_seen;
   int unsigned pass_of_512;
+  int unsigned updates_of_512;
 
   // MODEL
   // The colorless grant of one note, or none, as the specification sizes it.
@@ -123,6 +131,9 @@ module tb_pred;
     if (rst_n !== 1'b1) begin
       answer_edge.delete();
       answer_local.delete();
+      asked_local.delete();
+      tally_local.delete();
+      tally_bytes.delete();
       ledger_due = '{default: 0};
       ctx.rsp_valid   <= 1'b0;
       alloc.rsp_valid <= 1'b0;
@@ -132,13 +143,34 @@ module tb_pred;
       return;
     end
 
-    // Context reads
-    if (ctx.req_valid === 1'b1 && !in_pass) fail("context read outside the colorless pass");
-    if (ctx.req_valid === 1'b1 && ctx.req_ready === 1'b1) begin
+    // Context reads and word updates
+    if (ctx.req_valid === 1'b1 && !in_pass) fail("context access outside the colorless pass");
+    if (ctx.req_valid === 1'b1 && ctx.req_ready === 1'b1 && ctx.req_op == CTX_MERGE) begin
+      tally_t expected_tally;
+      if (tally_local.size() == 0) fail($sformatf("word update of %0d not due", ctx.req_local));
+      expected_tally = '0;
+      expected_tally.granted = BYTES_W'(tally_bytes[0]);
+      if (int'(ctx.req_port) != job_port || int'(ctx.req_local) != tally_local[0] ||
+          ctx.req_mask != '0 || ctx.req_tally != expected_tally)
+        fail($sformatf(
+             "word update port %0d local %0d granted %0d, expected local %0d granted %0d of port %0d",
+             ctx.req_port,
+             ctx.req_local,
+             ctx.req_tally.granted,
+             tally_local[0],
+             tally_bytes[0],
+             job_port
+             ));
+      void'(tally_local.pop_front());
+      void'(tally_bytes.pop_front());
+      answer_edge.push_back(edge_count + longint'(CTX_RSP_LATENCY));
+      answer_local.push_back(int'(ctx.req_local));
+      tallies_seen++;
+    end else if (ctx.req_valid === 1'b1 && ctx.req_ready === 1'b1) begin
       int unsigned expected;
       if (reads_due.size() == 0) fail($sformatf("context read of %0d not due", ctx.req_local));
       expected = reads_due.pop_front();
-      if (ctx.req_op != CTX_READ_BOTH || int'(ctx.req_port) != job_port || int'(ctx.req_local) != expected)
+      if (ctx.req_op != CTX_READ || int'(ctx.req_port) != job_port || int'(ctx.req_local) != expected)
         fail($sformatf(
              "context read op %0d port %0d local %0d, expected the companion %0d of port %0d",
              ctx.req_op,
@@ -153,22 +185,37 @@ module tb_pred;
     end
     if (answer_edge.size() > 0 && answer_edge[0] == edge_count + 1) begin
       int unsigned local_index;
+      alloc_word_t word;
       void'(answer_edge.pop_front());
       local_index = answer_local.pop_front();
-      ctx.rsp_valid   <= 1'b1;
-      ctx.rsp_rdata   <= CTX_DATA_W'(contexts[local_index]);
-      ctx.rsp_request <= requests[local_index];
+      word = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      word.context_word = contexts[local_index];
+      word.request_word = requests[local_index];
+      ctx.rsp_valid <= 1'b1;
+      ctx.rsp_word  <= word;
     end else begin
-      ctx.rsp_valid   <= !in_pass && $urandom_range(7) == 0;
-      ctx.rsp_rdata   <= CTX_DATA_W'({$urandom, $urandom, $urandom, $urandom});
-      ctx.rsp_request <= REQUEST_W'({$urandom, $urandom, $urandom});
+      ctx.rsp_valid <= !in_pass && $urandom_range(7) == 0;
+      ctx.rsp_word  <= {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
     end
 
     // Ledger requests, answered after the ledger latency. Outside the pass both channels also
     // carry the responses of other passes.
     alloc.rsp_valid   <= ledger_due[LEDGER_LATENCY-1] != 0 || (!in_pass && $urandom_range(7) == 0);
     alloc.rsp_granted <= 1'($urandom);
-    alloc.rsp_bytes   <= BYTES_W'($urandom);
+    begin
+      int unsigned bytes;
+      bytes = ($urandom_range(3) == 0) ? 0 : $urandom_range((1 << BYTES_W) - 1);
+      alloc.rsp_bytes <= BYTES_W'(bytes);
+      if (ledger_due[LEDGER_LATENCY-1] != 0) begin
+        int unsigned local_index;
+        local_index = asked_local.pop_front();
+        if (bytes != 0) begin
+          tally_local.push_back(local_index);
+          tally_bytes.push_back(bytes);
+          updated[local_index] = 1'b1;
+        end
+      end
+    end
     for (int stage = LEDGER_LATENCY - 1; stage > 0; stage--)
       ledger_due[stage] = ledger_due[stage-1];
     ledger_due[0] = 0;
@@ -196,6 +243,7 @@ module tb_pred;
              expected.bytes
              ));
       ledger_due[0] = 1;
+      asked_local.push_back(int'(alloc.local_index));
       grants_seen++;
     end
   endtask
@@ -237,6 +285,7 @@ module tb_pred;
     // Notes
     reads_due.delete();
     grants_due.delete();
+    foreach (updated[a]) updated[a] = 1'b0;
     foreach (notes[i]) begin
       grant_t grant;
       while ($urandom_range(
@@ -285,6 +334,17 @@ module tb_pred;
            ));
     if (ledger_due.sum() != 0 || alloc.rsp_valid === 1'b1)
       fail("colorless_done before every ledger answer");
+    if (tally_local.size() != 0)
+      fail($sformatf("port %0d: %0d word updates missing at colorless_done", port, tally_local.size()));
+
+    // The updated words are looked up by the surplus write-back after the pass.
+    for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) begin
+      updates.query_local = LOCAL_W'(a);
+      #(1ps);
+      if (updates.query_hit !== updated[a])
+        fail($sformatf("port %0d alloc %0d: updated flag %b, expected %b", port, a, updates.query_hit,
+                       updated[a]));
+    end
     in_pass = 0;
     @(posedge clk);
     if (job.colorless_done === 1'b1) fail("colorless_done longer than one cycle");
@@ -464,8 +524,11 @@ module tb_pred;
     note_gap_percent = 0;
     port_cfg[6] = make_cfg(4, 0);
     random_tables(notes, ALLOCS_PER_PORT, 1_000);
+    updates_of_512 = int'(tallies_seen);
     run_job(6, 1_000, notes, pass_of_512);
-    $display("tb_pred: colorless pass of %0d notes took %0d cycles", ALLOCS_PER_PORT, pass_of_512);
+    updates_of_512 = int'(tallies_seen) - updates_of_512;
+    $display("tb_pred: colorless pass of %0d notes with %0d word updates took %0d cycles",
+             ALLOCS_PER_PORT, updates_of_512, pass_of_512);
   endtask
 
   // Reset while notes arrive and in the pass, then a job in the first cycle after reset
@@ -496,6 +559,7 @@ module tb_pred;
     notes_sent = 0;
     reads_seen = 0;
     grants_seen = 0;
+    tallies_seen = 0;
     in_pass = 0;
     ctx_ready_percent = 100;
     alloc_ready_percent = 100;
@@ -516,10 +580,12 @@ module tb_pred;
     phase_random(600);
     phase_reset();
 
-    if (ALLOCS_PER_PORT == 512 && pass_of_512 > 600)
+    // A word update is a read and a write of the bank, on top of the 512 reads.
+    if (ALLOCS_PER_PORT == 512 && pass_of_512 > 600 + 2 * updates_of_512)
       fail($sformatf("colorless pass of 512 notes took %0d cycles", pass_of_512));
-    $display("tb_pred: %0d jobs, %0d notes, %0d context reads, %0d colorless grants", jobs_run,
-             notes_sent, reads_seen, grants_seen);
+    $display("tb_pred: %0d jobs, %0d notes, %0d context reads, %0d colorless grants, %0d word updates",
+             jobs_run, notes_sent, reads_seen, grants_seen, tallies_seen);
+    if (tallies_seen < 100) fail($sformatf("only %0d word updates", tallies_seen));
     $display("TEST PASSED: tb_pred");
     $finish;
   end

@@ -9,7 +9,6 @@ rtl/if/sgn_err_if.sv
 rtl/if/sgn_ingest_if.sv
 rtl/sgn_clock_gate.sv
 rtl/sgn_rpt_fifo.sv
-rtl/sgn_rpt_outstanding.sv
 rtl/sgn_rpt_rate.sv
 rtl/sgn_rpt_ingest.sv
 rtl/sgn_rpt_bitmap.sv

@@ -98,10 +98,15 @@ module tb_rpt;
   // CONTEXT AND REQUEST STORE
   context_t context_store[NUM_PORTS][ALLOCS_PER_PORT];
   request_t request_store[NUM_PORTS][ALLOCS_PER_PORT];
+  logic [OUTSTANDING_W-1:0] outstanding_store[NUM_PORTS][ALLOCS_PER_PORT];
+  delta_t delta_store[NUM_PORTS][ALLOCS_PER_PORT];
   stat_word_t stat_store[NUM_PORTS][ALLOCS_PER_PORT];
 
   // REFERENCE
   request_t model_request[NUM_PORTS][ALLOCS_PER_PORT];
+  longint model_outstanding[NUM_PORTS][ALLOCS_PER_PORT];  // modulo 2^32
+  longint model_delta_used[NUM_PORTS][ALLOCS_PER_PORT];  // modulo 2^24
+  longint model_delta_idle[NUM_PORTS][ALLOCS_PER_PORT];
   stat_word_t model_stat[NUM_PORTS][ALLOCS_PER_PORT];
   logic model_nonzero_na[NUM_PORTS][ALLOCS_PER_PORT];
   logic model_nonzero_be[NUM_PORTS][ALLOCS_PER_PORT];
@@ -127,15 +132,24 @@ module tb_rpt;
     return (65536 + clamped - 1) / clamped;
   endfunction
 
+  // Used and idle bytes of a usage record, in the statistics and in the Alloc-ID word
+  function automatic void model_usage(int unsigned port, int unsigned local_index, record_t record);
+    model_stat[port][local_index].used += COUNTER_W'(record.bytes);
+    model_stat[port][local_index].idle += COUNTER_W'(record.idle_bytes);
+    model_outstanding[port][local_index] = (model_outstanding[port][local_index] -
+        longint'(record.bytes) - longint'(record.idle_bytes)) & 64'hFFFF_FFFF;
+    model_delta_used[port][local_index] = (model_delta_used[port][local_index] +
+        longint'(record.bytes)) % (1 << DELTA_W);
+    model_delta_idle[port][local_index] = (model_delta_idle[port][local_index] +
+        longint'(record.idle_bytes)) % (1 << DELTA_W);
+  endfunction
+
   // Applies one taken record of a port to the reference, by the rules of the specification.
   function automatic void model_apply(int unsigned port, record_t record);
     int unsigned local_index;
     context_t word;
     request_t request;
     longint outstanding;
-    longint granted;
-    longint used;
-    longint idle;
     longint cap;
     longint rate;
 
@@ -156,11 +170,9 @@ module tb_rpt;
         model_dropped[port]++;
         return;
       end
-      granted = longint'(model_stat[port][local_index].granted);
-      used = longint'(model_stat[port][local_index].used);
-      idle = longint'(model_stat[port][local_index].idle);
-      outstanding = (granted - used - idle) & COUNTER_MOD_MASK;
-      if (outstanding >= (64'd1 << (COUNTER_W - 1))) outstanding = 0;
+      // Outstanding bytes are a 32-bit field of the word, read as a signed value
+      outstanding = model_outstanding[port][local_index];
+      if (outstanding >= (64'd1 << 31)) outstanding = 0;
       if (longint'(record.bytes) > outstanding)
         request.request = REPORT_W'(longint'(record.bytes) - outstanding);
       else request.request = '0;
@@ -174,8 +186,7 @@ module tb_rpt;
     end
 
     if (!word.active) begin
-      model_stat[port][local_index].used += COUNTER_W'(record.bytes);
-      model_stat[port][local_index].idle += COUNTER_W'(record.idle_bytes);
+      model_usage(port, local_index, record);
       return;
     end
     if (request.guard && frame_before(record.frame, request.activation_frame)) begin
@@ -183,8 +194,7 @@ module tb_rpt;
       return;
     end
     request.guard = 1'b0;
-    model_stat[port][local_index].used += COUNTER_W'(record.bytes);
-    model_stat[port][local_index].idle += COUNTER_W'(record.idle_bytes);
+    model_usage(port, local_index, record);
     if (record.bytes + record.idle_bytes > 0) begin
       cap = longint'(word.pred_cap);
       if (record.idle_bytes > 0) begin
@@ -302,6 +312,14 @@ module tb_rpt;
 
         context_store[p][l] = word;
         request_store[p][l] = request;
+        outstanding_store[p][l] = OUTSTANDING_W'(counters.granted - counters.used - counters.idle);
+        delta_store[p][l] = '0;
+        delta_store[p][l].granted = DELTA_W'($urandom_range(100_000));
+        delta_store[p][l].used = DELTA_W'($urandom_range(1) ? $urandom : $urandom_range(100_000));
+        delta_store[p][l].idle = DELTA_W'($urandom_range(100_000));
+        model_outstanding[p][l] = longint'(outstanding_store[p][l]);
+        model_delta_used[p][l] = longint'(delta_store[p][l].used);
+        model_delta_idle[p][l] = longint'(delta_store[p][l].idle);
         stat_store[p][l] = counters;
         model_request[p][l] = request;
         model_stat[p][l] = counters;
@@ -387,15 +405,13 @@ module tb_rpt;
   // Reads see every write accepted before them, which is what the forwarding of sgn_ctx gives.
   logic ctx_ready_q;
   logic [CTX_RSP_LATENCY-1:0] ctx_line_valid;
-  context_t ctx_line_context[CTX_RSP_LATENCY];
-  request_t ctx_line_request[CTX_RSP_LATENCY];
+  alloc_word_t ctx_line[CTX_RSP_LATENCY];
   longint ctx_reads;
   longint ctx_writes;
 
-  assign ctx.req_ready   = ctx_ready_q;
-  assign ctx.rsp_valid   = ctx_line_valid[CTX_RSP_LATENCY-1];
-  assign ctx.rsp_rdata   = CTX_DATA_W'(ctx_line_context[CTX_RSP_LATENCY-1]);
-  assign ctx.rsp_request = ctx_line_request[CTX_RSP_LATENCY-1];
+  assign ctx.req_ready = ctx_ready_q;
+  assign ctx.rsp_valid = ctx_line_valid[CTX_RSP_LATENCY-1];
+  assign ctx.rsp_word  = ctx_line[CTX_RSP_LATENCY-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -403,23 +419,28 @@ module tb_rpt;
     end else begin
       logic accepted;
       accepted = ctx.req_valid && ctx.req_ready;
-      ctx_line_valid <= {
-        ctx_line_valid[CTX_RSP_LATENCY-2:0], accepted && ctx.req_op == CTX_READ_BOTH
-      };
+      ctx_line_valid <= {ctx_line_valid[CTX_RSP_LATENCY-2:0], accepted && ctx.req_op == CTX_READ};
       for (int stage = CTX_RSP_LATENCY - 1; stage > 0; stage--) begin
-        ctx_line_context[stage] <= ctx_line_context[stage-1];
-        ctx_line_request[stage] <= ctx_line_request[stage-1];
+        ctx_line[stage] <= ctx_line[stage-1];
       end
       if (accepted) begin
-        if (ctx.req_op == CTX_READ_BOTH) begin
-          ctx_line_context[0] <= context_store[ctx.req_port][ctx.req_local];
-          ctx_line_request[0] <= request_store[ctx.req_port][ctx.req_local];
+        if (ctx.req_op == CTX_READ) begin
+          alloc_word_t word;
+          word.context_word = context_store[ctx.req_port][ctx.req_local];
+          word.request_word = request_store[ctx.req_port][ctx.req_local];
+          word.outstanding = outstanding_store[ctx.req_port][ctx.req_local];
+          word.delta = delta_store[ctx.req_port][ctx.req_local];
+          ctx_line[0] <= word;
           ctx_reads++;
-        end else if (ctx.req_op == CTX_WRITE && ctx.req_ram == CTX_RAM_REQUEST) begin
-          request_store[ctx.req_port][ctx.req_local] = request_t'(ctx.req_wdata[REQUEST_W-1:0]);
+        end else if (ctx.req_op == CTX_WRITE && ctx.req_tally == '0) begin
+          if (ctx.req_wdata.context_word != context_store[ctx.req_port][ctx.req_local])
+            fail("a record write changed the context");
+          request_store[ctx.req_port][ctx.req_local] = ctx.req_wdata.request_word;
+          outstanding_store[ctx.req_port][ctx.req_local] = ctx.req_wdata.outstanding;
+          delta_store[ctx.req_port][ctx.req_local] = ctx.req_wdata.delta;
           ctx_writes++;
         end else begin
-          fail($sformatf("unexpected context op %0d on RAM %0d", ctx.req_op, ctx.req_ram));
+          fail($sformatf("unexpected context op %0d", ctx.req_op));
         end
       end
     end
@@ -695,6 +716,18 @@ module tb_rpt;
                ));
         if (stat_store[p][l] != model_stat[p][l])
           fail($sformatf("%s: statistics of %0d.%0d differ", phase, p, l));
+        if (longint'(outstanding_store[p][l]) != model_outstanding[p][l])
+          fail($sformatf(
+               "%s: outstanding bytes of %0d.%0d are %0d, expected %0d",
+               phase,
+               p,
+               l,
+               outstanding_store[p][l],
+               model_outstanding[p][l]
+               ));
+        if (longint'(delta_store[p][l].used) != model_delta_used[p][l] ||
+            longint'(delta_store[p][l].idle) != model_delta_idle[p][l])
+          fail($sformatf("%s: used or idle delta of %0d.%0d differs", phase, p, l));
         if (scanned_na[l] != model_nonzero_na[p][l] || scanned_be[l] != model_nonzero_be[p][l])
           fail($sformatf(
                "%s: nonzero bits of %0d.%0d are %b%b, expected %b%b",

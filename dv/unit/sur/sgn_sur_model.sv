@@ -212,8 +212,9 @@ class sgn_sur_model;
       int unsigned got;
       got = plan.received[visits[i].local_index];
       write.local_index = visits[i].local_index;
-      write.word = visits[i].request;
-      write.word.request = (visits[i].request.request > got) ? visits[i].request.request - got : '0;
+      write.word = visits[i].word.request_word;
+      write.word.request = (visits[i].word.request_word.request > got) ?
+          visits[i].word.request_word.request - got : '0;
       if (got > 0 && visits[i].si_min > 1) begin
         write.word.eligible = 1'b0;
         plan.inserts.push_back(visits[i].local_index);

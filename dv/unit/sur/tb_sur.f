@@ -6,6 +6,7 @@ rtl/if/sgn_job_if.sv
 rtl/if/sgn_visit_if.sv
 rtl/if/sgn_ledger_if.sv
 rtl/if/sgn_ctx_if.sv
+rtl/if/sgn_colorless_if.sv
 rtl/if/sgn_alloc_if.sv
 rtl/if/sgn_bitmap_if.sv
 rtl/if/sgn_insert_if.sv

@@ -28,8 +28,7 @@ module tb_sur;
 
   typedef struct {
     longint due;
-    bit [CTX_DATA_W-1:0] rdata;
-    bit [REQUEST_W-1:0] request;
+    alloc_word_t word;
   } ctx_answer_t;
 
   // DESIGN
@@ -42,6 +41,7 @@ module tb_sur;
   sgn_visit_if visit ();
   sgn_ledger_if ledger ();
   sgn_ctx_if ctx ();
+  sgn_colorless_if colorless ();
   sgn_alloc_if alloc ();
   sgn_bitmap_if bits ();
   sgn_insert_if insert ();
@@ -53,8 +53,9 @@ module tb_sur;
       .job   (job.surplus),
       .visit (visit.sink),
       .ledger(ledger.reader),
-      .ctx   (ctx.client),
-      .alloc (alloc.client),
+      .ctx      (ctx.client),
+      .colorless(colorless.surplus),
+      .alloc    (alloc.client),
       .bits  (bits.source),
       .insert(insert.source)
   );
@@ -77,6 +78,7 @@ module tb_sur;
   sgn_sur_model model;
   sgn_grant_model live;  // answers the design's requests
   int unsigned seed;
+  int word_seed;  // own stream for word contents, so the job shapes follow the test seed alone
   int unsigned reset_epoch;
   bit [FRAME_W-1:0] next_frame;
 
@@ -109,7 +111,11 @@ module tb_sur;
   bit maps[NUM_PORTS][NUM_MAPS][ALLOCS_PER_PORT];
   bit expected_maps[NUM_MAPS][ALLOCS_PER_PORT];
   context_t contexts[NUM_PORTS][ALLOCS_PER_PORT];
-  request_t requests[NUM_PORTS][ALLOCS_PER_PORT];
+  alloc_word_t words[NUM_PORTS][ALLOCS_PER_PORT];
+  alloc_word_t expected_words[ALLOCS_PER_PORT];
+  bit colorless_updated[ALLOCS_PER_PORT];  // a colorless grant changed the word after its visit
+
+  assign colorless.query_hit = colorless_updated[colorless.query_local];
 
   // Results
   longint jobs_run;
@@ -211,58 +217,65 @@ module tb_sur;
     alloc.req_ready <= $urandom_range(99) < alloc_ready_percent;
   endtask
 
+  // Outstanding bytes and the granted delta of a write-back, added by the bank
+  function automatic alloc_word_t tallied(alloc_word_t word, tally_t tally);
+    alloc_word_t result;
+    result = word;
+    result.outstanding = word.outstanding + OUTSTANDING_W'(tally.granted) - OUTSTANDING_W'(tally.used) -
+        OUTSTANDING_W'(tally.idle);
+    result.delta.granted = word.delta.granted + DELTA_W'(tally.granted);
+    result.delta.used = word.delta.used + DELTA_W'(tally.used);
+    result.delta.idle = word.delta.idle + DELTA_W'(tally.idle);
+    return result;
+  endfunction
+
   task automatic check_ctx();
     if (ctx.req_valid === 1'b1 && ctx.req_ready) begin
       int unsigned local_index;
-      request_t stored;
-      request_t written;
+      alloc_word_t stored;
+      alloc_word_t written;
+      alloc_word_t request_mask;
       ctx_answer_t answer;
+      sur_write_t expected;
       local_index = int'(ctx.req_local);
       if (int'(ctx.req_port) != job_port || phase == 0)
         fail($sformatf("context access to port %0d alloc %0d outside the job of port %0d", ctx.req_port,
                        local_index, job_port));
+      stored = words[job_port][local_index];
+      request_mask = '0;
+      request_mask.request_word = '1;
       answer.due = cycle + CTX_RSP_LATENCY - 1;
-      answer.request = REQUEST_W'(requests[job_port][local_index]);
-      if (ctx.req_ram == CTX_RAM_CONTEXT) begin
-        if (ctx.req_op != CTX_READ && ctx.req_op != CTX_READ_BOTH)
-          fail($sformatf("port %0d alloc %0d: context RAM op %0d", job_port, local_index, ctx.req_op));
-        answer.rdata = CTX_DATA_W'(contexts[job_port][local_index]);
-      end else begin
-        stored = requests[job_port][local_index];
-        answer.rdata = CTX_DATA_W'(stored);
-        case (ctx.req_op)
-          CTX_WRITE, CTX_SWAP: written = request_t'(ctx.req_wdata[REQUEST_W-1:0]);
-          CTX_MERGE:
-          written = request_t'((REQUEST_W'(stored) & ~ctx.req_mask[REQUEST_W-1:0]) |
-                             (ctx.req_wdata[REQUEST_W-1:0] & ctx.req_mask[REQUEST_W-1:0]));
-          CTX_SUB_REQUEST: begin
-            written = stored;
-            written.request = (stored.request > ctx.req_wdata[REPORT_W-1:0]) ?
-                stored.request - ctx.req_wdata[REPORT_W-1:0] : '0;
-            answer.rdata = CTX_DATA_W'(written);
-          end
-          default: written = stored;
-        endcase
-        if (ctx.req_op != CTX_READ && ctx.req_op != CTX_READ_BOTH) begin
-          sur_write_t expected;
-          if (phase != 2) fail($sformatf("port %0d alloc %0d: request word written outside the surplus phase",
-                                         job_port, local_index));
-          if (write_index >= plan.writes.size())
-            fail($sformatf("port %0d frame %0d: write-back of alloc %0d beyond the %0d visited", job_port,
-                           job_frame, local_index, plan.writes.size()));
-          expected = plan.writes[write_index];
-          if (local_index != expected.local_index)
-            fail($sformatf("port %0d frame %0d write-back %0d: alloc %0d, expected alloc %0d in visit order",
-                           job_port, job_frame, write_index, local_index, expected.local_index));
-          if (written != expected.word)
-            fail($sformatf("port %0d frame %0d alloc %0d: request word 0x%0h written, expected 0x%0h (request %0d, expected %0d, eligible %0b, expected %0b)",
-                           job_port, job_frame, local_index, written, expected.word, written.request,
-                           expected.word.request, written.eligible, expected.word.eligible));
-          requests[job_port][local_index] = written;
-          write_index++;
-          writes_checked++;
+      answer.word = stored;
+      case (ctx.req_op)
+        CTX_WRITE: written = tallied(ctx.req_wdata, ctx.req_tally);
+        CTX_MERGE: written = tallied((stored & ~ctx.req_mask) | (ctx.req_wdata & ctx.req_mask), ctx.req_tally);
+        default: begin
+          written = stored;
+          fail($sformatf("port %0d alloc %0d: context op %0d", job_port, local_index, ctx.req_op));
         end
-      end
+      endcase
+      if (phase != 2) fail($sformatf("port %0d alloc %0d: word written outside the surplus phase", job_port,
+                                     local_index));
+      if (write_index >= plan.writes.size())
+        fail($sformatf("port %0d frame %0d: write-back of alloc %0d beyond the %0d visited", job_port, job_frame,
+                       local_index, plan.writes.size()));
+      expected = plan.writes[write_index];
+      if (local_index != expected.local_index)
+        fail($sformatf("port %0d frame %0d write-back %0d: alloc %0d, expected alloc %0d in visit order", job_port,
+                       job_frame, write_index, local_index, expected.local_index));
+      if (ctx.req_op != (colorless_updated[local_index] ? CTX_MERGE : CTX_WRITE) ||
+          (ctx.req_op == CTX_MERGE && ctx.req_mask != request_mask))
+        fail($sformatf("port %0d frame %0d alloc %0d: op %0d for a word %s by a colorless grant", job_port,
+                       job_frame, local_index, ctx.req_op, colorless_updated[local_index] ? "updated" : "untouched"));
+      if (written != expected_words[local_index])
+        fail($sformatf("port %0d frame %0d alloc %0d: word 0x%0h written, expected 0x%0h (request %0d, expected %0d, eligible %0b, expected %0b, outstanding %0d, expected %0d)",
+                       job_port, job_frame, local_index, written, expected_words[local_index],
+                       written.request_word.request, expected_words[local_index].request_word.request,
+                       written.request_word.eligible, expected_words[local_index].request_word.eligible,
+                       written.outstanding, expected_words[local_index].outstanding));
+      words[job_port][local_index] = written;
+      write_index++;
+      writes_checked++;
       if (ctx.req_op != CTX_WRITE) ctx_answers.push_back(answer);
     end
 
@@ -270,8 +283,7 @@ module tb_sur;
       ctx_answer_t answer;
       answer = ctx_answers.pop_front();
       ctx.rsp_valid <= 1'b1;
-      ctx.rsp_rdata <= answer.rdata;
-      ctx.rsp_request <= answer.request;
+      ctx.rsp_word  <= answer.word;
     end else begin
       ctx.rsp_valid <= 1'b0;
     end
@@ -366,15 +378,19 @@ module tb_sur;
     job.buffer_free <= '1;
   endtask
 
+  function automatic logic [159:0] word_noise();
+    return {$random(word_seed), $random(word_seed), $random(word_seed), $random(word_seed), $random(word_seed)};
+  endfunction
+
   function automatic logic [159:0] noise();
     return {$urandom, $urandom, $urandom, $urandom, $urandom};
   endfunction
 
   task automatic idle_visit();
-    logic [159:0] bits_now;
-    bits_now = noise();
+    logic [479:0] wide;
+    wide = {noise(), noise(), noise()};
     visit.valid <= 1'b0;
-    visit.entry <= bits_now[$bits(visit_t)-1:0];
+    visit.entry <= wide[$bits(visit_t)-1:0];
   endtask
 
   task automatic wait_edges(int unsigned count);
@@ -391,6 +407,33 @@ module tb_sur;
     wait_edges(cycles);
     rst_n <= 1'b1;
   endtask
+
+  // A visited word that a colorless grant changed after the demand pass read it, as sgn_pred leaves it.
+  // Every visit's word is then expected back with the planned request state and the granted bytes.
+  function automatic void expect_words(int unsigned port, visit_t visits[$]);
+    foreach (colorless_updated[a]) colorless_updated[a] = 1'b0;
+    foreach (visits[i]) begin
+      int unsigned a;
+      a = visits[i].local_index;
+      if (($random(word_seed) & 7) < 2) begin
+        int unsigned bytes;
+        bytes = 16 + ($random(word_seed) & 4095);
+        colorless_updated[a] = 1'b1;
+        words[port][a].outstanding += OUTSTANDING_W'(bytes);
+        words[port][a].delta.granted += DELTA_W'(bytes);
+      end
+    end
+    foreach (plan.writes[i]) begin
+      int unsigned a;
+      tally_t tally;
+      a = plan.writes[i].local_index;
+      tally = '0;
+      tally.granted = BYTES_W'(visits[i].granted + plan.received[a]);
+      expected_words[a] = words[port][a];
+      expected_words[a].request_word = plan.writes[i].word;
+      expected_words[a] = tallied(expected_words[a], tally);
+    end
+  endfunction
 
   // Expected bitmaps after the write-back of every visited Alloc-ID.
   function automatic void expect_maps(int unsigned port);
@@ -498,6 +541,7 @@ module tb_sur;
                      plan.final_refusals));
     foreach (plan.inserts[i]) inserts_due[plan.inserts[i]] = 1;
     expect_maps(port);
+    expect_words(port, visits);
     if (plan.overloaded[0]) overload_jobs[0]++;
     if (plan.overloaded[1]) overload_jobs[1]++;
     leftover_bytes += plan.leftover_bytes;
@@ -540,9 +584,10 @@ module tb_sur;
                                         int unsigned weight, int unsigned onu, int unsigned profile, bit reporting,
                                         int unsigned si_min, int unsigned left);
     visit_t entry;
-    logic [159:0] bits_now;
-    bits_now = noise();
-    entry.request = bits_now[REQUEST_W-1:0];
+    logic [319:0] wide;
+    wide = {word_noise(), noise()};
+    entry.word = wide[ALLOC_WORD_W-1:0];
+    entry.granted = ($random(word_seed) & 3) == 0 ? '0 : BYTES_W'($random(word_seed) & 2047);
     entry.local_index = LOCAL_W'(local_index);
     entry.service = service;
     entry.reporting = reporting;
@@ -552,7 +597,7 @@ module tb_sur;
     entry.onu_id = ONU_W'(onu);
     entry.profile = PROFILE_W'(profile);
     entry.si_min = SI_W'(si_min);
-    entry.request.request = REPORT_W'(left);
+    entry.word.request_word.request = REPORT_W'(left);
     return entry;
   endfunction
 
@@ -764,8 +809,9 @@ module tb_sur;
       word.weight = visits[i].weight;
       word.si_min = visits[i].si_min;
       contexts[port][a] = word;
-      requests[port][a] = visits[i].request;
-      requests[port][a].request = visits[i].request.request + REPORT_W'($urandom_range(500));
+      visits[i].word.context_word = word;
+      words[port][a] = visits[i].word;
+      words[port][a].request_word.request = visits[i].word.request_word.request + REPORT_W'($urandom_range(500));
     end
   endtask
 
@@ -813,7 +859,7 @@ module tb_sur;
 
     foreach (visits[i]) begin
       maps[port][MAP_DUE_OTHER][visits[i].local_index] = 1'b0;
-      requests[port][visits[i].local_index] = visits[i].request;
+      words[port][visits[i].local_index] = visits[i].word;
     end
     run_job(port, visits, fixed_grants, '{}, 0, cycles_taken);
   endtask
@@ -938,7 +984,7 @@ module tb_sur;
     visits.sort() with (item.local_index);
     foreach (total[a]) total[a] = 0;
     for (int unsigned j = 0; j < jobs; j++) begin
-      foreach (visits[i]) requests[5][visits[i].local_index] = visits[i].request;
+      foreach (visits[i]) words[5][visits[i].local_index] = visits[i].word;
       run_job(5, visits, '{}, '{}, 0, cycles_taken);
       foreach (visits[i]) total[visits[i].local_index] += plan.received[visits[i].local_index];
     end
@@ -1061,6 +1107,7 @@ module tb_sur;
   // MAIN
   initial begin
     seed = seed_random();
+    word_seed = int'(seed) ^ 32'h5A5A_0F0F;
     reset_epoch = 0;
     next_frame = FRAME_W'($urandom);
     model = new();
