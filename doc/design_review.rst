@@ -157,3 +157,32 @@ reviews is fixed in the specification and in the RTL, and each row names the tes
        its ``request`` lowered through the context bank before the demand pass, which still makes
        contenders in index order.
      - deadline_first, and surplus_random at its default 2,000 frames (the regression runs 200)
+   * - T1
+     - A usage record applied by read-modify-write in the middle of its port's job lowered the
+       outstanding bytes, and the final pass then wrote the Alloc-ID word back from a copy read
+       before it, so outstanding stayed too high for good and the deltas lost the record.
+     - high
+     - Records of a port whose job is queued or running wait in its input FIFO until the seal, so
+       the job owns its port's words from the first read to the last write-back. Within the job a
+       colorless grant to a companion that the demand pass visited marks the word, and the
+       write-back then merges the request state instead of writing its stale copy.
+     - tb_sur (write-back of marked words), tb_pred (marks and word updates), colorless_companion,
+       ingest_backtoback
+   * - T2
+     - Nothing held the whole word between the demand pass and the final pass, so each write-back
+       became a read and a write, 1,024 bank cycles for 512 visits, and a parameter change that
+       wrote the whole word zeroed outstanding and the deltas.
+     - high
+     - The demand pass hands the whole word to ``sgn_sur`` with each visit, 32 in flops and the
+       rest in a RAM behind them, and the write-back is a plain write that adds the granted bytes.
+       A modify reads the word and writes it back with the new context.
+     - tb_sur (512-visit jobs within their cycle budget), surplus_headroom, stage_commit
+   * - T5
+     - A statistics read that took the word and the counter in two steps could see a flushed delta
+       twice or not at all.
+     - medium
+     - The read passes through the word bank in order with every flush of that bank, carries the
+       deltas it finds to ``sgn_stat`` on the same channel and is answered the counters plus those
+       deltas. It writes nothing, so no job copy of the word is disturbed.
+     - tb_stat (flush and read in adjacent cycles in both orders), tb_ctx (write-back, usage,
+       commit and statistics read of one word in adjacent cycles), stat_readback

@@ -758,8 +758,8 @@ of first appearance. Each adds the overhead of its burst profile to the offset, 
 Alloc-IDs in order of first appearance gives one record with ``start`` at the offset, ``size`` the
 accumulated size, ``profile`` the burst profile and ``report`` the flagged bit. The record adds its
 size and, when flagged, ``REPORT_BYTES`` to the offset. The final offset equals *U*, so bursts
-never overlap and the list never exceeds ``CAPACITY``. Each data record adds its size to the
-Alloc-ID's statistics ``granted``. The list goes into a free buffer of the port and streams out.
+never overlap and the list never exceeds ``CAPACITY``. The list goes into a free buffer of the
+port and streams out.
 
 Reports, usage and outstanding bytes
 ------------------------------------
@@ -818,11 +818,26 @@ Statistics, errors and the interrupt
 ------------------------------------
 
 Each Alloc-ID has a statistics word with 48-bit ``granted``, ``used`` and ``idle`` counters, which
-wrap, and a 16-bit ``misses`` counter, which saturates. Grants are counted at the seal, usage
-records when they are applied, misses when the calendar counts them, and the activation clears the
-word. Every statistics access of a port, indirect reads included, passes through one ordered
-queue. A read therefore sees every event that entered the
-queue before it.
+wrap, and a 16-bit ``misses`` counter, which saturates. The byte counters of an Alloc-ID are the sum
+of its statistics word in ``sgn_stat`` and three deltas held in its Alloc-ID word:
+
+* The job that builds a list adds each Alloc-ID's granted bytes to its granted delta when it
+  writes the word back, between the port's cutoff and the first beat of the list. A colorless
+  grant is added to the companion's word in the same job.
+* A usage record adds its used and idle bytes to the deltas when it is applied.
+* A write that leaves any delta at 2^23 or above sends all three to the statistics word and
+  stores them zero. A delta is 24 bits wide and an addition is below 2^18, so no delta wraps.
+* The activation clears the statistics word and the deltas together.
+
+Misses are counted in the statistics word when the calendar counts them.
+
+An indirect statistics read passes through the word bank of its port like any other access, and
+every flush and activation of that bank reaches ``sgn_stat`` in bank order on one channel. The read
+takes the deltas at its place in that order and sends them on the same channel, and ``sgn_stat``
+answers the statistics word plus those deltas. A delta is therefore counted exactly once, whether
+its flush comes just before or just after the read. The read changes neither the word nor the
+statistics, so it never disturbs a job that holds a copy of the word. A read during a port's job,
+from its cutoff to the first beat of its list, may include any part of that list's grants.
 
 Each error cause of ``err_cause_e`` has, per port, a status bit in ``ERR_STATUS``, an enable bit in
 ``ERR_ENABLE`` and a 16-bit saturating counter in ``ERR_COUNT``\ *n*. An error pulse sets the status
@@ -854,7 +869,8 @@ bit and increments the counter by one. No error stops the block.
    ===== =================== ====================================== ================================
 
 ``ERR_QUEUE`` is flagged once per waiting insert, on the insert's port. The statistics queue only
-holds its sources back when it is full, which flags nothing. ``IRQ_STATUS`` bit *p* is the
+holds its sources back when it is full, which flags nothing. A word bank whose flushes wait for
+that queue takes no further access until it has room for them. ``IRQ_STATUS`` bit *p* is the
 OR of ``ERR_STATUS[p]`` AND ``ERR_ENABLE[p]``, and ``irq`` is the OR of ``IRQ_STATUS`` AND
 ``IRQ_ENABLE``. An error pulse in the same cycle as a write that clears its status bit leaves the
 bit set, and in the same cycle as a write that clears its counter leaves the counter at 1.
@@ -889,8 +905,11 @@ outcome. Where the order is free, the outcome holds in every order.
        one left, guard bit included.
    * - An indirect read and a job or a commit
      - Order free. The word returned is whole, as it stood before or after each update.
-   * - A statistics read and statistics updates
-     - Queue order.
+   * - A statistics read and a flush, usage record or activation of the same Alloc-ID
+     - Bank order. The read answers the statistics word plus the deltas held in the Alloc-ID word
+       at its place in that order, so every delta is counted once.
+   * - A statistics read and a miss of the same Alloc-ID
+     - Queue order in ``sgn_stat``.
    * - Cutoffs of two ports
      - Cutoff order, and in one cycle the lower port first.
    * - A walk set and an engine clear of one bitmap bit
@@ -935,7 +954,7 @@ Activity accounting
 
 An SRAM access is one enabled port cycle of an ``sgn_ram_sp`` or ``sgn_ram_1r1w`` instance, so a
 read-modify-write counts two and a 1R1W cycle with both ports enabled counts two. Every RAM wrapper
-instance of the block counts: contexts, requests, wheel heads, links, booking, the insert queue, the
+instance of the block counts: Alloc-ID words, wheel heads, links, booking, the insert queue, the
 contender list, the ledger tables, the list buffers, the statistics banks and their queue, and any
 other.
 
@@ -948,7 +967,8 @@ event was walked or carried for that list or an accepted report of it arrived in
 The scheduling bitmaps are flops, so walks, reports and jobs set and clear single bits without a
 RAM access. The context, request state, outstanding bytes and statistics deltas of an Alloc-ID
 share one word, so a visit reads it in one access and writes it back in one, and an applied report
-or usage record reads and writes it once. Other accesses are left out wherever flops already hold
+or usage record reads and writes it once. The statistics RAM is accessed only for flushes, misses,
+activations and indirect reads. Other accesses are left out wherever flops already hold
 the answer:
 
 * The statistics event queue and the calendar insert queue hand an event straight to an

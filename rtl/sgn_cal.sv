@@ -414,8 +414,7 @@ module sgn_cal
   assign stat.kind = STAT_MISS;
   assign stat.port = miss_head.port;
   assign stat.local_index = miss_head.local_index;
-  assign stat.bytes = '0;
-  assign stat.idle_bytes = '0;
+  assign stat.delta = '0;
 
   // ERRORS
   always_comb begin

@@ -10,6 +10,8 @@ module sgn_ctx
     sgn_ctx_if.server ingest_port,
     sgn_ctx_if.server indirect_port,
 
+    sgn_stat_if.source stat,
+
     output logic init_done
 );
 
@@ -27,16 +29,21 @@ module sgn_ctx
   localparam int unsigned INDIRECT_WAIT_LIMIT = 16;
   localparam int unsigned WAIT_W = $clog2(INDIRECT_WAIT_LIMIT + 1);
 
-  logic    [NUM_CLIENTS-1:0]              req_valid;
-  logic    [NUM_CLIENTS-1:0]              req_ready;
-  ctx_op_e [NUM_CLIENTS-1:0]              req_op;
-  logic    [NUM_CLIENTS-1:0][ PORT_W-1:0] req_port;
-  logic    [NUM_CLIENTS-1:0][LOCAL_W-1:0] req_local;
-  alloc_word_t   [NUM_CLIENTS-1:0]              req_wdata;
-  alloc_word_t   [NUM_CLIENTS-1:0]              req_mask;
-  tally_t  [NUM_CLIENTS-1:0]              req_tally;
-  logic    [NUM_CLIENTS-1:0]              rsp_valid;
-  alloc_word_t   [NUM_CLIENTS-1:0]              rsp_word;
+  // Each bank keeps its statistics events in order in a small flop FIFO. An op is taken only when
+  // the FIFO has room for it and for every op already in the bank pipeline.
+  localparam int unsigned EVENT_DEPTH = 8;
+  localparam int unsigned EVENT_COUNT_W = $clog2(EVENT_DEPTH + 1);
+
+  logic        [NUM_CLIENTS-1:0]              req_valid;
+  logic        [NUM_CLIENTS-1:0]              req_ready;
+  ctx_op_e     [NUM_CLIENTS-1:0]              req_op;
+  logic        [NUM_CLIENTS-1:0][ PORT_W-1:0] req_port;
+  logic        [NUM_CLIENTS-1:0][LOCAL_W-1:0] req_local;
+  alloc_word_t [NUM_CLIENTS-1:0]              req_wdata;
+  alloc_word_t [NUM_CLIENTS-1:0]              req_mask;
+  tally_t      [NUM_CLIENTS-1:0]              req_tally;
+  logic        [NUM_CLIENTS-1:0]              rsp_valid;
+  alloc_word_t [NUM_CLIENTS-1:0]              rsp_word;
 
   assign req_valid[CLIENT_COMMIT] = commit_port.req_valid;
   assign req_op[CLIENT_COMMIT] = commit_port.req_op;
@@ -130,6 +137,7 @@ module sgn_ctx
   logic [NUM_PORTS-1:0][CLIENT_W-1:0] bank_choice;
   logic [NUM_PORTS-1:0] bank_valid;
   logic [NUM_PORTS-1:0] read_blocked;
+  logic [NUM_PORTS-1:0] event_full;
 
   for (genvar bank = 0; bank < NUM_PORTS; bank++) begin : g_arbiter
     logic [NUM_CLIENTS-1:0] hit;
@@ -157,7 +165,7 @@ module sgn_ctx
     assign blocked = (req_op[choice] != CTX_WRITE) && read_blocked[bank];
 
     assign bank_choice[bank] = choice;
-    assign bank_valid[bank]  = init_done && hit[choice] && !blocked;
+    assign bank_valid[bank] = init_done && hit[choice] && !blocked && !event_full[bank];
 
     for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_grant
       assign bank_grant[bank][client] = bank_valid[bank] && (choice == CLIENT_W'(client));
@@ -175,8 +183,10 @@ module sgn_ctx
   logic gated_clk;
   logic clock_enable;
   logic [NUM_PORTS-1:0] bank_busy;
+  logic [NUM_PORTS-1:0] event_waiting;
 
-  assign clock_enable = sweeping || (|req_valid) || (|bank_busy);
+  assign clock_enable = sweeping || (|req_valid) || (|bank_busy) || (|event_waiting) ||
+      stat.rsp_valid;
 
   sgn_clock_gate u_clock_gate (
       .clk      (clk),
@@ -192,6 +202,11 @@ module sgn_ctx
   alloc_word_t [NUM_PORTS-1:0] ram_rdata;
   logic [NUM_PORTS-1:0][NUM_CLIENTS-1:0] bank_rsp_client;
   alloc_word_t [NUM_PORTS-1:0] bank_rsp_word;
+  logic [NUM_PORTS-1:0][2:0] bank_in_flight;
+  logic [NUM_PORTS-1:0] bank_event_valid;
+  stat_kind_e [NUM_PORTS-1:0] bank_event_kind;
+  logic [NUM_PORTS-1:0][LOCAL_W-1:0] bank_event_local;
+  delta_t [NUM_PORTS-1:0] bank_event_delta;
 
   for (genvar bank = 0; bank < NUM_PORTS; bank++) begin : g_bank
     sgn_ctx_bank #(
@@ -209,13 +224,18 @@ module sgn_ctx
         .op_tally    (req_tally[bank_choice[bank]]),
         .read_blocked(read_blocked[bank]),
         .busy        (bank_busy[bank]),
+        .in_flight   (bank_in_flight[bank]),
         .ram_read    (ram_read[bank]),
         .ram_write   (ram_write[bank]),
         .ram_addr    (ram_addr[bank]),
         .ram_wdata   (ram_wdata[bank]),
         .ram_rdata   (ram_rdata[bank]),
         .rsp_client  (bank_rsp_client[bank]),
-        .rsp_word    (bank_rsp_word[bank])
+        .rsp_word    (bank_rsp_word[bank]),
+        .event_valid (bank_event_valid[bank]),
+        .event_kind  (bank_event_kind[bank]),
+        .event_local (bank_event_local[bank]),
+        .event_delta (bank_event_delta[bank])
     );
 
     // The sweep owns the RAM until it ends, and no op is taken meanwhile.
@@ -245,5 +265,93 @@ module sgn_ctx
       rsp_valid[client] &= rst_n;
     end
   end
+
+  // STATISTICS EVENTS
+  // One FIFO per bank keeps the order of its flushes, activations and reads, and the banks take
+  // turns on the statistics channel.
+  typedef struct packed {
+    stat_kind_e kind;
+    logic [LOCAL_W-1:0] local_index;
+    delta_t delta;
+  } stat_event_t;
+
+  localparam int unsigned STAT_EVENT_W = $bits(stat_event_t);
+
+  logic [NUM_PORTS-1:0][STAT_EVENT_W-1:0] event_head;
+  // The credit of the arbitration keeps each FIFO from overflowing, and the bound checker asserts it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_PORTS-1:0] event_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_PORTS-1:0] event_pop;
+  logic [PORT_W-1:0] event_pointer;
+  logic [PORT_W-1:0] event_choice;
+  logic event_found;
+  stat_event_t chosen_event;
+
+  for (genvar bank = 0; bank < NUM_PORTS; bank++) begin : g_events
+    logic [EVENT_COUNT_W-1:0] event_count;
+
+    sgn_fifo #(
+        .DEPTH(EVENT_DEPTH),
+        .WIDTH(STAT_EVENT_W)
+    ) u_event_fifo (
+        .clk       (gated_clk),
+        .rst_n     (rst_n),
+        .push_valid(bank_event_valid[bank]),
+        .push_ready(event_room[bank]),
+        .push_data ({bank_event_kind[bank], bank_event_local[bank], bank_event_delta[bank]}),
+        .pop_valid (event_waiting[bank]),
+        .pop_ready (event_pop[bank]),
+        .pop_data  (event_head[bank]),
+        .count     (event_count)
+    );
+
+    assign event_full[bank] = (EVENT_COUNT_W + 1)'(event_count) + (EVENT_COUNT_W + 1)'(bank_in_flight[bank]) >=
+        (EVENT_COUNT_W + 1)'(EVENT_DEPTH);
+  end
+
+  always_comb begin
+    event_found  = 1'b0;
+    event_choice = event_pointer;
+    for (int offset = 0; offset < NUM_PORTS; offset++) begin
+      int unsigned index;
+      index = int'(event_pointer) + offset;
+      if (index >= NUM_PORTS) index -= NUM_PORTS;
+      if (!event_found && event_waiting[index]) begin
+        event_found  = 1'b1;
+        event_choice = PORT_W'(index);
+      end
+    end
+  end
+
+  assign chosen_event = stat_event_t'(event_head[event_choice]);
+
+  for (genvar bank = 0; bank < NUM_PORTS; bank++) begin : g_event_pop
+    assign event_pop[bank] = stat.ready && event_found && (event_choice == PORT_W'(bank));
+  end
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      event_pointer <= '0;
+    end else if (event_found && stat.ready) begin
+      event_pointer <= (int'(event_choice) == NUM_PORTS - 1) ? '0 : event_choice + PORT_W'(1);
+    end
+  end
+
+  assign stat.valid = event_found;
+  assign stat.kind = chosen_event.kind;
+  assign stat.port = event_choice;
+  assign stat.local_index = chosen_event.local_index;
+  assign stat.delta = chosen_event.delta;
+
+  // Only the indirect client reads statistics.
+  assign indirect_port.stat_valid = stat.rsp_valid;
+  assign indirect_port.stat_word = stat.rsp_data;
+  assign commit_port.stat_valid = 1'b0;
+  assign commit_port.stat_word = '0;
+  assign engine_port.stat_valid = 1'b0;
+  assign engine_port.stat_word = '0;
+  assign ingest_port.stat_valid = 1'b0;
+  assign ingest_port.stat_word = '0;
 
 endmodule

@@ -9,26 +9,33 @@ module sgn_ctx_bank
     input logic rst_n,
 
     // ACCEPTED OP
-    input  logic                   op_valid,
-    input  logic [NUM_CLIENTS-1:0] op_client,
-    input  ctx_op_e                op_code,
-    input  logic [    LOCAL_W-1:0] op_local,
-    input  alloc_word_t                  op_wdata,
-    input  alloc_word_t                  op_mask,
-    input  tally_t                 op_tally,
-    output logic                   read_blocked,
-    output logic                   busy,
+    input  logic                          op_valid,
+    input  logic        [NUM_CLIENTS-1:0] op_client,
+    input  ctx_op_e                       op_code,
+    input  logic        [    LOCAL_W-1:0] op_local,
+    input  alloc_word_t                   op_wdata,
+    input  alloc_word_t                   op_mask,
+    input  tally_t                        op_tally,
+    output logic                          read_blocked,
+    output logic                          busy,
+    output logic        [            2:0] in_flight,
 
     // WORD RAM
-    output logic               ram_read,
-    output logic               ram_write,
-    output logic [LOCAL_W-1:0] ram_addr,
-    output alloc_word_t              ram_wdata,
-    input  alloc_word_t              ram_rdata,
+    output logic                      ram_read,
+    output logic                      ram_write,
+    output logic        [LOCAL_W-1:0] ram_addr,
+    output alloc_word_t               ram_wdata,
+    input  alloc_word_t               ram_rdata,
 
     // RESPONSE
-    output logic [NUM_CLIENTS-1:0] rsp_client,
-    output alloc_word_t                  rsp_word
+    output logic        [NUM_CLIENTS-1:0] rsp_client,
+    output alloc_word_t                   rsp_word,
+
+    // STATISTICS EVENT
+    output logic                     event_valid,
+    output stat_kind_e               event_kind,
+    output logic       [LOCAL_W-1:0] event_local,
+    output delta_t                   event_delta
 );
 
   typedef struct packed {
@@ -42,7 +49,7 @@ module sgn_ctx_bank
   endfunction
 
   function automatic logic op_writes(input ctx_op_e op);
-    return op inside {CTX_WRITE, CTX_SWAP, CTX_MERGE, CTX_SUB_REQUEST};
+    return op inside {CTX_WRITE, CTX_ACTIVATE, CTX_MERGE, CTX_SUB_REQUEST};
   endfunction
 
   // STAGE VALIDS
@@ -67,6 +74,7 @@ module sgn_ctx_bank
   end
 
   assign busy = s1_valid || s2_valid || s3_valid || s4_valid;
+  assign in_flight = 3'(s1_valid) + 3'(s2_valid) + 3'(s3_valid) + 3'(s4_valid);
 
   // STAGE REGISTERS
   tag_t s1_tag;
@@ -88,11 +96,17 @@ module sgn_ctx_bank
   logic s2_near;  // the op one ahead writes this word
   logic s2_far;  // the op two ahead writes this word
   logic s3_near;
+  logic s4_event;
+  stat_kind_e s4_event_kind;
+  delta_t s4_event_delta;
 
   logic near_hit;
   logic far_hit;
   alloc_word_t new_word;
   alloc_word_t rsp_word_next;
+  logic event_next;
+  stat_kind_e event_kind_next;
+  delta_t event_delta_next;
 
   always_ff @(posedge gated_clk) begin
     if (op_valid) begin
@@ -124,6 +138,9 @@ module sgn_ctx_bank
       s4_tag <= s3_tag;
       s4_new <= new_word;
       s4_rsp <= rsp_word_next;
+      s4_event <= event_next;
+      s4_event_kind <= event_kind_next;
+      s4_event_delta <= event_delta_next;
     end
   end
 
@@ -138,6 +155,7 @@ module sgn_ctx_bank
   alloc_word_t old_word;
   alloc_word_t merged;
   alloc_word_t lowered;
+  alloc_word_t updated;
   logic [REPORT_W:0] difference;
 
   always_comb begin
@@ -150,11 +168,32 @@ module sgn_ctx_bank
     lowered.request_word.request = difference[REPORT_W] ? '0 : difference[REPORT_W-1:0];
 
     case (s3_tag.op)
-      CTX_WRITE, CTX_SWAP: new_word = add_tally(s3_wdata, s3_tally);
-      CTX_MERGE: new_word = add_tally(merged, s3_tally);
-      CTX_SUB_REQUEST: new_word = add_tally(lowered, s3_tally);
-      default: new_word = old_word;
+      CTX_WRITE: updated = add_tally(s3_wdata, s3_tally);
+      CTX_MERGE: updated = add_tally(merged, s3_tally);
+      CTX_SUB_REQUEST: updated = add_tally(lowered, s3_tally);
+      default: updated = old_word;
     endcase
+
+    // A write that leaves a delta in the upper half of its range hands all three to the
+    // statistics and stores them zero, so no delta ever wraps. An activation drops the deltas of
+    // the old instance and clears its counters behind every flush already sent.
+    new_word = updated;
+    event_next = 1'b0;
+    event_kind_next = STAT_READ;
+    event_delta_next = old_word.delta;
+    if (s3_tag.op == CTX_ACTIVATE) begin
+      new_word = s3_wdata;
+      new_word.delta = '0;
+      event_next = 1'b1;
+      event_kind_next = STAT_ZERO;
+    end else if (s3_tag.op == CTX_READ_STAT) begin
+      event_next = 1'b1;
+    end else if (op_writes(s3_tag.op) && flush_due(updated.delta)) begin
+      new_word.delta = '0;
+      event_next = 1'b1;
+      event_kind_next = STAT_FLUSH;
+      event_delta_next = updated.delta;
+    end
 
     rsp_word_next = (s3_tag.op == CTX_SUB_REQUEST) ? new_word : old_word;
   end
@@ -172,5 +211,11 @@ module sgn_ctx_bank
   // RESPONSE
   assign rsp_client = (s4_valid && (s4_tag.op != CTX_WRITE)) ? s4_tag.client : '0;
   assign rsp_word = s4_rsp;
+
+  // STATISTICS EVENT
+  assign event_valid = s4_valid && s4_event;
+  assign event_kind = s4_event_kind;
+  assign event_local = s4_tag.local_index;
+  assign event_delta = s4_event_delta;
 
 endmodule

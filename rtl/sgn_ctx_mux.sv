@@ -20,8 +20,8 @@ module sgn_ctx_mux
     ctx_op_e            op;
     logic [PORT_W-1:0]  port;
     logic [LOCAL_W-1:0] local_index;
-    alloc_word_t              wdata;
-    alloc_word_t              mask;
+    alloc_word_t        wdata;
+    alloc_word_t        mask;
     tally_t             tally;
   } ctx_request_t;
 

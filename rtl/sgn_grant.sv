@@ -10,7 +10,6 @@ module sgn_grant
     sgn_job_if.builder   job,
     sgn_alloc_if.ledger  alloc,
     sgn_ledger_if.ledger ledger,
-    sgn_stat_if.source   stat,
 
     // GRANT STREAMS
     output logic [NUM_PORTS-1:0]                    gnt_tvalid,
@@ -221,8 +220,7 @@ module sgn_grant
       .chain_bytes  (chain_bytes),
       .list_write   (list_write),
       .list_index   (list_index),
-      .list_record  (list_record),
-      .stat         (stat)
+      .list_record  (list_record)
   );
 
   // STREAM INPUT STAGE

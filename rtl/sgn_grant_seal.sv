@@ -38,16 +38,11 @@ module sgn_grant_seal
     // LIST BUFFER
     output logic                             list_write,
     output logic          [RECORD_IDX_W-1:0] list_index,
-    output grant_record_t                    list_record,
-
-    // STATISTICS
-    sgn_stat_if.source stat
+    output grant_record_t                    list_record
 );
 
   localparam int unsigned QUEUE_DEPTH = 4;  // two-read fetch latency at one burst a cycle
   localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned EVENT_DEPTH = 4;
-  localparam int unsigned EVENT_CNT_W = $clog2(EVENT_DEPTH + 1);
 
   typedef struct packed {
     logic [ONU_W-1:0]        onu;
@@ -55,11 +50,6 @@ module sgn_grant_seal
     logic [RECORD_CNT_W-1:0] records;
     logic [PROFILE_W-1:0]    profile;
   } burst_t;
-
-  typedef struct packed {
-    logic [LOCAL_W-1:0] local_index;
-    logic [BYTES_W-1:0] bytes;
-  } event_t;
 
   logic running;
 
@@ -92,8 +82,6 @@ module sgn_grant_seal
   logic need_burst;
   logic chain_pending;
   logic [LOCAL_W-1:0] held_next;
-  logic [EVENT_CNT_W-1:0] reserved;  // events in flight or queued
-  logic event_room;
 
   // RECORD STAGES
   logic first_valid;
@@ -116,17 +104,10 @@ module sgn_grant_seal
   logic [BYTES_W-1:0] frame_end;  // first byte after the last placed record
   logic [RECORD_CNT_W-1:0] written;
 
-  // EVENT QUEUE
-  event_t event_entry;
-  event_t event_front;
-  logic [EVENT_CNT_W-1:0] event_count;
-  logic event_taken;
-
-  // The credits of the walk keep both queues from overflowing, and their checkers assert it.
+  // The credit of the walk keeps the queue from overflowing, and its checker asserts it.
   /* verilator lint_off UNUSEDSIGNAL */
   logic queue_room;
   logic queue_valid;
-  logic event_room_left;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // CONTROL
@@ -140,8 +121,7 @@ module sgn_grant_seal
     end
   end
 
-  assign done = running && written == record_count && !first_valid && !place_valid
-      && event_count == '0;
+  assign done = running && written == record_count && !first_valid && !place_valid;
 
   // BURST FETCH
   // The order RAM gives the ONU of each burst, and that ONU's entry gives the head of its chain.
@@ -196,9 +176,8 @@ module sgn_grant_seal
   // A chain read returns the next Alloc-ID of the burst one cycle later, and that value is the
   // next read address. The RAM does not hold its output, so a walk that pauses keeps it aside.
   assign need_burst = remaining == '0;
-  assign event_room = reserved < EVENT_CNT_W'(EVENT_DEPTH);
-  assign chain_read = running && windows_laid && event_room && (!need_burst || queue_count != '0);
-  assign queue_pop  = chain_read && need_burst;
+  assign chain_read = running && windows_laid && (!need_burst || queue_count != '0);
+  assign queue_pop = chain_read && need_burst;
 
   // The link of the last record of a burst leads nowhere, so it is not read.
   assign chain_follow = chain_read
@@ -234,14 +213,6 @@ module sgn_grant_seal
       walk_profile <= queue_front.profile;
     end
     if (chain_pending && !chain_read) held_next <= chain_next;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reserved <= '0;
-    end else begin
-      reserved <= reserved + EVENT_CNT_W'(chain_read) - EVENT_CNT_W'(event_taken);
-    end
   end
 
   // WINDOWS
@@ -339,33 +310,4 @@ module sgn_grant_seal
           report: 1'b0
       };
   assign list_record = window_write ? window_record : data_record;
-
-  // GRANT EVENTS
-  // Every issued record holds a slot here from the chain read on, so a statistics queue that
-  // stops taking events pauses the walk and never drops one.
-  assign event_taken = stat.valid && stat.ready;
-
-  assign event_entry = '{local_index: place_local, bytes: place_size};
-
-  sgn_fifo #(
-      .DEPTH(EVENT_DEPTH),
-      .WIDTH($bits(event_t))
-  ) u_event_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(place_valid),
-      .push_ready(event_room_left),
-      .push_data (event_entry),
-      .pop_valid (stat.valid),
-      .pop_ready (stat.ready),
-      .pop_data  (event_front),
-      .count     (event_count)
-  );
-
-  assign stat.kind = STAT_GRANT;
-  assign stat.port = port;
-  assign stat.local_index = event_front.local_index;
-  assign stat.bytes = event_front.bytes;
-  assign stat.idle_bytes = '0;
-
 endmodule

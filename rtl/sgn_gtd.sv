@@ -269,7 +269,7 @@ module sgn_gtd
   assign ctx.req_op = choose_lower ? CTX_SUB_REQUEST : CTX_READ;
   assign ctx.req_port = job_port;
   assign ctx.req_local = choose_lower ? lower_head.local_index : hit_head.local_index;
-  assign ctx.req_wdata = lower_operand;
+  assign ctx.req_wdata = choose_lower ? lower_operand : '0;
   assign ctx.req_mask = '0;
   assign ctx.req_tally = choose_lower ? lower_tally : '0;
   assign read_issue = read_valid && !choose_lower && ctx.req_ready;
@@ -423,12 +423,10 @@ module sgn_gtd
     clip_due <= due;
     clip_poll <= sized && (requested == '0);
     clip_eligible <= tier_eligible;
-    clip_bytes    <= (sized && request_below_ab_min) ? BYTES_W'(requested) :
-        response_context.ab_min;
+    clip_bytes <= (sized && request_below_ab_min) ? BYTES_W'(requested) : response_context.ab_min;
     clip_ab_min <= response_context.ab_min;
     clip_ab_sur <= response_context.ab_sur;
-    clip_surplus  <= request_below_ab_sur ? BYTES_W'(requested) :
-        response_context.ab_sur;
+    clip_surplus <= request_below_ab_sur ? BYTES_W'(requested) : response_context.ab_sur;
     clip_extra    <= EXTRA_W'(overhead[response_context.profile]) +
         EXTRA_W'(response_context.reporting ? report_bytes : '0);
   end
@@ -542,8 +540,16 @@ module sgn_gtd
         visited: left_visited,
         demand_pass: demand_pass,
         due: left_due,
-        lower: !demand_pass && left_visited.reporting && (left_bytes != '0) &&
-            (left_visited.word.request_word.request != '0),
+        lower:
+        !
+        demand_pass
+        &&
+        left_visited.reporting
+        && (
+        left_bytes != '0
+        ) && (
+        left_visited.word.request_word.request != '0
+        ),
         bytes: left_bytes,
         booking: left_booking,
         left_granted: left_granted,

@@ -87,7 +87,7 @@ module sgn_gtd_post
   assign post_valid = post_lane_valid[0];
   assign post_count = post_lane_count[0];
 
-  assign post_head = post_entry_t'(post_data);
+  assign post_head  = post_entry_t'(post_data);
 
   // LEDGER REQUEST
   // A visit with a guaranteed request moves to the pending queue as its request is taken, and
@@ -245,7 +245,11 @@ module sgn_gtd_post
   end
 
   // FIXED-PASS GRANT
-  assign lower_entry = '{local_index: head.visited.local_index, bytes: head.bytes, subtract: head.lower};
+  assign lower_entry = '{
+          local_index: head.visited.local_index,
+          bytes: head.bytes,
+          subtract: head.lower
+      };
 
   // CALENDAR INSERT
   assign insert.kind = granted ? INSERT_SERVED : INSERT_CARRY;

@@ -134,9 +134,10 @@ package sgn_pkg;
   typedef enum logic [2:0] {
     CTX_READ = 3'd0,  // read, old word returned
     CTX_WRITE = 3'd1,  // whole-word write with the tally added, no read, nothing returned
-    CTX_SWAP = 3'd2,  // whole-word write with the tally added, old word returned
+    CTX_ACTIVATE = 3'd2,  // whole-word write, old word returned, statistics cleared in flush order
     CTX_MERGE = 3'd3,  // bits set in the mask written, tally added, old word returned
-    CTX_SUB_REQUEST = 3'd4  // request minus operand floored at zero, tally added, new word returned
+    CTX_SUB_REQUEST = 3'd4,  // request minus operand floored at zero, tally added, new word returned
+    CTX_READ_STAT = 3'd5  // read, old word returned, statistics plus deltas answered in flush order
   } ctx_op_e;
 
   localparam int unsigned CTX_RSP_LATENCY = 4;  // cycles from accepted request to response
@@ -178,18 +179,18 @@ package sgn_pkg;
   typedef struct packed {
     logic [LOCAL_W-1:0] local_index;
     logic [LOCAL_W-1:0] companion;
-    logic [ONU_W-1:0] onu_id;
+    logic [ONU_W-1:0]   onu_id;
     logic [BYTES_W-1:0] pred_cap;
     logic [FRAME_W-1:0] last_report_frame;
   } note_t;
 
   // BITMAPS
   typedef enum logic [2:0] {
-    MAP_DUE_CARRY = 3'd0,  // events at or past their deadline, any type
-    MAP_DUE_FIXED = 3'd1,  // fixed-like events that can still wait
-    MAP_DUE_OTHER = 3'd2,  // reporting events that can still wait
-    MAP_NONZERO_NA = 3'd3,
-    MAP_NONZERO_BE = 3'd4,
+    MAP_DUE_CARRY   = 3'd0,  // events at or past their deadline, any type
+    MAP_DUE_FIXED   = 3'd1,  // fixed-like events that can still wait
+    MAP_DUE_OTHER   = 3'd2,  // reporting events that can still wait
+    MAP_NONZERO_NA  = 3'd3,
+    MAP_NONZERO_BE  = 3'd4,
     MAP_ELIGIBLE_NA = 3'd5,
     MAP_ELIGIBLE_BE = 3'd6
   } map_e;
@@ -200,8 +201,8 @@ package sgn_pkg;
   // CALENDAR
   typedef enum logic [1:0] {
     INSERT_SERVED = 2'd0,  // SImax event after a grant, placed in the flexible window
-    INSERT_CARRY = 2'd1,  // SImax event not served, moved to the next frame
-    INSERT_SI_MIN = 2'd2  // SImin eligibility event
+    INSERT_CARRY  = 2'd1,  // SImax event not served, moved to the next frame
+    INSERT_SI_MIN = 2'd2   // SImin eligibility event
   } insert_kind_e;
 
   typedef enum logic [1:0] {
@@ -233,12 +234,11 @@ package sgn_pkg;
   localparam int unsigned GRANT_TUSER_W = FRAME_W + 1;  // {late, frame}
 
   // STATISTICS
-  typedef enum logic [2:0] {
-    STAT_GRANT = 3'd0,  // granted bytes of one sealed record
-    STAT_USAGE = 3'd1,  // used and idle bytes of one usage record
-    STAT_MISS = 3'd2,  // one SImax miss
-    STAT_ZERO = 3'd3,  // activation clears the counters
-    STAT_READ = 3'd4  // indirect read, answered in queue order
+  typedef enum logic [1:0] {
+    STAT_FLUSH = 2'd0,  // deltas of an Alloc-ID word added to the counters
+    STAT_MISS = 2'd1,  // one SImax miss
+    STAT_ZERO = 2'd2,  // activation clears the counters
+    STAT_READ = 2'd3  // indirect read, counters plus the deltas it carries, answered in queue order
   } stat_kind_e;
 
   typedef struct packed {
@@ -353,14 +353,15 @@ package sgn_pkg;
 
   // HELPERS
   // Frames compare modulo 2^16: a is at or before b when b - a is below half the range.
-  function automatic logic frame_at_or_before(input logic [FRAME_W-1:0] a, input logic [FRAME_W-1:0] b);
+  function automatic logic frame_at_or_before(input logic [FRAME_W-1:0] a,
+                                              input logic [FRAME_W-1:0] b);
     logic [FRAME_W-1:0] diff;
     diff = b - a;
     return !diff[FRAME_W-1];
   endfunction
 
-  function automatic logic [BYTES_W-1:0] round_up_granule(input logic [BYTES_W-1:0] bytes,
-                                                          input logic [GRANULE_LOG_W-1:0] granule_log);
+  function automatic logic [BYTES_W-1:0] round_up_granule(
+      input logic [BYTES_W-1:0] bytes, input logic [GRANULE_LOG_W-1:0] granule_log);
     logic [BYTES_W:0] mask;
     logic [BYTES_W:0] sum;
     mask = (BYTES_W + 1)'((1 << granule_log) - 1);
@@ -371,8 +372,8 @@ package sgn_pkg;
     return BYTES_W'(sum & ~mask);
   endfunction
 
-  function automatic logic [BYTES_W-1:0] round_down_granule(input logic [BYTES_W-1:0] bytes,
-                                                            input logic [GRANULE_LOG_W-1:0] granule_log);
+  function automatic logic [BYTES_W-1:0] round_down_granule(
+      input logic [BYTES_W-1:0] bytes, input logic [GRANULE_LOG_W-1:0] granule_log);
     logic [BYTES_W-1:0] mask;
     mask = BYTES_W'((1 << granule_log) - 1);
     return bytes & ~mask;

@@ -36,7 +36,6 @@ module sgn_regs
     sgn_ctx_if.client    ctx_commit,
     sgn_ctx_if.client    ctx_indirect,
     sgn_commit_if.source commit,
-    sgn_stat_if.source   stat,
     sgn_csr_if.master    stat_csr,
     sgn_err_if.source    err
 );
@@ -602,10 +601,6 @@ module sgn_regs
   commit_op_e push_op;
   logic [LOCAL_W-1:0] push_local;
   logic [FRAME_W-1:0] push_target;
-  logic zero_valid;
-  logic zero_ready;
-  logic [PORT_W-1:0] zero_port;
-  logic [LOCAL_W-1:0] zero_local;
   logic reject_valid;
   logic reject_ready;
   logic [PORT_W-1:0] reject_port;
@@ -642,10 +637,6 @@ module sgn_regs
       .tick        (tick),
       .ctx         (ctx_commit),
       .commit      (commit),
-      .zero_valid  (zero_valid),
-      .zero_ready  (zero_ready),
-      .zero_port   (zero_port),
-      .zero_local  (zero_local),
       .reject_valid(reject_valid),
       .reject_ready(reject_ready),
       .reject_port (reject_port)
@@ -680,12 +671,7 @@ module sgn_regs
       .busy       (ind_busy),
       .done       (ind_done),
       .data       (ind_data),
-      .zero_valid (zero_valid),
-      .zero_ready (zero_ready),
-      .zero_port  (zero_port),
-      .zero_local (zero_local),
-      .ctx        (ctx_indirect),
-      .stat       (stat)
+      .ctx        (ctx_indirect)
   );
 
   // ERRORS

@@ -24,12 +24,6 @@ module sgn_regs_shadow
     sgn_ctx_if.client    ctx,
     sgn_commit_if.source commit,
 
-    // STATISTICS ZERO
-    output logic               zero_valid,
-    input  logic               zero_ready,
-    output logic [ PORT_W-1:0] zero_port,
-    output logic [LOCAL_W-1:0] zero_local,
-
     // REJECTED MODIFY
     output logic              reject_valid,
     input  logic              reject_ready,
@@ -60,7 +54,6 @@ module sgn_regs_shadow
     COMMIT_CTX_FIRST,
     COMMIT_CTX_WAIT,
     COMMIT_CTX_SECOND,
-    COMMIT_STAT_ZERO,
     COMMIT_CAL_RELEASE,
     COMMIT_CAL_REQUEST,
     COMMIT_CAL_WAIT,
@@ -72,7 +65,6 @@ module sgn_regs_shadow
   logic [PORT_W-1:0] port;
   logic [FRAME_W-1:0] list_frame;
   shadow_entry_t entry;
-  logic old_active;
   logic release_pending;
 
   // FIFO POINTERS
@@ -207,10 +199,7 @@ module sgn_regs_shadow
     if (!rst_n) begin
       state <= COMMIT_IDLE;
       release_pending <= 1'b0;
-      old_active <= 1'b0;
     end else begin
-      if (state == COMMIT_CTX_WAIT && ctx.rsp_valid) old_active <= response_active;
-
       case (state)
         COMMIT_IDLE: begin
           if (tick.commit_valid) state <= COMMIT_HEAD_READ;
@@ -228,7 +217,7 @@ module sgn_regs_shadow
         COMMIT_CTX_WAIT: begin
           if (ctx.rsp_valid) begin
             case (entry.op)
-              COMMIT_ACTIVATE: state <= COMMIT_STAT_ZERO;
+              COMMIT_ACTIVATE: state <= response_active ? COMMIT_CAL_RELEASE : COMMIT_CAL_REQUEST;
               COMMIT_MODIFY: state <= response_active ? COMMIT_CTX_SECOND : COMMIT_REJECT;
               default: state <= response_active ? COMMIT_CAL_REQUEST : COMMIT_HEAD_READ;
             endcase
@@ -236,9 +225,6 @@ module sgn_regs_shadow
         end
         COMMIT_CTX_SECOND: begin
           if (ctx.req_ready) state <= COMMIT_CAL_REQUEST;
-        end
-        COMMIT_STAT_ZERO: begin
-          if (zero_ready) state <= old_active ? COMMIT_CAL_RELEASE : COMMIT_CAL_REQUEST;
         end
         COMMIT_CAL_RELEASE, COMMIT_CAL_REQUEST: begin
           if (commit.ready && commit.done) begin
@@ -273,7 +259,8 @@ module sgn_regs_shadow
   assign tick.commit_done  = (state == COMMIT_DONE);
 
   // CONTEXT ACCESS
-  // An activation writes the whole word and takes the old one back for the calendar release. A
+  // An activation writes the whole word, clears the statistics behind the flushes of the old
+  // instance and takes the old word back for the calendar release. A
   // modify reads the word and writes it back with the new context only when the Alloc-ID is
   // active, so request state, outstanding bytes and deltas survive it. A swap with a restore
   // would show an inactive Alloc-ID as active in between. A deactivation clears the active bit and
@@ -291,12 +278,12 @@ module sgn_regs_shadow
     end else begin
       case (entry.op)
         COMMIT_ACTIVATE: begin
-          ctx.req_op = CTX_SWAP;
+          ctx.req_op = CTX_ACTIVATE;
           ctx.req_wdata = activation_word;
         end
         COMMIT_MODIFY: ctx.req_op = CTX_READ;
         default: begin
-          ctx.req_op = CTX_MERGE;
+          ctx.req_op   = CTX_MERGE;
           ctx.req_mask = deactivation_mask;
         end
       endcase
@@ -317,10 +304,7 @@ module sgn_regs_shadow
   assign commit.booking = booking;
   assign commit.service = entry.context_word.service;
 
-  // STATISTICS AND ERRORS
-  assign zero_valid = (state == COMMIT_STAT_ZERO);
-  assign zero_port = port;
-  assign zero_local = entry.local_index;
+  // ERRORS
   assign reject_valid = (state == COMMIT_REJECT);
   assign reject_port = port;
 

@@ -24,7 +24,6 @@ module sgn_rpt
 
     sgn_ingest_if.ingest ingest,
     sgn_ctx_if.client    ctx,
-    sgn_stat_if.source   stat,
     sgn_err_if.source    err,
 
     sgn_bitmap_if.sink cal_bits,
@@ -52,7 +51,6 @@ module sgn_rpt
       .usg_frame     (usg_frame),
       .ingest        (ingest),
       .ctx           (ctx),
-      .stat          (stat),
       .err           (err),
       .bits          (ingest_bits.source)
   );

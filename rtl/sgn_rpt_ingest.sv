@@ -25,7 +25,6 @@ module sgn_rpt_ingest
 
     sgn_ingest_if.ingest ingest,
     sgn_ctx_if.client    ctx,
-    sgn_stat_if.source   stat,
     sgn_err_if.source    err,
     sgn_bitmap_if.source bits
 );
@@ -232,14 +231,11 @@ module sgn_rpt_ingest
       };
 
   // CLASSIFY
-  // Records are judged in order, one per cycle, and the statistics event of each goes out from
-  // the judged flops.
+  // Records are judged in order, one per cycle.
   logic c_valid_q;
   entry_index_t c_entry_q;
   action_e c_action_q;
-  logic c_stat_q;
   logic [PORT_W-1:0] c_port_q;
-  logic [LOCAL_W-1:0] c_local_q;
   logic [BYTES_W-1:0] c_used_q;
   logic [BYTES_W-1:0] c_idle_q;
   logic [BYTES_W-1:0] c_rate_q;
@@ -250,7 +246,10 @@ module sgn_rpt_ingest
   logic c_advance;
   logic c_load;
 
+  // The Alloc-ID of a record is read from its entry where needed.
+  /* verilator lint_off UNUSEDSIGNAL */
   ingest_record_t class_record;
+  /* verilator lint_on UNUSEDSIGNAL */
   judge_t class_judge;
   logic class_guard;
   logic class_early;
@@ -261,7 +260,7 @@ module sgn_rpt_ingest
   logic [LOOP_DELAY_W-1:0] class_delay;
   logic [GRANULE_LOG_W-1:0] class_granule_log;
 
-  assign c_advance = c_valid_q && (!c_stat_q || stat.ready);
+  assign c_advance = c_valid_q;
   assign c_load = entry_valid[classify_q] && entry_data_ready[classify_q] &&
       !entry_judged[classify_q] && (!c_valid_q || c_advance);
 
@@ -269,8 +268,8 @@ module sgn_rpt_ingest
     class_record = entry_record[classify_q];
     class_judge = entry_judge[classify_q];
     class_guard = entry_word[classify_q].request_word.guard;
-    class_early = class_guard &&
-        frame_at_or_before(class_record.frame, entry_word[classify_q].request_word.activation_frame) &&
+    class_early = class_guard && frame_at_or_before(
+        class_record.frame, entry_word[classify_q].request_word.activation_frame) &&
         (class_record.frame != entry_word[classify_q].request_word.activation_frame);
     class_counted = (class_record.bytes[BYTES_W-1:0] != '0) || (class_record.idle_bytes != '0);
 
@@ -314,9 +313,7 @@ module sgn_rpt_ingest
     if (c_load) begin
       c_entry_q <= classify_q;
       c_action_q <= class_action;
-      c_stat_q <= (class_action inside {ACT_COUNT_ONLY, ACT_USAGE}) && class_counted;
       c_port_q <= entry_port[classify_q];
-      c_local_q <= class_record.local_index;
       c_used_q <= class_record.bytes[BYTES_W-1:0];
       c_idle_q <= class_record.idle_bytes;
       c_rate_q <= entry_word[classify_q].request_word.rate;
@@ -327,17 +324,9 @@ module sgn_rpt_ingest
     end
   end
 
-  // STATISTICS
-  assign stat.valid = c_valid_q && c_stat_q;
-  assign stat.kind = STAT_USAGE;
-  assign stat.port = c_port_q;
-  assign stat.local_index = c_local_q;
-  assign stat.bytes = c_used_q;
-  assign stat.idle_bytes = c_idle_q;
-
   // TALLY
-  // Used and idle bytes go into the entry's own copy of the word, so a record that takes the
-  // word from this one sees them too.
+  // Used and idle bytes go into the outstanding bytes and statistics deltas of the entry's own
+  // copy of the word, so a record that takes the word from this one sees them too.
   logic count_valid_q;
   entry_index_t count_entry_q;
   alloc_word_t counted_word;
@@ -360,7 +349,11 @@ module sgn_rpt_ingest
     return tally;
   endfunction
 
-  assign counted_word = add_tally(entry_word[count_entry_q], usage_tally(entry_record[count_entry_q].bytes[BYTES_W-1:0], entry_record[count_entry_q].idle_bytes));
+  assign counted_word = add_tally(
+      entry_word[count_entry_q],
+      usage_tally(
+          entry_record[count_entry_q].bytes[BYTES_W-1:0], entry_record[count_entry_q].idle_bytes)
+  );
 
   // OUTSTANDING BYTES
   // A report asks for what it reports beyond the bytes still outstanding, which count as zero
@@ -428,7 +421,11 @@ module sgn_rpt_ingest
   alloc_word_t usage_word;
 
   always_comb begin
-    usage_word = add_tally(entry_word[rate_entry], usage_tally(entry_record[rate_entry].bytes[BYTES_W-1:0], entry_record[rate_entry].idle_bytes));
+    usage_word = add_tally(
+      entry_word[rate_entry],
+      usage_tally(
+        entry_record[rate_entry].bytes[BYTES_W-1:0], entry_record[rate_entry].idle_bytes)
+    );
     usage_word.request_word.guard = 1'b0;
     if (rate_counted) begin
       usage_word.request_word.rate = rate_value;

@@ -5,10 +5,8 @@ module sgn_stat
     input logic clk,
     input logic rst_n,
 
-    sgn_stat_if.sink regs_port,
+    sgn_stat_if.sink ctx_port,
     sgn_stat_if.sink cal_port,
-    sgn_stat_if.sink grant_port,
-    sgn_stat_if.sink rpt_port,
 
     sgn_err_if.sink regs_err,
     sgn_err_if.sink seq_err,
@@ -22,12 +20,10 @@ module sgn_stat
     output logic init_done
 );
 
-  localparam int unsigned NUM_SOURCES = 4;
-  localparam int unsigned SOURCE_W = 2;
-  localparam int unsigned SOURCE_REGS = 0;
+  localparam int unsigned NUM_SOURCES = 2;
+  localparam int unsigned SOURCE_W = 1;
+  localparam int unsigned SOURCE_CTX = 0;
   localparam int unsigned SOURCE_CAL = 1;
-  localparam int unsigned SOURCE_GRANT = 2;
-  localparam int unsigned SOURCE_RPT = 3;
   localparam int unsigned STAGED_DEPTH = 8;
   localparam int unsigned QUEUE_COUNT_W = $clog2(STAT_QUEUE_DEPTH + STAGED_DEPTH + 1);
 
@@ -44,8 +40,7 @@ module sgn_stat
     stat_kind_e          kind;
     logic [PORT_W-1:0]   port;
     logic [LOCAL_W-1:0]  local_index;
-    logic [BYTES_W-1:0]  bytes;
-    logic [BYTES_W-1:0]  idle_bytes;
+    delta_t              delta;
   } stat_event_t;
 
   typedef struct packed {
@@ -77,39 +72,21 @@ module sgn_stat
   logic push;
   stat_event_t push_event;
 
-  assign source_valid = {rpt_port.valid, grant_port.valid, cal_port.valid, regs_port.valid};
+  assign source_valid = {cal_port.valid, ctx_port.valid};
 
-  assign source_event[SOURCE_REGS] = '{
-          source: SOURCE_W'(SOURCE_REGS),
-          kind: regs_port.kind,
-          port: regs_port.port,
-          local_index: regs_port.local_index,
-          bytes: regs_port.bytes,
-          idle_bytes: regs_port.idle_bytes
+  assign source_event[SOURCE_CTX] = '{
+          source: SOURCE_W'(SOURCE_CTX),
+          kind: ctx_port.kind,
+          port: ctx_port.port,
+          local_index: ctx_port.local_index,
+          delta: ctx_port.delta
       };
   assign source_event[SOURCE_CAL] = '{
           source: SOURCE_W'(SOURCE_CAL),
           kind: cal_port.kind,
           port: cal_port.port,
           local_index: cal_port.local_index,
-          bytes: cal_port.bytes,
-          idle_bytes: cal_port.idle_bytes
-      };
-  assign source_event[SOURCE_GRANT] = '{
-          source: SOURCE_W'(SOURCE_GRANT),
-          kind: grant_port.kind,
-          port: grant_port.port,
-          local_index: grant_port.local_index,
-          bytes: grant_port.bytes,
-          idle_bytes: grant_port.idle_bytes
-      };
-  assign source_event[SOURCE_RPT] = '{
-          source: SOURCE_W'(SOURCE_RPT),
-          kind: rpt_port.kind,
-          port: rpt_port.port,
-          local_index: rpt_port.local_index,
-          bytes: rpt_port.bytes,
-          idle_bytes: rpt_port.idle_bytes
+          delta: cal_port.delta
       };
 
   // ARBITER
@@ -145,10 +122,8 @@ module sgn_stat
     else if (push) last_source_q <= push_source;
   end
 
-  assign regs_port.ready  = source_grant[SOURCE_REGS];
-  assign cal_port.ready   = source_grant[SOURCE_CAL];
-  assign grant_port.ready = source_grant[SOURCE_GRANT];
-  assign rpt_port.ready   = source_grant[SOURCE_RPT];
+  assign ctx_port.ready = source_grant[SOURCE_CTX];
+  assign cal_port.ready = source_grant[SOURCE_CAL];
 
   // EVENT QUEUE
   // The queue takes events while its RAM has room, and eight more wait in the flops at its head.
@@ -243,6 +218,7 @@ module sgn_stat
 
   // PIPELINE
   stat_word_t merge_base;
+  stat_word_t merge_sum;
   stat_word_t merge_result;
   logic merge_write;
 
@@ -254,14 +230,17 @@ module sgn_stat
       default: merge_base = s2_word_q;
     endcase
 
+    // A flush adds the deltas it carries. A read answers the counters plus its deltas and
+    // writes nothing back.
+    merge_sum = merge_base;
+    merge_sum.granted = merge_base.granted + COUNTER_W'(s2_entry_q.delta.granted);
+    merge_sum.used = merge_base.used + COUNTER_W'(s2_entry_q.delta.used);
+    merge_sum.idle = merge_base.idle + COUNTER_W'(s2_entry_q.delta.idle);
+
     merge_result = merge_base;
-    merge_write  = 1'b1;
+    merge_write = 1'b1;
     unique case (s2_entry_q.kind)
-      STAT_GRANT: merge_result.granted = merge_base.granted + COUNTER_W'(s2_entry_q.bytes);
-      STAT_USAGE: begin
-        merge_result.used = merge_base.used + COUNTER_W'(s2_entry_q.bytes);
-        merge_result.idle = merge_base.idle + COUNTER_W'(s2_entry_q.idle_bytes);
-      end
+      STAT_FLUSH: merge_result = merge_sum;
       STAT_MISS: begin
         if (merge_base.misses != '1) merge_result.misses = merge_base.misses + MISS_W'(1);
       end
@@ -306,20 +285,16 @@ module sgn_stat
           local_index: s2_entry_q.local_index,
           word: merge_result
       };
-      if (s2_entry_q.kind == STAT_READ) rsp_data_q <= merge_base;
+      if (s2_entry_q.kind == STAT_READ) rsp_data_q <= merge_sum;
     end
     if (s3_valid_q) s4_word_q <= s3_q.word;
     if (s4_valid_q) s5_word_q <= s4_word_q;
   end
 
-  assign regs_port.rsp_valid = rsp_valid_q[SOURCE_REGS];
-  assign regs_port.rsp_data = rsp_data_q;
+  assign ctx_port.rsp_valid = rsp_valid_q[SOURCE_CTX];
+  assign ctx_port.rsp_data  = rsp_data_q;
   assign cal_port.rsp_valid = rsp_valid_q[SOURCE_CAL];
-  assign cal_port.rsp_data = rsp_data_q;
-  assign grant_port.rsp_valid = rsp_valid_q[SOURCE_GRANT];
-  assign grant_port.rsp_data = rsp_data_q;
-  assign rpt_port.rsp_valid = rsp_valid_q[SOURCE_RPT];
-  assign rpt_port.rsp_data = rsp_data_q;
+  assign cal_port.rsp_data  = rsp_data_q;
 
   // INIT SWEEP
   always_ff @(posedge stat_clk) begin

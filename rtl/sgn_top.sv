@@ -86,10 +86,8 @@ module sgn_top
   sgn_colorless_if colorless ();
   sgn_ingest_if ingest ();
   sgn_job_if job ();
-  sgn_stat_if regs_stat ();
+  sgn_stat_if ctx_stat ();
   sgn_stat_if cal_stat ();
-  sgn_stat_if grant_stat ();
-  sgn_stat_if rpt_stat ();
   sgn_csr_if stat_csr ();
   sgn_err_if regs_err ();
   sgn_err_if seq_err ();
@@ -131,7 +129,6 @@ module sgn_top
       .ctx_commit   (ctx_commit.client),
       .ctx_indirect (ctx_indirect.client),
       .commit       (commit.source),
-      .stat         (regs_stat.source),
       .stat_csr     (stat_csr.master),
       .err          (regs_err.source)
   );
@@ -144,6 +141,7 @@ module sgn_top
       .engine_port  (ctx_engine.server),
       .ingest_port  (ctx_ingest.server),
       .indirect_port(ctx_indirect.server),
+      .stat         (ctx_stat.source),
       .init_done    (ctx_init_done)
   );
 
@@ -193,7 +191,6 @@ module sgn_top
       .usg_frame     (usg_frame),
       .ingest        (ingest.ingest),
       .ctx           (ctx_ingest.client),
-      .stat          (rpt_stat.source),
       .err           (rpt_err.source),
       .cal_bits      (cal_bits.sink),
       .engine_bits   (engine_bits.sink),
@@ -292,7 +289,6 @@ module sgn_top
       .job       (job.builder),
       .alloc     (alloc.ledger),
       .ledger    (ledger.ledger),
-      .stat      (grant_stat.source),
       .gnt_tvalid(gnt_tvalid),
       .gnt_tready(gnt_tready),
       .gnt_tdata (gnt_tdata),
@@ -302,20 +298,18 @@ module sgn_top
 
   // STATISTICS AND INTERRUPT
   sgn_stat u_stat (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .regs_port (regs_stat.sink),
-      .cal_port  (cal_stat.sink),
-      .grant_port(grant_stat.sink),
-      .rpt_port  (rpt_stat.sink),
-      .regs_err  (regs_err.sink),
-      .seq_err   (seq_err.sink),
-      .cal_err   (cal_err.sink),
-      .rpt_err   (rpt_err.sink),
-      .act_err   (act_err.sink),
-      .csr       (stat_csr.slave),
-      .irq       (irq),
-      .init_done (stat_init_done)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ctx_port (ctx_stat.sink),
+      .cal_port (cal_stat.sink),
+      .regs_err (regs_err.sink),
+      .seq_err  (seq_err.sink),
+      .cal_err  (cal_err.sink),
+      .rpt_err  (rpt_err.sink),
+      .act_err  (act_err.sink),
+      .csr      (stat_csr.slave),
+      .irq      (irq),
+      .init_done(stat_init_done)
   );
 
 endmodule

@@ -19,5 +19,8 @@ bind sgn_ctx sgn_ctx_chk #(
     .clock_enable(clock_enable),
     .bank_grant  (bank_grant),
     .ram_read    (ram_read),
-    .ram_write   (ram_write)
+    .ram_write   (ram_write),
+    .event_full  (event_full),
+    .event_push  (bank_event_valid),
+    .event_room  (event_room)
 );

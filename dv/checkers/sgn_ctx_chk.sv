@@ -25,7 +25,10 @@ module sgn_ctx_chk
     input logic                                  clock_enable,
     input logic [NUM_PORTS-1:0][NUM_CLIENTS-1:0] bank_grant,
     input logic [NUM_PORTS-1:0]                  ram_read,
-    input logic [NUM_PORTS-1:0]                  ram_write
+    input logic [NUM_PORTS-1:0]                  ram_write,
+    input logic [NUM_PORTS-1:0]                  event_full,
+    input logic [NUM_PORTS-1:0]                  event_push,
+    input logic [NUM_PORTS-1:0]                  event_room
 );
 
   // The winner at a bank may wait up to three cycles for the writes ahead of it to drain.
@@ -76,7 +79,7 @@ module sgn_ctx_chk
     op_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
       req_valid[client] |-> req_op[client] inside {
-        CTX_READ, CTX_WRITE, CTX_SWAP, CTX_MERGE, CTX_SUB_REQUEST});
+        CTX_READ, CTX_WRITE, CTX_ACTIVATE, CTX_MERGE, CTX_SUB_REQUEST, CTX_READ_STAT});
 
     accept_after_init :
     assert property (@(posedge clk) accepted |-> rst_n && init_done);
@@ -100,8 +103,10 @@ module sgn_ctx_chk
 
   assign indirect_waiting = init_done && req_valid[INDIRECT] && !req_ready[INDIRECT];
 
+  // A bank whose event FIFO has no room for another op holds every client, so the wait counts from
+  // the last cycle of such a hold.
   always_ff @(posedge clk) begin
-    if (!rst_n || !indirect_waiting) begin
+    if (!rst_n || !indirect_waiting || event_full[req_port[INDIRECT]]) begin
       indirect_stall <= '0;
     end else if (indirect_stall != STALL_W'(MAX_INDIRECT_WAIT + 1)) begin
       indirect_stall <= indirect_stall + 1'b1;
@@ -133,6 +138,9 @@ module sgn_ctx_chk
     sweep_owns_ram :
     assert property (@(posedge clk) disable iff (!rst_n)
       sweeping |-> !(ram_read[bank] || ram_write[bank]));
+
+    event_never_dropped :
+    assert property (@(posedge clk) disable iff (!rst_n) event_push[bank] |-> event_room[bank]);
 
     access_clocked :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -30,21 +30,14 @@ module sgn_grant_chk
     input logic         [     BYTES_W-1:0] rsp_bytes,
     input logic         [     BYTES_W-1:0] room,
     input logic         [     BYTES_W-1:0] used,
-    input logic         [RECORD_CNT_W-1:0] windows,      // window records, which send no event
     input logic         [RECORD_CNT_W-1:0] record_count,
 
     // SEAL
-    input logic       [   PORT_W-1:0]      seal_port,
-    input logic       [  BYTES_W-1:0]      frame_end,
-    input logic       [NUM_PORTS-1:0][1:0] buffer_full,
-    input logic       [NUM_PORTS-1:0]      fill_buffer,
-    input logic       [NUM_PORTS-1:0]      stream_write,
-    input logic                            stat_valid,
-    input logic                            stat_ready,
-    input stat_kind_e                      stat_kind,
-    input logic       [   PORT_W-1:0]      stat_port,
-    input logic       [  LOCAL_W-1:0]      stat_local,
-    input logic       [  BYTES_W-1:0]      stat_bytes,
+    input logic [   PORT_W-1:0]      seal_port,
+    input logic [  BYTES_W-1:0]      frame_end,
+    input logic [NUM_PORTS-1:0][1:0] buffer_full,
+    input logic [NUM_PORTS-1:0]      fill_buffer,
+    input logic [NUM_PORTS-1:0]      stream_write,
 
     // STREAMS
     input logic [NUM_PORTS-1:0]                    gnt_tvalid,
@@ -74,7 +67,6 @@ module sgn_grant_chk
   logic [REPORT_BYTES_W-1:0] job_report_bytes;
   logic [NUM_PROFILES-1:0][OVERHEAD_W-1:0] job_overhead;
   list_t job_list;
-  logic [RECORD_CNT_W:0] events;
 
   assign accepted = req_valid && req_ready;
 
@@ -101,14 +93,6 @@ module sgn_grant_chk
           report_bytes: job_report_bytes,
           overhead: job_overhead
       };
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || (job_start && idle)) begin
-      events <= '0;
-    end else if (stat_valid && stat_ready) begin
-      events <= events + 1'b1;
-    end
-  end
 
   start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) job_start |-> idle);
@@ -163,23 +147,6 @@ module sgn_grant_chk
   seal_matches_ledger :
   assert property (@(posedge clk) disable iff (!rst_n)
     job_sealed |-> frame_end == job_capacity - room);
-
-  one_event_per_record :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    job_sealed |-> events + (RECORD_CNT_W + 1)'(windows) == (RECORD_CNT_W + 1)'(record_count));
-
-  event_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    stat_valid && !stat_ready |=> stat_valid && $stable(
-      stat_port
-  ) && $stable(
-      stat_local
-  ) && $stable(
-      stat_bytes
-  ));
-
-  event_is_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) stat_valid |-> stat_kind == STAT_GRANT);
 
   // STREAMS
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port

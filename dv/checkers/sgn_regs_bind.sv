@@ -47,10 +47,5 @@ bind sgn_regs sgn_regs_chk u_chk (
     .ind_req_port     (ctx_indirect.req_port),
     .ind_req_local    (ctx_indirect.req_local),
     .ind_rsp_valid    (ctx_indirect.rsp_valid),
-    .stat_valid       (stat.valid),
-    .stat_ready       (stat.ready),
-    .stat_kind        (stat.kind),
-    .stat_port        (stat.port),
-    .stat_local       (stat.local_index),
-    .stat_rsp_valid   (stat.rsp_valid)
+    .ind_stat_valid   (ctx_indirect.stat_valid)
 );

@@ -59,14 +59,7 @@ module sgn_regs_chk
     input logic        [ PORT_W-1:0] ind_req_port,
     input logic        [LOCAL_W-1:0] ind_req_local,
     input logic                      ind_rsp_valid,
-
-    // STATISTICS
-    input logic                     stat_valid,
-    input logic                     stat_ready,
-    input stat_kind_e               stat_kind,
-    input logic       [ PORT_W-1:0] stat_port,
-    input logic       [LOCAL_W-1:0] stat_local,
-    input logic                     stat_rsp_valid
+    input logic                      ind_stat_valid
 );
 
   // OPEN TRANSACTIONS
@@ -117,8 +110,8 @@ module sgn_regs_chk
       else if (ctx_rsp_valid) ctx_open <= 1'b0;
       if (ind_req_valid && ind_req_ready) ind_open <= 1'b1;
       else if (ind_rsp_valid) ind_open <= 1'b0;
-      if (stat_valid && stat_ready && stat_kind == STAT_READ) stat_read_open <= 1'b1;
-      else if (stat_rsp_valid) stat_read_open <= 1'b0;
+      if (ind_req_valid && ind_req_ready && ind_req_op == CTX_READ_STAT) stat_read_open <= 1'b1;
+      else if (ind_stat_valid) stat_read_open <= 1'b0;
     end
   end
 
@@ -253,20 +246,11 @@ module sgn_regs_chk
   ))
   else $error("indirect context request dropped or changed before it was taken");
 
-  assert property (@(posedge clk) disable iff (!rst_n) ind_req_valid |-> !ind_open && ind_req_op == CTX_READ)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ind_req_valid |-> !ind_open && !stat_read_open && ind_req_op inside {CTX_READ, CTX_READ_STAT})
   else $error("indirect context request while a response is due");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stat_valid && !stat_ready |=> stat_valid && $stable(
-      stat_kind
-  ) && $stable(
-      stat_port
-  ) && $stable(
-      stat_local
-  ))
-  else $error("statistics request dropped or changed before it was taken");
-
-  assert property (@(posedge clk) disable iff (!rst_n) stat_valid && stat_kind == STAT_READ |-> !stat_read_open)
-  else $error("statistics read while one is due");
+  assert property (@(posedge clk) disable iff (!rst_n) ind_stat_valid |-> stat_read_open)
+  else $error("statistics answer without a statistics read");
 
 endmodule

@@ -34,15 +34,6 @@ module sgn_rpt_ingest_chk
     input logic                              ctx_rsp_valid,
     input logic        [CTX_RSP_LATENCY-1:0] tag_valid,
 
-    // STATISTICS CHANNEL
-    input logic                     stat_valid,
-    input logic                     stat_ready,
-    input stat_kind_e               stat_kind,
-    input logic       [ PORT_W-1:0] stat_port,
-    input logic       [LOCAL_W-1:0] stat_local,
-    input logic       [BYTES_W-1:0] stat_bytes,
-    input logic       [BYTES_W-1:0] stat_idle,
-
     // BITMAP AND ERRORS
     input logic                     bits_valid,
     input logic     [   PORT_W-1:0] bits_port,
@@ -102,23 +93,6 @@ module sgn_rpt_ingest_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     ctx_rsp_valid == tag_valid[CTX_RSP_LATENCY-1]);
 
-  stat_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    stat_valid && !stat_ready |=> stat_valid && $stable(
-      stat_kind
-  ) && $stable(
-      stat_port
-  ) && $stable(
-      stat_local
-  ) && $stable(
-      stat_bytes
-  ) && $stable(
-      stat_idle
-  ));
-
-  stat_only_usage :
-  assert property (@(posedge clk) disable iff (!rst_n) stat_valid |-> stat_kind == STAT_USAGE);
-
   entries_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) int'(entry_count) <= ENTRIES);
 
@@ -135,10 +109,6 @@ module sgn_rpt_ingest_chk
     ctx_only_while_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
       ctx_valid && ctx_port == PORT_W'(p) |-> busy[p]);
-
-    stat_only_while_busy :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      stat_valid && stat_port == PORT_W'(p) |-> busy[p]);
 
     bits_only_while_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -161,7 +131,7 @@ module sgn_rpt_ingest_chk
   // CLOCK GATE
   work_clocked :
   assert property (@(posedge clk)
-    (|push_any) || ctx_rsp_valid || ctx_valid || stat_valid || !rst_n |->
+    (|push_any) || ctx_rsp_valid || ctx_valid || !rst_n |->
       clock_enable);
 
 endmodule

@@ -2,7 +2,7 @@
 module sgn_stat_chk
   import sgn_pkg::*;
 #(
-    parameter int unsigned NUM_SOURCES   = 4,
+    parameter int unsigned NUM_SOURCES   = 2,
     parameter int unsigned QUEUE_COUNT_W = $clog2(STAT_QUEUE_DEPTH + 1)
 ) (
     input logic clk,
@@ -15,8 +15,7 @@ module sgn_stat_chk
     input stat_kind_e [NUM_SOURCES-1:0]              kind,
     input logic       [NUM_SOURCES-1:0][ PORT_W-1:0] port,
     input logic       [NUM_SOURCES-1:0][LOCAL_W-1:0] local_index,
-    input logic       [NUM_SOURCES-1:0][BYTES_W-1:0] bytes,
-    input logic       [NUM_SOURCES-1:0][BYTES_W-1:0] idle_bytes,
+    input delta_t     [NUM_SOURCES-1:0]              delta,
     input logic       [NUM_SOURCES-1:0]              rsp_valid,
 
     // QUEUE AND PIPELINE
@@ -54,9 +53,7 @@ module sgn_stat_chk
     ) && $stable(
         local_index[source]
     ) && $stable(
-        bytes[source]
-    ) && $stable(
-        idle_bytes[source]
+        delta[source]
     ));
 
     ready_after_init :
@@ -65,6 +62,13 @@ module sgn_stat_chk
     response_follows_read :
     assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[source] |-> reads_pending != '0);
   end
+
+  // Misses come from the calendar, and every other event from the Alloc-ID word banks.
+  calendar_misses_only :
+  assert property (@(posedge clk) disable iff (!rst_n) valid[1] |-> kind[1] == STAT_MISS);
+
+  banks_send_no_misses :
+  assert property (@(posedge clk) disable iff (!rst_n) valid[0] |-> kind[0] != STAT_MISS);
 
   one_event_per_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(valid & ready));

@@ -15,16 +15,20 @@ interface sgn_ctx_if;
   logic rsp_valid;
   alloc_word_t rsp_word;
 
+  // Answer of CTX_READ_STAT, later and in the flush order of its bank.
+  logic stat_valid;
+  stat_word_t stat_word;
+
   modport client(
       output req_valid, req_op, req_port, req_local, req_wdata, req_mask, req_tally,
-      input req_ready, rsp_valid, rsp_word
+      input req_ready, rsp_valid, rsp_word, stat_valid, stat_word
   );
   modport server(
       input req_valid, req_op, req_port, req_local, req_wdata, req_mask, req_tally,
-      output req_ready, rsp_valid, rsp_word
+      output req_ready, rsp_valid, rsp_word, stat_valid, stat_word
   );
   modport monitor(
       input req_valid, req_op, req_port, req_local, req_wdata, req_mask, req_tally,
-      input req_ready, rsp_valid, rsp_word
+      input req_ready, rsp_valid, rsp_word, stat_valid, stat_word
   );
 endinterface

@@ -7,14 +7,13 @@ interface sgn_stat_if;
   stat_kind_e kind;
   logic [PORT_W-1:0] port;
   logic [LOCAL_W-1:0] local_index;
-  logic [BYTES_W-1:0] bytes;  // granted or used bytes
-  logic [BYTES_W-1:0] idle_bytes;
+  delta_t delta;  // STAT_FLUSH and STAT_READ
 
   // STAT_READ answers in queue order.
   logic rsp_valid;
   stat_word_t rsp_data;
 
-  modport source(output valid, kind, port, local_index, bytes, idle_bytes, input ready, rsp_valid, rsp_data);
-  modport sink(input valid, kind, port, local_index, bytes, idle_bytes, output ready, rsp_valid, rsp_data);
-  modport monitor(input valid, kind, port, local_index, bytes, idle_bytes, ready, rsp_valid, rsp_data);
+  modport source(output valid, kind, port, local_index, delta, input ready, rsp_valid, rsp_data);
+  modport sink(input valid, kind, port, local_index, delta, output ready, rsp_valid, rsp_data);
+  modport monitor(input valid, kind, port, local_index, delta, ready, rsp_valid, rsp_data);
 endinterface

@@ -38,35 +38,63 @@ class sgn_ctx_model;
     return result;
   endfunction
 
-  // Applies one accepted op and returns whether it answers, with the answer in response.
+  // A written word with any delta at or above 2^23 sends all three to the statistics and keeps
+  // them zero.
+  function alloc_word_t flushed(alloc_word_t word, output bit emits, output stat_kind_e kind,
+                                output delta_t delta);
+    alloc_word_t result;
+    result = word;
+    emits  = (word.delta.granted >= (1 << (DELTA_W - 1))) || (word.delta.used >= (1 << (DELTA_W - 1))) ||
+        (word.delta.idle >= (1 << (DELTA_W - 1)));
+    kind   = STAT_FLUSH;
+    delta  = word.delta;
+    if (emits) result.delta = '0;
+    return result;
+  endfunction
+
+  // Applies one accepted op and returns whether it answers, with the answer in response and the
+  // statistics event it sends, if any.
   function bit apply(ctx_op_e op, int bank, int local_index, alloc_word_t wdata, alloc_word_t mask,
-                     tally_t tally, output alloc_word_t response);
+                     tally_t tally, output alloc_word_t response, output bit emits,
+                     output stat_kind_e kind, output delta_t delta);
     alloc_word_t current;
     alloc_word_t next;
     current  = peek(bank, local_index);
     response = '0;
+    emits = 1'b0;
+    kind = STAT_READ;
+    delta = current.delta;
     case (op)
       CTX_READ: begin
         response = current;
         return 1'b1;
       end
+      CTX_READ_STAT: begin
+        response = current;
+        emits = 1'b1;
+        return 1'b1;
+      end
       CTX_WRITE: begin
-        poke(bank, local_index, tallied(wdata, tally));
+        poke(bank, local_index, flushed(tallied(wdata, tally), emits, kind, delta));
         return 1'b0;
       end
-      CTX_SWAP: begin
+      CTX_ACTIVATE: begin
         response = current;
-        poke(bank, local_index, tallied(wdata, tally));
+        next = wdata;
+        next.delta = '0;
+        poke(bank, local_index, next);
+        emits = 1'b1;
+        kind  = STAT_ZERO;
         return 1'b1;
       end
       CTX_MERGE: begin
         response = current;
         next = (current & ~mask) | (wdata & mask);
-        poke(bank, local_index, tallied(next, tally));
+        poke(bank, local_index, flushed(tallied(next, tally), emits, kind, delta));
         return 1'b1;
       end
       CTX_SUB_REQUEST: begin
-        next = tallied(subtract_request(current, wdata), tally);
+        next = flushed(tallied(subtract_request(current, wdata), tally), emits, kind, delta);
         poke(bank, local_index, next);
         response = next;
         return 1'b1;

@@ -1,8 +1,10 @@
 +incdir+dv/unit/ctx
 rtl/sgn_pkg.sv
 rtl/if/sgn_ctx_if.sv
+rtl/if/sgn_stat_if.sv
 rtl/sgn_ram_sp.sv
 rtl/sgn_clock_gate.sv
+rtl/sgn_fifo.sv
 rtl/sgn_ctx_bank.sv
 rtl/sgn_ctx.sv
 dv/checkers/sgn_ctx_chk.sv

@@ -16,7 +16,8 @@ package tb_ctx_pkg;
   localparam int CLIENT_ENGINE = 1;
   localparam int CLIENT_INGEST = 2;
   localparam int CLIENT_INDIRECT = 3;
-  localparam int NUM_OPS = 5;
+  localparam int NUM_OPS = 6;
+  localparam int EVENT_DEPTH = 8;  // statistics events a bank holds
   localparam int INDIRECT_WAIT_LIMIT = 16;  // cycles before a waiting indirect request outranks
   localparam int HISTORY = 5;
 
@@ -70,7 +71,7 @@ package tb_ctx_pkg;
   endfunction
 
   function automatic bit op_writes(ctx_op_e op);
-    return op inside {CTX_WRITE, CTX_SWAP, CTX_MERGE, CTX_SUB_REQUEST};
+    return op inside {CTX_WRITE, CTX_ACTIVATE, CTX_MERGE, CTX_SUB_REQUEST};
   endfunction
 
   function automatic ctx_word_t random_mask();
@@ -177,12 +178,13 @@ package tb_ctx_pkg;
 
     function ctx_op_e random_op();
       int pick;
-      pick = $urandom_range(19, 0);
+      pick = $urandom_range(21, 0);
       case (pick)
         0, 1, 2, 3, 4, 5: return CTX_READ;
         6, 7, 8: return CTX_WRITE;
-        9, 10, 11: return CTX_SWAP;
-        12, 13, 14, 15: return CTX_MERGE;
+        9, 10: return CTX_ACTIVATE;
+        11, 12, 13, 14: return CTX_MERGE;
+        15, 16: return CTX_READ_STAT;
         default: return CTX_SUB_REQUEST;
       endcase
     endfunction
@@ -314,14 +316,45 @@ package tb_ctx_pkg;
   typedef struct {
     bit valid;
     bit writes;
+    bit emits;
     int local_index;
   } accept_record_t;
+
+  typedef struct {
+    stat_kind_e kind;
+    int local_index;
+    delta_t delta;
+  } event_record_t;
+
+  typedef struct {
+    longint due;
+    stat_word_t data;
+  } stat_answer_t;
 
   class ctx_scoreboard;
     sgn_ctx_model model;
     ctx_monitor monitors[NUM_CLIENTS];
     ctx_expect expected[NUM_CLIENTS][$];
     bit accepted[NUM_CLIENTS];
+
+    // Statistics channel as the testbench sink sees it, and the counters behind it
+    event_record_t expected_events[NUM_PORTS][$];
+    int event_count[NUM_PORTS];
+    bit stat_valid;
+    bit stat_ready;
+    int stat_port;
+    event_record_t stat_event;
+    bit indirect_stat_valid;
+    stat_word_t indirect_stat_word;
+    bit other_stat_valid;
+    bit answer_valid;  // as driven to the design in this cycle
+    stat_word_t answer_data;
+    stat_answer_t answers[$];
+    stat_word_t counters[NUM_PORTS][int];
+    int stat_delay_max;
+    int events_checked;
+    int event_kinds[4];
+    int credit_stalls;
 
     // Handshake history per bank, index 0 being the cycle before.
     accept_record_t history[NUM_PORTS][HISTORY];
@@ -358,6 +391,11 @@ package tb_ctx_pkg;
       model = new();
       model.clear();
       clear_history();
+      clear_events();
+      stat_delay_max = 3;
+      events_checked = 0;
+      credit_stalls = 0;
+      foreach (event_kinds[kind]) event_kinds[kind] = 0;
       indirect_wait = 0;
       indirect_stall = 0;
       cycles_since_reset = 0;
@@ -389,6 +427,62 @@ package tb_ctx_pkg;
       for (int bank = 0; bank < NUM_PORTS; bank++) begin
         for (int age = 0; age < HISTORY; age++) history[bank][age].valid = 1'b0;
       end
+    endfunction
+
+    function void clear_events();
+      for (int bank = 0; bank < NUM_PORTS; bank++) begin
+        expected_events[bank].delete();
+        event_count[bank] = 0;
+        counters[bank].delete();
+      end
+      answers.delete();
+    endfunction
+
+    function stat_word_t counter_word(int bank, int local_index);
+      if (counters[bank].exists(local_index)) return counters[bank][local_index];
+      return '0;
+    endfunction
+
+    // One statistics event taken by the sink, checked against the order of its bank
+    function void take_event(longint cycle);
+      event_record_t head;
+      stat_word_t word;
+      if (expected_events[stat_port].size() == 0) begin
+        fail($sformatf("bank %0d sent an unexpected statistics event", stat_port));
+      end
+      head = expected_events[stat_port].pop_front();
+      if ((stat_event.kind != head.kind) || (stat_event.local_index != head.local_index) ||
+          ((head.kind inside {STAT_FLUSH, STAT_READ}) && (stat_event.delta != head.delta))) begin
+        fail($sformatf(
+             "bank %0d sent %s of %0d with deltas %h, expected %s of %0d with %h",
+             stat_port,
+             stat_event.kind.name(),
+             stat_event.local_index,
+             stat_event.delta,
+             head.kind.name(),
+             head.local_index,
+             head.delta
+             ));
+      end
+      event_count[stat_port]--;
+      events_checked++;
+      event_kinds[int'(head.kind)]++;
+      word = counter_word(stat_port, head.local_index);
+      word.granted += COUNTER_W'(head.delta.granted);
+      word.used += COUNTER_W'(head.delta.used);
+      word.idle += COUNTER_W'(head.delta.idle);
+      case (head.kind)
+        STAT_FLUSH: counters[stat_port][head.local_index] = word;
+        STAT_ZERO: counters[stat_port][head.local_index] = '0;
+        STAT_READ: begin
+          stat_answer_t answer;
+          answer.due = cycle + longint'($urandom_range(stat_delay_max, 2));
+          if ((answers.size() > 0) && (answer.due <= answers[$].due)) answer.due = answers[$].due + 1;
+          answer.data = word;
+          answers.push_back(answer);
+        end
+        default: ;
+      endcase
     endfunction
 
     function void restart_measurement();
@@ -431,6 +525,7 @@ package tb_ctx_pkg;
         if (init_done) fail("init_done high in reset");
         model.clear();
         clear_history();
+        clear_events();
         indirect_wait = 0;
         indirect_stall = 0;
         cycles_since_reset = 0;
@@ -486,10 +581,15 @@ package tb_ctx_pkg;
         end
         if (winner >= 0) begin
           ctx_item request;
+          int in_flight;
           request = monitors[winner].request;
-          reads   = request.op != CTX_WRITE;
+          reads = request.op != CTX_WRITE;
+          in_flight = 0;
+          for (int age = 0; age < 4; age++) in_flight += history[bank][age].valid;
           if (!init_done) begin
             expect_accept[winner] = 1'b0;
+          end else if (event_count[bank] + in_flight >= EVENT_DEPTH) begin
+            credit_stalls++;
           end else if (reads && history[bank][2].valid && history[bank][2].writes) begin
             blocked_winners++;
           end else begin
@@ -507,6 +607,17 @@ package tb_ctx_pkg;
         end
       end
 
+      // STATISTICS CHANNEL
+      // The event of the op in stage 4 enters its bank FIFO at the end of this cycle.
+      if (stat_valid && stat_ready) take_event(cycle);
+      for (int bank = 0; bank < NUM_PORTS; bank++) begin
+        if (history[bank][3].valid && history[bank][3].emits) event_count[bank]++;
+        if (event_count[bank] > EVENT_DEPTH) fail($sformatf("bank %0d holds too many events", bank));
+      end
+      if ((indirect_stat_valid != answer_valid) || (answer_valid && (indirect_stat_word != answer_data)))
+        fail("statistics answer not passed to the indirect client");
+      if (other_stat_valid) fail("statistics answer passed to a client that sends no reads");
+
       // ACCEPTED OPS
       for (int bank = 0; bank < NUM_PORTS; bank++) begin
         for (int age = HISTORY - 1; age > 0; age--) history[bank][age] = history[bank][age-1];
@@ -515,9 +626,12 @@ package tb_ctx_pkg;
 
       accepted_banks = 0;
       for (int client = 0; client < NUM_CLIENTS; client++) begin
-        ctx_item   request;
-        ctx_word_t answer;
-        bit        answers;
+        ctx_item    request;
+        ctx_word_t  answer;
+        bit         responds;
+        bit         emits;
+        stat_kind_e event_kind;
+        delta_t     event_delta;
         accepted[client] = monitors[client].valid && monitors[client].ready;
         if (!accepted[client]) continue;
         request = monitors[client].request;
@@ -558,16 +672,23 @@ package tb_ctx_pkg;
           else if ((operand.request != 0) && (operand.request < current.request)) plain_subtracts++;
         end
 
-        answers = model.apply(
+        responds = model.apply(
             request.op,
             request.bank,
             request.local_index,
             request.wdata,
             request.mask,
             request.tally,
-            answer
+            answer,
+            emits,
+            event_kind,
+            event_delta
         );
-        if (answers) begin
+        if (emits) begin
+          expected_events[request.bank].push_back(
+              '{kind: event_kind, local_index: request.local_index, delta: event_delta});
+        end
+        if (responds) begin
           ctx_expect entry;
           entry = new();
           entry.due = cycle + longint'(CTX_RSP_LATENCY);
@@ -578,6 +699,7 @@ package tb_ctx_pkg;
 
         history[request.bank][0].valid = 1'b1;
         history[request.bank][0].writes = op_writes(request.op);
+        history[request.bank][0].emits = emits;
         history[request.bank][0].local_index = request.local_index;
 
         op_count[client][int'(request.op)]++;
@@ -626,6 +748,7 @@ module tb_ctx;
   longint cycle;
 
   sgn_ctx_if channel[NUM_CLIENTS] ();
+  sgn_stat_if stat ();
 
   sgn_ctx u_dut (
       .clk          (clk),
@@ -634,8 +757,11 @@ module tb_ctx;
       .engine_port  (channel[CLIENT_ENGINE]),
       .ingest_port  (channel[CLIENT_INGEST]),
       .indirect_port(channel[CLIENT_INDIRECT]),
+      .stat         (stat),
       .init_done    (init_done)
   );
+
+  int stat_ready_percent;
 
   ctx_generator generators[NUM_CLIENTS];
   ctx_driver drivers[NUM_CLIENTS];
@@ -682,6 +808,42 @@ module tb_ctx;
     end
   end
 
+  // STATISTICS SINK
+  // Answers to reads are driven from the scoreboard's queue, and the scoreboard checks that the
+  // indirect client sees each in the same cycle.
+  always @(posedge clk) begin
+    #(DRIVE_DELAY);
+    if (scoreboard != null) begin
+      stat.ready = $urandom_range(99, 0) < stat_ready_percent;
+      if ((scoreboard.answers.size() > 0) && (scoreboard.answers[0].due <= cycle)) begin
+        stat_answer_t answer;
+        answer = scoreboard.answers.pop_front();
+        stat.rsp_valid = 1'b1;
+        stat.rsp_data = answer.data;
+      end else begin
+        stat.rsp_valid = 1'b0;
+        stat.rsp_data = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+      end
+      scoreboard.answer_valid = stat.rsp_valid;
+      scoreboard.answer_data = stat.rsp_data;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (scoreboard != null) begin
+      scoreboard.stat_valid = stat.valid;
+      scoreboard.stat_ready = stat.ready;
+      scoreboard.stat_port = int'(stat.port);
+      scoreboard.stat_event.kind = stat.kind;
+      scoreboard.stat_event.local_index = int'(stat.local_index);
+      scoreboard.stat_event.delta = stat.delta;
+      scoreboard.indirect_stat_valid = channel[CLIENT_INDIRECT].stat_valid;
+      scoreboard.indirect_stat_word = channel[CLIENT_INDIRECT].stat_word;
+      scoreboard.other_stat_valid = channel[CLIENT_COMMIT].stat_valid ||
+          channel[CLIENT_ENGINE].stat_valid || channel[CLIENT_INGEST].stat_valid;
+    end
+  end
+
   always @(negedge clk) begin
     #(CHECK_DELAY);
     if (scoreboard != null) scoreboard.step(cycle, rst_n, init_done);
@@ -721,6 +883,17 @@ module tb_ctx;
     run_until_done();
     wait_cycles(CTX_RSP_LATENCY + 2);
     if (scoreboard.pending_responses() != 0) fail("responses outstanding after drain");
+    for (int waited = 0; waited < 2000; waited++) begin
+      bit left;
+      left = scoreboard.answers.size() != 0;
+      for (int bank = 0; bank < NUM_PORTS; bank++) left |= scoreboard.expected_events[bank].size() != 0;
+      if (!left) break;
+      wait_cycles(1);
+    end
+    for (int bank = 0; bank < NUM_PORTS; bank++) begin
+      if (scoreboard.expected_events[bank].size() != 0)
+        fail($sformatf("bank %0d kept %0d statistics events", bank, scoreboard.expected_events[bank].size()));
+    end
   endtask
 
   task automatic scan_all();
@@ -786,8 +959,9 @@ module tb_ctx;
     if (scoreboard.max_indirect_stall < INDIRECT_WAIT_LIMIT) fail("indirect never contended");
   endtask
 
-  // A visit write-back, a usage tally, a commit and a read of one Alloc-ID in adjacent cycles,
-  // each from its own client, so every forwarding distance carries a different kind of write.
+  // A visit write-back, a usage tally that flushes the deltas, a commit and a statistics read of
+  // one Alloc-ID in adjacent cycles, each from its own client, so every forwarding distance carries
+  // a different kind of write.
   task automatic adjacent_updates(int rounds);
     drain();
     repeat (rounds) begin
@@ -800,19 +974,26 @@ module tb_ctx;
       drivers[CLIENT_ENGINE].pending.bank = bank;
       drivers[CLIENT_ENGINE].pending.local_index = local_index;
       drivers[CLIENT_ENGINE].pending.wdata = random_word();
+      drivers[CLIENT_ENGINE].pending.wdata.delta = '0;
+      drivers[CLIENT_ENGINE].pending.wdata.delta.granted = DELTA_W'((1 << (DELTA_W - 1)) - 1 - 100);
+      drivers[CLIENT_ENGINE].pending.wdata.delta.used = DELTA_W'($urandom_range(5000, 0));
       drivers[CLIENT_ENGINE].pending.mask = '0;
-      drivers[CLIENT_ENGINE].pending.tally = random_tally();
+      drivers[CLIENT_ENGINE].pending.tally = '0;
+      drivers[CLIENT_ENGINE].pending.tally.granted = BYTES_W'($urandom_range(100, 0));
       wait_cycles(1);
       drivers[CLIENT_INGEST].pending = new();
       drivers[CLIENT_INGEST].pending.op = CTX_MERGE;
       drivers[CLIENT_INGEST].pending.bank = bank;
       drivers[CLIENT_INGEST].pending.local_index = local_index;
       drivers[CLIENT_INGEST].pending.wdata = random_word();
-      drivers[CLIENT_INGEST].pending.mask = random_mask();
-      drivers[CLIENT_INGEST].pending.tally = random_tally();
+      drivers[CLIENT_INGEST].pending.mask = '0;
+      drivers[CLIENT_INGEST].pending.mask.request_word = '1;
+      drivers[CLIENT_INGEST].pending.tally = '0;
+      drivers[CLIENT_INGEST].pending.tally.granted = BYTES_W'($urandom_range(300, 1));
+      drivers[CLIENT_INGEST].pending.tally.used = BYTES_W'($urandom_range(2000, 0));
       wait_cycles(1);
       drivers[CLIENT_COMMIT].pending = new();
-      drivers[CLIENT_COMMIT].pending.op = ($urandom_range(1, 0) == 0) ? CTX_SWAP : CTX_SUB_REQUEST;
+      drivers[CLIENT_COMMIT].pending.op = ($urandom_range(1, 0) == 0) ? CTX_ACTIVATE : CTX_SUB_REQUEST;
       drivers[CLIENT_COMMIT].pending.bank = bank;
       drivers[CLIENT_COMMIT].pending.local_index = local_index;
       drivers[CLIENT_COMMIT].pending.wdata = with_request(random_word(), random_bytes());
@@ -820,7 +1001,7 @@ module tb_ctx;
       drivers[CLIENT_COMMIT].pending.tally = random_tally();
       wait_cycles(1);
       drivers[CLIENT_INDIRECT].pending = new();
-      drivers[CLIENT_INDIRECT].pending.op = CTX_READ;
+      drivers[CLIENT_INDIRECT].pending.op = CTX_READ_STAT;
       drivers[CLIENT_INDIRECT].pending.bank = bank;
       drivers[CLIENT_INDIRECT].pending.local_index = local_index;
       drivers[CLIENT_INDIRECT].pending.wdata = '0;
@@ -877,11 +1058,20 @@ module tb_ctx;
     if (scoreboard.sweep_resets < 1) fail("no reset during the sweep");
     if (scoreboard.first_cycle_requests < 4)
       fail("too few requests in the first cycle after reset");
+    $display("tb_ctx: %0d statistics events (%0d flushes, %0d clears, %0d reads), %0d credit stalls",
+             scoreboard.events_checked, scoreboard.event_kinds[STAT_FLUSH],
+             scoreboard.event_kinds[STAT_ZERO], scoreboard.event_kinds[STAT_READ],
+             scoreboard.credit_stalls);
+    if ((scoreboard.event_kinds[STAT_FLUSH] < 50) || (scoreboard.event_kinds[STAT_ZERO] < 50) ||
+        (scoreboard.event_kinds[STAT_READ] < 50))
+      fail("too few statistics events of some kind");
+    if (scoreboard.credit_stalls < 20) fail("too few ops held back by a full event FIFO");
   endtask
 
   // TEST SEQUENCE
   initial begin
     rst_n = 1'b0;
+    stat_ready_percent = 100;
     scoreboard = new();
     for (int client = 0; client < NUM_CLIENTS; client++) begin
       scoreboard.monitors[client] = new();
@@ -905,7 +1095,15 @@ module tb_ctx;
     random_traffic(4000, 1'b0);
     random_traffic(3000, 1'b1);
 
-    measure_stream("read-modify-write stream", CTX_SWAP, 2 * STREAM_LENGTH);
+    // A slow statistics sink fills the event FIFOs, so their credit holds ops back.
+    stat_ready_percent = 5;
+    scoreboard.stat_delay_max = 20;
+    random_traffic(3000, 1'b0);
+    stat_ready_percent = 100;
+    scoreboard.stat_delay_max = 3;
+    drain();
+
+    measure_stream("read-modify-write stream", CTX_ACTIVATE, 2 * STREAM_LENGTH);
     measure_stream("merge stream", CTX_MERGE, 2 * STREAM_LENGTH);
     measure_stream("read stream", CTX_READ, STREAM_LENGTH);
     measure_stream("write stream", CTX_WRITE, STREAM_LENGTH);

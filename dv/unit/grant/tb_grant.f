@@ -3,7 +3,6 @@ rtl/sgn_pkg.sv
 rtl/if/sgn_cfg_if.sv
 rtl/if/sgn_alloc_if.sv
 rtl/if/sgn_job_if.sv
-rtl/if/sgn_stat_if.sv
 rtl/if/sgn_ledger_if.sv
 rtl/sgn_ram_sp.sv
 rtl/sgn_ram_1r1w.sv

@@ -37,7 +37,6 @@ module tb_grant;
   sgn_job_if job ();
   sgn_alloc_if alloc ();
   sgn_ledger_if ledger ();
-  sgn_stat_if stat ();
 
   logic [NUM_PORTS-1:0] gnt_tvalid;
   logic [NUM_PORTS-1:0] gnt_tready;
@@ -52,7 +51,6 @@ module tb_grant;
       .job       (job.builder),
       .alloc     (alloc.ledger),
       .ledger    (ledger.ledger),
-      .stat      (stat.source),
       .gnt_tvalid(gnt_tvalid),
       .gnt_tready(gnt_tready),
       .gnt_tdata (gnt_tdata),
@@ -63,12 +61,10 @@ module tb_grant;
   port_cfg_t port_cfg[NUM_PORTS];
   assign cfg.port_cfg = port_cfg;
   assign cfg.init_done = 1'b1;
-  assign stat.rsp_valid = 1'b0;
-  assign stat.rsp_data = '0;
 
   // Interface signals that sgn_grant leaves unread
   logic unused_signals;
-  assign unused_signals = &{1'b0, cfg.init_done, stat.rsp_valid, stat.rsp_data, stat.idle_bytes};
+  assign unused_signals = &{1'b0, cfg.init_done};
 
   sgn_unit_clock #(
       .HALF_PERIOD    (HALF_PERIOD),
@@ -87,7 +83,6 @@ module tb_grant;
   // Backpressure knobs
   int unsigned ready_percent[NUM_PORTS];
   bit stalled[NUM_PORTS];
-  int unsigned stat_percent;
 
   // Expectations
   answer_t answers[$];
@@ -96,8 +91,6 @@ module tb_grant;
   expected_list lists[NUM_PORTS][$];
   int unsigned beat_index[NUM_PORTS];
   int unsigned held[NUM_PORTS];  // sealed lists not yet streamed out
-  int unsigned events_due[longint];  // grant events of the running seal, by {local, bytes}
-  int unsigned events_left;
   bit running;
   int unsigned running_port;
   logic beat_waiting[NUM_PORTS];
@@ -113,7 +106,6 @@ module tb_grant;
   longint poll_count;
   longint beats_checked;
   longint lists_checked;
-  longint events_checked;
   longint request_stalls;
   longint windows_sent;
   longint windows_granted;
@@ -128,15 +120,10 @@ module tb_grant;
                      record.report, record.spare);
   endfunction
 
-  function automatic longint event_key(int unsigned local_index, int unsigned bytes);
-    return (longint'(local_index) << BYTES_W) | longint'(bytes);
-  endfunction
-
   // BACKPRESSURE
   always @(posedge clk) begin
     for (int port = 0; port < NUM_PORTS; port++)
       gnt_tready[port] <= !stalled[port] && ($urandom_range(99) < ready_percent[port]);
-    stat.ready <= $urandom_range(99) < stat_percent;
   end
 
   // MONITOR
@@ -151,8 +138,6 @@ module tb_grant;
       if (gnt_tvalid !== '0) fail($sformatf("gnt_tvalid 0x%02h in reset", gnt_tvalid));
       if (alloc.req_ready !== 1'b0) fail("req_ready high in reset");
       answers.delete();
-      events_due.delete();
-      events_left = 0;
       running = 0;
       sealing = null;
       for (int port = 0; port < NUM_PORTS; port++) begin
@@ -174,21 +159,6 @@ module tb_grant;
       end
       if (alloc.req_valid && !alloc.req_ready && running && sealing == null) request_stalls++;
 
-      // Grant events
-      if (stat.valid === 1'b1 && stat.ready) begin
-        longint key;
-        key = event_key(int'(stat.local_index), int'(stat.bytes));
-        if (sealing == null || !events_due.exists(key) || events_due[key] == 0)
-          fail($sformatf("grant event port %0d alloc %0d bytes %0d not in the sealed list", stat.port,
-                         stat.local_index, stat.bytes));
-        if (stat.kind != STAT_GRANT || int'(stat.port) != running_port)
-          fail($sformatf("grant event of kind %0d on port %0d during the seal of port %0d", stat.kind,
-                         stat.port, running_port));
-        events_due[key]--;
-        events_left--;
-        events_checked++;
-      end
-
       // Buffers free when fewer than two lists are held
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (running && running_port == port) continue;
@@ -200,7 +170,6 @@ module tb_grant;
       // Seal
       if (job.sealed === 1'b1) begin
         if (!running || sealing == null) fail("sealed with no seal asked for");
-        if (events_left != 0) fail($sformatf("sealed with %0d grant events still to come", events_left));
         sealing.late = job.late;
         lists[running_port].push_back(sealing);
         held[running_port]++;
@@ -388,25 +357,13 @@ module tb_grant;
     if (aborted(epoch)) return;
     check_ledger_export(port);
 
-    // Expected list and its grant events
+    // Expected list
     list = new();
     list.port = port;
     list.frame = next_frame;
     end_byte = model.seal(list.records);
     if (end_byte != model.used) fail($sformatf("model: seal ends at %0d, ledger used %0d", end_byte, model.used));
     if (model.used > model.capacity) fail($sformatf("model: %0d bytes used of %0d", model.used, model.capacity));
-    events_due.delete();
-    events_left = list.records.size();
-    foreach (list.records[i]) begin
-      longint key;
-      if (list.records[i].kind != REC_DATA) begin
-        events_left--;
-        continue;
-      end
-      key = event_key(int'(list.records[i].alloc_id[LOCAL_W-1:0]), int'(list.records[i].size));
-      if (events_due.exists(key)) events_due[key]++;
-      else events_due[key] = 1;
-    end
     if (list.records.size() > most_records) most_records = list.records.size();
     if ($test$plusargs("verbose"))
       $display("tb_grant: job %0d port %0d: %0d requests, %0d records, %0d of %0d bytes used, granule %0d", jobs_run,
@@ -751,7 +708,6 @@ module tb_grant;
 
     for (int unsigned i = 0; i < NUM_ONUS; i++) onus.push_back(i);
     onus.shuffle();
-    stat_percent = 100;
     port_cfg[1] = make_cfg(MAX_CAPACITY, 16, 0, 4, 64, 32, 16, 0);
     items.delete();
     for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++)
@@ -796,7 +752,7 @@ module tb_grant;
     drain("full lists");
   endtask
 
-  // Random jobs on random ports under stream and statistics backpressure, with one port stalled a while.
+  // Random jobs on random ports under stream backpressure, with one port stalled a while.
   task automatic phase_random(int unsigned jobs);
     request_t items[$];
     int unsigned seal_cycles;
@@ -811,7 +767,6 @@ module tb_grant;
       int unsigned port;
       int unsigned free_ports[$];
       port_cfg_t value;
-      if (j % 8 == 0) stat_percent = $urandom_range(100, 10);
       if (j == jobs / 4) stalled[stalled_port] = 1;
       if (j == jobs / 2) stalled[stalled_port] = 0;
 
@@ -839,7 +794,6 @@ module tb_grant;
                      full_while_stalled, jobs_while_stalled));
     $display("tb_grant: port %0d stalled with both lists held through %0d jobs of other ports", stalled_port,
              full_while_stalled);
-    stat_percent = 100;
     drain("random jobs");
   endtask
 
@@ -891,7 +845,6 @@ module tb_grant;
     poll_count = 0;
     beats_checked = 0;
     lists_checked = 0;
-    events_checked = 0;
     request_stalls = 0;
     windows_sent = 0;
     windows_granted = 0;
@@ -904,7 +857,6 @@ module tb_grant;
       ready_percent[port] = 100;
       stalled[port] = 0;
     end
-    stat_percent = 100;
     running = 0;
     sealing = null;
 
@@ -930,8 +882,7 @@ module tb_grant;
       fail($sformatf("%0d of %0d windows granted", windows_granted, windows_sent));
     $display("tb_grant: %0d of %0d windows granted, ledger export checked in %0d jobs", windows_granted, windows_sent,
              ledger_checks);
-    $display("tb_grant: %0d lists and %0d beats streamed, %0d grant events, %0d cycles", lists_checked,
-             beats_checked, events_checked, cycle);
+    $display("tb_grant: %0d lists and %0d beats streamed, %0d cycles", lists_checked, beats_checked, cycle);
     $display("TEST PASSED: tb_grant");
     $finish;
   end

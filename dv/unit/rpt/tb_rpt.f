@@ -4,7 +4,6 @@ rtl/if/sgn_cfg_if.sv
 rtl/if/sgn_ctx_if.sv
 rtl/if/sgn_bitmap_if.sv
 rtl/if/sgn_ffs_if.sv
-rtl/if/sgn_stat_if.sv
 rtl/if/sgn_err_if.sv
 rtl/if/sgn_ingest_if.sv
 rtl/sgn_clock_gate.sv

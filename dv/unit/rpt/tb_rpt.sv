@@ -32,7 +32,6 @@ module tb_rpt;
   sgn_cfg_if cfg ();
   sgn_ingest_if ingest ();
   sgn_ctx_if ctx ();
-  sgn_stat_if stat ();
   sgn_err_if err ();
   sgn_bitmap_if cal_bits ();
   sgn_bitmap_if engine_bits ();
@@ -55,7 +54,6 @@ module tb_rpt;
       .usg_frame     (usg_frame),
       .ingest        (ingest.ingest),
       .ctx           (ctx.client),
-      .stat          (stat.source),
       .err           (err.source),
       .cal_bits      (cal_bits.sink),
       .engine_bits   (engine_bits.sink),
@@ -86,9 +84,7 @@ module tb_rpt;
   // Knobs of the running phase
   int unsigned offer_rate;  // percent of cycles a stream offers a new record
   int unsigned ctx_ready_rate;
-  int unsigned stat_ready_rate;
   int unsigned hold_rate;  // percent chance per cycle that an idle port is held
-  int unsigned stat_delay_max;
   int unsigned hit_ready_rate;  // percent of scan cycles that take a hit
 
   record_t script_report[NUM_PORTS][$];
@@ -100,14 +96,12 @@ module tb_rpt;
   request_t request_store[NUM_PORTS][ALLOCS_PER_PORT];
   logic [OUTSTANDING_W-1:0] outstanding_store[NUM_PORTS][ALLOCS_PER_PORT];
   delta_t delta_store[NUM_PORTS][ALLOCS_PER_PORT];
-  stat_word_t stat_store[NUM_PORTS][ALLOCS_PER_PORT];
 
   // REFERENCE
   request_t model_request[NUM_PORTS][ALLOCS_PER_PORT];
   longint model_outstanding[NUM_PORTS][ALLOCS_PER_PORT];  // modulo 2^32
   longint model_delta_used[NUM_PORTS][ALLOCS_PER_PORT];  // modulo 2^24
   longint model_delta_idle[NUM_PORTS][ALLOCS_PER_PORT];
-  stat_word_t model_stat[NUM_PORTS][ALLOCS_PER_PORT];
   logic model_nonzero_na[NUM_PORTS][ALLOCS_PER_PORT];
   logic model_nonzero_be[NUM_PORTS][ALLOCS_PER_PORT];
   int unsigned model_malformed[NUM_PORTS];
@@ -132,10 +126,8 @@ module tb_rpt;
     return (65536 + clamped - 1) / clamped;
   endfunction
 
-  // Used and idle bytes of a usage record, in the statistics and in the Alloc-ID word
+  // Used and idle bytes of a usage record, in the outstanding bytes and deltas of the Alloc-ID word
   function automatic void model_usage(int unsigned port, int unsigned local_index, record_t record);
-    model_stat[port][local_index].used += COUNTER_W'(record.bytes);
-    model_stat[port][local_index].idle += COUNTER_W'(record.idle_bytes);
     model_outstanding[port][local_index] = (model_outstanding[port][local_index] -
         longint'(record.bytes) - longint'(record.idle_bytes)) & 64'hFFFF_FFFF;
     model_delta_used[port][local_index] = (model_delta_used[port][local_index] +
@@ -320,9 +312,7 @@ module tb_rpt;
         model_outstanding[p][l] = longint'(outstanding_store[p][l]);
         model_delta_used[p][l] = longint'(delta_store[p][l].used);
         model_delta_idle[p][l] = longint'(delta_store[p][l].idle);
-        stat_store[p][l] = counters;
         model_request[p][l] = request;
-        model_stat[p][l] = counters;
         model_nonzero_na[p][l] = 1'b0;
         model_nonzero_be[p][l] = 1'b0;
       end
@@ -448,50 +438,6 @@ module tb_rpt;
 
   always @(negedge clk) ctx_ready_q <= $urandom_range(99) < ctx_ready_rate;
 
-  // STATISTICS STORE
-  // Events apply in the order taken, and reads answer in that order after a variable wait.
-  logic stat_ready_q;
-  logic stat_rsp_valid_q;
-  stat_word_t stat_rsp_data_q;
-  stat_word_t stat_answers[$];
-  longint stat_due[$];
-  longint stat_last_due;
-
-  assign stat.ready = stat_ready_q;
-  assign stat.rsp_valid = stat_rsp_valid_q;
-  assign stat.rsp_data = stat_rsp_data_q;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      stat_rsp_valid_q <= 1'b0;
-      stat_answers.delete();
-      stat_due.delete();
-    end else begin
-      if (stat.valid && stat.ready) begin
-        if (stat.kind == STAT_USAGE) begin
-          stat_store[stat.port][stat.local_index].used += COUNTER_W'(stat.bytes);
-          stat_store[stat.port][stat.local_index].idle += COUNTER_W'(stat.idle_bytes);
-        end else if (stat.kind == STAT_READ) begin
-          longint due;
-          due = cycle + 3 + $urandom_range(stat_delay_max);
-          if (due <= stat_last_due) due = stat_last_due + 1;
-          stat_last_due = due;
-          stat_answers.push_back(stat_store[stat.port][stat.local_index]);
-          stat_due.push_back(due);
-        end else begin
-          fail($sformatf("unexpected statistics event %0d", stat.kind));
-        end
-      end
-      stat_rsp_valid_q <= 1'b0;
-      if (stat_due.size() != 0 && stat_due[0] <= cycle) begin
-        stat_rsp_valid_q <= 1'b1;
-        stat_rsp_data_q  <= stat_answers.pop_front();
-        void'(stat_due.pop_front());
-      end
-    end
-  end
-
-  always @(negedge clk) stat_ready_q <= $urandom_range(99) < stat_ready_rate;
 
   // ERRORS
   always @(posedge clk) begin
@@ -714,8 +660,6 @@ module tb_rpt;
                request_store[p][l],
                model_request[p][l]
                ));
-        if (stat_store[p][l] != model_stat[p][l])
-          fail($sformatf("%s: statistics of %0d.%0d differ", phase, p, l));
         if (longint'(outstanding_store[p][l]) != model_outstanding[p][l])
           fail($sformatf(
                "%s: outstanding bytes of %0d.%0d are %0d, expected %0d",
@@ -750,13 +694,10 @@ module tb_rpt;
     seed = seed_random();
     ctx_reads = 0;
     ctx_writes = 0;
-    stat_last_due = 0;
     init_done = 1'b0;
     offer_rate = 0;
     ctx_ready_rate = 100;
-    stat_ready_rate = 100;
     hold_rate = 0;
-    stat_delay_max = 4;
     hit_ready_rate = 100;
     cfg.init_done = 1'b0;
     cfg.sn_restart = '0;
@@ -786,8 +727,6 @@ module tb_rpt;
 
     // Random phase: backpressure, holds and same-Alloc-ID runs
     ctx_ready_rate = 60;
-    stat_ready_rate = 70;
-    stat_delay_max = 30;
     hold_rate = 5;
     offer_rate = 60;
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -807,8 +746,6 @@ module tb_rpt;
       longint start_cycle;
       longint cycles;
       ctx_ready_rate = 100;
-      stat_ready_rate = 100;
-      stat_delay_max = 2;
       hold_rate = 0;
       offer_rate = 100;
       for (int p = 0; p < NUM_PORTS; p++) begin

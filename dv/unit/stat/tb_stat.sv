@@ -4,14 +4,16 @@ module tb_stat;
   import sgn_pkg::*;
   import sgn_unit_pkg::*;
 
-  localparam int unsigned NUM_SOURCES = 4;
-  localparam int unsigned SOURCE_REGS = 0;
+  localparam int unsigned NUM_SOURCES = 2;
+  localparam int unsigned SOURCE_CTX = 0;
   localparam int unsigned SOURCE_CAL = 1;
-  localparam int unsigned SOURCE_GRANT = 2;
-  localparam int unsigned SOURCE_RPT = 3;
   localparam int unsigned NUM_ERR_SOURCES = 5;  // regs, cal, seq, rpt, act
+  localparam int unsigned ERR_SOURCE_REGS = 0;
+  localparam int unsigned ERR_SOURCE_CAL = 1;
   localparam int unsigned ERR_SOURCE_SEQ = 2;
+  localparam int unsigned ERR_SOURCE_RPT = 3;
   localparam int unsigned ERR_SOURCE_ACT = 4;
+  localparam int unsigned DELTA_MAX = (1 << DELTA_W) - 1;
   localparam int unsigned HALF_PERIOD = 5;
   localparam longint WATCHDOG_CYCLES = 400_000;
   localparam int unsigned COUNT_MAX = (1 << ERR_COUNT_W) - 1;
@@ -36,10 +38,8 @@ module tb_stat;
   sgn_stat u_dut (
       .clk       (clk),
       .rst_n     (rst_n),
-      .regs_port (source_bus[SOURCE_REGS].sink),
+      .ctx_port  (source_bus[SOURCE_CTX].sink),
       .cal_port  (source_bus[SOURCE_CAL].sink),
-      .grant_port(source_bus[SOURCE_GRANT].sink),
-      .rpt_port  (source_bus[SOURCE_RPT].sink),
       .regs_err  (regs_err.sink),
       .seq_err   (seq_err.sink),
       .cal_err   (cal_err.sink),
@@ -65,8 +65,9 @@ module tb_stat;
     stat_kind_e  kind;
     int unsigned port;
     int unsigned local_index;
-    int unsigned bytes;
-    int unsigned idle_bytes;
+    int unsigned granted;  // deltas of a flush or a read
+    int unsigned used;
+    int unsigned idle;
   } stat_event_t;
 
   // SOURCE BUSES
@@ -81,8 +82,11 @@ module tb_stat;
     assign source_bus[source].kind = bus_event[source].kind;
     assign source_bus[source].port = PORT_W'(bus_event[source].port);
     assign source_bus[source].local_index = LOCAL_W'(bus_event[source].local_index);
-    assign source_bus[source].bytes = BYTES_W'(bus_event[source].bytes);
-    assign source_bus[source].idle_bytes = BYTES_W'(bus_event[source].idle_bytes);
+    assign source_bus[source].delta = '{
+            granted: DELTA_W'(bus_event[source].granted),
+            used: DELTA_W'(bus_event[source].used),
+            idle: DELTA_W'(bus_event[source].idle)
+        };
     assign bus_ready[source] = source_bus[source].ready;
     assign bus_rsp_valid[source] = source_bus[source].rsp_valid;
     assign bus_rsp_data[source] = source_bus[source].rsp_data;
@@ -93,7 +97,7 @@ module tb_stat;
 
   // Traffic knobs
   int unsigned source_rate[NUM_SOURCES];  // percent of cycles a new event is offered
-  int unsigned kind_weight[5];  // grant, usage, miss, zero, read
+  int unsigned kind_weight[4];  // flush, miss, zero, read
   int unsigned error_rate;  // percent of cycles per source with a pulse
   int unsigned csr_rate;
   stat_event_t script[NUM_SOURCES][$];
@@ -137,7 +141,7 @@ module tb_stat;
   bit register_address[logic [AXI_ADDR_W-1:0]];
   longint responses_checked;
   longint register_reads_checked;
-  bit capture_reads;  // keep the register source's answers for the exact wrap
+  bit capture_reads;  // keep the read answers for the exact wrap
   stat_word_t captured[$];
 
   function automatic logic [AXI_ADDR_W-1:0] port_register(int unsigned port, logic [7:0] offset);
@@ -175,20 +179,25 @@ module tb_stat;
     int unsigned index;
     index = alloc_of(item.port, item.local_index);
     case (item.kind)
-      STAT_GRANT: model_word[index].granted += COUNTER_W'(item.bytes);
-      STAT_USAGE: begin
-        model_word[index].used += COUNTER_W'(item.bytes);
-        model_word[index].idle += COUNTER_W'(item.idle_bytes);
-      end
+      STAT_FLUSH: model_word[index] = with_deltas(model_word[index], item);
       STAT_MISS: if (model_word[index].misses != MISS_W'(MISS_MAX)) model_word[index].misses++;
       STAT_ZERO: model_word[index] = '0;
-      STAT_READ: expected_rsp[source].push_back(model_word[index]);
+      STAT_READ: expected_rsp[source].push_back(with_deltas(model_word[index], item));
       default: fail("testbench offered an undefined event kind");
     endcase
   endfunction
 
+  function automatic stat_word_t with_deltas(stat_word_t word, stat_event_t item);
+    stat_word_t sum;
+    sum = word;
+    sum.granted = word.granted + COUNTER_W'(item.granted);
+    sum.used = word.used + COUNTER_W'(item.used);
+    sum.idle = word.idle + COUNTER_W'(item.idle);
+    return sum;
+  endfunction
+
   function automatic bit additive(stat_kind_e kind);
-    return (kind == STAT_GRANT) || (kind == STAT_USAGE) || (kind == STAT_MISS);
+    return (kind == STAT_FLUSH) || (kind == STAT_MISS);
   endfunction
 
   // REGISTER MODEL
@@ -284,11 +293,10 @@ module tb_stat;
   endfunction
 
   // TRAFFIC
-  // Reads come from the register file and from report ingest, which also sends the usage.
+  // Misses come from the calendar and every other event from the Alloc-ID word banks.
   function automatic bit source_offers(int unsigned source, int kind);
-    if (source == SOURCE_RPT) return (kind == int'(STAT_USAGE)) || (kind == int'(STAT_READ));
-    if (kind == int'(STAT_READ)) return source == SOURCE_REGS;
-    return 1'b1;
+    if (source == SOURCE_CAL) return kind == int'(STAT_MISS);
+    return kind != int'(STAT_MISS);
   endfunction
 
   function automatic stat_event_t random_event(int unsigned source);
@@ -298,13 +306,13 @@ module tb_stat;
     int unsigned place;
 
     total = 0;
-    for (int kind = 0; kind < 5; kind++) begin
+    for (int kind = 0; kind < 4; kind++) begin
       if (!source_offers(source, kind)) continue;
       total += kind_weight[kind];
     end
     pick = $urandom_range(total - 1);
-    item.kind = (source == SOURCE_RPT) ? STAT_USAGE : STAT_GRANT;
-    for (int kind = 0; kind < 5; kind++) begin
+    item.kind = (source == SOURCE_CAL) ? STAT_MISS : STAT_FLUSH;
+    for (int kind = 0; kind < 4; kind++) begin
       if (!source_offers(source, kind)) continue;
       if (pick < kind_weight[kind]) begin
         item.kind = stat_kind_e'(kind);
@@ -327,9 +335,10 @@ module tb_stat;
       item.local_index = $urandom_range(ALLOCS_PER_PORT - 1);
     end
 
-    if ($urandom_range(9) == 0) item.bytes = (1 << BYTES_W) - 1;
-    else item.bytes = $urandom_range((1 << BYTES_W) - 1);
-    item.idle_bytes = $urandom_range((1 << BYTES_W) - 1);
+    if ($urandom_range(9) == 0) item.granted = DELTA_MAX;
+    else item.granted = $urandom_range(DELTA_MAX);
+    item.used = ($urandom_range(3) == 0) ? 0 : $urandom_range(DELTA_MAX);
+    item.idle = ($urandom_range(1) == 0) ? 0 : $urandom_range(DELTA_MAX);
     return item;
   endfunction
 
@@ -369,10 +378,10 @@ module tb_stat;
       end
       if (forced_pulse) pulse[source][forced_port][forced_cause] = 1'b1;
     end
-    regs_err.pulse = pulse[SOURCE_REGS];
-    cal_err.pulse  = pulse[SOURCE_CAL];
+    regs_err.pulse = pulse[ERR_SOURCE_REGS];
+    cal_err.pulse  = pulse[ERR_SOURCE_CAL];
     seq_err.pulse  = pulse[ERR_SOURCE_SEQ];
-    rpt_err.pulse  = pulse[SOURCE_RPT];
+    rpt_err.pulse  = pulse[ERR_SOURCE_RPT];
     act_err.pulse  = pulse[ERR_SOURCE_ACT];
   endfunction
 
@@ -442,7 +451,7 @@ module tb_stat;
                )
                ));
         end
-        if (capture_reads && (source == SOURCE_REGS)) captured.push_back(bus_rsp_data[source]);
+        if (capture_reads && (source == SOURCE_CTX)) captured.push_back(bus_rsp_data[source]);
         void'(expected_rsp[source].pop_front());
         responses_checked++;
       end
@@ -596,21 +605,22 @@ module tb_stat;
   endtask
 
   function automatic stat_event_t make_event(stat_kind_e kind, int unsigned port,
-                                             int unsigned local_index, int unsigned bytes,
-                                             int unsigned idle_bytes);
+                                             int unsigned local_index, int unsigned granted,
+                                             int unsigned used, int unsigned idle);
     stat_event_t item;
     item.kind = kind;
     item.port = port % NUM_PORTS;
     item.local_index = local_index % ALLOCS_PER_PORT;
-    item.bytes = bytes;
-    item.idle_bytes = idle_bytes;
+    item.granted = granted;
+    item.used = used;
+    item.idle = idle;
     return item;
   endfunction
 
   task automatic read_all(string what);
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int local_index = 0; local_index < ALLOCS_PER_PORT; local_index++) begin
-        script[SOURCE_REGS].push_back(make_event(STAT_READ, port, local_index, 0, 0));
+        script[SOURCE_CTX].push_back(make_event(STAT_READ, port, local_index, 0, 0, 0));
       end
     end
     drain(8 * NUM_ALLOCS, what);
@@ -625,7 +635,7 @@ module tb_stat;
     stall_start = stalls[source];
     foreach (items[index]) script[source].push_back(items[index]);
     while (script[source].size() != 0 || (offered[source] && !accepted[source])) step();
-    script[SOURCE_REGS].push_back(make_event(STAT_READ, items[$].port, items[$].local_index, 0, 0));
+    script[SOURCE_CTX].push_back(make_event(STAT_READ, items[$].port, items[$].local_index, 0, 0, 0));
     drain(4 * limit, what);
     stall_cycles = stalls[source] - stall_start;
     $display("tb_stat: %s: %0d events answered after %0d cycles, %0d stall cycles", what,
@@ -643,8 +653,8 @@ module tb_stat;
 
   task automatic phase_random(int unsigned cycles, bit with_reset);
     int unsigned reset_at;
-    kind_weight = '{30, 30, 15, 5, 20};
-    source_rate = '{60, 40, 70, 50};
+    kind_weight = '{55, 15, 5, 25};
+    source_rate = '{80, 40};
     error_rate = 20;
     csr_rate = 50;
     reset_at = with_reset ? $urandom_range(cycles / 4, 3 * cycles / 4) : cycles;
@@ -663,86 +673,115 @@ module tb_stat;
     int unsigned stall_cycles;
     quiet();
 
-    // A sealed list of 512 records on one port: the queue takes it whole.
+    // A burst of 512 flushes on one port: the queue takes it whole.
     items.delete();
     for (int index = 0; index < MAX_RECORDS; index++) begin
-      items.push_back(make_event(STAT_GRANT, 3 % NUM_PORTS, index % ALLOCS_PER_PORT, index + 1, 0));
+      items.push_back(make_event(STAT_FLUSH, 3 % NUM_PORTS, index % ALLOCS_PER_PORT, index + 1, 0, 0));
     end
-    timed_burst(SOURCE_GRANT, items, 2 * MAX_RECORDS + 32, "list burst on one bank", stall_cycles);
-    if (stall_cycles != 0) fail("the list burst was held back by the queue");
+    timed_burst(SOURCE_CTX, items, 2 * MAX_RECORDS + 32, "flush burst on one bank", stall_cycles);
+    if (stall_cycles != 0) fail("the flush burst was held back by the queue");
 
     // One Alloc-ID back to back: forwarding gives one event per cycle.
     items.delete();
     for (int index = 0; index < 2000; index++) begin
-      items.push_back(make_event(
-                      index % 7 == 3 ? STAT_USAGE : STAT_GRANT,
-                      1 % NUM_PORTS,
-                      17 % ALLOCS_PER_PORT,
-                      $urandom_range(
-                          (1 << BYTES_W) - 1
-                      ),
-                      $urandom_range(
-                          99)
-                      ));
+      if (index % 7 == 3) begin
+        items.push_back(make_event(STAT_READ, 1 % NUM_PORTS, 17 % ALLOCS_PER_PORT, $urandom_range(DELTA_MAX),
+                                   $urandom_range(DELTA_MAX), $urandom_range(99)));
+      end else begin
+        items.push_back(make_event(STAT_FLUSH, 1 % NUM_PORTS, 17 % ALLOCS_PER_PORT,
+                                   $urandom_range(DELTA_MAX), $urandom_range(DELTA_MAX),
+                                   $urandom_range(99)));
+      end
     end
-    timed_burst(SOURCE_GRANT, items, 2000 + 32, "one Alloc-ID back to back", stall_cycles);
+    timed_burst(SOURCE_CTX, items, 2000 + 32, "one Alloc-ID back to back", stall_cycles);
 
     // Banks in turn: one event per cycle.
     items.delete();
     for (int index = 0; index < 2000; index++) begin
-      items.push_back(make_event(
-                      STAT_GRANT,
-                      index % NUM_PORTS,
-                      (index / NUM_PORTS) % ALLOCS_PER_PORT,
-                      $urandom_range(
-                          1000
-                      ),
-                      0
-                      ));
+      items.push_back(make_event(STAT_FLUSH, index % NUM_PORTS, (index / NUM_PORTS) % ALLOCS_PER_PORT,
+                                 $urandom_range(1000), 0, 0));
     end
-    timed_burst(SOURCE_CAL, items, 2000 + 32, "banks in turn", stall_cycles);
+    timed_burst(SOURCE_CTX, items, 2000 + 32, "banks in turn", stall_cycles);
 
     // Distinct words of one bank: one read and one write each.
     items.delete();
     for (int index = 0; index < 1000; index++) begin
-      items.push_back(make_event(
-                      STAT_USAGE, 5 % NUM_PORTS, index % ALLOCS_PER_PORT, index, 1000 - index));
+      items.push_back(make_event(STAT_FLUSH, 5 % NUM_PORTS, index % ALLOCS_PER_PORT, 0, index, 1000 - index));
     end
-    timed_burst(SOURCE_REGS, items, 2 * 1000 + 32, "distinct words of one bank", stall_cycles);
+    timed_burst(SOURCE_CTX, items, 2 * 1000 + 32, "distinct words of one bank", stall_cycles);
   endtask
 
-  // Every source offers without a gap into one bank, so the queue fills and ready drops.
+  // Both sources offer without a gap into one bank, so the queue fills and ready drops.
   task automatic phase_full_queue();
     int unsigned stall_start;
     quiet();
-    stall_start = stalls[SOURCE_GRANT];
-    for (int index = 0; index < 1500; index++) begin
-      for (int source = 0; source < NUM_SOURCES; source++) begin
-        stat_kind_e kind;
-        if (source == SOURCE_RPT) kind = (index % 3 == 0) ? STAT_READ : STAT_USAGE;
-        else if ((source == SOURCE_REGS) && (index % 5 == 0)) kind = STAT_READ;
-        else if (index % 11 == 0) kind = STAT_ZERO;
-        else kind = STAT_GRANT;
-        script[source].push_back(
-            make_event(kind, 6 % NUM_PORTS, (index * 3 + source) % 40, $urandom_range(5000), 0));
-      end
+    stall_start = stalls[SOURCE_CTX];
+    for (int index = 0; index < 3000; index++) begin
+      stat_kind_e kind;
+      if (index % 5 == 0) kind = STAT_READ;
+      else if (index % 11 == 0) kind = STAT_ZERO;
+      else kind = STAT_FLUSH;
+      script[SOURCE_CTX].push_back(make_event(kind, 6 % NUM_PORTS, (index * 3) % 40, $urandom_range(5000),
+                                              $urandom_range(5000), 0));
+      script[SOURCE_CAL].push_back(make_event(STAT_MISS, 6 % NUM_PORTS, (index * 3 + 1) % 40, 0, 0, 0));
     end
     drain(20_000, "full queue");
-    if (stalls[SOURCE_GRANT] == stall_start) fail("the queue never filled");
+    if (stalls[SOURCE_CTX] == stall_start) fail("the queue never filled");
+  endtask
+
+  // A flush and a read of one Alloc-ID in adjacent cycles in both orders. Whichever comes first,
+  // the read answers the counters plus every delta once, because a flushed delta has left the
+  // word the read carries its deltas from.
+  task automatic phase_flush_read();
+    int unsigned local_index;
+    stat_word_t answers[2];
+    quiet();
+    local_index = 321 % ALLOCS_PER_PORT;
+    for (int order = 0; order < 2; order++) begin
+      script[SOURCE_CTX].push_back(make_event(STAT_ZERO, 7 % NUM_PORTS, local_index, 0, 0, 0));
+      script[SOURCE_CTX].push_back(make_event(STAT_FLUSH, 7 % NUM_PORTS, local_index, 1000, 2000, 3000));
+      if (order == 0) begin
+        // Flushed first: the read finds the deltas already zero in the word
+        script[SOURCE_CTX].push_back(make_event(STAT_FLUSH, 7 % NUM_PORTS, local_index, 40_000, 50, 6));
+        script[SOURCE_CTX].push_back(make_event(STAT_READ, 7 % NUM_PORTS, local_index, 0, 0, 0));
+      end else begin
+        // Read first: it carries the deltas, and the flush behind it lands them
+        script[SOURCE_CTX].push_back(make_event(STAT_READ, 7 % NUM_PORTS, local_index, 40_000, 50, 6));
+        script[SOURCE_CTX].push_back(make_event(STAT_FLUSH, 7 % NUM_PORTS, local_index, 40_000, 50, 6));
+      end
+      captured.delete();
+      capture_reads = 1'b1;
+      drain(64, "flush and read");
+      capture_reads = 1'b0;
+      if (captured.size() != 1) fail("flush and read gave no single answer");
+      answers[order] = captured.pop_front();
+    end
+    if (answers[0] != answers[1])
+      fail($sformatf("read answered %s after the flush and %s before it", word_text(answers[0]),
+                     word_text(answers[1])));
+    if (answers[0].granted != COUNTER_W'(41_000)) fail("flush and read counted a delta twice or not at all");
+
+    // Deltas one below their overflow, flushed and read
+    script[SOURCE_CTX].push_back(make_event(STAT_FLUSH, 7 % NUM_PORTS, local_index, DELTA_MAX, DELTA_MAX,
+                                            DELTA_MAX));
+    script[SOURCE_CTX].push_back(make_event(STAT_READ, 7 % NUM_PORTS, local_index, DELTA_MAX, DELTA_MAX,
+                                            DELTA_MAX));
+    drain(64, "deltas one below overflow");
+    $display("tb_stat: flush and read in both orders answered %s", word_text(answers[0]));
   endtask
 
   task automatic phase_miss_saturation();
     quiet();
-    script[SOURCE_REGS].push_back(make_event(STAT_ZERO, 2 % NUM_PORTS, 9 % ALLOCS_PER_PORT, 0, 0));
+    script[SOURCE_CTX].push_back(make_event(STAT_ZERO, 2 % NUM_PORTS, 9 % ALLOCS_PER_PORT, 0, 0, 0));
     drain(64, "zero before misses");
     for (int index = 0; index < MISS_MAX + 3; index++) begin
-      script[SOURCE_CAL].push_back(make_event(STAT_MISS, 2 % NUM_PORTS, 9 % ALLOCS_PER_PORT, 0, 0));
+      script[SOURCE_CAL].push_back(make_event(STAT_MISS, 2 % NUM_PORTS, 9 % ALLOCS_PER_PORT, 0, 0, 0));
     end
     drain(MISS_MAX + 200, "miss stream");
     if (model_word[alloc_of(2%NUM_PORTS, 9%ALLOCS_PER_PORT)].misses != MISS_W'(MISS_MAX)) begin
       fail("miss model did not saturate");
     end
-    script[SOURCE_REGS].push_back(make_event(STAT_READ, 2 % NUM_PORTS, 9 % ALLOCS_PER_PORT, 0, 0));
+    script[SOURCE_CTX].push_back(make_event(STAT_READ, 2 % NUM_PORTS, 9 % ALLOCS_PER_PORT, 0, 0, 0));
     drain(64, "read after misses");
   endtask
 
@@ -779,15 +818,21 @@ module tb_stat;
     exact_count_t next;
     next = count;
     case (item.kind)
-      STAT_GRANT: next.granted = (count.granted + longint'(item.bytes)) % COUNTER_SPAN;
-      STAT_USAGE: begin
-        next.used = (count.used + longint'(item.bytes)) % COUNTER_SPAN;
-        next.idle = (count.idle + longint'(item.idle_bytes)) % COUNTER_SPAN;
-      end
+      STAT_FLUSH: next = exact_sum(count, item);
       STAT_MISS: if (count.misses < MISS_MAX) next.misses = count.misses + 1;
       default: ;
     endcase
     return next;
+  endfunction
+
+  // Counters plus the deltas of an event, each modulo 2^48
+  function automatic exact_count_t exact_sum(exact_count_t count, stat_event_t item);
+    exact_count_t sum;
+    sum = count;
+    sum.granted = (count.granted + longint'(item.granted)) % COUNTER_SPAN;
+    sum.used = (count.used + longint'(item.used)) % COUNTER_SPAN;
+    sum.idle = (count.idle + longint'(item.idle)) % COUNTER_SPAN;
+    return sum;
   endfunction
 
   function automatic ind_image_t image_of(exact_count_t count);
@@ -841,32 +886,19 @@ module tb_stat;
       total[id] = exact_of(preload[id]);
     end
 
-    // Grants, usage and misses from three sources, with reads from the other two in between
+    // Flushes of deltas up to their largest value and misses from both sources, with reads in
+    // between that carry deltas of their own
     for (int index = 0; index < WRAP_EVENTS; index++) begin
       for (int id = 0; id < WRAP_IDS; id++) begin
-        script[SOURCE_GRANT].push_back(make_event(
-                                       STAT_GRANT,
-                                       WRAP_BANK,
-                                       local_index[id],
-                                       $urandom_range(
-                                           (1 << BYTES_W) - 1, 1 << (BYTES_W - 1)
-                                       ),
-                                       0
-                                       ));
-        script[SOURCE_RPT].push_back(make_event(
-                                     STAT_USAGE,
-                                     WRAP_BANK,
-                                     local_index[id],
-                                     $urandom_range(
-                                         (1 << BYTES_W) - 1, 1 << (BYTES_W - 1)
-                                     ),
-                                     $urandom_range(
-                                         (1 << BYTES_W) - 1, 1 << (BYTES_W - 1))
-                                     ));
-        script[SOURCE_CAL].push_back(make_event(STAT_MISS, WRAP_BANK, local_index[id], 0, 0));
+        script[SOURCE_CTX].push_back(make_event(STAT_FLUSH, WRAP_BANK, local_index[id],
+                                                $urandom_range(DELTA_MAX, DELTA_MAX / 2),
+                                                $urandom_range(DELTA_MAX, DELTA_MAX / 2),
+                                                $urandom_range(DELTA_MAX, DELTA_MAX / 2)));
+        script[SOURCE_CAL].push_back(make_event(STAT_MISS, WRAP_BANK, local_index[id], 0, 0, 0));
         if (index % 3 == 1) begin
-          script[SOURCE_RPT].push_back(make_event(STAT_READ, WRAP_BANK, local_index[id], 0, 0));
-          script[SOURCE_REGS].push_back(make_event(STAT_READ, WRAP_BANK, local_index[id], 0, 0));
+          script[SOURCE_CTX].push_back(make_event(STAT_READ, WRAP_BANK, local_index[id],
+                                                  $urandom_range(DELTA_MAX), $urandom_range(DELTA_MAX),
+                                                  $urandom_range(DELTA_MAX)));
         end
       end
     end
@@ -881,7 +913,7 @@ module tb_stat;
     end
     drain(8 * WRAP_EVENTS * WRAP_IDS + 64, "counter wrap");
     for (int id = 0; id < WRAP_IDS; id++) begin
-      script[SOURCE_RPT].push_back(make_event(STAT_READ, WRAP_BANK, local_index[id], 0, 0));
+      script[SOURCE_CTX].push_back(make_event(STAT_READ, WRAP_BANK, local_index[id], 0, 0, 0));
     end
     drain(64, "read after the wrap");
 
@@ -903,22 +935,27 @@ module tb_stat;
   function automatic void wrap_steps(int unsigned port, int unsigned local_index,
                                      ref stat_event_t steps[$]);
     steps.delete();
-    steps.push_back(make_event(STAT_READ, port, local_index, 0, 0));
-    steps.push_back(make_event(STAT_GRANT, port, local_index, 4, 0));
-    steps.push_back(make_event(STAT_GRANT, port, local_index, 1, 0));
-    steps.push_back(make_event(STAT_USAGE, port, local_index, 3, IDLE_STEP));
-    steps.push_back(make_event(STAT_MISS, port, local_index, 0, 0));
-    steps.push_back(make_event(STAT_MISS, port, local_index, 0, 0));
-    steps.push_back(make_event(STAT_GRANT, port, local_index, (1 << BYTES_W) - 1, 0));
-    steps.push_back(make_event(STAT_USAGE, port, local_index, (1 << BYTES_W) - 1, 0));
+    steps.push_back(make_event(STAT_READ, port, local_index, 0, 0, 0));
+    steps.push_back(make_event(STAT_FLUSH, port, local_index, 4, 0, 0));
+    steps.push_back(make_event(STAT_FLUSH, port, local_index, 1, 0, 0));
+    steps.push_back(make_event(STAT_READ, port, local_index, 7, 1, 0));
+    steps.push_back(make_event(STAT_FLUSH, port, local_index, 0, 3, IDLE_STEP));
+    steps.push_back(make_event(STAT_FLUSH, port, local_index, DELTA_MAX, 0, 0));
+    steps.push_back(make_event(STAT_FLUSH, port, local_index, 0, DELTA_MAX, 0));
   endfunction
 
-  // Each step is an event and a read of the Alloc-ID from the register source.
+  // Each step is an event and a read of the Alloc-ID without deltas, or a read with its own.
   function automatic void push_step(stat_event_t item);
-    script[SOURCE_REGS].push_back(item);
+    script[SOURCE_CTX].push_back(item);
     if (item.kind != STAT_READ) begin
-      script[SOURCE_REGS].push_back(make_event(STAT_READ, item.port, item.local_index, 0, 0));
+      script[SOURCE_CTX].push_back(make_event(STAT_READ, item.port, item.local_index, 0, 0, 0));
     end
+  endfunction
+
+  // What the read of a step answers
+  function automatic exact_count_t step_answer(exact_count_t count, stat_event_t item);
+    if (item.kind == STAT_READ) return exact_sum(count, item);
+    return count;
   endfunction
 
   // The first word goes through the bank one step at a time and lands exactly on 2^48 - 1 and 0.
@@ -965,7 +1002,8 @@ module tb_stat;
       drain(64, "exact wrap step");
       count = exact_next(count, steps[index]);
       if (captured.size() != 1) fail("exact wrap step gave no single read");
-      check_image(captured.pop_front(), count, $sformatf("step %0d through the bank", index));
+      check_image(captured.pop_front(), step_answer(count, steps[index]),
+                  $sformatf("step %0d through the bank", index));
       if ((index == 1) && (count.granted != COUNTER_SPAN - 1)) fail("granted missed 2^48 - 1");
       if ((index == 2) && (count.granted != 0)) fail("granted missed 0");
     end
@@ -978,7 +1016,8 @@ module tb_stat;
     if (captured.size() != steps.size()) fail("back-to-back wrap lost a read");
     foreach (steps[index]) begin
       count = exact_next(count, steps[index]);
-      check_image(captured.pop_front(), count, $sformatf("step %0d back to back", index));
+      check_image(captured.pop_front(), step_answer(count, steps[index]),
+                  $sformatf("step %0d back to back", index));
     end
     capture_reads = 1'b0;
     $display("tb_stat: exact wrap of granted, used and idle read back through IND_DATA0 to 4");
@@ -1018,10 +1057,10 @@ module tb_stat;
 
   // Events and a register read in the first cycle after reset.
   task automatic first_cycle_access();
-    script[SOURCE_REGS].push_back(make_event(STAT_READ, 0, 0, 0, 0));
-    script[SOURCE_CAL].push_back(make_event(STAT_MISS, 0, 0, 0, 0));
-    script[SOURCE_GRANT].push_back(make_event(STAT_GRANT, 0, 0, 77, 0));
-    script[SOURCE_RPT].push_back(make_event(STAT_READ, 0, 0, 0, 0));
+    script[SOURCE_CTX].push_back(make_event(STAT_READ, 0, 0, 5, 0, 0));
+    script[SOURCE_CTX].push_back(make_event(STAT_FLUSH, 0, 0, 77, 0, 0));
+    script[SOURCE_CTX].push_back(make_event(STAT_READ, 0, 0, 0, 0, 0));
+    script[SOURCE_CAL].push_back(make_event(STAT_MISS, 0, 0, 0, 0, 0));
     hold_reset = 1'b1;
     repeat (3) step();
     hold_reset = 1'b0;
@@ -1061,8 +1100,8 @@ module tb_stat;
       passed_over[source] = 0;
       accepted_count[source] = 0;
     end
-    kind_weight = '{30, 30, 15, 5, 20};
-    source_rate = '{100, 100, 100, 100};
+    kind_weight = '{55, 15, 5, 25};
+    source_rate = '{100, 100};
     error_rate = 0;
     csr_rate = 0;
     model_reset();
@@ -1085,6 +1124,7 @@ module tb_stat;
     drain(4 * STAT_QUEUE_DEPTH + 64, "traffic offered across reset");
     phase_bursts();
     phase_full_queue();
+    phase_flush_read();
     phase_miss_saturation();
     phase_counter_wrap();
     phase_exact_wrap();
@@ -1094,9 +1134,9 @@ module tb_stat;
     check_gate_idle();
 
     $display(
-        "tb_stat: %0d cycles, %0d responses and %0d register reads checked, accepted %0d/%0d/%0d/%0d",
-        cycle, responses_checked, register_reads_checked, accepted_count[SOURCE_REGS],
-        accepted_count[SOURCE_CAL], accepted_count[SOURCE_GRANT], accepted_count[SOURCE_RPT]);
+        "tb_stat: %0d cycles, %0d responses and %0d register reads checked, accepted %0d/%0d",
+        cycle, responses_checked, register_reads_checked, accepted_count[SOURCE_CTX],
+        accepted_count[SOURCE_CAL]);
     $display(
         "tb_stat: issued with forwarding distance 0/1/2/3: %0d/%0d/%0d/%0d, bank conflicts %0d",
         forwarded[0], forwarded[1], forwarded[2], forwarded[3], bank_conflicts);
