@@ -99,4 +99,12 @@ module sgn_ctx_mux
   assign colorless.rsp_word = engine.rsp_word;
   assign surplus.rsp_word = engine.rsp_word;
 
+  // The passes read no statistics, so their answers stay idle.
+  assign guaranteed.stat_valid = 1'b0;
+  assign guaranteed.stat_word = '0;
+  assign colorless.stat_valid = 1'b0;
+  assign colorless.stat_word = '0;
+  assign surplus.stat_valid = 1'b0;
+  assign surplus.stat_word = '0;
+
 endmodule
