@@ -296,7 +296,8 @@ values after the command, so software rewrites only the words that change.
 Indirect read spaces
 ~~~~~~~~~~~~~~~~~~~~
 
-``IND_CMD`` reads one word of the context RAM, the request RAM or the statistics RAM. The word is
+``IND_CMD`` reads the context or the request state of an Alloc-ID, which are two parts of its
+Alloc-ID word, or its statistics. The word is
 the packed structure of ``sgn_pkg`` (``context_t``, ``request_t`` or ``stat_word_t``), zero-extended
 to 160 bits and split over the data registers, with bits [31:0] in ``IND_DATA0`` and bits [159:128]
 in ``IND_DATA4``. All five data registers change in the same cycle.
@@ -473,10 +474,10 @@ Each entry is applied as follows:
 * **Activate.** The context becomes the staged one with ``active`` set. An Alloc-ID that was already
   active is first deactivated. The request word is cleared except ``activation_frame`` = *L*,
   ``guard`` = 1 and ``eligible`` = 1, a non-assured or best-effort Alloc-ID has its bit set in the
-  eligible map of its own tier only (``MAP_ELIGIBLE_NA`` or ``MAP_ELIGIBLE_BE``), the statistics
-  word is cleared and the calendar places the first SImax event.
-* **Modify.** For an active Alloc-ID the context becomes the staged one, the request word is kept
-  and the calendar adjusts the pending event. The nonzero and eligible bits of both tiers are
+  eligible map of its own tier only (``MAP_ELIGIBLE_NA`` or ``MAP_ELIGIBLE_BE``), the outstanding
+  bytes and the statistics are cleared and the calendar places the first SImax event.
+* **Modify.** For an active Alloc-ID the context becomes the staged one, the request word, the
+  outstanding bytes and the statistics are kept, and the calendar adjusts the pending event. The nonzero and eligible bits of both tiers are
   cleared. A non-assured or best-effort Alloc-ID then gets the nonzero bit of its new tier, so the
   next demand pass offers the kept request in that tier, and the eligible bit of that tier when no
   SImin event of it is live. In its own tier only a surplus grant clears the eligible bit, and
@@ -757,16 +758,19 @@ of first appearance. Each adds the overhead of its burst profile to the offset, 
 Alloc-IDs in order of first appearance gives one record with ``start`` at the offset, ``size`` the
 accumulated size, ``profile`` the burst profile and ``report`` the flagged bit. The record adds its
 size and, when flagged, ``REPORT_BYTES`` to the offset. The final offset equals *U*, so bursts
-never overlap and the list never exceeds ``CAPACITY``. Each data record adds its size to the
-Alloc-ID's statistics ``granted``. The list goes into a free buffer of the port and streams out.
+never overlap and the list never exceeds ``CAPACITY``. The list goes into a free buffer of the
+port and streams out.
 
 Reports, usage and outstanding bytes
 ------------------------------------
 
-The bytes outstanding for an Alloc-ID are granted - used - idle, taken from its statistics word
-modulo 2^48 as a signed value and treated as 0 when negative. They are the bytes granted whose
-usage has not come back yet. Because the activation clears the statistics, they count only the
-current instance.
+The bytes outstanding for an Alloc-ID are the bytes granted to it whose usage has not come back
+yet. They are kept as a 32-bit field of its Alloc-ID word, modulo 2^32, and read as a signed
+value that is treated as 0 when negative. Every grant raises them by its size when the list that
+holds it is built, and every usage record that adds its bytes to the statistics lowers them by used
++ idle. The activation clears them, so they count only the current instance. They therefore equal
+granted - used - idle of the statistics word for as long as that difference stays within
+±2^31.
 
 A report on port *p* is handled in this order:
 
@@ -814,11 +818,26 @@ Statistics, errors and the interrupt
 ------------------------------------
 
 Each Alloc-ID has a statistics word with 48-bit ``granted``, ``used`` and ``idle`` counters, which
-wrap, and a 16-bit ``misses`` counter, which saturates. Grants are counted at the seal, usage
-records when they are applied, misses when the calendar counts them, and the activation clears the
-word. Every statistics access of a port, indirect reads and the outstanding-bytes read of a report
-included, passes through one ordered queue. A read therefore sees every event that entered the
-queue before it.
+wrap, and a 16-bit ``misses`` counter, which saturates. The byte counters of an Alloc-ID are the sum
+of its statistics word in ``sgn_stat`` and three deltas held in its Alloc-ID word:
+
+* The job that builds a list adds each Alloc-ID's granted bytes to its granted delta when it
+  writes the word back, between the port's cutoff and the first beat of the list. A colorless
+  grant is added to the companion's word in the same job.
+* A usage record adds its used and idle bytes to the deltas when it is applied.
+* A write that leaves any delta at 2^23 or above sends all three to the statistics word and
+  stores them zero. A delta is 24 bits wide and an addition is below 2^18, so no delta wraps.
+* The activation clears the statistics word and the deltas together.
+
+Misses are counted in the statistics word when the calendar counts them.
+
+An indirect statistics read passes through the word bank of its port like any other access, and
+every flush and activation of that bank reaches ``sgn_stat`` in bank order on one channel. The read
+takes the deltas at its place in that order and sends them on the same channel, and ``sgn_stat``
+answers the statistics word plus those deltas. A delta is therefore counted exactly once, whether
+its flush comes just before or just after the read. The read changes neither the word nor the
+statistics, so it never disturbs a job that holds a copy of the word. A read during a port's job,
+from its cutoff to the first beat of its list, may include any part of that list's grants.
 
 Each error cause of ``err_cause_e`` has, per port, a status bit in ``ERR_STATUS``, an enable bit in
 ``ERR_ENABLE`` and a 16-bit saturating counter in ``ERR_COUNT``\ *n*. An error pulse sets the status
@@ -850,7 +869,8 @@ bit and increments the counter by one. No error stops the block.
    ===== =================== ====================================== ================================
 
 ``ERR_QUEUE`` is flagged once per waiting insert, on the insert's port. The statistics queue only
-holds its sources back when it is full, which flags nothing. ``IRQ_STATUS`` bit *p* is the
+holds its sources back when it is full, which flags nothing. A word bank whose flushes wait for
+that queue takes no further access until it has room for them. ``IRQ_STATUS`` bit *p* is the
 OR of ``ERR_STATUS[p]`` AND ``ERR_ENABLE[p]``, and ``irq`` is the OR of ``IRQ_STATUS`` AND
 ``IRQ_ENABLE``. An error pulse in the same cycle as a write that clears its status bit leaves the
 bit set, and in the same cycle as a write that clears its counter leaves the counter at 1.
@@ -885,8 +905,11 @@ outcome. Where the order is free, the outcome holds in every order.
        one left, guard bit included.
    * - An indirect read and a job or a commit
      - Order free. The word returned is whole, as it stood before or after each update.
-   * - A statistics read and statistics updates
-     - Queue order.
+   * - A statistics read and a flush, usage record or activation of the same Alloc-ID
+     - Bank order. The read answers the statistics word plus the deltas held in the Alloc-ID word
+       at its place in that order, so every delta is counted once.
+   * - A statistics read and a miss of the same Alloc-ID
+     - Queue order in ``sgn_stat``.
    * - Cutoffs of two ports
      - Cutoff order, and in one cycle the lower port first.
    * - A walk set and an engine clear of one bitmap bit
@@ -931,7 +954,7 @@ Activity accounting
 
 An SRAM access is one enabled port cycle of an ``sgn_ram_sp`` or ``sgn_ram_1r1w`` instance, so a
 read-modify-write counts two and a 1R1W cycle with both ports enabled counts two. Every RAM wrapper
-instance of the block counts: contexts, requests, wheel heads, links, booking, the insert queue, the
+instance of the block counts: Alloc-ID words, wheel heads, links, booking, the insert queue, the
 contender list, the ledger tables, the list buffers, the statistics banks and their queue, and any
 other.
 
@@ -955,8 +978,11 @@ non-reporting Alloc-ID counts only when it is due, even while a full burst has m
 backlogged, and a fixed Alloc-ID never counts as reporting.
 
 The scheduling bitmaps are flops, so walks, reports and jobs set and clear single bits without a
-RAM access, and each visit of an Alloc-ID reads its context and request word in one access of each
-RAM. Other accesses are left out wherever flops already hold the answer:
+RAM access. The context, request state, outstanding bytes and statistics deltas of an Alloc-ID
+share one word, so a visit reads it in one access and writes it back in one, and an applied report
+or usage record reads and writes it once. The statistics RAM is accessed only for flushes, misses,
+activations and indirect reads. Other accesses are left out wherever flops already hold
+the answer:
 
 * The statistics event queue and the calendar insert queue hand an event straight to an
   eight-entry flop FIFO at their head while their RAM is empty. Each queue RAM is written and read
@@ -967,7 +993,7 @@ RAM. Other accesses are left out wherever flops already hold the answer:
   list, and the burst entry of an ONU only when a new Alloc-ID joins that burst, and the seal does
   not read the link of the last record of a burst.
 * A list-buffer word holds four records, written once at the seal and read once by the stream.
-  The first word of each list buffer and the first eight visit records of a job are held in flops
+  The first word of each list buffer and the first 32 visit records of a job are held in flops
   in ``sgn_ram_front``, which keeps the first words of a RAM in flops and enables its RAM only for
   the other words.
 * A placement reads the second booking word only when its window of candidate slots reaches it.

@@ -17,12 +17,12 @@ module sgn_ctx_mux
   localparam int unsigned CLIENT_SURPLUS = 2;
 
   typedef struct packed {
-    ctx_op_e               op;
-    ctx_ram_e              ram;
-    logic [PORT_W-1:0]     port;
-    logic [LOCAL_W-1:0]    local_index;
-    logic [CTX_DATA_W-1:0] wdata;
-    logic [CTX_DATA_W-1:0] mask;
+    ctx_op_e            op;
+    logic [PORT_W-1:0]  port;
+    logic [LOCAL_W-1:0] local_index;
+    alloc_word_t        wdata;
+    alloc_word_t        mask;
+    tally_t             tally;
   } ctx_request_t;
 
   logic [NUM_CLIENTS-1:0] client_valid;
@@ -38,38 +38,33 @@ module sgn_ctx_mux
 
   assign client_request[CLIENT_GUARANTEED] = {
     guaranteed.req_op,
-    guaranteed.req_ram,
     guaranteed.req_port,
     guaranteed.req_local,
     guaranteed.req_wdata,
-    guaranteed.req_mask
+    guaranteed.req_mask,
+    guaranteed.req_tally
   };
   assign client_request[CLIENT_COLORLESS] = {
     colorless.req_op,
-    colorless.req_ram,
     colorless.req_port,
     colorless.req_local,
     colorless.req_wdata,
-    colorless.req_mask
+    colorless.req_mask,
+    colorless.req_tally
   };
   assign client_request[CLIENT_SURPLUS] = {
     surplus.req_op,
-    surplus.req_ram,
     surplus.req_port,
     surplus.req_local,
     surplus.req_wdata,
-    surplus.req_mask
+    surplus.req_mask,
+    surplus.req_tally
   };
 
   // JOIN
   // Every op but a plain write is answered, and answers return in request order.
-  typedef struct packed {
-    logic [CTX_DATA_W-1:0] rdata;
-    logic [REQUEST_W-1:0]  request;
-  } ctx_response_t;
-
   logic [NUM_CLIENTS-1:0] client_answered;
-  ctx_response_t response;
+  alloc_word_t response;
 
   assign client_answered[CLIENT_GUARANTEED] = guaranteed.req_op != CTX_WRITE;
   assign client_answered[CLIENT_COLORLESS] = colorless.req_op != CTX_WRITE;
@@ -78,7 +73,7 @@ module sgn_ctx_mux
   sgn_req_mux #(
       .NUM_CLIENTS (NUM_CLIENTS),
       .REQUEST_W   ($bits(ctx_request_t)),
-      .RESPONSE_W  ($bits(ctx_response_t)),
+      .RESPONSE_W  ($bits(alloc_word_t)),
       .ANSWER_DEPTH(CTX_RSP_LATENCY + 2)
   ) u_join (
       .clk             (clk),
@@ -93,16 +88,16 @@ module sgn_ctx_mux
       .req_ready       (engine.req_ready),
       .request         (request),
       .rsp_valid       (engine.rsp_valid),
-      .response        ({engine.rsp_rdata, engine.rsp_request})
+      .response        (engine.rsp_word)
   );
 
   // ENGINE
   assign engine.req_op = request.op;
-  assign engine.req_ram = request.ram;
   assign engine.req_port = request.port;
   assign engine.req_local = request.local_index;
   assign engine.req_wdata = request.wdata;
   assign engine.req_mask = request.mask;
+  assign engine.req_tally = request.tally;
 
   // ANSWERS
   assign guaranteed.req_ready = client_ready[CLIENT_GUARANTEED];
@@ -113,11 +108,16 @@ module sgn_ctx_mux
   assign colorless.rsp_valid = client_rsp_valid[CLIENT_COLORLESS];
   assign surplus.rsp_valid = client_rsp_valid[CLIENT_SURPLUS];
 
-  assign guaranteed.rsp_rdata = response.rdata;
-  assign guaranteed.rsp_request = response.request;
-  assign colorless.rsp_rdata = response.rdata;
-  assign colorless.rsp_request = response.request;
-  assign surplus.rsp_rdata = response.rdata;
-  assign surplus.rsp_request = response.request;
+  assign guaranteed.rsp_word = response;
+  assign colorless.rsp_word = response;
+  assign surplus.rsp_word = response;
+
+  // The passes read no statistics, so their answers stay idle.
+  assign guaranteed.stat_valid = 1'b0;
+  assign guaranteed.stat_word = '0;
+  assign colorless.stat_valid = 1'b0;
+  assign colorless.stat_word = '0;
+  assign surplus.stat_valid = 1'b0;
+  assign surplus.stat_word = '0;
 
 endmodule

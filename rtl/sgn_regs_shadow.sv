@@ -24,12 +24,6 @@ module sgn_regs_shadow
     sgn_ctx_if.client    ctx,
     sgn_commit_if.source commit,
 
-    // STATISTICS ZERO
-    output logic               zero_valid,
-    input  logic               zero_ready,
-    output logic [ PORT_W-1:0] zero_port,
-    output logic [LOCAL_W-1:0] zero_local,
-
     // REJECTED MODIFY
     output logic              reject_valid,
     input  logic              reject_ready,
@@ -60,7 +54,6 @@ module sgn_regs_shadow
     COMMIT_CTX_FIRST,
     COMMIT_CTX_WAIT,
     COMMIT_CTX_SECOND,
-    COMMIT_STAT_ZERO,
     COMMIT_CAL_RELEASE,
     COMMIT_CAL_REQUEST,
     COMMIT_CAL_WAIT,
@@ -72,7 +65,6 @@ module sgn_regs_shadow
   logic [PORT_W-1:0] port;
   logic [FRAME_W-1:0] list_frame;
   shadow_entry_t entry;
-  logic old_active;
   logic release_pending;
 
   // FIFO POINTERS
@@ -173,31 +165,41 @@ module sgn_regs_shadow
 
   // COMMIT SEQUENCE
   context_t active_context;
-  context_t active_mask;
+  alloc_word_t activation_word;
+  alloc_word_t deactivation_mask;
+  alloc_word_t modified_word;
+  alloc_word_t held_word;
   logic response_active;
-  request_t activation_request;
 
   always_comb begin
     active_context = entry.context_word;
     active_context.active = 1'b1;
-    active_mask = '0;
-    active_mask.active = 1'b1;
-    activation_request = '0;
-    activation_request.activation_frame = list_frame;
-    activation_request.guard = 1'b1;
-    activation_request.eligible = 1'b1;
+
+    activation_word = '0;
+    activation_word.context_word = active_context;
+    activation_word.request_word.activation_frame = list_frame;
+    activation_word.request_word.guard = 1'b1;
+    activation_word.request_word.eligible = 1'b1;
+
+    deactivation_mask = '0;
+    deactivation_mask.context_word.active = 1'b1;
+    deactivation_mask.request_word = '1;
+
+    modified_word = held_word;
+    modified_word.context_word = active_context;
   end
 
-  assign response_active = |(ctx.rsp_rdata & CTX_DATA_W'(active_mask));
+  assign response_active = ctx.rsp_word.context_word.active;
+
+  always_ff @(posedge clk) begin
+    if (state == COMMIT_CTX_WAIT && ctx.rsp_valid) held_word <= ctx.rsp_word;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= COMMIT_IDLE;
       release_pending <= 1'b0;
-      old_active <= 1'b0;
     end else begin
-      if (state == COMMIT_CTX_WAIT && ctx.rsp_valid) old_active <= response_active;
-
       case (state)
         COMMIT_IDLE: begin
           if (tick.commit_valid) state <= COMMIT_HEAD_READ;
@@ -214,17 +216,15 @@ module sgn_regs_shadow
         end
         COMMIT_CTX_WAIT: begin
           if (ctx.rsp_valid) begin
-            if (entry.op == COMMIT_ACTIVATE || response_active) state <= COMMIT_CTX_SECOND;
-            else if (entry.op == COMMIT_MODIFY) state <= COMMIT_REJECT;
-            else state <= COMMIT_HEAD_READ;
+            case (entry.op)
+              COMMIT_ACTIVATE: state <= response_active ? COMMIT_CAL_RELEASE : COMMIT_CAL_REQUEST;
+              COMMIT_MODIFY: state <= response_active ? COMMIT_CTX_SECOND : COMMIT_REJECT;
+              default: state <= response_active ? COMMIT_CAL_REQUEST : COMMIT_HEAD_READ;
+            endcase
           end
         end
         COMMIT_CTX_SECOND: begin
-          if (ctx.req_ready)
-            state <= (entry.op == COMMIT_ACTIVATE) ? COMMIT_STAT_ZERO : COMMIT_CAL_REQUEST;
-        end
-        COMMIT_STAT_ZERO: begin
-          if (zero_ready) state <= old_active ? COMMIT_CAL_RELEASE : COMMIT_CAL_REQUEST;
+          if (ctx.req_ready) state <= COMMIT_CAL_REQUEST;
         end
         COMMIT_CAL_RELEASE, COMMIT_CAL_REQUEST: begin
           if (commit.ready && commit.done) begin
@@ -259,44 +259,32 @@ module sgn_regs_shadow
   assign tick.commit_done  = (state == COMMIT_DONE);
 
   // CONTEXT ACCESS
-  // A modify reads the context first and writes it only when the Alloc-ID is active. A swap with a
-  // restore would be one access shorter but would show an inactive Alloc-ID as active in between.
-  // A deactivation merges the active bit alone and keeps the rest of the word.
+  // An activation writes the whole word, clears the statistics behind the flushes of the old
+  // instance and takes the old word back for the calendar release. A
+  // modify reads the word and writes it back with the new context only when the Alloc-ID is
+  // active, so request state, outstanding bytes and deltas survive it. A swap with a restore
+  // would show an inactive Alloc-ID as active in between. A deactivation clears the active bit and
+  // the request state in one merge and keeps the rest of the word.
   always_comb begin
     ctx.req_valid = (state == COMMIT_CTX_FIRST) || (state == COMMIT_CTX_SECOND);
     ctx.req_port  = port;
     ctx.req_local = entry.local_index;
-    ctx.req_mask  = CTX_DATA_W'(active_mask);
-    if (state == COMMIT_CTX_FIRST) begin
-      ctx.req_ram = CTX_RAM_CONTEXT;
-      case (entry.op)
-        COMMIT_ACTIVATE: begin
-          ctx.req_op = CTX_SWAP;
-          ctx.req_wdata = CTX_DATA_W'(active_context);
-        end
-        COMMIT_MODIFY: begin
-          ctx.req_op = CTX_READ;
-          ctx.req_wdata = '0;
-        end
-        default: begin
-          ctx.req_op = CTX_MERGE;
-          ctx.req_wdata = '0;
-        end
-      endcase
-    end else begin
+    ctx.req_mask  = '0;
+    ctx.req_tally = '0;
+    ctx.req_wdata = '0;
+    if (state == COMMIT_CTX_SECOND) begin
       ctx.req_op = CTX_WRITE;
+      ctx.req_wdata = modified_word;
+    end else begin
       case (entry.op)
         COMMIT_ACTIVATE: begin
-          ctx.req_ram   = CTX_RAM_REQUEST;
-          ctx.req_wdata = CTX_DATA_W'(activation_request);
+          ctx.req_op = CTX_ACTIVATE;
+          ctx.req_wdata = activation_word;
         end
-        COMMIT_MODIFY: begin
-          ctx.req_ram   = CTX_RAM_CONTEXT;
-          ctx.req_wdata = CTX_DATA_W'(active_context);
-        end
+        COMMIT_MODIFY: ctx.req_op = CTX_READ;
         default: begin
-          ctx.req_ram   = CTX_RAM_REQUEST;
-          ctx.req_wdata = '0;
+          ctx.req_op   = CTX_MERGE;
+          ctx.req_mask = deactivation_mask;
         end
       endcase
     end
@@ -316,10 +304,7 @@ module sgn_regs_shadow
   assign commit.booking = booking;
   assign commit.service = entry.context_word.service;
 
-  // STATISTICS AND ERRORS
-  assign zero_valid = (state == COMMIT_STAT_ZERO);
-  assign zero_port = port;
-  assign zero_local = entry.local_index;
+  // ERRORS
   assign reject_valid = (state == COMMIT_REJECT);
   assign reject_port = port;
 

@@ -37,7 +37,6 @@ bind sgn_regs sgn_regs_chk u_chk (
     .ctx_req_valid    (ctx_commit.req_valid),
     .ctx_req_ready    (ctx_commit.req_ready),
     .ctx_req_op       (ctx_commit.req_op),
-    .ctx_req_ram      (ctx_commit.req_ram),
     .ctx_req_port     (ctx_commit.req_port),
     .ctx_req_local    (ctx_commit.req_local),
     .ctx_req_wdata    (ctx_commit.req_wdata),
@@ -45,14 +44,8 @@ bind sgn_regs sgn_regs_chk u_chk (
     .ind_req_valid    (ctx_indirect.req_valid),
     .ind_req_ready    (ctx_indirect.req_ready),
     .ind_req_op       (ctx_indirect.req_op),
-    .ind_req_ram      (ctx_indirect.req_ram),
     .ind_req_port     (ctx_indirect.req_port),
     .ind_req_local    (ctx_indirect.req_local),
     .ind_rsp_valid    (ctx_indirect.rsp_valid),
-    .stat_valid       (stat.valid),
-    .stat_ready       (stat.ready),
-    .stat_kind        (stat.kind),
-    .stat_port        (stat.port),
-    .stat_local       (stat.local_index),
-    .stat_rsp_valid   (stat.rsp_valid)
+    .ind_stat_valid   (ctx_indirect.stat_valid)
 );

@@ -24,26 +24,15 @@ module sgn_rpt_ingest_chk
     input logic           [      LOCAL_W-1:0]             alloc_local,
 
     // CONTEXT CHANNEL
-    input logic                          ctx_valid,
-    input logic                          ctx_ready,
-    input ctx_op_e                       ctx_op,
-    input logic    [         PORT_W-1:0] ctx_port,
-    input logic    [        LOCAL_W-1:0] ctx_local,
-    input logic    [     CTX_DATA_W-1:0] ctx_wdata,
-    input logic    [        ENTRY_W-1:0] ctx_entry,
-    input logic                          ctx_rsp_valid,
-    input logic    [CTX_RSP_LATENCY-1:0] tag_valid,
-
-    // STATISTICS CHANNEL
-    input logic                           stat_valid,
-    input logic                           stat_ready,
-    input stat_kind_e                     stat_kind,
-    input logic       [       PORT_W-1:0] stat_port,
-    input logic       [      LOCAL_W-1:0] stat_local,
-    input logic       [      BYTES_W-1:0] stat_bytes,
-    input logic       [      BYTES_W-1:0] stat_idle,
-    input logic                           stat_rsp_valid,
-    input logic       [ENTRY_COUNT_W-1:0] reads_pending,
+    input logic                              ctx_valid,
+    input logic                              ctx_ready,
+    input ctx_op_e                           ctx_op,
+    input logic        [         PORT_W-1:0] ctx_port,
+    input logic        [        LOCAL_W-1:0] ctx_local,
+    input alloc_word_t                       ctx_wdata,
+    input logic        [        ENTRY_W-1:0] ctx_entry,
+    input logic                              ctx_rsp_valid,
+    input logic        [CTX_RSP_LATENCY-1:0] tag_valid,
 
     // BITMAP AND ERRORS
     input logic                     bits_valid,
@@ -74,7 +63,7 @@ module sgn_rpt_ingest_chk
 
   read_never_stale :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctx_valid && ctx_ready && ctx_op == CTX_READ_BOTH |-> older_same == '0);
+    ctx_valid && ctx_ready && ctx_op == CTX_READ |-> older_same == '0);
 
   linked_to_same_alloc :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -85,7 +74,7 @@ module sgn_rpt_ingest_chk
 
   only_reads_and_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctx_valid |-> ctx_op inside {CTX_READ_BOTH, CTX_WRITE});
+    ctx_valid |-> ctx_op inside {CTX_READ, CTX_WRITE});
 
   // HANDSHAKES
   ctx_request_held :
@@ -104,27 +93,6 @@ module sgn_rpt_ingest_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     ctx_rsp_valid == tag_valid[CTX_RSP_LATENCY-1]);
 
-  stat_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    stat_valid && !stat_ready |=> stat_valid && $stable(
-      stat_kind
-  ) && $stable(
-      stat_port
-  ) && $stable(
-      stat_local
-  ) && $stable(
-      stat_bytes
-  ) && $stable(
-      stat_idle
-  ));
-
-  stat_only_usage_and_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    stat_valid |-> stat_kind inside {STAT_USAGE, STAT_READ});
-
-  stat_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) stat_rsp_valid |-> reads_pending != '0);
-
   entries_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) int'(entry_count) <= ENTRIES);
 
@@ -141,10 +109,6 @@ module sgn_rpt_ingest_chk
     ctx_only_while_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
       ctx_valid && ctx_port == PORT_W'(p) |-> busy[p]);
-
-    stat_only_while_busy :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      stat_valid && stat_port == PORT_W'(p) |-> busy[p]);
 
     bits_only_while_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -167,7 +131,7 @@ module sgn_rpt_ingest_chk
   // CLOCK GATE
   work_clocked :
   assert property (@(posedge clk)
-    (|push_any) || ctx_rsp_valid || stat_rsp_valid || ctx_valid || stat_valid || !rst_n |->
+    (|push_any) || ctx_rsp_valid || ctx_valid || !rst_n |->
       clock_enable);
 
 endmodule
