@@ -1,0 +1,23 @@
+bind sgn_grant sgn_formal_service_grant_chk u_formal_service_grant_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .port_cfg   (cfg.port_cfg),
+    .job_start  (job.start),
+    .job_port   (job.port),
+    .job_sealed (job.sealed),
+    .req_valid  (alloc.req_valid),
+    .req_ready  (alloc.req_ready),
+    .req_kind   (alloc.kind),
+    .req_local  (alloc.local_index),
+    .req_profile(alloc.profile),
+    .req_bytes  (alloc.bytes),
+    .req_report (alloc.report),
+    .req_whole  (alloc.whole),
+    .rsp_valid  (alloc.rsp_valid),
+    .rsp_granted(alloc.rsp_granted),
+    .rsp_bytes  (alloc.rsp_bytes),
+    .gnt_tvalid (gnt_tvalid),
+    .gnt_tready (gnt_tready),
+    .gnt_tdata  (gnt_tdata),
+    .gnt_tlast  (gnt_tlast)
+);
