@@ -91,8 +91,8 @@ mutants: $(SIM_BINARIES)
 	nice -n 10 scripts/mutants.sh run $(BUILD) $(JOBS) $(if $(filter test,$(MAKECMDGOALS)),beside)
 
 # FORMAL
-# Bounded proofs at the small build, run beside each other. Each proof's depth is in its .sby file.
-FORMAL_PROOFS := cal seal
+# Proofs at the small build, run beside each other. A bounded proof's depth is in its .sby file.
+FORMAL_PROOFS := cal seal service_gtd
 
 formal:
 	@mkdir -p $(BUILD)/formal

@@ -32,7 +32,9 @@ for proof in "${proofs[@]}"; do
     result=$(cat "$folder/status" 2>/dev/null | head -1)
     summary=$(grep -h -E 'summary: (engine|Elapsed)|DONE \(' "$folder/logfile.txt" 2>/dev/null | tail -1)
     depth=$(sed -n -E "s/^$task: *depth ([0-9]+)/\1/p" "dv/formal/$proof.sby")
-    echo "$proof $task: ${result:-NO RESULT} (expected $expected) at depth ${depth:-unset}, ${summary#*] }"
+    reach="at depth ${depth:-unset}"
+    grep -q -E "^($task: *)?mode prove" "dv/formal/$proof.sby" && reach="by induction"
+    echo "$proof $task: ${result:-NO RESULT} (expected $expected) $reach, ${summary#*] }"
     [ "${result%% *}" = "$expected" ] || status=1
   done
 done
