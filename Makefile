@@ -92,7 +92,7 @@ mutants: $(SIM_BINARIES)
 
 # FORMAL
 # Proofs at the small build, run beside each other. A bounded proof's depth is in its .sby file.
-FORMAL_PROOFS := cal seal service_gtd
+FORMAL_PROOFS := cal seal service_gtd service_grant
 
 formal:
 	@mkdir -p $(BUILD)/formal

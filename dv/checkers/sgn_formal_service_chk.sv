@@ -151,6 +151,14 @@ module sgn_formal_service_chk
   end
 
   // SERVICE MODEL
+  // A port enable that changes lets the port's Alloc-IDs off, because no list is built while the
+  // port is disabled. Testing the level instead would cost a pass over the port every cycle.
+  logic [NUM_PORTS-1:0] port_enabled;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) port_enabled[port] <= port_cfg[port].enable;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
@@ -203,7 +211,7 @@ module sgn_formal_service_chk
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
 
         // Lists not built or not built in time
-        if (!port_cfg[port].enable || seq_err[port][ERR_SKIP] || seq_err[port][ERR_TICK]) begin
+        if (port_cfg[port].enable != port_enabled[port] || seq_err[port][ERR_SKIP] || seq_err[port][ERR_TICK]) begin
           for (int unsigned index = 0; index < ALLOCS_PER_PORT; index++) armed[port][index] <= 1'b0;
         end
 

@@ -100,6 +100,7 @@ module sgn_formal_service_grant_chk
   logic [FLIGHT_W-1:0] request_slot;
   logic [FLIGHT_W-1:0] answer_slot;
   logic [LOCAL_W-1:0] flight_local[FLIGHT_DEPTH];
+  logic [FLIGHT_DEPTH-1:0] flight_data;  // windows have no Alloc-ID
   logic [ALLOCS_PER_PORT-1:0] granted;
   logic grant_expected;
   logic grant_ok;
@@ -124,11 +125,12 @@ module sgn_formal_service_grant_chk
 
       if (request_accept) begin
         flight_local[request_slot] <= req_local;
+        flight_data[request_slot] <= req_kind == REC_DATA;
         request_slot <= request_slot + 1'b1;
       end
       if (rsp_valid) begin
         answer_slot <= answer_slot + 1'b1;
-        if (rsp_granted) granted[flight_local[answer_slot]] <= 1'b1;
+        if (rsp_granted && flight_data[answer_slot]) granted[flight_local[answer_slot]] <= 1'b1;
       end
       in_flight <= in_flight + (FLIGHT_W + 1)'(request_accept) - (FLIGHT_W + 1)'(rsp_valid);
     end
