@@ -32,9 +32,7 @@ for proof in "${proofs[@]}"; do
     result=$(cat "$folder/status" 2>/dev/null | head -1)
     summary=$(grep -h -E 'summary: (engine|Elapsed)|DONE \(' "$folder/logfile.txt" 2>/dev/null | tail -1)
     depth=$(sed -n -E "s/^$task: *depth ([0-9]+)/\1/p" "dv/formal/$proof.sby")
-    reach="at depth ${depth:-unset}"
-    grep -q -E "^($task: *)?mode prove" "dv/formal/$proof.sby" && reach="by induction"
-    echo "$proof $task: ${result:-NO RESULT} (expected $expected) $reach, ${summary#*] }"
+    echo "$proof $task: ${result:-NO RESULT} (expected $expected) at depth ${depth:-unset}, ${summary#*] }"
     [ "${result%% *}" = "$expected" ] || status=1
   done
 done
