@@ -91,7 +91,7 @@ mutants: $(SIM_BINARIES)
 	nice -n 10 scripts/mutants.sh run $(BUILD) $(JOBS) $(if $(filter test,$(MAKECMDGOALS)),beside)
 
 # FORMAL
-# Proofs at the small build, run beside each other. A bounded proof's depth is in its .sby file.
+# Bounded proofs at the small build, run beside each other. Each proof's depth is in its .sby file.
 FORMAL_PROOFS := cal seal service_gtd service_grant
 
 formal:
