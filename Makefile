@@ -120,7 +120,7 @@ mutants: $(SIM_BINARIES)
 
 # FORMAL
 # Bounded proofs at the small build, run beside each other. Each proof's depth is in its .sby file.
-FORMAL_PROOFS := cal seal
+FORMAL_PROOFS := cal seal service_gtd service_grant
 
 formal:
 	@mkdir -p $(BUILD)/formal
