@@ -18,7 +18,7 @@ bind sgn_pred sgn_pred_chk #(
     .ctx_req_local  (ctx.req_local),
     .ctx_rsp_valid  (ctx.rsp_valid),
     .answer_valid   (answer_valid),
-    .merge_answer   (merge_flight[CTX_RSP_LATENCY-1]),
+    .merge_answer   (ctx.rsp_valid && flight_pending && answered.tally),
     .alloc_req_valid(alloc.req_valid),
     .alloc_req_ready(alloc.req_ready),
     .alloc_kind     (alloc.kind),
