@@ -607,12 +607,14 @@ Fixed pass
 
 The fixed pass scans ``MAP_DUE_CARRY`` and then ``MAP_DUE_FIXED``, so every Alloc-ID that must be
 served in this list goes before those that can still wait, whatever its type. For each bit it
-clears the bit and reads the context and the request word. An active Alloc-ID is asked for its
+clears the bit and reads the Alloc-ID word. An active Alloc-ID is asked for its
 guaranteed request *x*, whole, sized by the rules of the demand pass below. A grant posts a served
 event and a refusal posts a carry event. When the guaranteed request of a reporting Alloc-ID is
 granted with *g0* > 0 bytes, its ``request`` is lowered by *g0*, floored at 0, before the demand
-pass reads it. The fixed pass writes no other field of the request word and leaves the nonzero
-bits alone, because the write-back of the next demand visit sets them from ``request``.
+pass reads it. Every grant of *g0* > 0 bytes in this pass writes the word back with *g0* added to
+the outstanding bytes and the granted delta. The fixed pass writes no other field of the request
+word and leaves the nonzero bits alone, because the write-back of the next demand visit sets them
+from ``request``.
 
 The guaranteed request never exceeds the base grant, the base grant never falls below
 ``MIN_GRANT``, and booking reserves it with its overhead and report field, so admitted guaranteed
@@ -687,7 +689,8 @@ active and has the same ONU-ID as *A*. Its size is
 
 where *E* = (*L* - ``last_report_frame`` of *A*) mod 2^16, clamped to 1 to 15. When *x* is not 0,
 a partial request of *x* bytes without the report flag is sent for *B* with *B*'s ONU-ID and
-profile. A colorless grant changes no request word and posts no event. It comes after all
+profile. A colorless grant changes no request word and posts no event, and its bytes are added
+to the companion's outstanding bytes and granted delta. It comes after all
 guaranteed grants and ahead of surplus.
 
 Surplus
@@ -739,7 +742,8 @@ Write-back
 
 Every Alloc-ID visited by the demand pass has its request word written back in visit order, with
 ``request`` = max(left - surplus received, 0), where surplus received counts its final-pass and
-leftover grants. Its nonzero bit in its own tier becomes ``request`` ≠ 0, and its nonzero and
+leftover grants. Its guaranteed and surplus bytes of the list are added to its outstanding
+bytes and granted delta. Its nonzero bit in its own tier becomes ``request`` ≠ 0, and its nonzero and
 eligible bits in any tier that is not its own are cleared. An Alloc-ID that received surplus with
 ``SI_MIN`` above 1 loses its eligible bit, gets ``eligible`` = 0 in its request word and posts an
 SImin event.

@@ -226,7 +226,6 @@ module sgn_gtd
   logic [LOWER_W-1:0] lower_data;
   logic [LOWER_COUNT_W-1:0] lower_count;
   lower_t lower_head;
-  alloc_word_t lower_operand;
   tally_t lower_tally;
 
   sgn_fifo #(
@@ -247,8 +246,6 @@ module sgn_gtd
   assign lower_head = lower_t'(lower_data);
 
   always_comb begin
-    lower_operand = '0;
-    lower_operand.request_word.request = lower_head.subtract ? REPORT_W'(lower_head.bytes) : '0;
     lower_tally = '0;
     lower_tally.granted = lower_head.bytes;
   end
@@ -266,10 +263,10 @@ module sgn_gtd
   assign choose_lower = ctx_waiting ? waiting_lower : lower_valid;
 
   assign ctx.req_valid = choose_lower || read_valid;
-  assign ctx.req_op = choose_lower ? CTX_SUB_REQUEST : CTX_READ;
+  assign ctx.req_op = choose_lower ? CTX_WRITE : CTX_READ;
   assign ctx.req_port = job_port;
   assign ctx.req_local = choose_lower ? lower_head.local_index : hit_head.local_index;
-  assign ctx.req_wdata = choose_lower ? lower_operand : '0;
+  assign ctx.req_wdata = choose_lower ? lower_head.word : '0;
   assign ctx.req_mask = '0;
   assign ctx.req_tally = choose_lower ? lower_tally : '0;
   assign read_issue = read_valid && !choose_lower && ctx.req_ready;
@@ -295,14 +292,6 @@ module sgn_gtd
     end
   end
 
-  // The bank answers a grant update with the new word, which this unit drops.
-  logic [CTX_RSP_LATENCY-1:0] lower_flight;
-
-  always_ff @(posedge gated_clk) begin
-    if (!rst_n) lower_flight <= '0;
-    else lower_flight <= {lower_flight[CTX_RSP_LATENCY-2:0], lower_issue};
-  end
-
   // RESPONSE STAGE
   logic response_valid;
   alloc_word_t response_word;
@@ -312,7 +301,7 @@ module sgn_gtd
 
   always_ff @(posedge gated_clk) begin
     if (!rst_n) response_valid <= 1'b0;
-    else response_valid <= ctx.rsp_valid && !lower_flight[CTX_RSP_LATENCY-1];
+    else response_valid <= ctx.rsp_valid;
   end
 
   always_ff @(posedge gated_clk) begin
@@ -593,9 +582,10 @@ module sgn_gtd
   end
 
   // Every read is counted in reserved_count until it leaves the post queue, so together with
-  // the pending queue this covers everything from the hit to the last output. The demand pass
-  // must not read a word before its fixed-pass grant update has left the bank.
+  // the pending queue this covers everything from the hit to the last output. A fixed-pass
+  // write-back taken by the bank is seen by every later read through its forwarding, so the
+  // demand pass waits only until the last one is taken.
   assign drained = (hit_count == '0) && (reserved_count == '0) && (pending_count == '0) &&
-      !clear_valid && (lower_count == '0) && (lower_flight == '0);
+      !clear_valid && (lower_count == '0);
 
 endmodule

@@ -44,11 +44,12 @@ package sgn_gtd_pkg;
 
   localparam int unsigned POST_ENTRY_W = $bits(post_entry_t);
 
-  // Fixed-pass grant, counted in the word and subtracted from a reporting request
+  // Fixed-pass grant, written back with the word as read and the request lowered for a reporting
+  // Alloc-ID
   typedef struct packed {
     logic [LOCAL_W-1:0] local_index;
     logic [BYTES_W-1:0] bytes;
-    logic subtract;
+    alloc_word_t word;
   } lower_t;
 
   localparam int unsigned LOWER_W = $bits(lower_t);

@@ -245,10 +245,17 @@ module sgn_gtd_post
   end
 
   // FIXED-PASS GRANT
+  alloc_word_t fixed_word;
+
+  always_comb begin
+    fixed_word = head.visited.word;
+    if (head.lower) fixed_word.request_word.request = head.left_granted;
+  end
+
   assign lower_entry = '{
           local_index: head.visited.local_index,
           bytes: head.bytes,
-          subtract: head.lower
+          word: fixed_word
       };
 
   // CALENDAR INSERT

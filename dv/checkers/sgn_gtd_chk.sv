@@ -120,7 +120,7 @@ module sgn_gtd_chk
       end
       if (fixed_done) fixed_seen <= 1'b1;
       if (windows_done) windows_seen <= 1'b1;
-      read_due <= {read_due[CTX_RSP_LATENCY-2:0], ctx_issue};
+      read_due <= {read_due[CTX_RSP_LATENCY-2:0], ctx_issue && (ctx_req_op != CTX_WRITE)};
     end
   end
 
@@ -208,10 +208,10 @@ module sgn_gtd_chk
       (bits_maps & ~(demand_pass ? DEMAND_MAPS : FIXED_PASS_MAPS)) == '0);
 
   // CONTEXT
-  // Grant updates belong to the fixed pass, so the demand pass reads every word updated.
+  // Write-backs belong to the fixed pass, so the demand pass reads every word updated.
   ctx_op_of_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctx_req_valid |-> ctx_req_op == CTX_READ || ctx_req_op == CTX_SUB_REQUEST && !demand_pass);
+    ctx_req_valid |-> ctx_req_op == CTX_READ || ctx_req_op == CTX_WRITE && !demand_pass);
 
   ctx_response_exact :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -63,7 +63,7 @@ module sgn_sur_chk
     input logic  [NUM_PORTS-1:0][NUM_TIERS-1:0][LOCAL_W-1:0] pointers
 );
 
-  localparam int unsigned OUTSTANDING_W = LOCAL_W + 2;
+  localparam int unsigned UNANSWERED_W = LOCAL_W + 2;
 
   // JOB TRACKING
   // The ledger channel also carries the answers of the earlier passes, so only answers in the
@@ -71,7 +71,7 @@ module sgn_sur_chk
   logic job_open;
   logic colorless_seen;
   logic alloc_accept;
-  logic [OUTSTANDING_W-1:0] outstanding;  // sent to the ledger, not answered
+  logic [UNANSWERED_W-1:0] outstanding;  // sent to the ledger, not answered
 
   assign alloc_accept = alloc_req_valid && alloc_req_ready;
 
@@ -88,8 +88,8 @@ module sgn_sur_chk
         job_open <= 1'b0;
       end
       if (colorless_done && job_open) colorless_seen <= 1'b1;
-      outstanding <= outstanding + OUTSTANDING_W'(alloc_accept) -
-          OUTSTANDING_W'(alloc_rsp_valid && passing);
+      outstanding <= outstanding + UNANSWERED_W'(alloc_accept) -
+          UNANSWERED_W'(alloc_rsp_valid && passing);
     end
   end
 
