@@ -226,7 +226,6 @@ module sgn_gtd
   logic [LOWER_W-1:0] lower_data;
   logic [LOWER_COUNT_W-1:0] lower_count;
   lower_t lower_head;
-  alloc_word_t lower_operand;
   tally_t lower_tally;
 
   sgn_fifo #(
@@ -247,8 +246,6 @@ module sgn_gtd
   assign lower_head = lower_t'(lower_data);
 
   always_comb begin
-    lower_operand = '0;
-    lower_operand.request_word.request = lower_head.subtract ? REPORT_W'(lower_head.bytes) : '0;
     lower_tally = '0;
     lower_tally.granted = lower_head.bytes;
   end
@@ -266,10 +263,10 @@ module sgn_gtd
   assign choose_lower = ctx_waiting ? waiting_lower : lower_valid;
 
   assign ctx.req_valid = choose_lower || read_valid;
-  assign ctx.req_op = choose_lower ? CTX_SUB_REQUEST : CTX_READ;
+  assign ctx.req_op = choose_lower ? CTX_WRITE : CTX_READ;
   assign ctx.req_port = job_port;
   assign ctx.req_local = choose_lower ? lower_head.local_index : hit_head.local_index;
-  assign ctx.req_wdata = choose_lower ? lower_operand : '0;
+  assign ctx.req_wdata = choose_lower ? lower_head.word : '0;
   assign ctx.req_mask = '0;
   assign ctx.req_tally = choose_lower ? lower_tally : '0;
   assign read_issue = read_valid && !choose_lower && ctx.req_ready;
@@ -287,39 +284,35 @@ module sgn_gtd
 
   // ACCESSES IN FLIGHT
   // The context join registers both ways and the bank may hold a request, so answers come back in
-  // order after a varying delay. Each access keeps its hit here until its answer arrives. The
-  // join holds at most nine accesses unanswered (two staged, six at the bank, one answer).
+  // order after a varying delay. Each read keeps its hit here until its answer arrives, while a
+  // write-back is not answered. The join holds at most nine accesses unanswered (two staged, six
+  // at the bank, one answer).
   localparam int unsigned FLIGHT_DEPTH = 12;
-
-  typedef struct packed {
-    logic lower;  // a subtract, whose answer this unit drops
-    hit_t hit;
-  } flight_t;
 
   logic flight_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   logic flight_room;  // always set, because the join bounds the accesses in flight
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [$bits(flight_t)-1:0] flight_data;
+  logic [$bits(hit_t)-1:0] flight_data;
   logic [$clog2(FLIGHT_DEPTH+1)-1:0] flight_count;
-  flight_t flight_head;
+  hit_t flight_head;
 
   sgn_fifo #(
       .DEPTH(FLIGHT_DEPTH),
-      .WIDTH($bits(flight_t))
+      .WIDTH($bits(hit_t))
   ) u_flight_fifo (
       .clk       (gated_clk),
       .rst_n     (rst_n),
-      .push_valid(read_issue || lower_issue),
+      .push_valid(read_issue),
       .push_ready(flight_room),
-      .push_data (flight_t'{lower: lower_issue, hit: hit_head}),
+      .push_data (hit_head),
       .pop_valid (flight_valid),
       .pop_ready (ctx.rsp_valid),
       .pop_data  (flight_data),
       .count     (flight_count)
   );
 
-  assign flight_head = flight_t'(flight_data);
+  assign flight_head = hit_t'(flight_data);
 
   // RESPONSE STAGE
   logic response_valid;
@@ -330,12 +323,12 @@ module sgn_gtd
 
   always_ff @(posedge gated_clk) begin
     if (!rst_n) response_valid <= 1'b0;
-    else response_valid <= ctx.rsp_valid && flight_valid && !flight_head.lower;
+    else response_valid <= ctx.rsp_valid && flight_valid;
   end
 
   always_ff @(posedge gated_clk) begin
     response_word <= ctx.rsp_word;
-    response_hit  <= flight_head.hit;
+    response_hit  <= flight_head;
   end
 
   assign response_context = response_word.context_word;
@@ -611,8 +604,9 @@ module sgn_gtd
   end
 
   // Every read is counted in reserved_count until it leaves the post queue, so together with
-  // the pending queue this covers everything from the hit to the last output. The demand pass
-  // must not read a word before its fixed-pass grant update has left the bank.
+  // the pending queue this covers everything from the hit to the last output. A fixed-pass
+  // write-back taken by the bank is seen by every later read through its forwarding, so the
+  // demand pass waits only until the last one is taken.
   assign drained = (hit_count == '0) && (reserved_count == '0) && (pending_count == '0) &&
       !clear_valid && (lower_count == '0) && (flight_count == '0);
 
