@@ -258,7 +258,8 @@ module sgn_pred
       (GRANT_CNT_W + 2)'(in_flight) + (GRANT_CNT_W + 2)'(queued_grants) + (GRANT_CNT_W + 2)'(asked_count) +
       (GRANT_CNT_W + 2)'(queued_tallies) < (GRANT_CNT_W + 2)'(GRANT_DEPTH);
   assign tally_head = tally_entry_t'(tally_data);
-  assign choose_tally = ctx_waiting ? waiting_tally : tally_valid;
+  // A waiting request keeps the channel, and the queue valids keep it quiet in reset.
+  assign choose_tally = tally_valid && !(ctx_waiting && !waiting_tally);
 
   always_comb begin
     tally_operand = '0;
