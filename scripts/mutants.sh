@@ -85,7 +85,8 @@ draw() {
   [ -n "$files" ] || { echo "draw: no files for $unit"; exit 1; }
   touch "$table"
   local next
-  next=$(($(grep -c -v '^#' "$table") + 1))
+  # Numbers of rows that left the table are not reused.
+  next=$(($(grep -v '^#' "$table" | cut -f1 | tr -d M | sed 's/^0*//' | sort -n | tail -1) + 1))
   local added=0
   while read -r file line; do
     [ "$added" -ge "$count" ] && break
