@@ -3,10 +3,12 @@ Design review
 
 The plan was reviewed before design work by working concrete cases through it. Rows R1 to R12 are
 the faults found in the plan, and rows S1 to S6 are the faults found when the settled rules were
-reviewed again. Row V1 is a fault that the tests found in the built design. Each fault of the
-reviews is fixed in the specification and in the RTL, and each row names the tests of
-``dv/tests/regress.txt`` that cover it. The activity rows R10 and S6 are measured by
-``activity_sparse``, which misses its target and is listed as a known failure.
+reviewed again. Row V1 is a fault that the tests found in the built design. Rows T1 to T5 are the
+faults found when the memories were reshaped around one word per Alloc-ID. Each fault is fixed in
+the specification and, except where its row says otherwise, in the RTL, and each row names the
+tests of ``dv/tests/regress.txt`` that cover it. The activity rows R10, S6, T3 and T4 are measured
+by ``activity_sparse`` and ``activity_fixed8``, which miss their target and are listed as known
+failures.
 
 .. list-table::
    :header-rows: 1
@@ -166,8 +168,8 @@ reviews is fixed in the specification and in the RTL, and each row names the tes
        the job owns its port's words from the first read to the last write-back. Within the job a
        colorless grant to a companion that the demand pass visited marks the word, and the
        write-back then merges the request state instead of writing its stale copy.
-     - tb_sur (write-back of marked words), tb_pred (marks and word updates), colorless_companion,
-       ingest_backtoback
+     - usage_during_job, tb_sur (write-back of marked words), tb_pred (marks and word updates),
+       colorless_companion, ingest_backtoback
    * - T2
      - Nothing held the whole word between the demand pass and the final pass, so each write-back
        became a read and a write, 1,024 bank cycles for 512 visits, and a parameter change that
@@ -176,7 +178,27 @@ reviews is fixed in the specification and in the RTL, and each row names the tes
      - The demand pass hands the whole word to ``sgn_sur`` with each visit, 32 in flops and the
        rest in a RAM behind them, and the write-back is a plain write that adds the granted bytes.
        A modify reads the word and writes it back with the new context.
-     - tb_sur (512-visit jobs within their cycle budget), surplus_headroom, stage_commit
+     - modify_keeps_state, tb_sur (512-visit jobs within their cycle budget), surplus_headroom,
+       stage_commit
+   * - T3
+     - With every fixed SImax at 8, about 60 fixed services per port frame, a fixed service cost
+       about 8.5 accesses (walk, visit read and write, slot words, node and link writes, usage)
+       against an allowance of about 4.
+     - high
+     - Granted bytes go into the Alloc-ID word's deltas instead of a statistics access at the
+       seal, and inserts into one slot are written as one chain, with the slot word and the old
+       neighbour's link once per run. Serving a fixed Alloc-ID from its SImax node, so the fixed
+       pass reads no word, is not built, and neither is the report buffer.
+     - activity_fixed8 (target missed, known failure)
+   * - T4
+     - Counting every Alloc-ID with a nonzero request as reporting took in non-reporting fixed
+       Alloc-IDs whose full bursts mark them backlogged, so the allowance could not be missed,
+       and the request held in the design at the cutoff is stale while records wait.
+     - medium
+     - Only status-reporting Alloc-IDs count as reporting, when a report of theirs was accepted
+       in the frame or the reference model's request is nonzero at the cutoff. A non-reporting
+       Alloc-ID counts only when due.
+     - activity_sparse, activity_fixed8 (both print the counts per port frame)
    * - T5
      - A statistics read that took the word and the counter in two steps could see a flushed delta
        twice or not at all.
@@ -184,5 +206,6 @@ reviews is fixed in the specification and in the RTL, and each row names the tes
      - The read passes through the word bank in order with every flush of that bank, carries the
        deltas it finds to ``sgn_stat`` on the same channel and is answered the counters plus those
        deltas. It writes nothing, so no job copy of the word is disturbed.
-     - tb_stat (flush and read in adjacent cycles in both orders), tb_ctx (write-back, usage,
-       commit and statistics read of one word in adjacent cycles), stat_readback
+     - stat_read_order, tb_stat (flush and read in adjacent cycles in both orders), tb_ctx
+       (write-back, usage, commit and statistics read of one word in adjacent cycles),
+       stat_readback
