@@ -20,37 +20,40 @@ cutoff. The block runs on one 480 MHz clock and targets ASAP7. The specification
     job |   walk |                 v         v          |                 | indirect reads
         | +------v-------+      +------------------+    |         +-------v-------+
         | |   sgn_cal    | bits |     sgn_rpt      |    |         |    sgn_ctx    |
-        | | wheels,      |----->| ingest, bitmaps, |----|-------->| context and   |
-        | | booking,     |      | find-first-set   |    |   ctx   | request RAMs  |
-        | | insert queue |      +--^-----------+---+    |         +-------^-------+
-        | +--^--------^--+         |           |        |                 |
-        |    |        +------------|-----------|--------+                 |
-        |    |                     |           |                          |
-        | insert join         bitmap join      | find-first-set       ctx join
-        |    |                     |           v                          |
-     +--v----+---------------------+--------------------------------------+----+
+        | | nodes, slot  |----->| ingest, bitmaps, |----|-------->| Alloc-ID word |
+        | | words,       |      | find-first-set   |    |   ctx   | RAMs, deltas  |
+        | | insert queue |      +--^-----------+---+    |         +---^-----+-----+
+        | +--^--------^--+         |           |        |             |     | flushes,
+        |    |        +------------|-----------|--------+             |     | reads
+        |    |                     |           |                      |     v
+        | insert join         bitmap join      | find-first-set   ctx join  sgn_stat
+        |    |                     |           v                      |
+     +--v----+---------------------+----------------------------------+--------+
      | sgn_gtd fixed pass  ->  sgn_act quiet windows  ->  sgn_gtd demand pass  |
      | ->  sgn_pred colorless grants  ->  sgn_sur surplus and leftover pass    |
      +-------------------------------+----------------------------^------------+
                                      | alloc join                 | ledger state
                               +------v----------------------------+------+
                               |  sgn_grant: ledger, seal, list buffers   |---> grant streams (8)
-                              +------+-----------------------------------+
-                                     | granted bytes
-     +--------------+                |
-     |   sgn_stat   |<---------------+
-     | counters,    |<--- usage, misses, reads and errors of the other units
-     | errors       |
+                              +------------------------------------------+
+
+     +--------------+
+     |   sgn_stat   |<--- delta flushes and statistics reads in bank order from sgn_ctx
+     | counters,    |<--- SImax misses from sgn_cal
+     | errors       |<--- error pulses of every unit
      +------+-------+
             v irq
 ```
 
 The passes of a job run one after another, so four joins (`sgn_ctx_mux`, `sgn_insert_mux`,
 `sgn_bitmap_mux` and `sgn_alloc_mux`) put them on the one context port, insert channel, bitmap
-channel and ledger channel. The context and ledger joins route every answer back to the pass that
-asked. The demand pass hands its visits to `sgn_sur` in visit order, and both passes hand the
-predictive Alloc-IDs they grant to `sgn_pred`. Every unit
-sends its statistics events and error pulses to `sgn_stat`.
+channel and ledger channel. Every join registers both ways, so no combinational path crosses more
+than one unit boundary, and the context and ledger joins route every answer back to the pass that
+asked. Each Alloc-ID has one word in `sgn_ctx` with its context, request state, outstanding bytes
+and statistics deltas. The demand pass hands the whole word of each visit to `sgn_sur` in visit
+order, so the final pass writes it back in one access, and both passes hand the predictive
+Alloc-IDs they grant to `sgn_pred`. The byte counters of `sgn_stat` take the deltas when a word
+flushes them, and every unit sends its error pulses there.
 
 ## Features
 
@@ -62,9 +65,10 @@ sends its statistics events and error pulses to `sgn_stat`.
 - Calendar wheels of 1,024 slots per port holding SImax deadlines and SImin eligibility events, with
   flexible-interval placement, booking that includes burst overhead and the report field, SImax-miss
   counting and a catch-up walk after a tick whose number jumps.
-- Report and usage ingest through per-port input FIFOs. A report is reduced by the bytes still
-  outstanding, records from before an activation are dropped behind a guard bit, and the queue of
-  a non-reporting Alloc-ID is inferred from a full or short burst.
+- Report and usage ingest through per-port input FIFOs, each record one read-modify-write of its
+  Alloc-ID word. A report is reduced by the bytes still outstanding, which the word keeps, records
+  from before an activation are dropped behind a guard bit, and the queue of a non-reporting
+  Alloc-ID is inferred from a full or short burst.
 - The guaranteed phase: every event at its deadline first, whatever its service type, then the
   fixed grants that can still wait, then the demand pass, which validates assured grants by
   reports and raises a small request to the minimum grant.
@@ -78,9 +82,14 @@ sends its statistics events and error pulses to `sgn_stat`.
   round-robin order.
 - The burst builder: one overhead per ONU burst, report-field bytes, the minimum-grant and
   512-record rules, start times, two list buffers per port, the empty-list marker and the late flag.
-- Per-Alloc-ID statistics (48-bit granted, used and idle bytes, SImax misses), error status and
-  counters, and the interrupt.
-- A clock gate on every engine, and every RAM behind a wrapper that maps onto the ASAP7 macros.
+- Per-Alloc-ID statistics (48-bit granted, used and idle bytes, SImax misses), kept as deltas in
+  the Alloc-ID word and flushed before they can overflow, with indirect reads ordered against the
+  flushes, error status and counters, and the interrupt.
+- Memories shaped for activity: one wide word per Alloc-ID, calendar nodes that carry both links
+  with slot words of eight slots, inserts into one slot written as one chain, ledger tables with a
+  flop front for the first 32 Alloc-IDs of a job, and list buffers of four records a word.
+- A clock gate on every engine, and every RAM behind a wrapper that maps it onto the ASAP7 macro
+  shape that leaves the fewest bits unused.
 
 ## Layout
 
@@ -93,10 +102,11 @@ sends its statistics events and error pulses to `sgn_stat`.
 | `dv/unit/common/` | code the unit testbenches share: clock and watchdog, seed and failure report, port settings, and the ledger model that checks `sgn_grant` and answers `sgn_sur` |
 | `dv/checkers/` | bound checker modules with the concurrent assertions and the test plan's cover points |
 | `dv/formal/` | SymbiYosys harnesses of the bounded proofs at the small build |
+| `dv/gate/` | the gate-level checks of the synthesized small build |
 | `dv/coverage/` | coverage exclusions with their reasons |
 | `dv/tests/` | the regression list and the known failures |
 | `dv/mutants/` | the table of deliberate one-line test bugs |
-| `doc/` | the specification (`interface.rst`), the design review table and the test plan |
+| `doc/` | the specification (`interface.rst`), the design review table, the test plan and the proof notes (`formal.rst`) |
 | `sw/` | the C register header |
 | `syn/` | elaboration, synthesis and layout set-up for ASAP7 |
 
