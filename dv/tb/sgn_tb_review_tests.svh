@@ -256,8 +256,9 @@ endclass
 
 // STAT_READ_ORDER
 // Indirect statistics reads issued back to back on a few Alloc-IDs while they are granted every frame and
-// their usage records stream in. Each read must equal the counters after one update of that Alloc-ID, never
-// one earlier than the read before it, and the final reads must equal the model.
+// their usage records stream in. Each read must equal the counters after one update of that Alloc-ID, or
+// lie inside the grants of the list being built, never one earlier than the read before it, and the final
+// reads must equal the model.
 class sgn_test_stat_read_order extends sgn_review_test;
   localparam int unsigned WATCHED = 8;
   int unsigned steady_frames = 12;
@@ -299,13 +300,22 @@ class sgn_test_stat_read_order extends sgn_review_test;
   endtask
 
   // Position of a read in its Alloc-ID's history, searched from the position of the read before it.
+  // A job adds the grants of its list as it writes each word back, so a read during the job may see
+  // part of them. Such a read takes the position before the list's grant point.
   function int find_point(int unsigned local_index, stat_word_t seen, int from);
     for (int j = from; j < env.model.stat_history[0][local_index].size(); j++) begin
       stat_point_t point;
+      stat_point_t previous;
       point = env.model.stat_history[0][local_index][j];
       if (seen.granted == COUNTER_W'(point.granted) && seen.used == COUNTER_W'(point.used) &&
           seen.idle == COUNTER_W'(point.idle))
         return j;
+      if (j == 0) continue;
+      previous = env.model.stat_history[0][local_index][j-1];
+      if (point.used == previous.used && point.idle == previous.idle && seen.used == COUNTER_W'(point.used) &&
+          seen.idle == COUNTER_W'(point.idle) && seen.granted > COUNTER_W'(previous.granted) &&
+          seen.granted < COUNTER_W'(point.granted) && j - 1 >= from)
+        return j - 1;
     end
     return -1;
   endfunction

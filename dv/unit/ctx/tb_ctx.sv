@@ -1013,8 +1013,13 @@ module tb_ctx;
     drain();
   endtask
 
+  // Writes are not answered and the init sweep takes no traffic, so the reset waits for a cycle
+  // with several answers in flight, because one of them can land before the reset does.
   task automatic reset_in_traffic(int delay, int length);
     random_traffic(delay, $urandom_range(1, 0) == 1);
+    for (int wait_left = 2000; wait_left > 0 && scoreboard.pending_responses() < 3; wait_left--) begin
+      wait_cycles(1);
+    end
     apply_reset(length);
   endtask
 
