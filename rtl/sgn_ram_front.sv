@@ -42,7 +42,8 @@ module sgn_ram_front #(
   logic update_front;
   logic ram_write;
   logic ram_read;
-  logic [FRONT_WIDTH-1:0] front[FRONT_WORDS];
+  // Kept as flops under synthesis, because the flow takes an array over 4,096 bits for a RAM.
+  (* mem2reg *) logic [FRONT_WIDTH-1:0] front[FRONT_WORDS];
   logic [FRONT_WIDTH-1:0] front_data;
   logic [WIDTH-1:0] ram_data;
 

@@ -167,18 +167,42 @@ target on the seeds of `dv/tests/regress.txt`.
 
 | quantity | measured | target | measured by |
 | --- | --- | --- | --- |
-| cutoff to seal, 512 reporting Alloc-IDs and 512 records on each of the 8 ports, worst job | 3,326 cycles | 3,750 cycles | `make test`, `surplus_headroom` |
-| cutoff to seal, 512 due fixed Alloc-IDs on one port | 1,078 cycles | 3,750 cycles | `make test`, `fixed_512` |
+| cutoff to seal, 512 reporting Alloc-IDs and 512 records on each of the 8 ports, worst job | 2,971 cycles | 3,750 cycles | `make test`, `surplus_headroom` |
+| cutoff to seal, 512 reporting non-assured Alloc-IDs all granted surplus under SImin 2 to 9, one port | 3,720 cycles | 3,750 cycles | `make test`, `headroom_simin` |
+| cutoff to seal, 512 due fixed Alloc-IDs on one port | 1,657 cycles | 3,750 cycles | `make test`, `fixed_512` |
 | surplus phase of 512 contenders, worst job | 1,953 cycles | 2,000 cycles (plan budget within the 3,750) | `make test`, `tb_sur` |
 | unassigned bytes per saturated list, 200 frames | worst 28, mean 5.9 | below 288 (one burst overhead plus the minimum grant) | `make test`, `surplus_saturation` |
 | surplus spread of 64 equal-weight best-effort Alloc-IDs, 1,000 frames | 0.003% | within 1% | `make test`, `surplus_fairness` |
 | SImax misses, 2,000 frames, fixed load admitted at 90% | 0 | 0 | `make test`, `fixed_guarantee` |
 | SImax misses, 2,019 lists, reporting and fixed load admitted at 90.0% on one port, loop delays 2 to 8 | 0 | 0 | `make test`, `ingest_guarantee` |
-| SImax misses, every phase on eight ports at 90% admitted load with surplus on top, 2,000 frames | 0 on seeds 1 and 2 | 0 | `make long`, `surplus_random` (200 frames of seed 1 in `make test`) |
+| SImax misses, every phase on eight ports at 90% admitted load with surplus on top, 2,000 frames | LONG_RESULT | 0 | `make long`, `surplus_random` (200 frames of seed 1 in `make test`) |
 | SImax misses, due events of one list at twice `CAPACITY` with the urgent ones fitting, ports 0 and 1 | 0 | 0 | `make test`, `deadline_first` |
-| SRAM accesses with 5% of Alloc-IDs reporting, 64 port frames | 13,704 (214.1 per port frame), missed | below 6,640 (4 per due or reporting Alloc-ID plus 64 per port frame, 636 due or reporting) | `make test`, `activity_sparse` |
-| engine clock enables off, same run | 97.9% (`u_grant`) to 99.9% (`u_act`, `u_pred`) | at least 85% | `make test`, `activity_sparse` |
-| line and branch coverage of the RTL | every file at 90% or more of lines and branches except `sgn_gtd_post.sv`, whose branches are at 78.6%, missed (run before deadline-first service, the RAM FIFO and the RAM front landed) | 90% per file | `make coverage` |
+| SRAM accesses with 5% of Alloc-IDs reporting and fixed SImax from 16 to 512, 64 port frames | 6,112 (95.5 per port frame) | below 10,544 (4 per due or reporting Alloc-ID plus 64 per port frame, 25.2 due or reporting per port frame) | `make test`, `activity_sparse` |
+| SRAM accesses with 5% of Alloc-IDs reporting and every fixed SImax at 8, 64 port frames | 53,183 (831.0 per port frame), missed | below 25,892 (85.1 due or reporting per port frame, 60.8 of them fixed services) | `make test`, `activity_fixed8` |
+| engine clock enables off, `activity_sparse` | 97.8% (`u_grant`) to 100% (`u_stat`) | at least 85% | `make test`, `activity_sparse` |
+| line and branch coverage of the RTL | COVERAGE_RESULT | 90% per file | `make coverage` |
+
+The SRAM figures count every enabled port cycle of every RAM wrapper instance. Per port frame:
+
+| RAM | `activity_sparse` | `activity_fixed8` |
+| --- | ---: | ---: |
+| Alloc-ID words (`u_ctx`) | 43.4 | 282.8 |
+| SImax nodes (`u_cal`) | 16.1 | 195.3 |
+| calendar slot words (`u_cal`) | 13.3 | 73.9 |
+| SImin nodes (`u_cal`) | 12.0 | 12.0 |
+| calendar insert queue RAM (`u_cal`) | 0 | 104.8 |
+| ledger byte sums, chains, bursts and order (`u_grant`) | 0 | 121.6 |
+| list buffers (`u_grant`) | 2.3 | 32.2 |
+| contender list and received bytes (`u_sur`) | 8.3 | 8.3 |
+| statistics (`u_stat`) | 0 | 0 |
+| total | 95.5 | 831.0 |
+
+In `activity_sparse` a port frame has on average 3.6 due Alloc-IDs, 6.7 accepted reports, 24.3
+nonzero requests at the cutoff, 7.8 usage records, 7.7 visits and 7.2 records. In `activity_fixed8`
+it has 60.8 fixed services, 67.4 usage records and 67.2 records, so a fixed service costs about
+eleven accesses: its word read and write-back, its node read and re-insert, a usage
+read-modify-write, a share of its slot words, and the insert queue and ledger RAMs once the job
+passes their flop fronts.
 
 `make formal` proves each property at the small build to a bounded depth:
 
