@@ -42,8 +42,9 @@ module sgn_ram_front #(
   logic update_front;
   logic ram_write;
   logic ram_read;
-  // Kept as flops under synthesis, because the flow takes an array over 4,096 bits for a RAM.
-  (* mem2reg *) logic [FRONT_WIDTH-1:0] front[FRONT_WORDS];
+  // Packed, so synthesis keeps it as flops. The flow takes an unpacked array over 4,096 bits for a
+  // RAM and refuses it.
+  logic [FRONT_WORDS-1:0][FRONT_WIDTH-1:0] front;
   logic [FRONT_WIDTH-1:0] front_data;
   logic [WIDTH-1:0] ram_data;
 

@@ -262,15 +262,21 @@ the SDC's unit budget.
 
 ## Known issues
 
-- The SRAM activity target is missed after two designs of the access pattern: 214.1 accesses per port frame against 103.8 in `activity_sparse` (calendar 70.6, context and request 66.1, statistics 36.7, ledger and lists 32.0, surplus 8.7), listed as a known failure. Every report and usage record still reads its context and request word and writes the request back instead of being folded into the next visit, each calendar event costs about 12 accesses, and each grant and usage record a statistics read-modify-write. The fixed pass reads the request word of every Alloc-ID it visits, although a fixed-like one needs it only after a modify has changed its type since its walk.
-- The complete design misses setup at 480 MHz at the slow corner by 28.6 ps after synthesis, the best figure after two attempts (131.8 ps before). The failing path runs combinationally from the colorless grant queue's count in `u_pred` through the context request join and `u_ctx` into an ingest FIFO count in `u_rpt`, 55 cells, and it will lose more once wires are placed. It needs a register stage in the context request path. The slacks come without wire load, so nets that cross the die are optimistic.
-- Layout of the complete design and a power figure from the saturation test have not been run.
-- `sgn_rpt` synthesizes to 427,499 cells around its 28,672 bitmap flops, nearly half the block, and no layout of it has been run.
-- Continuous integration does not run `make coverage`, although every unit now runs at the top level. The coverage builds and a second regression on them took 124 CPU-minutes (81 minutes of wall time with `JOBS=3` on a loaded machine), which would take the run past its half-hour aim, and `sgn_gtd_post.sv` misses the branch goal (below), so the stage would fail.
-- Branches of `sgn_gtd_post.sv` miss the coverage goal at 78.6%. The flags that mark a calendar insert, a surplus visit or a colorless note as already taken are never set, because in every test the calendar, the surplus unit and the colorless unit take all the outputs of a visit in one cycle. A test would need the calendar insert queue full while the demand pass runs. Branch points are counted per instance, so a branch that only a unit testbench reaches still counts as missed in the top-level instance.
+- The SRAM activity target is met in the first mix and missed in the second, after a third design of the memories: `activity_fixed8` takes 831.0 accesses per port frame against an allowance of 404.6, listed as a known failure. A fixed service costs about eleven accesses, because the fixed pass still reads and writes the Alloc-ID word instead of serving the Alloc-ID from its SImax node, each SImax insert still reads its own node, 60 services a frame backlog the calendar insert queue into its RAM, and jobs of more than 32 Alloc-IDs spill into the ledger RAMs. The report buffer of the plan, which would fold records into the next visit, is not built either, so every record costs a read-modify-write of its word.
+- SYNTH_ISSUE
+- Layout has been run for `sgn_act` alone (`make pnr PNR_UNITS=sgn_act`), which routes with no DRC violation and positive slack at both corners, with only +0.5 ps of hold slack at BC. `sgn_pred`, `sgn_seq` and `sgn_regs` have a floorplan in `syn/config.mk` but no layout run, and no reduced size set is defined for the units above 40,000 cells (`sgn_rpt`, `sgn_sur`, `sgn_grant`, `sgn_ctx`, `sgn_cal`). For `sgn_sur` no size below 30,000 cells keeps its paths, because the eight lanes of eight candidates in the fill dominate it.
+- Power has been read for `sgn_act` alone, from `surplus_saturation` (`make power`). The timing tool propagates it inside the unit from the activity of its ports, because the netlist names inside a unit do not match the dump.
+- The gate-level checks (`make gate`) are written but have not been run.
+- `sgn_rpt` synthesizes to about 427,000 cells around its 28,672 bitmap flops, nearly half the block.
+- COVERAGE_ISSUE
+- The formal proofs are bounded below the depth the requirements set, two turns of the wheel (63 cycles at the small build). The calendar proof reaches depth 40, the seal proofs 22 for no overlap and one burst per ONU but 14 for capacity, which covers lists of one record, and the SImax service chain is proved link by link to the first job of each harness. Induction was tried and did not close. The same properties run at full size in every top-level test.
 - The SImax guarantee holds only while the urgent events of each list fit `CAPACITY`, and admission by booking divided by `OFFSET` does not bound them when placements with `RANGE` = 0 meet in one slot. A build that delayed the list writes and the publish by one cycle, before deadline-first service landed, missed SImax once in `ingest_guarantee` seed 1 (port 5, frame 6910). The landed design keeps the publish on time and passes, but the cause is not removed.
-- The ledger rule has two models in the testbenches, `dv/unit/common/sgn_grant_model.sv` for the unit testbenches and `dv/tb/sgn_tb_ledger.svh` in the top-level reference model, which repeat the same admission checks, chains and seal.
-- `sgn_ram_front` callers must never read and write the same RAM in one cycle, and no assertion checks it, because the wrapper has no reset to qualify one with.
+- The calendar's count of pending inserts does not see the two that the insert join's skid buffer can hold, so a commit or walk that followed a seal within two cycles could start before they land. The seal always takes longer after the last insert of its job, but no assertion checks it.
+- The in-flight FIFOs of `sgn_gtd` and `sgn_pred` rely on the context join's bound on accesses in flight and take no backpressure. Their FIFO checkers would catch an overflow.
 - The surplus cost rule keeps the burst overhead of an ONU with several contenders in the ceiling search even when its first contender's share drops, so the search never budgets below what the ledger charges. When every contender of such an ONU drops, the reserved overhead goes to the leftover pass in round-robin order rather than by weight.
-- Continuous integration misses the 10-minute aim that held while units were still joining the top level, and meets the half-hour aim that the requirements set once every unit runs there: `.ci/run` took 14.8 minutes of wall time and 99 CPU-minutes with 8 jobs, with lint, the regression, elaboration, the mutants and the proofs, while a synthesis run held 3 of the 8 processors. The regression alone is led by `ingest_guarantee`, `surplus_random`, `fixed_guarantee` and `fixed_eight_ports` at 4 to 6 CPU-minutes each, and every test that has passed is kept.
-- The formal proofs are shallow: the calendar proof ends 4 cycles after the first walk marks an event due, and the capacity proof covers lists of one record. The same properties run at full size in every top-level test.
+- The `sgn_ram_front` checker covers the one one-port front left (the visit records of `sgn_sur`) and is not bound in the unit testbenches. The list buffers use the two-port front, whose same-address read and write in one cycle is not checked.
+- CI_ISSUE
+
+## Release
+
+Release 1.0 has not been declared. Between main and the release stand the activity target of the second mix, layout of every unit with `make pnr`, a clean `make synth` at both corners on the landed design, the gate-level run, and proofs at the depth the requirements set.
