@@ -67,7 +67,7 @@ and the others are ours.
      - ``sgn_gtd``, ``service_urgent_outcome`` and ``service_due_settled``
      - Every due Alloc-ID that is active posts a calendar insert of the job's list, served after a
        grant and carried after a refusal, before the pass ends.
-     - As G1. The ledger answers in request order.
+     - As G1. The context bank and the ledger answer in request order.
    * - L
      - ``sgn_grant``, ``service_grant_fits``
      - While every request of a job so far is a whole data request and their worst costs sum to at
@@ -137,10 +137,11 @@ and present bits) is therefore covered by simulation only, where the link checke
 size in every top-level test.
 
 The harnesses clock every engine on each edge and leave every handshake free. The fixed-pass
-harness models the scanner, the context bank with its fixed latency and a ledger with at most
-four open requests. Its contexts change only between jobs, the request word is free at every
-read, and the minimum grant, the base grants and the requests are held below 2^6, 2^8 and 2^8
-bytes. The ledger harness fixes ``CAPACITY`` at 500 bytes, the overheads, the minimum grant and the
+harness models the scanner, the context bank and a ledger with at most four open requests. The
+bank answers every access but ``CTX_WRITE`` in order after a free delay of one cycle or more, with
+at most nine accesses open, which is what the registered join and the bank can hold. Its context
+words change only between jobs, the rest of the Alloc-ID word is free at every answer, and the
+minimum grant, the base grants and the requests are held below 2^6, 2^8 and 2^8 bytes. The ledger harness fixes ``CAPACITY`` at 500 bytes, the overheads, the minimum grant and the
 report field, and keeps requests below 256 bytes, because the solver does not get past the first
 answers with free values.
 
@@ -150,8 +151,9 @@ Simulation
 The end-to-end property is ``service_within_si_max`` in ``sgn_formal_service_chk``, bound into
 ``sgn_top``, and every top-level test runs it at full size. The checker keeps, per Alloc-ID, the
 list frame of its last service from the grant streams and its calendar deadline from the served
-inserts. It computes *k* from the context written by each commit and the port registers, not from
-the booking that ``sgn_regs`` sends, and it evaluates admission at the start of each job. At the
+inserts. It computes *k* from the context word written by each commit (``CTX_ACTIVATE``, ``CTX_WRITE``
+and the masked ``CTX_MERGE``) and the port registers, not from the booking that ``sgn_regs``
+sends, and it evaluates admission at the start of each job. At the
 last record of every list it fails when an Alloc-ID that is armed, not in the list and served
 ``SI_MAX`` or more frames ago is found. The link checkers ``sgn_formal_service_gtd_chk`` and
 ``sgn_formal_service_grant_chk`` run in the same tests at full size, so each link is also checked

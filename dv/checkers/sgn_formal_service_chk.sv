@@ -7,13 +7,15 @@ module sgn_formal_service_chk
     input port_cfg_t port_cfg[NUM_PORTS],
 
     // CONTEXT WRITES OF THE COMMITS
-    input logic                  ctx_valid,
-    input logic                  ctx_ready,
-    input ctx_op_e               ctx_op,
-    input ctx_ram_e              ctx_ram,
-    input logic [    PORT_W-1:0] ctx_port,
-    input logic [   LOCAL_W-1:0] ctx_local,
-    input logic [CTX_DATA_W-1:0] ctx_wdata,
+    input logic                ctx_valid,
+    input logic                ctx_ready,
+    input ctx_op_e             ctx_op,
+    input logic  [ PORT_W-1:0] ctx_port,
+    input logic  [LOCAL_W-1:0] ctx_local,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input alloc_word_t         ctx_wdata,  // only the context word
+    input alloc_word_t         ctx_mask,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // CALENDAR COMMITS
     input logic                     commit_valid,
@@ -64,17 +66,20 @@ module sgn_formal_service_chk
   logic               reporting    [NUM_PORTS][ALLOCS_PER_PORT];
 
   logic ctx_write;
+  logic ctx_merge;
   logic commit_accept;
   logic insert_served;
   /* verilator lint_off UNUSEDSIGNAL */
   context_t written;  // only the fields of the booking amount
+  context_t merged;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ctx_write = ctx_valid && ctx_ready && ctx_ram == CTX_RAM_CONTEXT
-      && (ctx_op == CTX_WRITE || ctx_op == CTX_SWAP);
+  assign ctx_write = ctx_valid && ctx_ready && (ctx_op == CTX_WRITE || ctx_op == CTX_ACTIVATE);
+  assign ctx_merge = ctx_valid && ctx_ready && ctx_op == CTX_MERGE;
   assign commit_accept = commit_valid && commit_ready;
   assign insert_served = insert_valid && insert_ready && insert_kind == INSERT_SERVED;
-  assign written = context_t'(ctx_wdata[CONTEXT_W-1:0]);
+  assign written = ctx_wdata.context_word;
+  assign merged = ctx_mask.context_word;
 
   // BOOKING AMOUNT
   // Computed here from the context and the port registers, the bytes an urgent event can cost
@@ -175,6 +180,12 @@ module sgn_formal_service_chk
         ab_min[ctx_port][ctx_local]    <= written.ab_min;
         profile[ctx_port][ctx_local]   <= written.profile;
         reporting[ctx_port][ctx_local] <= written.reporting;
+      end
+      if (ctx_merge) begin
+        ab_min[ctx_port][ctx_local] <= (ab_min[ctx_port][ctx_local] & ~merged.ab_min) | (written.ab_min & merged.ab_min);
+        profile[ctx_port][ctx_local] <= (profile[ctx_port][ctx_local] & ~merged.profile)
+            | (written.profile & merged.profile);
+        if (merged.reporting) reporting[ctx_port][ctx_local] <= written.reporting;
       end
 
       // Commits

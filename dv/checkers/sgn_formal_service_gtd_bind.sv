@@ -22,7 +22,7 @@ bind sgn_gtd sgn_formal_service_gtd_chk u_formal_service_gtd_chk (
     .ctx_op       (ctx.req_op),
     .ctx_local    (ctx.req_local),
     .ctx_rsp_valid(ctx.rsp_valid),
-    .ctx_rsp_rdata(ctx.rsp_rdata),
+    .ctx_rsp_word (ctx.rsp_word),
     .req_valid    (alloc.req_valid),
     .req_ready    (alloc.req_ready),
     .req_kind     (alloc.kind),

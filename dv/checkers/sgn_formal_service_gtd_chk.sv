@@ -30,12 +30,14 @@ module sgn_formal_service_gtd_chk
     /* verilator lint_on UNUSEDSIGNAL */
 
     // CONTEXT READS
-    input logic                  ctx_valid,
-    input logic                  ctx_ready,
-    input ctx_op_e               ctx_op,
-    input logic [   LOCAL_W-1:0] ctx_local,
-    input logic                  ctx_rsp_valid,
-    input logic [CTX_DATA_W-1:0] ctx_rsp_rdata,
+    input logic                ctx_valid,
+    input logic                ctx_ready,
+    input ctx_op_e             ctx_op,
+    input logic  [LOCAL_W-1:0] ctx_local,
+    input logic                ctx_rsp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input alloc_word_t         ctx_rsp_word,  // only the context word
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // ALLOCATION CHANNEL
     input logic                         req_valid,
@@ -82,28 +84,46 @@ module sgn_formal_service_gtd_chk
   end
 
   // CONTEXT RESPONSES
-  // Every read is answered CTX_RSP_LATENCY cycles after it is taken, so the Alloc-ID of each
-  // response is known from a delay line.
-  logic [CTX_RSP_LATENCY-1:0] read_line;
-  logic [LOCAL_W-1:0] read_local[CTX_RSP_LATENCY];
+  // Every access but CTX_WRITE is answered, in order and after a varying delay, so the Alloc-ID
+  // of each answer is kept in a queue of the accesses in flight. The queue is deeper than the
+  // join and the bank can hold, which the overflow check below confirms.
+  localparam int unsigned ACCESS_DEPTH = 16;
+  localparam int unsigned ACCESS_W = $clog2(ACCESS_DEPTH);
+
+  logic access_taken;
+  logic [ACCESS_W-1:0] access_write;
+  logic [ACCESS_W-1:0] access_read;
+  logic [ACCESS_W:0] access_count;
+  logic access_is_read[ACCESS_DEPTH];
+  logic [LOCAL_W-1:0] access_local[ACCESS_DEPTH];
   logic read_answered;
   logic [LOCAL_W-1:0] answered_local;
   context_t answered_context;
   context_t known_context[ALLOCS_PER_PORT];
+  logic access_ok;  // no answer without an access, and no overflow
+
+  assign access_taken = ctx_valid && ctx_ready && ctx_op != CTX_WRITE;
+  assign access_ok = (!ctx_rsp_valid || access_count != '0) && 32'(access_count) <= ACCESS_DEPTH;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_line <= '0;
+      access_write <= '0;
+      access_read  <= '0;
+      access_count <= '0;
     end else begin
-      read_line <= {read_line[CTX_RSP_LATENCY-2:0], ctx_valid && ctx_ready && ctx_op == CTX_READ_BOTH};
+      if (access_taken) access_write <= access_write + 1'b1;
+      if (ctx_rsp_valid) access_read <= access_read + 1'b1;
+      access_count <= access_count + (ACCESS_W + 1)'(access_taken) - (ACCESS_W + 1)'(ctx_rsp_valid);
     end
-    read_local[0] <= ctx_local;
-    for (int stage = 1; stage < int'(CTX_RSP_LATENCY); stage++) read_local[stage] <= read_local[stage-1];
+    if (access_taken) begin
+      access_is_read[access_write] <= ctx_op == CTX_READ;
+      access_local[access_write]   <= ctx_local;
+    end
   end
 
-  assign read_answered = read_line[CTX_RSP_LATENCY-1] && ctx_rsp_valid;
-  assign answered_local = read_local[CTX_RSP_LATENCY-1];
-  assign answered_context = context_t'(ctx_rsp_rdata[CONTEXT_W-1:0]);
+  assign read_answered = ctx_rsp_valid && access_count != '0 && access_is_read[access_read];
+  assign answered_local = access_local[access_read];
+  assign answered_context = ctx_rsp_word.context_word;
 
   // DUE AND URGENT ALLOC-IDS
   // Every hit of the fixed pass and every demand hit in MAP_DUE_OTHER is due. A hit of the scan of
@@ -236,6 +256,9 @@ module sgn_formal_service_gtd_chk
 
   service_due_settled :
   assert property (@(posedge clk) disable iff (!rst_n) demand_done |-> settled_ok);
+
+  service_access_order :
+  assert property (@(posedge clk) disable iff (!rst_n) access_ok);
 `endif
 
 endmodule

@@ -14,12 +14,14 @@ module sgn_formal_service_gtd
     input logic                      last_early,
     input map_mask_t                 demand_maps,
     input logic                      ctx_ready,
+    input logic                      ctx_answer,
     input context_t                  next_context,
     input logic     [           7:0] next_ab_min,
     input logic     [   LOCAL_W-1:0] next_local,
     input request_t                  rsp_request,
     input logic     [           7:0] rsp_bytes,
-    input logic [CTX_DATA_W-1:0]     rsp_other,
+    input logic [OUTSTANDING_W-1:0]  rsp_outstanding,
+    input delta_t                    rsp_delta,
     input logic                      alloc_ready,
     input logic                      alloc_answer,
     input logic                      alloc_granted,
@@ -157,12 +159,23 @@ module sgn_formal_service_gtd
   assign ffs.hit_maps = scan_demand ? demand_maps : scan_maps;
 
   // CONTEXT BANK
-  // Contexts change only between jobs, as commits never run beside a job. The request word is
-  // free at every read.
+  // Contexts change only between jobs, as commits never run beside a job. The request word,
+  // outstanding bytes and deltas are free at every read. Answers come back in order, no earlier
+  // than CTX_RSP_LATENCY cycles after the access and then after any further delay. At most six
+  // accesses are left open, fewer than the nine that the join allows, because the solver does
+  // not reach the end of a fixed pass with more.
+  localparam int unsigned BANK_DEPTH = 6;
+  localparam int unsigned BANK_STAGES = CTX_RSP_LATENCY - 1;
+
   context_t contexts[ALLOCS_PER_PORT];
-  logic [CTX_RSP_LATENCY-1:0] bank_line;
-  ctx_op_e bank_op[CTX_RSP_LATENCY];
-  logic [LOCAL_W-1:0] bank_local[CTX_RSP_LATENCY];
+  logic [BANK_STAGES-1:0] bank_line;
+  logic [LOCAL_W-1:0] line_local[BANK_STAGES];
+  logic [2:0] bank_count;  // answerable accesses
+  logic [2:0] open_count;  // all accesses not yet answered
+  logic [LOCAL_W-1:0] bank_local[BANK_DEPTH];
+  logic bank_push;
+  logic bank_pop;
+  logic [2:0] bank_slot;
 
   always_ff @(posedge clk) begin
     if (!job_running && !job.start) begin
@@ -171,29 +184,41 @@ module sgn_formal_service_gtd
     end
   end
 
+  assign bank_push = bank_line[BANK_STAGES-1];
+  assign bank_pop = ctx.rsp_valid;
+  assign bank_slot = bank_count - 3'(bank_pop);
+
   always_ff @(posedge clk) begin
-    if (!rst_n) bank_line <= '0;
-    else bank_line <= {bank_line[CTX_RSP_LATENCY-2:0], ctx.req_valid && ctx.req_ready && ctx.req_op != CTX_WRITE};
-    bank_op[0] <= ctx.req_op;
-    bank_local[0] <= ctx.req_local;
-    for (int stage = 1; stage < int'(CTX_RSP_LATENCY); stage++) begin
-      bank_op[stage] <= bank_op[stage-1];
-      bank_local[stage] <= bank_local[stage-1];
+    if (!rst_n) begin
+      bank_line  <= '0;
+      bank_count <= '0;
+      open_count <= '0;
+    end else begin
+      bank_line  <= {bank_line[BANK_STAGES-2:0], ctx.req_valid && ctx.req_ready && ctx.req_op != CTX_WRITE};
+      bank_count <= bank_count + 3'(bank_push) - 3'(bank_pop);
+      open_count <= open_count + 3'(ctx.req_valid && ctx.req_ready && ctx.req_op != CTX_WRITE) - 3'(bank_pop);
     end
+    line_local[0] <= ctx.req_local;
+    for (int stage = 1; stage < int'(BANK_STAGES); stage++) line_local[stage] <= line_local[stage-1];
+    if (bank_pop) begin
+      for (int slot = 0; slot < int'(BANK_DEPTH) - 1; slot++) bank_local[slot] <= bank_local[slot+1];
+    end
+    if (bank_push) bank_local[bank_slot] <= line_local[BANK_STAGES-1];
   end
 
-  assign ctx.req_ready = ctx_ready;
-  assign ctx.rsp_valid = bank_line[CTX_RSP_LATENCY-1];
-  assign ctx.rsp_rdata = (bank_op[CTX_RSP_LATENCY-1] == CTX_READ_BOTH) ?
-      CTX_DATA_W'(contexts[bank_local[CTX_RSP_LATENCY-1]]) : rsp_other;
-  request_t narrow_request;
+  assign ctx.req_ready = ctx_ready && open_count < 3'(BANK_DEPTH);
+  assign ctx.rsp_valid = bank_count != '0 && ctx_answer;
+  assign ctx.stat_valid = 1'b0;
+  assign ctx.stat_word = '0;
 
   always_comb begin
-    narrow_request = rsp_request;
-    narrow_request.request = REPORT_W'(rsp_bytes);
+    ctx.rsp_word = '0;
+    ctx.rsp_word.request_word = rsp_request;
+    ctx.rsp_word.request_word.request = REPORT_W'(rsp_bytes);
+    ctx.rsp_word.outstanding = rsp_outstanding;
+    ctx.rsp_word.delta = rsp_delta;
+    ctx.rsp_word.context_word = contexts[bank_local[0]];
   end
-
-  assign ctx.rsp_request = narrow_request;
 
   // LEDGER
   // Answers in request order at any later cycle, with at most four requests open.
@@ -229,6 +254,7 @@ module sgn_formal_service_gtd
           && u_gtd.u_formal_service_gtd_chk.fixed_part) || u_gtd.u_formal_service_gtd_chk.first_ok);
       service_urgent_outcome : assert (!job.fixed_done || u_gtd.u_formal_service_gtd_chk.outcome_ok);
       service_due_settled : assert (!job.demand_done || u_gtd.u_formal_service_gtd_chk.settled_ok);
+      service_access_order : assert (u_gtd.u_formal_service_gtd_chk.access_ok);
       service_urgent_sized : assert (!(u_gtd.u_formal_service_gtd_chk.request_accept
           && u_gtd.u_formal_service_gtd_chk.fixed_part && u_gtd.u_formal_service_gtd_chk.urgent_request)
           || u_gtd.u_formal_service_gtd_chk.size_ok);
