@@ -124,7 +124,7 @@ bound must fail, which shows that the depth reaches the step named.
        ``reach_fits`` answers the first fitting request at cycle 5.
    * - ``service_grant`` ``listed`` (S)
      - 24
-     - ``reach`` streams a list of two granted Alloc-IDs at cycle 21.
+     - ``reach`` streams a list of two granted Alloc-IDs at cycle 20.
    * - ``cal`` ``prove`` (C)
      - 38
      - The calendar proof, described with the other properties in the test plan.
@@ -138,8 +138,10 @@ size in every top-level test.
 
 The harnesses clock every engine on each edge and leave every handshake free. The fixed-pass
 harness models the scanner, the context bank and a ledger with at most four open requests. The
-bank answers every access but ``CTX_WRITE`` in order after a free delay of one cycle or more, with
-at most nine accesses open, which is what the registered join and the bank can hold. Its context
+bank answers every access but ``CTX_WRITE`` in order, no earlier than ``CTX_RSP_LATENCY`` cycles
+after it and then after a free delay. It leaves at most six accesses open, against the nine that
+the registered join and the bank can hold, because the solver does not reach the end of a fixed
+pass with more. Deeper queues are covered by simulation. Its context
 words change only between jobs, the rest of the Alloc-ID word is free at every answer, and the
 minimum grant, the base grants and the requests are held below 2^6, 2^8 and 2^8 bytes. The ledger harness fixes ``CAPACITY`` at 500 bytes, the overheads, the minimum grant and the
 report field, and keeps requests below 256 bytes, because the solver does not get past the first
