@@ -160,3 +160,8 @@ last record of every list it fails when an Alloc-ID that is armed, not in the li
 ``SI_MAX`` or more frames ago is found. The link checkers ``sgn_formal_service_gtd_chk`` and
 ``sgn_formal_service_grant_chk`` run in the same tests at full size, so each link is also checked
 with every value range and with the real neighbours in place of the harness models.
+
+The fixed-pass checker pairs each context answer with the oldest access still open, because the
+registered join returns answers in order after a varying delay. Its ``service_access_order``
+property fails when an answer arrives with no access open or more than 16 accesses are open, so a
+broken pairing cannot pass unseen.
