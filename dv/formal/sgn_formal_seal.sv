@@ -16,7 +16,6 @@ module sgn_formal_seal
     input logic [      BYTES_W-1:0] request_bytes,
     input logic                     request_report,
     input logic                     request_whole,
-    input logic                     stat_ready,
     input logic [    NUM_PORTS-1:0] gnt_tready
 );
 
@@ -30,7 +29,6 @@ module sgn_formal_seal
   sgn_cfg_if cfg ();
   sgn_job_if job ();
   sgn_alloc_if alloc ();
-  sgn_stat_if stat ();
   sgn_ledger_if ledger ();
 
   logic [NUM_PORTS-1:0]                    gnt_tvalid;
@@ -45,7 +43,6 @@ module sgn_formal_seal
       .job       (job),
       .alloc     (alloc),
       .ledger    (ledger),
-      .stat      (stat),
       .gnt_tvalid(gnt_tvalid),
       .gnt_tready(gnt_tready),
       .gnt_tdata (gnt_tdata),
@@ -66,7 +63,6 @@ module sgn_formal_seal
   assign cfg.init_done = 1'b1;
   assign cfg.sn_restart = '0;
   assign cfg.ranging_restart = '0;
-  assign stat.ready = stat_ready;
 
   // JOBS
   // One job at a time, as the sequencer runs them. A job ends its passes at any cycle after its start.
