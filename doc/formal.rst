@@ -126,7 +126,7 @@ bound must fail, which shows that the depth reaches the step named.
      - 24
      - ``reach`` streams a list of two granted Alloc-IDs at cycle 20.
    * - ``cal`` ``prove`` (C)
-     - 38
+     - 40
      - The calendar proof, described with the other properties in the test plan.
 
 These depths do not reach two turns of the wheel (16 lists of a port), nor a second job in the

@@ -292,9 +292,10 @@ The measured figures are in the README, each with the make target that measured 
 Formal properties
 -----------------
 
-``make formal`` proves five properties with SymbiYosys at the small build (``SGN_SMALL``: 2 ports,
-4 Alloc-IDs per port, an 8-slot wheel). The same properties are written as concurrent assertions
-in ``dv/checkers/sgn_formal_*_chk.sv``, which every top-level test runs at full size.
+``make formal`` proves five properties of the calendar and the seal with SymbiYosys at the small
+build (``SGN_SMALL``: 2 ports, 4 Alloc-IDs per port, an 8-slot wheel), and the links of the SImax
+service chain, which ``doc/formal.rst`` describes. The same properties are written as concurrent
+assertions in ``dv/checkers/sgn_formal_*_chk.sv``, which every top-level test runs at full size.
 
 .. list-table::
    :header-rows: 1
@@ -330,8 +331,8 @@ reach task beside it must fail, which shows how far into a run the depth reaches
    ======================== ======= ===========================================================
    Property                 Depth   Reach
    ======================== ======= ===========================================================
-   ``cal_due_once``         38      an activated event is first marked due at cycle 34
-   ``cal_due_in_time``      38      as above
+   ``cal_due_once``         40      an event is walked within the depth (reach fails at cycle 32)
+   ``cal_due_in_time``      40      as above
    ``seal_no_overlap``      22      a list of four records in two bursts or more is sealed at
                                     cycle 21
    ``seal_within_capacity`` 14      lists of one record only

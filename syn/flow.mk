@@ -61,10 +61,10 @@ pnr-report:
 
 # POWER
 # Switching activity of the top-level test surplus_saturation, dumped as SAIF from a build of its
-# own, is cut down to each unit and read into the final timing of every unit laid out at full size. A unit laid out at a
-# reduced size keeps the flow's default activity, because the test runs only at full size. Verilator
-# writes every package as a top-level instance, which read_saif refuses, so only the testbench's
-# tree is kept.
+# own, is cut down to each unit and read into the final timing of every unit laid out at full
+# size. A unit laid out at a reduced size keeps the flow's default activity, because the test runs
+# only at full size. Verilator writes every package as a top-level instance, which read_saif
+# refuses, so only the testbench's tree is kept.
 POWER_TEST ?= surplus_saturation
 POWER_ACTIVITY = $(abspath $(BUILD))/power/$(POWER_TEST).saif
 POWER_UNITS ?= $(PNR_UNITS)

@@ -208,11 +208,17 @@ passes their flop fronts.
 
 | property | depth (cycles) | result |
 | --- | --- | --- |
-| `cal_due_once` | 38 | pass |
-| `cal_due_in_time` | 38 | pass |
-| `seal_no_overlap` | 22 | pass |
-| `seal_within_capacity` | 14 | pass |
-| `seal_burst_per_onu` | 22 | pass |
+| `cal_due_once` | 40 | FORMAL_CAL |
+| `cal_due_in_time` | 40 | FORMAL_CAL |
+| `seal_no_overlap` | 22 | FORMAL_SEAL |
+| `seal_within_capacity` | 14 | FORMAL_SEAL |
+| `seal_burst_per_onu` | 22 | FORMAL_SEAL |
+| `service_urgent_first`, `service_urgent_sized`, `service_urgent_outcome`, `service_due_settled`, `service_access_order` (fixed-pass link of the SImax service chain) | 22 | FORMAL_GTD |
+| `service_grant_fits` (ledger link) | 8 | FORMAL_GRANT |
+| `service_grant_listed` (seal link) | 24 | FORMAL_GRANT |
+
+The SImax service chain, its links and what each link assumes are in `doc/formal.rst`. The
+end-to-end property `service_within_si_max` runs as a concurrent assertion in every top-level test.
 
 ## Synthesis
 
