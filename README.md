@@ -175,7 +175,7 @@ target on the seeds of `dv/tests/regress.txt`.
 | surplus spread of 64 equal-weight best-effort Alloc-IDs, 1,000 frames | 0.003% | within 1% | `make test`, `surplus_fairness` |
 | SImax misses, 2,000 frames, fixed load admitted at 90% | 0 | 0 | `make test`, `fixed_guarantee` |
 | SImax misses, 2,019 lists, reporting and fixed load admitted at 90.0% on one port, loop delays 2 to 8 | 0 | 0 | `make test`, `ingest_guarantee` |
-| SImax misses, every phase on eight ports at 90% admitted load with surplus on top, 2,000 frames | LONG_RESULT | 0 | `make long`, `surplus_random` (200 frames of seed 1 in `make test`) |
+| SImax misses, every phase on eight ports at 90% admitted load with surplus on top, 2,000 frames | 0 on seeds 1 and 2 before the memory reshaping, not rerun since | 0 | `make long`, `surplus_random` (200 frames of seed 1 in `make test`, which passes) |
 | SImax misses, due events of one list at twice `CAPACITY` with the urgent ones fitting, ports 0 and 1 | 0 | 0 | `make test`, `deadline_first` |
 | SRAM accesses with 5% of Alloc-IDs reporting and fixed SImax from 16 to 512, 64 port frames | 6,112 (95.5 per port frame) | below 10,544 (4 per due or reporting Alloc-ID plus 64 per port frame, 25.2 due or reporting per port frame) | `make test`, `activity_sparse` |
 | SRAM accesses with 5% of Alloc-IDs reporting and every fixed SImax at 8, 64 port frames | 53,183 (831.0 per port frame), missed | below 25,892 (85.1 due or reporting per port frame, 60.8 of them fixed services) | `make test`, `activity_fixed8` |
@@ -220,60 +220,53 @@ passes their flop fronts.
 The SImax service chain, its links and what each link assumes are in `doc/formal.rst`. The
 end-to-end property `service_within_si_max` runs as a concurrent assertion in every top-level test.
 
-## Synthesis
+## Synthesis and layout
 
 `make synth` synthesizes the full design with the OpenROAD flow scripts for ASAP7 (`syn/config.mk`,
 `syn/constraints.sdc`, 2,083 ps period) and times the netlist at the slow (WC) and fast (BC)
-corners. `make pnr` lays out each unit on its own from the same config and SDC, because the whole
-block is far past the size that routes in reasonable time. Both need `FLOW_HOME` and run outside
-continuous integration.
+corners. `make synth-unit UNIT=sgn_grant` does the same for one unit in a few minutes, with the
+SDC's unit budget on its interface ports. `make pnr` lays out the units of `PNR_UNITS` one after the
+other from the same config and SDC, because the whole block is far past the size that routes in
+reasonable time, and `syn/layout_report.py` prints the table below from the flow's reports. It fails
+on a missing report or section, a line it cannot parse, an unrouted net, a router DRC violation or a
+negative slack. `make power` dumps the switching activity of `surplus_saturation` as SAIF and reads
+it into the power report of every unit laid out at full size. `make gate` synthesizes the small
+build and simulates its netlist in Icarus from unknown state (`dv/gate/tb_gate.sv`), checking every
+control output after reset and a few register accesses. All of these need `FLOW_HOME` and run
+outside continuous integration.
 
-Measured by `make synth` (hierarchy kept, so each unit is mapped on its own; ideal clocks and no
-wire load, before placement; WC and BC are the slow and fast corners). The timing step buffers and
-resizes high-fanout nets (`repair_design -pre_placement`) before it reports. Cells are counted in
-the netlist before that repair, and the slacks are those of paths ending in each unit after it.
+Each RAM wrapper maps its array onto the ASAP7 macro shape that leaves the fewest bits unused, and
+of those the one with the fewest macros, from its depth and width. The one-port macros have no
+write mask, so a partial-word update is a read and a write. Every port has a minimum and a maximum
+delay in `syn/constraints.sdc`, and the timing step fails on a port without both.
 
-| instance | standard cells | RAM macros | WC setup slack | BC hold slack |
-| --- | ---: | ---: | ---: | ---: |
-| `u_rpt` | 427,499 | 0 | -28.6 ps | +32.7 ps |
-| `u_sur` | 149,380 | 24 | +281.7 ps | +11.4 ps |
-| `u_grant` | 76,625 | 80 | +878.8 ps | +11.7 ps |
-| `u_ctx` | 68,650 | 112 | +751.9 ps | +26.2 ps |
-| `u_cal` | 66,086 | 320 | +665.2 ps | +9.0 ps |
-| `u_gtd` | 38,412 | 0 | +467.7 ps | +36.7 ps |
-| `u_stat` | 30,094 | 84 | +678.8 ps | +22.3 ps |
-| `u_regs` | 25,277 | 3 | +649.5 ps | +10.7 ps |
-| `u_seq` | 13,662 | 0 | +665.4 ps | +22.7 ps |
-| `u_act` | 5,126 | 0 | +1,317.7 ps | +50.9 ps |
-| `u_pred` | 4,854 | 4 | +567.8 ps | +36.7 ps |
-| joins and top | 1,738 | 0 | +711.3 ps | +59.8 ps |
-| total | 907,403 | 627 | -28.6 ps | +9.0 ps |
+`make synth` has not completed on the landed design. A run on the design with the registered joins,
+before the memory reshaping, finished synthesis and picked the shapes fakeram7 256x32, 64x256 and
+128x64 and fakeregfile 32x46 and 128x64, but its timing step did not finish. The last complete
+figures come from the design before both changes: 907,403 standard cells and 627 RAM macros, WC
+setup missed by 28.6 ps on a path of 55 cells from the colorless grant queue count in `u_pred`
+through the context request join and `u_ctx` into an ingest FIFO count in `u_rpt`, and BC hold met
+at +9.0 ps after buffering. Every join now registers both ways, which cuts that path at the join,
+but no timing figure of the landed design has been measured.
 
-| corner | worst setup slack | worst hold slack |
-| --- | ---: | ---: |
-| WC | -28.6 ps (-657.9 ps before buffering) | +29.2 ps |
-| BC | +1,065.7 ps | +9.0 ps (-2.3 ps before buffering) |
+Measured by `make pnr PNR_UNITS=sgn_act` and `make power` (clock 2,083 ps, WC and BC after
+routing):
 
-The setup miss is a path of 55 cells across three units, from the colorless grant queue's count in
-`u_pred` through the context request join and `u_ctx` into the count of an ingest FIFO in `u_rpt`.
-The list-record bus from the seal to the eight streams, which missed by 131.8 ps in the previous
-run, now has a register stage and passes with more than 800 ps. Without buffering, one seal cell drove
-128 stream flops at a 2.5 ns slew. The hold figure before buffering is a flop that drives a RAM
-macro data pin directly, against the 50 ps hold of the macro model at every corner. Every port
-has a minimum and a maximum delay in `syn/constraints.sdc`, so hold on flop-to-output paths is
-timed against the neighbour's hold requirement, and the timing step fails on a port without both.
-`make synth-unit UNIT=sgn_grant` synthesizes and times one unit from the same config and SDC in a
-few minutes. Paths inside the unit are timed as in the full design, and its interface ports get
-the SDC's unit budget.
+| unit | size laid out | cells | area | utilisation | WC setup slack | BC hold slack | DRC | unrouted nets | power at WC |
+| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
+| `sgn_act` | full | 5,906 | 744.4 µm² | 17.3% | +658.6 ps | +0.5 ps | 0 | 0 | 0.771 mW (`surplus_saturation`) |
+
+The other units have not been laid out (see the known issues).
 
 ## Known issues
 
 - The SRAM activity target is met in the first mix and missed in the second, after a third design of the memories: `activity_fixed8` takes 831.0 accesses per port frame against an allowance of 404.6, listed as a known failure. A fixed service costs about eleven accesses, because the fixed pass still reads and writes the Alloc-ID word instead of serving the Alloc-ID from its SImax node, each SImax insert still reads its own node, 60 services a frame backlog the calendar insert queue into its RAM, and jobs of more than 32 Alloc-IDs spill into the ledger RAMs. The report buffer of the plan, which would fold records into the next visit, is not built either, so every record costs a read-modify-write of its word.
-- SYNTH_ISSUE
+- `make synth` has not completed on the landed design, so it has no WC setup or BC hold figure. The last complete run, before the memory reshaping and the registered joins, missed WC setup by 28.6 ps on a path that the registered context join now cuts. The slacks of that run came without wire load, so nets that cross the die were optimistic.
 - Layout has been run for `sgn_act` alone (`make pnr PNR_UNITS=sgn_act`), which routes with no DRC violation and positive slack at both corners, with only +0.5 ps of hold slack at BC. `sgn_pred`, `sgn_seq` and `sgn_regs` have a floorplan in `syn/config.mk` but no layout run, and no reduced size set is defined for the units above 40,000 cells (`sgn_rpt`, `sgn_sur`, `sgn_grant`, `sgn_ctx`, `sgn_cal`). For `sgn_sur` no size below 30,000 cells keeps its paths, because the eight lanes of eight candidates in the fill dominate it.
 - Power has been read for `sgn_act` alone, from `surplus_saturation` (`make power`). The timing tool propagates it inside the unit from the activity of its ports, because the netlist names inside a unit do not match the dump.
-- The gate-level checks (`make gate`) are written but have not been run.
-- `sgn_rpt` synthesizes to about 427,000 cells around its 28,672 bitmap flops, nearly half the block.
+- The gate-level checks (`make gate`) are written but have not been run, and the netlist runs a directed bench of its own rather than a test of the class-based testbench, which needs the full size and probes the RTL hierarchy.
+- `make long` (`surplus_random` at 2,000 frames on seeds 1 and 2) has not been rerun on the landed design. It passed with 0 SImax misses before the memory reshaping, and the 200-frame run of seed 1 passes in the regression.
+- `sgn_rpt` synthesized to 427,499 cells around its 28,672 bitmap flops in the last complete `make synth`, nearly half the block, and its bitmaps are unchanged since.
 - COVERAGE_ISSUE
 - The formal proofs are bounded below the depth the requirements set, two turns of the wheel (63 cycles at the small build). The calendar proof reaches depth 40, the seal proofs 22 for no overlap and one burst per ONU but 14 for capacity, which covers lists of one record, and the SImax service chain is proved link by link to the first job of each harness. Induction was tried and did not close. The same properties run at full size in every top-level test.
 - The SImax guarantee holds only while the urgent events of each list fit `CAPACITY`, and admission by booking divided by `OFFSET` does not bound them when placements with `RANGE` = 0 meet in one slot. A build that delayed the list writes and the publish by one cycle, before deadline-first service landed, missed SImax once in `ingest_guarantee` seed 1 (port 5, frame 6910). The landed design keeps the publish on time and passes, but the cause is not removed.
