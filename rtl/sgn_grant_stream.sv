@@ -144,10 +144,7 @@ module sgn_grant_stream
       /* verilator lint_on PINCONNECTEMPTY */
       .write_enable(write),
       .write_addr  (BUFFER_ADDR_W'({fill_select, write_index})),
-      .write_data  (write_word),
-      .update      (1'b0),
-      .update_addr ('0),
-      .update_data ('0)
+      .write_data  (write_word)
   );
 
   always_ff @(posedge clk) begin

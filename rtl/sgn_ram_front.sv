@@ -4,28 +4,21 @@ module sgn_ram_front #(
     parameter int unsigned WIDTH = 32,  // bits stored in the RAM
     parameter int unsigned SEGMENTS = 1,
     parameter int unsigned FRONT = 4,  // words of each segment kept in flops
-    parameter int unsigned FRONT_WIDTH = WIDTH,  // bits kept with each flop word
-    parameter logic [FRONT_WIDTH-1:0] UPDATE_MASK = '0,  // fields an update writes
     parameter bit ONE_PORT = 1'b0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic clk,
 
     // READ
-    input  logic                   read_enable,
-    input  logic [     ADDR_W-1:0] read_addr,
-    output logic [FRONT_WIDTH-1:0] read_data,
-    output logic                   read_front,   // present read data came from the flops
+    input  logic              read_enable,
+    input  logic [ADDR_W-1:0] read_addr,
+    output logic [ WIDTH-1:0] read_data,
+    output logic              read_front,   // present read data came from the flops
 
     // WRITE
-    input logic                   write_enable,
-    input logic [     ADDR_W-1:0] write_addr,
-    input logic [FRONT_WIDTH-1:0] write_data,
-
-    // FLOP UPDATE
-    input logic                   update,
-    input logic [     ADDR_W-1:0] update_addr,
-    input logic [FRONT_WIDTH-1:0] update_data
+    input logic              write_enable,
+    input logic [ADDR_W-1:0] write_addr,
+    input logic [ WIDTH-1:0] write_data
 );
 
   localparam int unsigned SEGMENT_W = (SEGMENTS > 1) ? $clog2(SEGMENTS) : 0;
@@ -39,29 +32,23 @@ module sgn_ram_front #(
 
   logic write_front;
   logic read_from_front;
-  logic update_front;
   logic ram_write;
   logic ram_read;
   // Packed, so synthesis keeps it as flops. The flow takes an unpacked array over 4,096 bits for a
   // RAM and refuses it.
-  logic [FRONT_WORDS-1:0][FRONT_WIDTH-1:0] front;
-  logic [FRONT_WIDTH-1:0] front_data;
+  logic [FRONT_WORDS-1:0][WIDTH-1:0] front;
+  logic [WIDTH-1:0] front_data;
   logic [WIDTH-1:0] ram_data;
 
   assign write_front = 32'(OFFSET_W'(write_addr)) < FRONT;
   assign read_from_front = 32'(OFFSET_W'(read_addr)) < FRONT;
-  assign update_front = 32'(OFFSET_W'(update_addr)) < FRONT;
   assign ram_write = write_enable && !write_front;
   assign ram_read = read_enable && !read_from_front;
 
   // FLOP WORDS
-  // A write has priority over an update of the same cycle.
   always_ff @(posedge clk) begin
     if (write_enable && write_front) begin
       front[front_index(write_addr)] <= write_data;
-    end else if (update && update_front) begin
-      front[front_index(update_addr)] <= (front[front_index(update_addr)] & ~UPDATE_MASK) |
-          (update_data & UPDATE_MASK);
     end
   end
 
@@ -73,7 +60,7 @@ module sgn_ram_front #(
     end
   end
 
-  assign read_data = read_front ? front_data : FRONT_WIDTH'(ram_data);
+  assign read_data = read_front ? front_data : ram_data;
 
   // RAM
   // A one-port RAM gives the write priority. No user needs it for a read and a write in one cycle.
@@ -86,7 +73,7 @@ module sgn_ram_front #(
         .enable(ram_write || ram_read),
         .write (ram_write),
         .addr  (ram_write ? write_addr : read_addr),
-        .wdata (WIDTH'(write_data)),
+        .wdata (write_data),
         .rdata (ram_data)
     );
   end else begin : g_two_port
@@ -100,7 +87,7 @@ module sgn_ram_front #(
         .read_data   (ram_data),
         .write_enable(ram_write),
         .write_addr  (write_addr),
-        .write_data  (WIDTH'(write_data))
+        .write_data  (write_data)
     );
   end
 

@@ -428,10 +428,7 @@ module sgn_sur
       /* verilator lint_on PINCONNECTEMPTY */
       .write_enable(push_valid),
       .write_addr  (LOCAL_W'(visit_count)),
-      .write_data  (push_record),
-      .update      (1'b0),
-      .update_addr ('0),
-      .update_data ('0)
+      .write_data  (push_record)
   );
 
   // WATER-FILL

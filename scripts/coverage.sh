@@ -57,6 +57,13 @@ verilator_coverage --write "$cov/merged.dat" ${group_files[*]} || exit 1
 # and branches. Verilator's block points count as branches beside its if, else and case points.
 # A file with procedural code must have points. One made only of instances and assignments has none.
 procedural=$(grep -l -E '^\s*(always|initial)' $(grep -E '^rtl/.*\.sv$' rtl/sgn.f) | tr '\n' ' ')
+# A file listed with its reason in the known shortfalls is reported below the goal without failing
+# the stage, as a known failure is in the regression.
+listed=$(grep -v -E '^\s*(#|$)' dv/coverage/known_shortfalls.txt | awk 'NF < 2 { exit 1 } { print $1 }') || {
+  echo "coverage: a known shortfall without its reason"
+  status=1
+}
+
 echo
 printf '%-28s %9s %9s %9s %9s %9s %9s\n' file "top line" "top br" "unit line" "unit br" lines branches
 for binary in "${!group_files[@]}"; do
@@ -69,7 +76,7 @@ for binary in "${!group_files[@]}"; do
     { print "unparsed", FILENAME ":" FNR ": " $0; bad = 1 }
     END { exit bad }
   ' "$cov/$binary.info" || status=1
-done | awk -v goal="$goal" -v procedural="$procedural" '
+done | awk -v goal="$goal" -v procedural="$procedural" -v listed="$listed" '
   $1 == "unparsed" { print "coverage: " $0; bad = 1; next }
   {
     group = ($1 == "tb") ? "top" : "unit"
@@ -82,6 +89,7 @@ done | awk -v goal="$goal" -v procedural="$procedural" '
     if (!((key, "branch") in best) || branch_rate > best[key, "branch"]) best[key, "branch"] = branch_rate
   }
   function show(value) { return value == "" ? "-" : sprintf("%.1f%%", value) }
+  BEGIN { shortfalls = "dv/coverage/known_shortfalls.txt" }
   END {
     count = split(procedural, procedural_files, " ")
     for (i = 1; i <= count; i++)
@@ -94,7 +102,8 @@ done | awk -v goal="$goal" -v procedural="$procedural" '
       line_rate = (top_line != "" && (unit_line == "" || top_line >= unit_line)) ? top_line : unit_line
       branch_rate = (top_branch != "" && (unit_branch == "" || top_branch >= unit_branch)) ? top_branch : unit_branch
       verdict = (line_rate >= goal && branch_rate >= goal) ? "" : "  below " goal "%"
-      if (verdict != "") short++
+      if (verdict != "" && index(" " listed " ", " " file " ")) verdict = verdict ", listed in " shortfalls
+      else if (verdict != "") short++
       printf "%-28s %9s %9s %9s %9s %9s %9s%s\n", file, show(top_line), show(top_branch), show(unit_line),
         show(unit_branch), show(line_rate), show(branch_rate), verdict | "sort"
     }

@@ -23,7 +23,7 @@ wait
 # scenario is within the depth. Any other status, a time-out or a missing status fails.
 status=0
 for proof in "${proofs[@]}"; do
-  tasks=$(sed -n '/^\[tasks\]/,/^\[/p' "dv/formal/$proof.sby" | grep -v -E '^\[|^\s*$')
+  tasks=$(sed -n '/^\[tasks\]/,/^\[/p' "dv/formal/$proof.sby" | grep -v -E '^\[|^\s*(#|$)')
   [ -n "$tasks" ] || { echo "formal: $proof.sby names no tasks"; status=1; }
   for task in $tasks; do
     folder=$work/${proof}_$task

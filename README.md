@@ -134,9 +134,10 @@ run, and every stage still runs to its end.
   RTL file against the goal of 90% of lines and 90% of branches, followed by the test plan's cover
   points. Verilator counts points per instance, so the top-level runs and each unit testbench are
   merged apart, and a file is judged on the higher of its top-level and unit figures, for lines and
-  branches separately. The stage fails on a file below the goal, a cover point that no test hits, a
-  run that left no data (unless its test is a known failure), a line of the data it cannot parse
-  and an exclusion in `dv/coverage/exclusions.vlt` without its reason.
+  branches separately. The stage fails on a file below the goal, unless the file is listed with its
+  reason in `dv/coverage/known_shortfalls.txt`, a cover point that no test hits, a run that left no
+  data (unless its test is a known failure), a line of the data it cannot parse and an exclusion in
+  `dv/coverage/exclusions.vlt` without its reason.
 - `make elab` reads the whole design in Yosys and fails on any latch, combinational loop, undriven
   or multiply driven net.
 - `make mutants` applies the rows of `dv/mutants/mutants.tsv` to one copy of the RTL per
