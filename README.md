@@ -103,7 +103,7 @@ flushes them, and every unit sends its error pulses there.
 | `dv/checkers/` | bound checker modules with the concurrent assertions and the test plan's cover points |
 | `dv/formal/` | SymbiYosys harnesses of the bounded proofs at the small build |
 | `dv/gate/` | the gate-level checks of the synthesized small build |
-| `dv/coverage/` | coverage exclusions with their reasons |
+| `dv/coverage/` | coverage exclusions and listed shortfalls, each with its reason |
 | `dv/tests/` | the regression list and the known failures |
 | `dv/mutants/` | the table of deliberate one-line test bugs |
 | `doc/` | the specification (`interface.rst`), the design review table, the test plan and the proof notes (`formal.rst`) |
@@ -181,7 +181,7 @@ target on the seeds of `dv/tests/regress.txt`.
 | SRAM accesses with 5% of Alloc-IDs reporting and fixed SImax from 16 to 512, 64 port frames | 6,112 (95.5 per port frame) | below 10,544 (4 per due or reporting Alloc-ID plus 64 per port frame, 25.2 due or reporting per port frame) | `make test`, `activity_sparse` |
 | SRAM accesses with 5% of Alloc-IDs reporting and every fixed SImax at 8, 64 port frames | 53,183 (831.0 per port frame), missed | below 25,892 (85.1 due or reporting per port frame, 60.8 of them fixed services) | `make test`, `activity_fixed8` |
 | engine clock enables off, `activity_sparse` | 97.8% (`u_grant`) to 100% (`u_stat`) | at least 85% | `make test`, `activity_sparse` |
-| line and branch coverage of the RTL | COVERAGE_RESULT | 90% per file | `make coverage` |
+| line and branch coverage of the RTL, at the top level or in the unit testbench | every file at 90% or more of lines and branches except `sgn_gtd_post.sv`, whose branches are at 88.9%, missed and listed | 90% per file | `make coverage` |
 
 The SRAM figures count every enabled port cycle of every RAM wrapper instance. Per port frame:
 
@@ -209,14 +209,14 @@ passes their flop fronts.
 
 | property | depth (cycles) | result |
 | --- | --- | --- |
-| `cal_due_once` | 40 | FORMAL_CAL |
-| `cal_due_in_time` | 40 | FORMAL_CAL |
-| `seal_no_overlap` | 22 | FORMAL_SEAL |
-| `seal_within_capacity` | 14 | FORMAL_SEAL |
-| `seal_burst_per_onu` | 22 | FORMAL_SEAL |
-| `service_urgent_first`, `service_urgent_sized`, `service_urgent_outcome`, `service_due_settled`, `service_access_order` (fixed-pass link of the SImax service chain) | 22 | FORMAL_GTD |
-| `service_grant_fits` (ledger link) | 8 | FORMAL_GRANT |
-| `service_grant_listed` (seal link) | 24 | FORMAL_GRANT |
+| `cal_due_once` | 40 | pass |
+| `cal_due_in_time` | 40 | pass |
+| `seal_no_overlap` | 22 | pass |
+| `seal_within_capacity` | 14 | pass |
+| `seal_burst_per_onu` | 22 | pass |
+| `service_urgent_first`, `service_urgent_sized`, `service_urgent_outcome`, `service_due_settled`, `service_access_order` (fixed-pass link of the SImax service chain) | 22 | pass |
+| `service_grant_fits` (ledger link) | 8 | pass |
+| `service_grant_listed` (seal link) | 24 | pass |
 
 The SImax service chain, its links and what each link assumes are in `doc/formal.rst`. The
 end-to-end property `service_within_si_max` runs as a concurrent assertion in every top-level test.
@@ -268,7 +268,7 @@ The other units have not been laid out (see the known issues).
 - The gate-level checks (`make gate`) are written but have not been run, and the netlist runs a directed bench of its own rather than a test of the class-based testbench, which needs the full size and probes the RTL hierarchy.
 - `make long` (`surplus_random` at 2,000 frames on seeds 1 and 2) has not been rerun on the landed design. It passed with 0 SImax misses before the memory reshaping, and the 200-frame run of seed 1 passes in the regression.
 - `sgn_rpt` synthesized to 427,499 cells around its 28,672 bitmap flops in the last complete `make synth`, nearly half the block, and its bitmaps are unchanged since.
-- COVERAGE_ISSUE
+- Branches of `sgn_gtd_post.sv` miss the coverage goal at 88.9%, listed in `dv/coverage/known_shortfalls.txt`. `insert_queue_full` fills the calendar insert queue while jobs run, which sets the flag that marks an insert as taken, but no test offers a surplus visit or a colorless note while an insert waits, so the flags that mark those two outputs as taken are never set.
 - The formal proofs are bounded below the depth the requirements set, two turns of the wheel (63 cycles at the small build). The calendar proof reaches depth 40, the seal proofs 22 for no overlap and one burst per ONU but 14 for capacity, which covers lists of one record, and the SImax service chain is proved link by link to the first job of each harness. Induction was tried and did not close. The same properties run at full size in every top-level test.
 - The SImax guarantee holds only while the urgent events of each list fit `CAPACITY`, and admission by booking divided by `OFFSET` does not bound them when placements with `RANGE` = 0 meet in one slot. A build that delayed the list writes and the publish by one cycle, before deadline-first service landed, missed SImax once in `ingest_guarantee` seed 1 (port 5, frame 6910). The landed design keeps the publish on time and passes, but the cause is not removed.
 - The calendar's count of pending inserts does not see the two that the insert join's skid buffer can hold, so a commit or walk that followed a seal within two cycles could start before they land. The seal always takes longer after the last insert of its job, but no assertion checks it.
