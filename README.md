@@ -176,7 +176,7 @@ target on the seeds of `dv/tests/regress.txt`.
 | surplus spread of 64 equal-weight best-effort Alloc-IDs, 1,000 frames | 0.003% | within 1% | `make test`, `surplus_fairness` |
 | SImax misses, 2,000 frames, fixed load admitted at 90% | 0 | 0 | `make test`, `fixed_guarantee` |
 | SImax misses, 2,019 lists, reporting and fixed load admitted at 90.0% on one port, loop delays 2 to 8 | 0 | 0 | `make test`, `ingest_guarantee` |
-| SImax misses, every phase on eight ports at 90% admitted load with surplus on top, 2,000 frames | 0 on seeds 1 and 2 before the memory reshaping, not rerun since | 0 | `make long`, `surplus_random` (200 frames of seed 1 in `make test`, which passes) |
+| SImax misses, every phase on eight ports at 90% admitted load with surplus on top, 2,000 frames | 0 on seeds 1 and 2 | 0 | `make long`, `surplus_random` (200 frames of seed 1 in `make test`) |
 | SImax misses, due events of one list at twice `CAPACITY` with the urgent ones fitting, ports 0 and 1 | 0 | 0 | `make test`, `deadline_first` |
 | SRAM accesses with 5% of Alloc-IDs reporting and fixed SImax from 16 to 512, 64 port frames | 6,112 (95.5 per port frame) | below 10,544 (4 per due or reporting Alloc-ID plus 64 per port frame, 25.2 due or reporting per port frame) | `make test`, `activity_sparse` |
 | SRAM accesses with 5% of Alloc-IDs reporting and every fixed SImax at 8, 64 port frames | 53,183 (831.0 per port frame), missed | below 25,892 (85.1 due or reporting per port frame, 60.8 of them fixed services) | `make test`, `activity_fixed8` |
@@ -266,7 +266,7 @@ The other units have not been laid out (see the known issues).
 - Layout has been run for `sgn_act` alone (`make pnr PNR_UNITS=sgn_act`), which routes with no DRC violation and positive slack at both corners, with only +0.5 ps of hold slack at BC. `sgn_pred`, `sgn_seq` and `sgn_regs` have a floorplan in `syn/config.mk` but no layout run, and no reduced size set is defined for the units above 40,000 cells (`sgn_rpt`, `sgn_sur`, `sgn_grant`, `sgn_ctx`, `sgn_cal`). For `sgn_sur` no size below 30,000 cells keeps its paths, because the eight lanes of eight candidates in the fill dominate it.
 - Power has been read for `sgn_act` alone, from `surplus_saturation` (`make power`). The timing tool propagates it inside the unit from the activity of its ports, because the netlist names inside a unit do not match the dump.
 - The gate-level checks (`make gate`) are written but have not been run, and the netlist runs a directed bench of its own rather than a test of the class-based testbench, which needs the full size and probes the RTL hierarchy.
-- `make long` (`surplus_random` at 2,000 frames on seeds 1 and 2) has not been rerun on the landed design. It passed with 0 SImax misses before the memory reshaping, and the 200-frame run of seed 1 passes in the regression.
+- `make long` was last run on a build of the reshaped design made before the flop front of `sgn_ram_front` was packed and its unused update path removed, neither of which changes behaviour, and without the SImax service checkers, which landed later. Both seeds passed with 0 SImax misses.
 - `sgn_rpt` synthesized to 427,499 cells around its 28,672 bitmap flops in the last complete `make synth`, nearly half the block, and its bitmaps are unchanged since.
 - Branches of `sgn_gtd_post.sv` miss the coverage goal at 88.9%, listed in `dv/coverage/known_shortfalls.txt`. `insert_queue_full` fills the calendar insert queue while jobs run, which sets the flag that marks an insert as taken, but no test offers a surplus visit or a colorless note while an insert waits, so the flags that mark those two outputs as taken are never set.
 - The formal proofs are bounded below the depth the requirements set, two turns of the wheel (63 cycles at the small build). The calendar proof reaches depth 40, the seal proofs 22 for no overlap and one burst per ONU but 14 for capacity, which covers lists of one record, and the SImax service chain is proved link by link to the first job of each harness. Induction was tried and did not close. The same properties run at full size in every top-level test.
