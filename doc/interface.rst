@@ -238,12 +238,12 @@ hexadecimal unless written with a thousands separator.
                                                        [31:16] last staged target
    ``JOB_CYCLES``       0x48        RO     0           [15:0] cutoff to seal of the last job,
                                                        [31:16] largest since reset
-   ``ERR_STATUS``       0x50        W1C    0           [10:0] one bit per ``err_cause_e``
-   ``ERR_ENABLE``       0x54        RW     0           [10:0] one bit per ``err_cause_e``
-   ``ERR_COUNT0`` to 10 0x60..0x88  RO, WC 0           [15:0] count of cause 0 to 10, saturating
+   ``ERR_STATUS``       0x50        W1C    0           [11:0] one bit per ``err_cause_e``
+   ``ERR_ENABLE``       0x54        RW     0           [11:0] one bit per ``err_cause_e``
+   ``ERR_COUNT0`` to 11 0x60..0x8C  RO, WC 0           [15:0] count of cause 0 to 11, saturating
    ==================== =========== ====== =========== =============================================
 
-Registers with a number range repeat every 4 bytes. Offsets 0x4C, 0x58, 0x5C and 0x8C to 0xFF of a
+Registers with a number range repeat every 4 bytes. Offsets 0x4C, 0x58, 0x5C and 0x90 to 0xFF of a
 port block are not in the map, and neither are the blocks of ports at or above ``NUM_PORTS``.
 
 ``TICKED`` is set by the first tick taken after reset and is cleared only by reset. The tick
@@ -870,6 +870,8 @@ bit and increments the counter by one. No error stops the block.
    9     ``ERR_WINDOW``      window deferred for a whole period     window stays due
    10    ``ERR_QUEUE``       calendar insert waits for room in a    insert waits, nothing lost
                              full insert queue
+   11    ``ERR_BUDGET``      a placement books a slot above         slot taken, SImax not assured
+                             ``GTD_BUDGET``                         on the port
    ===== =================== ====================================== ================================
 
 ``ERR_QUEUE`` is flagged once per waiting insert, on the insert's port. The statistics queue only

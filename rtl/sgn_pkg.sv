@@ -263,10 +263,11 @@ package sgn_pkg;
     ERR_MALFORMED = 4'd7,  // report or usage record for another port or out of range
     ERR_DROPPED = 4'd8,  // report or usage record dropped
     ERR_WINDOW = 4'd9,  // quiet window deferred past its period
-    ERR_QUEUE = 4'd10  // calendar insert waited on a full insert queue
+    ERR_QUEUE = 4'd10,  // calendar insert waited on a full insert queue
+    ERR_BUDGET = 4'd11  // placement booked a slot above GTD_BUDGET
   } err_cause_e;
 
-  localparam int unsigned NUM_ERRS = 11;
+  localparam int unsigned NUM_ERRS = 12;
   typedef logic [NUM_ERRS-1:0] err_vec_t;
 
   // CONFIGURATION
