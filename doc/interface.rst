@@ -551,7 +551,8 @@ changes ``SERVICE`` also changes the tier of a linked SImin event. A fixed or as
 no surplus tier, and its event sets no bit.
 
 Jobs post their events to an insert queue that the calendar drains in the background, in the order
-posted. The next commit of a port waits until the port's entries have drained. The order matters
+posted. An insert counts as pending from the cycle its job posts it until the calendar has linked
+it, and the next commit and walk of its port wait until none is pending. The order matters
 for placement, because each placement sees the bookings of those before it.
 
 Building a list

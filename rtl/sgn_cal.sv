@@ -14,7 +14,8 @@ module sgn_cal
     sgn_stat_if.source   stat,
     sgn_err_if.source    err,
 
-    output logic init_done
+    input  logic [NUM_PORTS-1:0] inserts_held,  // inserts of the port still in the join
+    output logic                 init_done
 );
 
   localparam int unsigned MISS_COUNT_W = $clog2(MISS_DEPTH + 1);
@@ -47,6 +48,7 @@ module sgn_cal
   insert_entry_t push_entry;
   logic queue_head_valid;
   insert_entry_t queue_head;
+  logic [NUM_PORTS-1:0] queued;
   logic [NUM_PORTS-1:0] pending;
   logic [NUM_PORTS-1:0] overflow;
   logic [QUEUE_COUNT_W-1:0] queue_count;
@@ -106,6 +108,9 @@ module sgn_cal
   logic drain_room;
 
   // MODE
+  // An insert is pending from the cycle the join takes it until its placement retires, so a
+  // commit or walk of its port never starts while one is on its way.
+  assign pending = queued | inserts_held;
   assign walk_eligible = walk.valid && !pending[walk.port];
   assign commit_eligible = commit.valid && !pending[commit.port];
   assign commit_start = rst_n && (mode == MODE_IDLE) && commit_eligible;
@@ -186,7 +191,7 @@ module sgn_cal
       .pop        (drain_issue),
       .retire     (place_retire),
       .retire_port(place_retire_port),
-      .pending    (pending),
+      .pending    (queued),
       .overflow   (overflow),
       .count      (queue_count)
   );

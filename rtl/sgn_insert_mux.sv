@@ -7,7 +7,9 @@ module sgn_insert_mux
 
     sgn_insert_if.sink   guaranteed,
     sgn_insert_if.sink   surplus,
-    sgn_insert_if.source calendar
+    sgn_insert_if.source calendar,
+
+    output logic [NUM_PORTS-1:0] held  // port has inserts taken and not yet passed on
 );
 
   localparam int unsigned NUM_CLIENTS = 2;
@@ -104,5 +106,34 @@ module sgn_insert_mux
 
   assign guaranteed.ready = client_ready[CLIENT_GUARANTEED];
   assign surplus.ready = client_ready[CLIENT_SURPLUS];
+
+  // HELD INSERTS PER PORT
+  // The calendar counts an insert from the cycle its queue takes it, so the join reports the ones
+  // it holds until then. A commit or walk of the port waits on both.
+  localparam int unsigned HELD_W = 2;  // head and skid entry
+
+  logic [NUM_CLIENTS-1:0] client_accept;
+  logic [PORT_W-1:0] accept_port;
+  logic taken;
+
+  assign client_accept = client_valid & client_ready;
+  assign accept_port = client_valid[CLIENT_GUARANTEED] ? guaranteed.port : surplus.port;
+  assign taken = calendar.valid && calendar.ready;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_held
+    logic [HELD_W-1:0] count;
+    logic added;
+    logic removed;
+
+    assign added   = (client_accept != '0) && (accept_port == PORT_W'(port));
+    assign removed = taken && (calendar.port == PORT_W'(port));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) count <= '0;
+      else count <= count + HELD_W'(added) - HELD_W'(removed);
+    end
+
+    assign held[port] = count != '0;
+  end
 
 endmodule

@@ -97,6 +97,7 @@ module sgn_top
 
   logic ctx_init_done;
   logic cal_init_done;
+  logic [NUM_PORTS-1:0] inserts_held;
   logic stat_init_done;
 
   assign cfg.init_done = ctx_init_done & cal_init_done & stat_init_done;
@@ -161,16 +162,17 @@ module sgn_top
 
   // CALENDAR
   sgn_cal u_cal (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cfg      (cfg.user),
-      .walk     (walk.sink),
-      .insert   (insert.sink),
-      .commit   (commit.sink),
-      .bits     (cal_bits.source),
-      .stat     (cal_stat.source),
-      .err      (cal_err.source),
-      .init_done(cal_init_done)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg.user),
+      .walk        (walk.sink),
+      .insert      (insert.sink),
+      .commit      (commit.sink),
+      .bits        (cal_bits.source),
+      .stat        (cal_stat.source),
+      .err         (cal_err.source),
+      .inserts_held(inserts_held),
+      .init_done   (cal_init_done)
   );
 
   // INGEST AND BITMAPS
@@ -274,7 +276,8 @@ module sgn_top
       .rst_n     (rst_n),
       .guaranteed(gtd_insert.sink),
       .surplus   (sur_insert.sink),
-      .calendar  (insert.source)
+      .calendar  (insert.source),
+      .held      (inserts_held)
   );
 
   sgn_bitmap_mux u_bitmap_mux (

@@ -25,6 +25,8 @@ module sgn_cal_chk
     input logic [     CATCHUP_W-1:0] walk_count,
     input logic                      walk_done,
     input logic [     NUM_PORTS-1:0] inserts_pending,
+    input logic [     NUM_PORTS-1:0] inserts_held,
+    input logic [     NUM_PORTS-1:0] inserts_queued,
 
     // INSERT
     input logic          insert_valid,
@@ -51,6 +53,7 @@ module sgn_cal_chk
     // QUEUE AND ENGINES
     input logic     [QUEUE_COUNT_W-1:0] queue_count,
     input logic                         queue_head_valid,
+    input logic     [       PORT_W-1:0] queue_head_port,
     input logic                         queue_pop,
     input logic                         place_valid,
     input logic                         place_busy,
@@ -179,6 +182,38 @@ module sgn_cal_chk
   commit_progress :
   assert property (@(posedge clk) disable iff (!rst_n) commit_cycles < WAIT_W'(COMMIT_LIMIT));
 
+  // INSERTS ON THEIR WAY
+  // Entries of each port between the queue's push and the drain's pop, counted here apart from
+  // the queue's own count. Past the pop an insert is in the placement pipeline until it is busy
+  // no more, and ahead of the push it is held in the join.
+  logic [NUM_PORTS-1:0][QUEUE_COUNT_W-1:0] queued;
+  logic [NUM_PORTS-1:0] on_way;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        queued[port] <= queued[port]
+            + QUEUE_COUNT_W'(insert_valid && insert_ready && (insert_entry.port == PORT_W'(port)))
+            - QUEUE_COUNT_W'(queue_pop && (queue_head_port == PORT_W'(port)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      on_way[port] = inserts_held[port] || (insert_valid && (insert_entry.port == PORT_W'(port)))
+          || (queued[port] != '0) || place_busy;
+    end
+  end
+
+  walk_after_inserts :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_accept |-> !on_way[walk_port]);
+
+  commit_after_inserts :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_accept |-> !on_way[commit_port]);
+
   // INSERT QUEUE
   queue_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count) <= INSERT_QUEUE_DEPTH);
@@ -196,7 +231,7 @@ module sgn_cal_chk
 
   pending_has_work :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (inserts_pending != '0) |-> (queue_count != '0) || place_busy);
+    (inserts_queued != '0) |-> (queue_count != '0) || place_busy);
 
   // ENGINES
   // Every set names one kind of map, and an eligible bit only in one tier.

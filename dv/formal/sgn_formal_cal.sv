@@ -46,16 +46,17 @@ module sgn_formal_cal
   logic init_done;
 
   sgn_cal u_cal (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cfg      (cfg),
-      .walk     (walk),
-      .insert   (insert),
-      .commit   (commit),
-      .bits     (bits),
-      .stat     (stat),
-      .err      (err),
-      .init_done(init_done)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .walk        (walk),
+      .insert      (insert),
+      .commit      (commit),
+      .bits        (bits),
+      .stat        (stat),
+      .err         (err),
+      .inserts_held('0),
+      .init_done   (init_done)
   );
 
   // CONFIGURATION

@@ -19,8 +19,12 @@ rtl/sgn_cal_place.sv
 rtl/sgn_cal_walk.sv
 rtl/sgn_cal_commit.sv
 rtl/sgn_cal.sv
+rtl/sgn_req_mux.sv
+rtl/sgn_insert_mux.sv
 dv/checkers/sgn_cal_chk.sv
 dv/checkers/sgn_cal_bind.sv
+dv/checkers/sgn_join_chk.sv
+dv/checkers/sgn_join_bind.sv
 dv/checkers/sgn_fifo_chk.sv
 dv/checkers/sgn_fifo_bind.sv
 dv/checkers/sgn_ram_fifo_chk.sv

@@ -92,23 +92,53 @@ module tb_cal;
 
   sgn_cfg_if cfg ();
   sgn_walk_if walk ();
+  sgn_insert_if posted ();  // inserts of the jobs, into the join
+  sgn_insert_if surplus ();  // second client of the join, idle
+  sgn_insert_if joined ();
   sgn_insert_if insert ();
   sgn_commit_if commit ();
   sgn_bitmap_if bits ();
   sgn_stat_if stat ();
   sgn_err_if err ();
 
+  logic [NUM_PORTS-1:0] inserts_held;
+  logic hold_channel;  // holds the join's output back from the calendar
+
+  sgn_insert_mux u_join (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .guaranteed(posted.sink),
+      .surplus   (surplus.sink),
+      .calendar  (joined.source),
+      .held      (inserts_held)
+  );
+
+  assign surplus.valid = 1'b0;
+  assign insert.valid = joined.valid && !hold_channel;
+  assign joined.ready = insert.ready && !hold_channel;
+  assign insert.kind = joined.kind;
+  assign insert.port = joined.port;
+  assign insert.local_index = joined.local_index;
+  assign insert.service = joined.service;
+  assign insert.list_frame = joined.list_frame;
+  assign insert.si_max = joined.si_max;
+  assign insert.si_min = joined.si_min;
+  assign insert.offset = joined.offset;
+  assign insert.range = joined.range;
+  assign insert.booking = joined.booking;
+
   sgn_cal u_dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cfg      (cfg.user),
-      .walk     (walk.sink),
-      .insert   (insert.sink),
-      .commit   (commit.sink),
-      .bits     (bits.source),
-      .stat     (stat.source),
-      .err      (err.source),
-      .init_done(init_done)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg.user),
+      .walk        (walk.sink),
+      .insert      (insert.sink),
+      .commit      (commit.sink),
+      .bits        (bits.source),
+      .stat        (stat.source),
+      .err         (err.source),
+      .inserts_held(inserts_held),
+      .init_done   (init_done)
   );
 
   sgn_cal_model model;
@@ -209,6 +239,7 @@ module tb_cal;
   int tail_rewrites;
   int walk_drain_waits;  // cycles a walk waits on the inserts of its own port
   int commit_drain_waits;
+  int held_waits;  // cycles a commit or walk waits on an insert held in the join
 
   function automatic void count_probes();
     if (u_dut.u_place.link && u_dut.u_place.hit) head_hits++;
@@ -220,6 +251,9 @@ module tb_cal;
     if (u_dut.u_place.fix_push) tail_rewrites++;
     if (walk.valid && walk.inserts_pending[walk.port]) walk_drain_waits++;
     if (commit.valid && walk.inserts_pending[commit.port]) commit_drain_waits++;
+    if ((commit.valid && inserts_held[commit.port]) || (walk.valid && inserts_held[walk.port])) begin
+      held_waits++;
+    end
     if (insert.valid && !insert.ready && init_done) queue_full_cycles++;
   endfunction
 
@@ -232,31 +266,31 @@ module tb_cal;
 
   function automatic void drive_insert();
     insert_item_t item;
-    if (insert.valid && insert_accepted) begin
+    if (posted.valid && insert_accepted) begin
       void'(insert_items.pop_front());
-      insert.valid = 1'b0;
+      posted.valid = 1'b0;
     end
-    if (insert.valid || (insert_items.size() == 0)) return;
+    if (posted.valid || (insert_items.size() == 0)) return;
     if (!insert_burst && ($urandom_range(99, 0) < insert_gap_percent)) return;
     item = insert_items[0];
-    insert.valid = 1'b1;
-    insert.kind = item.kind;
-    insert.port = PORT_W'(item.port);
-    insert.local_index = LOCAL_W'(item.local_index);
-    insert.service = item.params.service;
-    insert.list_frame = FRAME_W'(item.list_frame);
-    insert.si_max = SI_W'(item.params.si_max);
-    insert.si_min = SI_W'(item.params.si_min);
-    insert.offset = SI_W'(item.params.offset);
-    insert.range = RANGE_W'(item.params.range);
-    insert.booking = BYTES_W'(item.params.booking);
+    posted.valid = 1'b1;
+    posted.kind = item.kind;
+    posted.port = PORT_W'(item.port);
+    posted.local_index = LOCAL_W'(item.local_index);
+    posted.service = item.params.service;
+    posted.list_frame = FRAME_W'(item.list_frame);
+    posted.si_max = SI_W'(item.params.si_max);
+    posted.si_min = SI_W'(item.params.si_min);
+    posted.offset = SI_W'(item.params.offset);
+    posted.range = RANGE_W'(item.params.range);
+    posted.booking = BYTES_W'(item.params.booking);
   endfunction
 
-  always @(negedge clk) insert_accepted <= insert.valid && insert.ready;
+  always @(negedge clk) insert_accepted <= posted.valid && posted.ready;
 
   always @(posedge clk) begin
     #(DRIVE_DELAY);
-    if (!rst_n) insert.valid = 1'b0;
+    if (!rst_n) posted.valid = 1'b0;
     else drive_insert();
   end
 
@@ -926,19 +960,90 @@ module tb_cal;
     commit_op(COMMIT_MODIFY, port, RUN_LENGTH - 1, next_frame[port], moved);
     insert_burst = 1'b0;
     if (chained_links - chained_before < RUN_LENGTH - 2) begin
-      fail($sformatf("a run of %0d inserts chained only %0d links", RUN_LENGTH,
-                     chained_links - chained_before));
+      fail($sformatf(
+           "a run of %0d inserts chained only %0d links", RUN_LENGTH, chained_links - chained_before
+           ));
     end
 
     for (int frame = 0; frame < 20; frame++) tick(port, 1, 0, 100, 0, 30);
     if ((commit_drain_waits == 0) || (walk_drain_waits == 0)) begin
-      fail($sformatf("commits waited %0d cycles and walks %0d cycles on a draining run",
-                     commit_drain_waits, walk_drain_waits));
+      fail($sformatf(
+           "commits waited %0d cycles and walks %0d cycles on a draining run",
+           commit_drain_waits,
+           walk_drain_waits
+           ));
     end
     for (int index = 0; index < RUN_LENGTH; index++) begin
       if (params[port][index].active) begin
         commit_op(COMMIT_DEACTIVATE, port, index, next_frame[port], values);
       end
+    end
+    wait_quiet();
+  endtask
+
+  // The last inserts of a job wait in the join while the calendar's channel is held, and the
+  // port's next commit and walk must wait for them to be linked.
+  task automatic held_inserts(int port);
+    int unsigned list_frame;
+    int waits_before;
+    params_t values;
+    list_frame = next_frame[port];
+    values = fixed_params(4, 4, 0, 10);
+    for (int index = 0; index < 3; index++) begin
+      commit_op(COMMIT_ACTIVATE, port, index, list_frame, values);
+      fire_frames[port][index].delete();
+    end
+    walk_frames(port, list_frame, 1);
+    next_frame[port] = sgn_cal_model::wrap(list_frame + 1);
+
+    // The first insert reaches the queue, the last two stay in the join.
+    post(INSERT_SERVED, port, 0, list_frame);
+    wait_port_drained(port);
+    hold_channel = 1'b1;
+    post(INSERT_SERVED, port, 1, list_frame);
+    post(INSERT_SERVED, port, 2, list_frame);
+    for (int index = 0; index < 3; index++) apply_clear(port, index);
+    wait_port_posted(port);
+    if (!inserts_held[port]) fail("the join holds no insert of the port");
+
+    // A deactivation of the Alloc-ID whose insert is held, then the walk of its new slot
+    waits_before = held_waits;
+    fork
+      commit_op(COMMIT_DEACTIVATE, port, 2, next_frame[port], values);
+      begin
+        wait (commit.valid);
+        for (int waited = 0; waited < 40; waited++) begin
+          @(negedge clk);
+          if (commit.ready) fail("a commit started while an insert of its port was in the join");
+        end
+        hold_channel = 1'b0;
+      end
+    join
+    if (held_waits - waits_before < 40) fail("the commit did not wait for the held inserts");
+
+    hold_channel = 1'b1;
+    post(INSERT_SI_MIN, port, 1, list_frame);
+    wait_port_posted(port);
+    waits_before = held_waits;
+    fork
+      walk_frames(port, next_frame[port], 1);
+      begin
+        wait (walk.valid);
+        for (int waited = 0; waited < 40; waited++) begin
+          @(negedge clk);
+          if (walk.ready) fail("a walk started while an insert of its port was in the join");
+        end
+        hold_channel = 1'b0;
+      end
+    join
+    if (held_waits - waits_before < 40) fail("the walk did not wait for the held insert");
+    next_frame[port] = sgn_cal_model::wrap(next_frame[port] + 1);
+
+    for (int frame = 0; frame < 8; frame++) tick(port, 1, 0, 100, 0, 0);
+    if (fire_frames[port][2].size() != 1)
+      fail("a deactivated Alloc-ID fired after its held insert");
+    for (int index = 0; index < 2; index++) begin
+      commit_op(COMMIT_DEACTIVATE, port, index, next_frame[port], values);
     end
     wait_quiet();
   endtask
@@ -1002,6 +1107,7 @@ module tb_cal;
     rst_n = 1'b0;
     expect_bits = 1'b0;
     insert_burst = 1'b0;
+    hold_channel = 1'b0;
     stat_ready_percent = 70;
     insert_gap_percent = 30;
     walk.valid = 1'b0;
@@ -1033,6 +1139,7 @@ module tb_cal;
     booking_race(3);
     commit_races(4);
     insert_runs(5, 6);
+    held_inserts(7);
     random_traffic(3000, 3);
     wait_quiet();
     for (int round = 0; round < 3; round++) begin
