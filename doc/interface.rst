@@ -507,6 +507,22 @@ A slot's booked amount is wide enough to hold the bookings of every Alloc-ID of 
 wrapping. Walking a slot clears its booked amount, and removing or moving an event subtracts its
 own booked amount from its slot, floored at 0.
 
+**Over budget.** A placement goes over budget when no candidate fits, so the frame it takes ends up
+booked above ``GTD_BUDGET``. That is the case for a ``RANGE`` of 0 or a move whose one candidate is
+booked above ``GTD_BUDGET`` - *k*, for a window whose every frame is, and for any placement whose
+*k* alone exceeds ``GTD_BUDGET``. Only the placements that book can go over budget: an activation,
+a served event and the move of a modify. A carried event and an SImin event book nothing, and a
+modify that leaves its event in place or finds it due places nothing. Each placement that goes over
+budget flags ``ERR_BUDGET`` once on its port when the calendar makes it, which is during the commit
+for an activation or a move and before the port's next commit for a served event. ``GTD_BUDGET`` is
+taken when the placement is made.
+
+While no placement of a port has gone over budget, no slot of the port is booked above
+``GTD_BUDGET``. When in addition ``GTD_BUDGET`` plus both window sizes fits ``CAPACITY`` and the
+port's jobs are neither skipped nor merged by a tick jump, every event due in a list fits that
+list, so the SImax guarantee holds for the port. Software therefore treats ``ERR_BUDGET`` as an
+admission fault.
+
 **Events.** The calendar changes an Alloc-ID's SImax event in five ways:
 
 * An activation at *L* sets the previous service to *L* - ``OFFSET`` and the deadline to the
@@ -623,7 +639,8 @@ load fits as booked. Placement serves an Alloc-ID about every ``OFFSET`` frames,
 ``SI_MAX`` frames, so software admits guaranteed load by the sum over the port's guaranteed
 Alloc-IDs of the booking amount *k* divided by ``OFFSET``, kept at or below 90% of ``CAPACITY``.
 Note that a slot can be booked above ``GTD_BUDGET``, because a placement with ``RANGE`` = 0 has one
-candidate and takes it whatever its booking. When such a list runs out of capacity, Alloc-IDs whose
+candidate and takes it whatever its booking, which flags ``ERR_BUDGET``. When such a list runs out
+of capacity, Alloc-IDs whose
 window reaches past it are refused before any at its deadline, and their carried events are still
 served within SImax. An Alloc-ID misses SImax only when the urgent events of one list do not fit
 ``CAPACITY`` together.

@@ -88,6 +88,7 @@ module sgn_cal
   logic place_miss_pending;
   logic [PORT_W-1:0] place_miss_port;
   logic [LOCAL_W-1:0] place_miss_local;
+  logic place_over_budget;
 
   logic [NUM_PORTS-1:0][BYTES_W-1:0] budget;
   logic [NUM_PORTS-1:0][STAMP_W-1:0] walked;  // slots walked per port
@@ -251,6 +252,7 @@ module sgn_cal
       .miss_pending(place_miss_pending),
       .miss_port   (place_miss_port),
       .miss_local  (place_miss_local),
+      .over_budget (place_over_budget),
       .busy        (place_busy)
   );
 
@@ -420,8 +422,9 @@ module sgn_cal
   always_comb begin
     err.pulse = '0;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      err.pulse[port][ERR_MISS]  = miss_pop && (stat.port == PORT_W'(port));
-      err.pulse[port][ERR_QUEUE] = overflow[port];
+      err.pulse[port][ERR_MISS]   = miss_pop && (stat.port == PORT_W'(port));
+      err.pulse[port][ERR_QUEUE]  = overflow[port];
+      err.pulse[port][ERR_BUDGET] = place_over_budget && (place_retire_port == PORT_W'(port));
     end
   end
 

@@ -25,6 +25,7 @@ module sgn_cal_place
     output logic               miss_pending,
     output logic [ PORT_W-1:0] miss_port,
     output logic [LOCAL_W-1:0] miss_local,
+    output logic               over_budget,   // booked a slot past the budget, on retire_port
     output logic               busy
 );
 
@@ -451,6 +452,9 @@ module sgn_cal_place
   assign miss_local = s2_local;
   assign retire = s2_valid && (s2_kind != PLACE_COMMIT);
   assign retire_port = s2_port;
+
+  // No candidate fits, so the slot taken ends up booked past the budget.
+  assign over_budget = link && s2_book && (s2_fit == '0);
 
   // HELD NODE
   // The held node is written when the next SImax link of the port is chosen, with that node as

@@ -38,6 +38,7 @@ class sgn_cal_model;
   int first_fits;
   int later_fits;
   int least_booked;
+  int over_budget[NUM_PORTS];  // placements that booked a slot past the budget
 
   function new();
     reset();
@@ -50,6 +51,7 @@ class sgn_cal_model;
       end
       for (int slot = 0; slot < WHEEL_SLOTS; slot++) booked[port][slot] = 0;
       misses[port].delete();
+      over_budget[port] = 0;
     end
     error = "";
   endfunction
@@ -104,6 +106,7 @@ class sgn_cal_model;
     end
     booked[port][slot_of(base+least)] += amount;
     if (range != 0) least_booked++;
+    over_budget[port]++;
     return wrap(base + least);
   endfunction
 

@@ -154,6 +154,8 @@ module tb_cal;
   int stat_ready_percent;
   int insert_gap_percent;
   int queue_errors[NUM_PORTS];
+  int budget_errors[NUM_PORTS];
+  int budget_total;  // ERR_BUDGET pulses seen, over every reset
   int miss_events;
   int walks_done;
   int commits_done;
@@ -192,8 +194,10 @@ module tb_cal;
         fail($sformatf("ERR_MISS pulse of port %0d does not match the statistics event", port));
       end
       if (err.pulse[port][ERR_QUEUE]) queue_errors[port]++;
+      if (err.pulse[port][ERR_BUDGET]) budget_errors[port]++;
       for (int cause = 0; cause < NUM_ERRS; cause++) begin
-        if (err.pulse[port][cause] && (cause != int'(ERR_MISS)) && (cause != int'(ERR_QUEUE))) begin
+        if (err.pulse[port][cause] && (cause != int'(ERR_MISS)) && (cause != int'(ERR_QUEUE))
+            && (cause != int'(ERR_BUDGET))) begin
           fail($sformatf("error cause %0d pulsed on port %0d", cause, port));
         end
       end
@@ -354,6 +358,10 @@ module tb_cal;
       if (model.misses[port].size() != 0) begin
         fail($sformatf(
              "%0d expected misses of port %0d never reported", model.misses[port].size(), port));
+      end
+      if (budget_errors[port] != model.over_budget[port]) begin
+        fail($sformatf("%0d ERR_BUDGET pulses on port %0d, expected %0d", budget_errors[port],
+                       port, model.over_budget[port]));
       end
     end
   endtask
@@ -710,6 +718,10 @@ module tb_cal;
 
   // RESET
   task automatic reset_state();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      budget_total += budget_errors[port];
+      budget_errors[port] = 0;
+    end
     model.reset();
     insert_items.delete();
     bit_ops.delete();
@@ -1148,6 +1160,8 @@ module tb_cal;
       wait_quiet();
     end
 
+    for (int port = 0; port < NUM_PORTS; port++) budget_total += budget_errors[port];
+    if (budget_total < 100) fail($sformatf("only %0d placements went over budget", budget_total));
     if (catchup_walks < 20) fail("too few catch-up walks");
     if (relinked_min < 20) fail("too few SImin events given a new target while linked");
     if (miss_events < 10) fail("too few misses");
@@ -1182,6 +1196,7 @@ module tb_cal;
     $display("tb_cal: placements %0d first, %0d later, %0d least booked", model.first_fits,
              model.later_fits, model.least_booked);
     $display("tb_cal: word cache %0d hits, %0d evictions", head_hits, head_evictions);
+    $display("tb_cal: %0d placements over budget", budget_total);
     $display("tb_cal: %0d SImax links chained to the held node, %0d old tails rewritten",
              chained_links, tail_rewrites);
     $display(
