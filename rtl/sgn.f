@@ -20,6 +20,7 @@ rtl/if/sgn_visit_if.sv
 rtl/if/sgn_note_if.sv
 rtl/if/sgn_colorless_if.sv
 rtl/if/sgn_ledger_if.sv
+rtl/sgn_ram_pkg.sv
 rtl/sgn_ram_sp.sv
 rtl/sgn_ram_1r1w.sv
 rtl/sgn_ram_front.sv

@@ -14,51 +14,12 @@ module sgn_ram_1r1w #(
 );
 
 `ifdef SYNTHESIS
-  // MACRO SHAPES
-  localparam int unsigned NUM_SHAPES = 3;
+  import sgn_ram_pkg::*;
 
-  function automatic int unsigned shape_depth(input int unsigned shape);
-    case (shape)
-      0:       return 32;
-      1:       return 64;
-      default: return 128;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_width(input int unsigned shape);
-    case (shape)
-      0:       return 46;
-      default: return 64;
-    endcase
-  endfunction
-
-  // The shape with the fewest unused bits, and of those the one with the fewest macros
-  function automatic int unsigned best_shape();
-    longint unsigned best_waste;
-    longint unsigned best_count;
-    int unsigned best;
-    best = 0;
-    best_waste = '1;
-    best_count = '1;
-    for (int unsigned shape = 0; shape < NUM_SHAPES; shape++) begin
-      longint unsigned rows;
-      longint unsigned cols;
-      longint unsigned waste;
-      rows  = (DEPTH + shape_depth(shape) - 1) / shape_depth(shape);
-      cols  = (WIDTH + shape_width(shape) - 1) / shape_width(shape);
-      waste = rows * cols * shape_depth(shape) * shape_width(shape) - DEPTH * WIDTH;
-      if (waste < best_waste || (waste == best_waste && rows * cols < best_count)) begin
-        best = shape;
-        best_waste = waste;
-        best_count = rows * cols;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned SHAPE = best_shape();
-  localparam int unsigned MACRO_DEPTH = shape_depth(SHAPE);
-  localparam int unsigned MACRO_WIDTH = shape_width(SHAPE);
+  // MACRO SHAPE
+  localparam macro_shape_t SHAPE = best_shape(REGFILE_TABLE, REGFILE_SHAPES, DEPTH, WIDTH);
+  localparam int unsigned MACRO_DEPTH = SHAPE.depth;
+  localparam int unsigned MACRO_WIDTH = SHAPE.width;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -91,7 +52,7 @@ module sgn_ram_1r1w #(
         assign macro_wdata = wide_wdata[col*MACRO_WIDTH+:MACRO_WIDTH];
         assign row_data[row][col*MACRO_WIDTH+:MACRO_WIDTH] = macro_rdata;
 
-        if (SHAPE == 0) begin : g_32x46
+        if (MACRO_DEPTH == 32 && MACRO_WIDTH == 46) begin : g_32x46
           fakeregfile_32x46 u_macro (
               .rclk     (clk),
               .wclk     (clk),
@@ -103,7 +64,7 @@ module sgn_ram_1r1w #(
               .wdata_in (macro_wdata),
               .wmask_in ('1)
           );
-        end else if (SHAPE == 1) begin : g_64x64
+        end else if (MACRO_DEPTH == 64 && MACRO_WIDTH == 64) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .rclk     (clk),
               .wclk     (clk),
@@ -115,7 +76,7 @@ module sgn_ram_1r1w #(
               .wdata_in (macro_wdata),
               .wmask_in ('1)
           );
-        end else begin : g_128x64
+        end else if (MACRO_DEPTH == 128 && MACRO_WIDTH == 64) begin : g_128x64
           fakeregfile_128x64 u_macro (
               .rclk     (clk),
               .wclk     (clk),
@@ -127,6 +88,8 @@ module sgn_ram_1r1w #(
               .wdata_in (macro_wdata),
               .wmask_in ('1)
           );
+        end else begin : g_no_macro
+          $error("no macro instance for the %0dx%0d shape", MACRO_DEPTH, MACRO_WIDTH);
         end
       end
     end

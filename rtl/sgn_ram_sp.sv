@@ -13,56 +13,12 @@ module sgn_ram_sp #(
 );
 
 `ifdef SYNTHESIS
-  // MACRO SHAPES
-  localparam int unsigned NUM_SHAPES = 5;
+  import sgn_ram_pkg::*;
 
-  function automatic int unsigned shape_depth(input int unsigned shape);
-    case (shape)
-      0:       return 64;
-      1:       return 256;
-      2:       return 2048;
-      3:       return 128;
-      default: return 256;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_width(input int unsigned shape);
-    case (shape)
-      0:       return 256;
-      1:       return 256;
-      2:       return 39;
-      3:       return 64;
-      default: return 32;
-    endcase
-  endfunction
-
-  // The shape with the fewest unused bits, and of those the one with the fewest macros
-  function automatic int unsigned best_shape();
-    longint unsigned best_waste;
-    longint unsigned best_count;
-    int unsigned best;
-    best = 0;
-    best_waste = '1;
-    best_count = '1;
-    for (int unsigned shape = 0; shape < NUM_SHAPES; shape++) begin
-      longint unsigned rows;
-      longint unsigned cols;
-      longint unsigned waste;
-      rows  = (DEPTH + shape_depth(shape) - 1) / shape_depth(shape);
-      cols  = (WIDTH + shape_width(shape) - 1) / shape_width(shape);
-      waste = rows * cols * shape_depth(shape) * shape_width(shape) - DEPTH * WIDTH;
-      if (waste < best_waste || (waste == best_waste && rows * cols < best_count)) begin
-        best = shape;
-        best_waste = waste;
-        best_count = rows * cols;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned SHAPE = best_shape();
-  localparam int unsigned MACRO_DEPTH = shape_depth(SHAPE);
-  localparam int unsigned MACRO_WIDTH = shape_width(SHAPE);
+  // MACRO SHAPE
+  localparam macro_shape_t SHAPE = best_shape(SP_TABLE, SP_SHAPES, DEPTH, WIDTH);
+  localparam int unsigned MACRO_DEPTH = SHAPE.depth;
+  localparam int unsigned MACRO_WIDTH = SHAPE.width;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -89,7 +45,7 @@ module sgn_ram_sp #(
         assign macro_wdata = wide_wdata[col*MACRO_WIDTH+:MACRO_WIDTH];
         assign row_data[row][col*MACRO_WIDTH+:MACRO_WIDTH] = macro_rdata;
 
-        if (SHAPE == 0) begin : g_64x256
+        if (MACRO_DEPTH == 64 && MACRO_WIDTH == 256) begin : g_64x256
           fakeram7_64x256 u_macro (
               .clk    (clk),
               .ce_in  (macro_enable),
@@ -98,7 +54,7 @@ module sgn_ram_sp #(
               .wd_in  (macro_wdata),
               .rd_out (macro_rdata)
           );
-        end else if (SHAPE == 1) begin : g_256x256
+        end else if (MACRO_DEPTH == 256 && MACRO_WIDTH == 256) begin : g_256x256
           fakeram7_256x256 u_macro (
               .clk    (clk),
               .ce_in  (macro_enable),
@@ -107,7 +63,7 @@ module sgn_ram_sp #(
               .wd_in  (macro_wdata),
               .rd_out (macro_rdata)
           );
-        end else if (SHAPE == 2) begin : g_2048x39
+        end else if (MACRO_DEPTH == 2048 && MACRO_WIDTH == 39) begin : g_2048x39
           fakeram7_2048x39 u_macro (
               .clk    (clk),
               .ce_in  (macro_enable),
@@ -116,7 +72,7 @@ module sgn_ram_sp #(
               .wd_in  (macro_wdata),
               .rd_out (macro_rdata)
           );
-        end else if (SHAPE == 3) begin : g_128x64
+        end else if (MACRO_DEPTH == 128 && MACRO_WIDTH == 64) begin : g_128x64
           fakeram7_128x64 u_macro (
               .clk    (clk),
               .ce_in  (macro_enable),
@@ -125,7 +81,7 @@ module sgn_ram_sp #(
               .wd_in  (macro_wdata),
               .rd_out (macro_rdata)
           );
-        end else begin : g_256x32
+        end else if (MACRO_DEPTH == 256 && MACRO_WIDTH == 32) begin : g_256x32
           fakeram7_256x32 u_macro (
               .clk    (clk),
               .ce_in  (macro_enable),
@@ -134,6 +90,8 @@ module sgn_ram_sp #(
               .wd_in  (macro_wdata),
               .rd_out (macro_rdata)
           );
+        end else begin : g_no_macro
+          $error("no macro instance for the %0dx%0d shape", MACRO_DEPTH, MACRO_WIDTH);
         end
       end
     end
