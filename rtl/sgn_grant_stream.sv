@@ -129,6 +129,8 @@ module sgn_grant_stream
   assign space = OUTPUT_CNT_W'(output_count + pending_valid) < OUTPUT_CNT_W'(OUTPUT_DEPTH) || taken;
   assign issue = unread[read_select] && space;
 
+  // A job fills only a free buffer and the stream reads only published ones, so no word is read
+  // and written in one cycle. The register-file macros leave that case undefined.
   sgn_ram_front #(
       .DEPTH   (BUFFERS * LIST_WORDS),
       .WIDTH   ($bits(list_word_t)),

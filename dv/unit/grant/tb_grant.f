@@ -18,6 +18,8 @@ dv/checkers/sgn_fifo_chk.sv
 dv/checkers/sgn_fifo_bind.sv
 dv/checkers/sgn_grant_chk.sv
 dv/checkers/sgn_grant_bind.sv
+dv/checkers/sgn_ram_front_chk.sv
+dv/checkers/sgn_ram_front_bind.sv
 dv/unit/common/sgn_unit_pkg.sv
 dv/unit/common/sgn_unit_clock.sv
 dv/unit/grant/tb_grant.sv

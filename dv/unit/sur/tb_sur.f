@@ -26,6 +26,8 @@ dv/checkers/sgn_sur_chk.sv
 dv/checkers/sgn_sur_bind.sv
 dv/checkers/sgn_sur_idle_chk.sv
 dv/checkers/sgn_sur_idle_bind.sv
+dv/checkers/sgn_ram_front_chk.sv
+dv/checkers/sgn_ram_front_bind.sv
 dv/unit/common/sgn_unit_pkg.sv
 dv/unit/common/sgn_unit_clock.sv
 dv/unit/sur/tb_sur.sv

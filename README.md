@@ -274,7 +274,6 @@ The other units have not been laid out (see the known issues).
 - The calendar's count of pending inserts does not see the two that the insert join's skid buffer can hold, so a commit or walk that followed a seal within two cycles could start before they land. The seal always takes longer after the last insert of its job, but no assertion checks it.
 - The in-flight FIFOs of `sgn_gtd` and `sgn_pred` rely on the context join's bound on accesses in flight and take no backpressure. Their FIFO checkers would catch an overflow.
 - The surplus cost rule keeps the burst overhead of an ONU with several contenders in the ceiling search even when its first contender's share drops, so the search never budgets below what the ledger charges. When every contender of such an ONU drops, the reserved overhead goes to the leftover pass in round-robin order rather than by weight.
-- The `sgn_ram_front` checker covers the one one-port front left (the visit records of `sgn_sur`) and is not bound in the unit testbenches. The list buffers use the two-port front, whose same-address read and write in one cycle is not checked.
 - Continuous integration misses its half-hour aim: `.ci/run` took 32.0 minutes of wall time and 221 CPU-minutes with 8 jobs, with lint, the regression on coverage builds, elaboration, coverage, the proofs and the mutants. Coverage builds run the regression about 2.3 times slower than plain ones, and the mutant stage keeps plain builds of its own beside them.
 
 ## Release
