@@ -51,6 +51,11 @@ class sgn_framer;
   sgn_onu onus[$];
   loop_item_t usage_queue[$];
   loop_item_t report_queue[$];
+  loop_item_t early_usage[$];  // the test's own, ahead of the loop
+  loop_item_t early_reports[$];
+  bit usage_early;  // the record on the stream came from the test's own queue
+  bit report_early;
+  int unsigned loop_offset;  // cycles after a tick before the loop offers records again
   int unsigned batches;
   bit list_seen_valid;
   bit [FRAME_W-1:0] list_seen;
@@ -68,6 +73,19 @@ class sgn_framer;
   longint unsigned last_usage_cycle;
   longint unsigned last_report_cycle;
   longint unsigned first_take_cycle;  // first record taken since the last reset
+  int unsigned second_report_percent;  // flagged grants whose queue is reported again after new arrivals
+
+  // RECORDS PER JOB
+  // Alloc-IDs of this port with records taken between two cutoffs, in order of their first record, keyed by
+  // the list whose job takes them in.
+  int unsigned span_limit = 32;  // Alloc-IDs the block can hold before a record goes its own way
+  bit span_open;
+  bit [FRAME_W-1:0] span_list;
+  int unsigned span_order[int unsigned];
+  int unsigned max_span_allocs;
+  int unsigned spans_past_limit;
+  int unsigned past_limit_new;  // records of an Alloc-ID first seen once the limit was reached
+  int unsigned past_limit_repeat;  // later records of one of the first span_limit Alloc-IDs, limit reached
 
   function new(int unsigned port, virtual sgn_port_if vif, sgn_ref_model model, sgn_scoreboard scoreboard);
     this.port = port;
@@ -92,12 +110,16 @@ class sgn_framer;
     holding = 0;
     usage_queue.delete();
     report_queue.delete();
+    early_usage.delete();
+    early_reports.delete();
     usage_valid = 0;
     usage_driven = 0;
     report_valid = 0;
     report_driven = 0;
     list_seen_valid = 0;
     first_take_cycle = 0;
+    span_open = 0;
+    span_order.delete();
     tick_high = 0;
     vif.usg_valid <= 1'b0;
     vif.rpt_valid <= 1'b0;
@@ -256,6 +278,21 @@ class sgn_framer;
         report_queue.push_back('{record: record, batch: batches, immediate: 0});
       end
     end
+
+    // Second reports of the same frame go after all of its first ones
+    if (report_enable && second_report_percent > 0) begin
+      foreach (list.records[i]) begin
+        ingest_record_t record;
+        int unsigned a;
+        if (list.records[i].kind != REC_DATA || !list.records[i].report) continue;
+        if ($urandom_range(99) >= second_report_percent) continue;
+        a = list.records[i].alloc_id[LOCAL_W-1:0];
+        if (owner[a] != null) owner[a].arrive_one(a);
+        record = '{usage: 0, alloc_id: list.records[i].alloc_id, frame: list.frame, default: 0};
+        record.bytes = REPORT_W'((owner[a] != null) ? owner[a].report(a) : 0);
+        report_queue.push_back('{record: record, batch: batches, immediate: 0});
+      end
+    end
     batches++;
   endfunction
 
@@ -266,8 +303,19 @@ class sgn_framer;
     batches++;
   endfunction
 
+  // A record of the test's own, offered ahead of the loop whenever the gate is open. Usage records still go
+  // ahead of reports.
+  function void inject_early(ingest_record_t record);
+    if (record.usage) early_usage.push_back('{record: record, batch: batches, immediate: 1});
+    else early_reports.push_back('{record: record, batch: batches, immediate: 1});
+  endfunction
+
   function int unsigned waiting();
-    return usage_queue.size() + report_queue.size();
+    return usage_queue.size() + report_queue.size() + early_usage.size() + early_reports.size();
+  endfunction
+
+  function bit loop_started(longint unsigned cycle);
+    return loop_offset == 0 || ticks_sent == 0 || cycle >= last_tick_cycle + loop_offset;
   endfunction
 
   function bit released(loop_item_t item);
@@ -304,12 +352,45 @@ class sgn_framer;
     end
   endfunction
 
+  // A record taken before the cutoff is applied by the job of the list being built, and a later one by the
+  // next job, because it waits for the seal.
+  function void note_span(longint unsigned cycle, ingest_record_t record);
+    bit [FRAME_W-1:0] list;
+    int unsigned a;
+    if (ticks_sent == 0 || record.alloc_id[ALLOC_W-1:LOCAL_W] != port) return;
+    list = (cycle < last_tick_cycle + model.cfg_now[port].cutoff) ? FRAME_W'(last_frame + 1'b1) :
+        FRAME_W'(last_frame + 2'd2);
+    if (!span_open || list != span_list) begin
+      span_open = 1;
+      span_list = list;
+      span_order.delete();
+    end
+    a = record.alloc_id[LOCAL_W-1:0];
+    if (span_order.size() >= span_limit) begin
+      if (!span_order.exists(a)) past_limit_new++;
+      else if (span_order[a] < span_limit) past_limit_repeat++;
+    end
+    if (!span_order.exists(a)) begin
+      int unsigned position;
+      position = span_order.size();
+      span_order[a] = position;
+      if (position == span_limit) spans_past_limit++;
+    end
+    if (span_order.size() > max_span_allocs) max_span_allocs = span_order.size();
+  endfunction
+
   function void take_records(longint unsigned cycle);
     bit usage_now;
     usage_now = 0;
     if (usage_valid && vif.cb.usg_ready) begin
       note_take(cycle);
-      model.take_record(port, usage_queue.pop_front().record, cycle);
+      if (usage_early) begin
+        note_span(cycle, early_usage[0].record);
+        model.take_record(port, early_usage.pop_front().record, cycle);
+      end else begin
+        note_span(cycle, usage_queue[0].record);
+        model.take_record(port, usage_queue.pop_front().record, cycle);
+      end
       usage_taken++;
       usage_valid = 0;
       usage_now = 1;
@@ -317,7 +398,13 @@ class sgn_framer;
     end
     if (report_valid && vif.cb.rpt_ready) begin
       note_take(cycle);
-      model.take_record(port, report_queue.pop_front().record, cycle);
+      if (report_early) begin
+        note_span(cycle, early_reports[0].record);
+        model.take_record(port, early_reports.pop_front().record, cycle);
+      end else begin
+        note_span(cycle, report_queue[0].record);
+        model.take_record(port, report_queue.pop_front().record, cycle);
+      end
       reports_taken++;
       report_valid = 0;
       last_report_cycle = cycle;
@@ -339,35 +426,56 @@ class sgn_framer;
       report_driven = report_valid;
       return;
     end
-    if (!usage_valid && usage_queue.size() > 0 && released(usage_queue[0]) &&
-        (open || usage_queue[0].immediate) && (offer_percent >= 100 || $urandom_range(99) < offer_percent)) begin
+    if (!usage_valid && early_usage.size() > 0 && open &&
+        (offer_percent >= 100 || $urandom_range(99) < offer_percent)) begin
       usage_valid = 1;
       usage_new = 1;
+      usage_early = 1;
       usage_offered++;
     end
+    if (!usage_valid && usage_queue.size() > 0 && released(usage_queue[0]) &&
+        ((open && loop_started(cycle)) || usage_queue[0].immediate) &&
+        (offer_percent >= 100 || $urandom_range(99) < offer_percent)) begin
+      usage_valid = 1;
+      usage_new = 1;
+      usage_early = 0;
+      usage_offered++;
+    end
+    if (!report_valid && early_reports.size() > 0 && early_usage.size() == 0 && open &&
+        (offer_percent >= 100 || $urandom_range(99) < offer_percent)) begin
+      report_valid = 1;
+      report_new = 1;
+      report_early = 1;
+      reports_offered++;
+    end
     if (!report_valid && report_queue.size() > 0 && released(report_queue[0]) &&
-        (open || report_queue[0].immediate) &&
+        ((open && loop_started(cycle)) || report_queue[0].immediate) &&
         (usage_queue.size() == 0 || usage_queue[0].batch > report_queue[0].batch) &&
         (offer_percent >= 100 || $urandom_range(99) < offer_percent)) begin
       report_valid = 1;
       report_new = 1;
+      report_early = 0;
       reports_offered++;
     end
 
     if (usage_valid != usage_driven) vif.usg_valid <= usage_valid;
     usage_driven = usage_valid;
     if (usage_new) begin
-      vif.usg_alloc_id <= usage_queue[0].record.alloc_id;
-      vif.usg_used_bytes <= usage_queue[0].record.used;
-      vif.usg_idle_bytes <= usage_queue[0].record.idle;
-      vif.usg_frame <= usage_queue[0].record.frame;
+      ingest_record_t record;
+      record = usage_early ? early_usage[0].record : usage_queue[0].record;
+      vif.usg_alloc_id <= record.alloc_id;
+      vif.usg_used_bytes <= record.used;
+      vif.usg_idle_bytes <= record.idle;
+      vif.usg_frame <= record.frame;
     end
     if (report_valid != report_driven) vif.rpt_valid <= report_valid;
     report_driven = report_valid;
     if (report_new) begin
-      vif.rpt_alloc_id <= report_queue[0].record.alloc_id;
-      vif.rpt_bytes <= report_queue[0].record.bytes;
-      vif.rpt_frame <= report_queue[0].record.frame;
+      ingest_record_t record;
+      record = report_early ? early_reports[0].record : report_queue[0].record;
+      vif.rpt_alloc_id <= record.alloc_id;
+      vif.rpt_bytes <= record.bytes;
+      vif.rpt_frame <= record.frame;
     end
   endfunction
 endclass

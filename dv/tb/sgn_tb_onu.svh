@@ -73,6 +73,17 @@ class sgn_onu;
     end
   endfunction
 
+  // Arrivals of one more frame on one Alloc-ID, as seen by a later report in the same upstream frame.
+  function void arrive_one(int unsigned local_index);
+    foreach (allocs[i]) begin
+      int unsigned bytes;
+      if (allocs[i].local_index != local_index || allocs[i].source == null) continue;
+      bytes = allocs[i].source.arrivals();
+      queue[local_index] += bytes;
+      arrived[local_index] += bytes;
+    end
+  endfunction
+
   // Fills one allocation from the queue, idle fill for the rest.
   function void fill(int unsigned local_index, int unsigned size, output int unsigned used, output int unsigned idle);
     longint unsigned waiting;
