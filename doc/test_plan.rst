@@ -214,6 +214,30 @@ Each top-level test runs on seed 1, and a few also on seed 2.
        can wait sit below those at their deadline, SImax 1 ones included, and no SImax miss is
        allowed. The test file works the numbers for
        port 0, and port 1 draws its ABmin values per seed under the same three limits.
+   * - report_buffer_full
+     - Two ports of 72 Alloc-IDs of every type, nearly all with a usage record and one or two
+       reports in every frame, loop delays 2 to 8. More than 32 Alloc-IDs have records for one job,
+       and later records of the first 32 come once that point is passed. Every list, and the
+       context, request word and statistics of every Alloc-ID halfway and at the end, follow the
+       model.
+   * - report_during_job
+     - Four ports tick 150 cycles apart with one cutoff offset, so three jobs wait in the queue,
+       and records are offered slowly through each cutoff. Records must meet a queued and a running
+       job on at least two ports, and every list and word follows the model.
+   * - report_deactivate_pending
+     - Records of twelve Alloc-IDs taken after a job and before the tick that commits their
+       deactivation or parameter change, late records of the old instance after the commit, and
+       the same around the reactivation, whose late records are dropped by the guard. Words are
+       read back after each commit and ``ERR_DROPPED`` is exact.
+   * - report_reset_full
+     - A reset while more than 32 Alloc-IDs of port 0 have records for the next job, an indirect
+       read, a register read and a record from the first cycle after reset, then the same
+       Alloc-IDs provisioned again with traffic, so a record kept across the reset would show.
+   * - ingest_random
+     - Random ONUs of the three traffic shapes on four ports, with backpressure on the grant,
+       report and usage streams, second reports, reports of fixed, non-reporting, inactive and
+       other ports' Alloc-IDs, and a tenth of each port deactivated and later reactivated, over
+       200 frames on seeds 1 and 2.
 
 Line and branch coverage
 ------------------------

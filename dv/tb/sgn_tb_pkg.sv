@@ -33,6 +33,7 @@ package sgn_tb_pkg;
   `include "sgn_tb_tier_tests.svh"
   `include "sgn_tb_deadline_tests.svh"
   `include "sgn_tb_review_tests.svh"
+  `include "sgn_tb_buffer_tests.svh"
 endpackage
 // verilator lint_on UNDRIVEN
 // verilator lint_on UNUSEDSIGNAL
