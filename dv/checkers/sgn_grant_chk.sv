@@ -248,7 +248,7 @@ module sgn_grant_chk
     data_record :
     assert property (@(posedge clk) disable iff (!rst_n)
       taken && current.count != '0 && !window |-> record.kind == REC_DATA && record.spare == 1'b0
-        && record.alloc_id[ALLOC_W-1-:PORT_W] == PORT_W'(port));
+        && record.alloc_id[ALLOC_W-1:LOCAL_W] == (ALLOC_W - LOCAL_W)'(port));
 
     window_record :
     assert property (@(posedge clk) disable iff (!rst_n)
