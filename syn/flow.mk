@@ -10,7 +10,7 @@ SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 SYN_TIMING = SGN_STAGE=$(1) RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=sgn_timing run
 
-.PHONY: synth synth-unit pnr pnr-report power gate syn-setup
+.PHONY: synth synth-unit pnr pnr-report power gate gate-cases syn-setup
 
 syn-setup:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
@@ -96,19 +96,61 @@ power: syn-setup $(POWER_ACTIVITY)
 
 # GATE LEVEL
 # The small build is synthesized and its netlist simulated in Icarus from unknown state, with the
-# ASAP7 cell models. The bench checks the control outputs after reset and a few register accesses.
+# ASAP7 cell models. tb_gate checks the control outputs through reset and initialisation. tb_gate_lists
+# replays dv/tests/cases/gate_stimulus.hex and compares every grant beat and register read with what
+# the reference model computed from the same stimulus (gate_lists.hex and the expected reads). The
+# replay also runs on the RTL in Verilator, so a mismatch on the netlist alone points at synthesis.
+# make gate-cases rewrites both case files from the model, and make gate fails when they are stale.
 GATE_WORK = $(SYN_WORK)/gate
 GATE_NETLIST = $(GATE_WORK)/results/asap7/sgn_top/base/1_2_yosys.v
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
              $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_CASES = dv/tests/cases/gate_stimulus.hex dv/tests/cases/gate_lists.hex
+GATE_INCLUDES = dv/gate/sgn_gate_bench.svh dv/gate/sgn_gate_format.svh
+GATE_MODEL = $(wildcard dv/tb/sgn_tb_model*.svh) dv/tb/sgn_tb_types.svh dv/tb/sgn_tb_ledger.svh \
+             dv/unit/common/sgn_grant_model.sv
+GATE_GENERATOR = $(BUILD)/gate/gen/Vsgn_gate_gen
+GATE_RTL_LISTS = $(BUILD)/gate/rtl/Vtb_gate_lists
 
-gate: syn-setup
+$(GATE_GENERATOR): rtl/sgn_pkg.sv dv/gate/sgn_gate_model_pkg.sv dv/gate/sgn_gate_gen.sv dv/gate/sgn_gate_format.svh \
+                   $(GATE_MODEL)
+	$(call verilate,$(BUILD)/gate/gen,sgn_gate_gen,Vsgn_gate_gen,+define+SGN_SMALL +define+SGN_TB_ALLOC_MODEL \
+	  +incdir+dv/tb +incdir+dv/unit/common +incdir+dv/gate rtl/sgn_pkg.sv dv/gate/sgn_gate_model_pkg.sv \
+	  dv/gate/sgn_gate_gen.sv)
+
+$(GATE_RTL_LISTS): $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) dv/gate/tb_gate_lists.sv $(GATE_INCLUDES)
+	$(call verilate,$(BUILD)/gate/rtl,tb_gate_lists,Vtb_gate_lists,+define+SGN_SMALL +incdir+dv/gate -f $(RTL_F) \
+	  $(CHECKERS) dv/gate/tb_gate_lists.sv)
+
+gate-cases: $(GATE_GENERATOR)
+	$(GATE_GENERATOR) +stimulus=dv/tests/cases/gate_stimulus.hex +lists=dv/tests/cases/gate_lists.hex
+
+gate: syn-setup $(GATE_GENERATOR) $(GATE_RTL_LISTS)
 	@mkdir -p $(GATE_WORK)
+	$(GATE_GENERATOR) +stimulus=$(GATE_WORK)/gate_stimulus.hex +lists=$(GATE_WORK)/gate_lists.hex \
+	  > $(GATE_WORK)/cases.log 2>&1 || { tail -20 $(GATE_WORK)/cases.log; exit 1; }
+	@cmp -s $(GATE_WORK)/gate_stimulus.hex dv/tests/cases/gate_stimulus.hex && \
+	  cmp -s $(GATE_WORK)/gate_lists.hex dv/tests/cases/gate_lists.hex || \
+	  { echo "gate: the case files differ from the reference model, run make gate-cases"; exit 1; }
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	  WORK_HOME=$(GATE_WORK) NUM_CORES=$(SYN_CORES) VERILOG_FILES="$(SYN_FILES)" DESIGN_NAME=sgn_top \
 	  VERILOG_DEFINES="-D SGN_SMALL" SGN_SIZE=small synth > $(GATE_WORK)/synth.log 2>&1 || \
 	  { tail -30 $(GATE_WORK)/synth.log; exit 1; }
-	iverilog -g2012 -DSGN_SMALL -o $(GATE_WORK)/tb_gate rtl/sgn_pkg.sv $(GATE_NETLIST) $(GATE_CELLS) \
-	  dv/gate/tb_gate.sv > $(GATE_WORK)/iverilog.log 2>&1 || { tail -30 $(GATE_WORK)/iverilog.log; exit 1; }
-	vvp -n $(GATE_WORK)/tb_gate > $(GATE_WORK)/tb_gate.log 2>&1; tail -5 $(GATE_WORK)/tb_gate.log
-	@grep -q "^TEST PASSED: tb_gate" $(GATE_WORK)/tb_gate.log
+	@for bench in tb_gate tb_gate_lists; do \
+	  iverilog -g2012 -DSGN_SMALL -Idv/gate -o $(GATE_WORK)/$$bench rtl/sgn_pkg.sv $(GATE_NETLIST) $(GATE_CELLS) \
+	    dv/gate/$$bench.sv > $(GATE_WORK)/$$bench.iverilog.log 2>&1 || \
+	    { tail -30 $(GATE_WORK)/$$bench.iverilog.log; exit 1; }; \
+	done
+	@failed=0; \
+	for run in "tb_gate netlist vvp -n $(GATE_WORK)/tb_gate" \
+	           "tb_gate_lists netlist vvp -n $(GATE_WORK)/tb_gate_lists" \
+	           "tb_gate_lists rtl $(GATE_RTL_LISTS) +verilator+rand+reset+2 +verilator+seed+1"; do \
+	  set -- $$run; bench=$$1; design=$$2; shift 2; \
+	  "$$@" > $(GATE_WORK)/$$bench.$$design.log 2>&1; \
+	  if grep -q "^TEST PASSED: $$bench$$" $(GATE_WORK)/$$bench.$$design.log; then \
+	    echo "gate: $$bench on the $$design passed"; \
+	  else \
+	    echo "gate: $$bench on the $$design FAILED"; tail -20 $(GATE_WORK)/$$bench.$$design.log; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
