@@ -29,8 +29,8 @@ define verilate
 	  { tail -40 $(1).build.log; exit 1; }
 endef
 
-# Mutant copies and coverage builds differ from the plain build in a few modules, so the compiler
-# cache hands them every other object file of the testbench.
+# Mutant copies differ from the coverage builds in a few modules, so the compiler cache hands them
+# every other object file of the testbench.
 CCACHE := $(shell command -v ccache 2>/dev/null)
 ifneq ($(CCACHE),)
   export OBJCACHE := $(CCACHE)
@@ -54,7 +54,7 @@ lint:
 	$(SLANG) -q -D SGN_SMALL -f $(RTL_F) --top sgn_top
 
 # SIMULATION
-# Plain builds serve single runs, make long and the mutant stage.
+# Plain builds serve single runs and make long.
 $(BUILD)/tb/Vtb_top: $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(wildcard dv/tb/*.sv dv/tb/*.svh) $(TB_F) \
                      $(UNIT_COMMON)
 	$(call verilate,$(BUILD)/tb,tb_top,Vtb_top,-f $(RTL_F) $(CHECKERS) -f $(TB_F))
@@ -65,8 +65,6 @@ $(BUILD)/unit_$(1)/Vtb: $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(wildcard
 	$$(call verilate,$(BUILD)/unit_$(1),tb_$(1),Vtb,-f dv/unit/$(1)/tb_$(1).f)
 endef
 $(foreach u,$(UNIT_TBS),$(eval $(call unit_rule,$(u))))
-
-SIM_BINARIES := $(BUILD)/tb/Vtb_top $(foreach u,$(UNIT_TBS),$(BUILD)/unit_$(u)/Vtb)
 
 # COVERAGE BUILDS
 # The regression runs on these, with line and branch coverage and assertions on, but no toggles.
@@ -109,11 +107,12 @@ elab:
 	BUILD=$(BUILD) $(YOSYS) -q -l $(BUILD)/elab.log -c syn/elab.tcl
 
 # MUTANTS
-# Mutant builds start from the compiler cache that the plain builds fill, so those come first. When
-# the regression runs beside this stage under one make, the mutant runs wait for its logs, and the
-# builds and runs take a lower priority so that the long tests keep their processors. The
-# equivalence proofs keep the normal priority, because a proof past its wall-clock limit fails.
-mutants: $(SIM_BINARIES)
+# Mutant copies are coverage builds that start from the compiler cache that the regression's builds
+# fill, so those come first. When the regression runs beside this stage under one make, the mutant
+# runs wait for its logs, and the builds and runs take a lower priority so that the long tests keep
+# their processors. The equivalence proofs keep the normal priority, because a proof past its
+# wall-clock limit fails.
+mutants: $(COV_BINARIES)
 	scripts/mutants.sh check
 	scripts/mutants.sh equiv $(BUILD) $(JOBS)
 	nice -n 10 scripts/mutants.sh run $(BUILD) $(JOBS) $(if $(filter test coverage,$(MAKECMDGOALS)),beside)

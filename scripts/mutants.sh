@@ -4,7 +4,8 @@ set -u
 table=dv/mutants/mutants.tsv
 units_in_ci=dv/mutants/units_in_ci.txt
 regress=dv/tests/regress.txt
-run_limit=900
+# Twice the plain limit, because the mutant copies are coverage builds.
+run_limit=1800
 proof_limit=900
 
 # Fixed operator list, tried in a shuffled order on each drawn line.
@@ -237,9 +238,11 @@ switch() {
 }
 
 # SHARED BUILDS
-# Prints the build target of a testbench binary of the regression list.
+# Prints the build target of a testbench binary of the regression list. The copies are coverage
+# builds like the regression's, so the compiler cache serves them every object file that their rows
+# leave alone and the stage compiles no plain build of its own.
 target_of() {
-  if [ "$1" = tb ]; then echo build/tb/Vtb_top; else echo "build/$1/Vtb"; fi
+  if [ "$1" = tb ]; then echo build/cov/tb/Vtb_top; else echo "build/cov/$1/Vtb"; fi
 }
 export -f target_of
 
@@ -317,7 +320,7 @@ run_row() {
       if [ ! -f "$plain" ]; then
         # shellcheck disable=SC2086
         timeout "$run_limit" "$build/${target#build/}" +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 \
-          +verilator+seed+"$seed" $args > "$plain.$id" 2>&1
+          +verilator+seed+"$seed" +verilator+coverage+file+/dev/null $args > "$plain.$id" 2>&1
         mv "$plain.$id" "$plain"
       fi
     fi
@@ -355,7 +358,7 @@ run_row() {
     local started=$SECONDS status
     # shellcheck disable=SC2086
     timeout "$run_limit" "$exe" +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 \
-      +verilator+seed+"$seed" "${select[@]}" $args > "$log" 2>&1
+      +verilator+seed+"$seed" +verilator+coverage+file+/dev/null "${select[@]}" $args > "$log" 2>&1
     status=$?
     run_time=$((run_time + SECONDS - started))
     if [ $status -eq 124 ]; then

@@ -140,16 +140,16 @@ run, and every stage still runs to its end.
   `dv/coverage/exclusions.vlt` without its reason.
 - `make elab` reads the whole design in Yosys and fails on any latch, combinational loop, undriven
   or multiply driven net.
-- `make mutants` applies the rows of `dv/mutants/mutants.tsv` to one copy of the RTL per
-  testbench. The copies are plain builds without coverage, and they take every object that a row
-  leaves alone from the compiler cache that the plain builds fill. In the copy each planted line
-  keeps its original next to the fault, and the fault is selected at run time by a plusarg of its
-  own, so the rows of one testbench share a build. Each row runs its tests in order until one
-  fails, which kills it. A build error or a wall-clock time-out is never a kill. A row whose line
-  cannot take the selection gets a copy of its own. A row's old text must occur exactly once in its
-  file (`scripts/mutants.sh check`), and its tests must pass without the fault, which the stage
-  reads from the regression's logs. The two rows waived as equivalent are settled by Yosys
-  equivalence proofs (`equiv_make`, `equiv_induct`).
+- `make mutants` applies the rows of `dv/mutants/mutants.tsv` to one copy of the RTL per testbench.
+  The copies are coverage builds like the regression's, and they take every object that a row leaves
+  alone from the compiler cache that the regression's builds fill, so the stage builds no plain
+  testbench. In the copy each planted line keeps its original next to the fault, and the fault is
+  selected at run time by a plusarg of its own, so the rows of one testbench share a build. Each row
+  runs its tests in order until one fails, which kills it. A build error or a wall-clock time-out is
+  never a kill. A row whose line cannot take the selection gets a copy of its own. A row's old text
+  must occur exactly once in its file (`scripts/mutants.sh check`), and its tests must pass without
+  the fault, which the stage reads from the regression's logs. The two rows waived as equivalent are
+  settled by Yosys equivalence proofs (`equiv_make`, `equiv_induct`).
 - `make formal` runs the bounded SymbiYosys proofs of `dv/formal/` at the small build.
 - `make long` runs `surplus_random` at its default 2,000 frames on seeds 1 and 2
   (`dv/tests/regress_long.txt`) on the plain build, about an hour per seed, outside continuous
