@@ -4,6 +4,8 @@ import re
 import sys
 from pathlib import Path
 
+CORNERS = ("WC", "BC")
+
 # Every line of a unit's final timing report matches one of these.
 KNOWN_LINES = [
     r"design \S+, stage final, clock period \d+ ps",
@@ -19,6 +21,19 @@ KNOWN_LINES = [
     r"all\s+-?[\d.]+\s+\d+\s+\S+ -> \S+",
     r"",
 ]
+
+# Every one of these must be present, each once.
+SECTIONS = [
+    r"design \S+, stage final, clock period \d+ ps",
+    r"standard cells \d+, macros \d+, \d+ ports with minimum and maximum delays",
+    r"size \S+",
+    r"instance\s+cells\s+macros",
+    r"corner\s+setup slack \(ps\)\s+hold slack \(ps\)",
+    r"unrouted nets \d+",
+] + [rf"{corner}\s+-?[\d.]+\s+-?[\d.]+" for corner in CORNERS] \
+  + [rf"power {corner} [\d.e+-]+ W, activity \S+" for corner in CORNERS] \
+  + [rf"worst {check} paths at {corner}: slack \(ps\), depth, start -> end"
+     for corner in CORNERS for check in ("max", "min")]
 
 
 def fail(message):
@@ -39,25 +54,33 @@ def unit_summary(work, unit):
     report = work / f"{unit}_final.txt"
     if not report.is_file():
         fail(f"missing report {report}")
-    text = report.read_text()
-    for number, line in enumerate(text.splitlines(), 1):
+    lines = report.read_text().splitlines()
+    for number, line in enumerate(lines, 1):
         if not any(re.fullmatch(pattern, line) for pattern in KNOWN_LINES):
             fail(f"{report}:{number}: unparsed line: {line}")
+    for section in SECTIONS:
+        found = [line for line in lines if re.fullmatch(section, line)]
+        if len(found) != 1:
+            fail(f"{report} has {len(found)} lines matching '{section}', not one")
 
     def field(pattern):
-        found = re.search(pattern, text, re.MULTILINE)
-        if not found:
-            fail(f"{report} has no section matching '{pattern}'")
-        return found.groups()
+        for line in lines:
+            found = re.fullmatch(pattern, line)
+            if found:
+                return found.groups()
+        fail(f"{report} has no line matching '{pattern}'")
 
+    (design,) = field(r"design (\S+), stage final, clock period \d+ ps")
+    if design != unit:
+        fail(f"{report} is the report of {design}")
     slack = {}
-    for corner in ("WC", "BC"):
-        setup, hold = field(rf"^{corner}\s+(-?[\d.]+)\s+(-?[\d.]+)$")
+    for corner in CORNERS:
+        setup, hold = field(rf"{corner}\s+(-?[\d.]+)\s+(-?[\d.]+)")
         slack[corner] = (float(setup), float(hold))
-    (size,) = field(r"^size (\S+)$")
-    (cells,) = field(r"^standard cells (\d+),")
-    (unrouted,) = field(r"^unrouted nets (\d+)$")
-    power, activity = field(r"^power WC ([\d.e+-]+) W, activity (\S+)$")
+    (size,) = field(r"size (\S+)")
+    (cells,) = field(r"standard cells (\d+), .*")
+    (unrouted,) = field(r"unrouted nets (\d+)")
+    power, activity = field(r"power WC ([\d.e+-]+) W, activity (\S+)")
 
     logs = work / "logs" / "asap7" / unit / "base"
     area = metric(logs / "6_report.json", "finish__design__instance__area")
@@ -74,8 +97,8 @@ def unit_summary(work, unit):
             problems.append(f"negative slack at {corner} (setup {setup}, hold {hold})")
 
     row = (f"{unit:<9} {size:<7} {int(cells):>7} {area:>10.1f} {100 * utilisation:>5.1f} "
-           f"{slack['WC'][0]:>9.1f} {slack['BC'][1]:>8.1f} {int(drc):>4} {1000 * float(power):>9.3f}  "
-           f"{Path(activity).name}")
+           f"{slack['WC'][0]:>9.1f} {slack['BC'][1]:>8.1f} {int(drc):>4} {int(unrouted):>8} "
+           f"{1000 * float(power):>9.3f}  {Path(activity).name}")
     return row, problems
 
 
@@ -83,7 +106,7 @@ def main():
     if len(sys.argv) < 3:
         fail("usage: layout_report.py WORK_FOLDER UNIT...")
     work = Path(sys.argv[1])
-    print("unit      size      cells  area (um2) util%  WC setup  BC hold  DRC  power mW  activity")
+    print("unit      size      cells  area (um2) util%  WC setup  BC hold  DRC unrouted  power mW  activity")
     problems = []
     for unit in sys.argv[2:]:
         row, unit_problems = unit_summary(work, unit)
