@@ -818,6 +818,46 @@ Alloc-ID, which is read when the Alloc-ID is some predictive Alloc-ID's companio
   ceil(2^16 / *e*), because idle fill shows that the allocation exceeded what arrived,
 * idle = 0: ``rate`` = min(cap, ``rate`` + (``rate`` >> 1) + 2^GRANULE).
 
+Report buffer
+~~~~~~~~~~~~~
+
+Most records are not written to the Alloc-ID word when they are taken. Each port has a report
+buffer of 32 entries, and an entry holds the records of one Alloc-ID: at most one report and one
+usage record, in the order taken. A record taken from the input FIFO goes into the entry of its
+Alloc-ID when that entry has no record of its kind yet, and otherwise into a free entry. A record
+that finds its kind already held, or no free entry, is applied at once by a read and a write of the
+word, and the held records of its Alloc-ID are applied ahead of it in the same access. A malformed
+record is never held. The ``LOOP_DELAY`` and ``GRANULE`` that a held usage record needs for the
+rate estimate are taken from the registers when the record is taken.
+
+We keep the buffer invisible at the ports. Every access to an Alloc-ID word applies the held
+records of that Alloc-ID in the order taken, by the rules above, before it uses the word: indirect
+reads of all three spaces, commits, the read-modify-write of a record applied at once, and every
+read of a job (fixed pass, demand pass and the colorless pass reading a companion's ``rate``).
+Lists, request words, statistics and the guard bit are therefore what they would be with every
+record applied when taken, and the activation frame check of each held record sees the ``guard``
+that the records before it left. The records stay held until some write of the word takes them
+along, and only then are they removed from the buffer. A held Alloc-ID is also added to the next
+demand scan of its port, so the write-back of its visit takes the records along. The visit of an
+Alloc-ID that is in the scan for this reason alone requests nothing from the ledger, so it changes
+no list. Records held for an Alloc-ID that is inactive at its visit are written by a read and a
+write once the port's list is sealed.
+
+The buffer changes two things seen at the ports:
+
+* ``ERR_DROPPED`` of a held record is flagged when the write that takes the record along happens,
+  not when the record is taken. That is the write-back of the Alloc-ID in its port's next job, a
+  commit of the Alloc-ID, or a later record of the Alloc-ID that is applied at once. The count is
+  the same as without the buffer, because the record is judged by the word it would have been
+  applied to. A record dropped before any write takes it along is counted once, at that write.
+* A reset loses the held records with the rest of the ingest state, as it loses the records in the
+  input FIFOs. A reset with every entry in use leaves the buffer empty.
+
+Commits see the held records applied, so a report held before a deactivation is judged by the
+active context (accepted, then cleared by the deactivation), and a report held before a modify is
+judged by the old ``SERVICE`` and ``REPORTING``. Records taken after the commit are judged by the
+new context.
+
 Statistics, errors and the interrupt
 ------------------------------------
 
@@ -900,15 +940,23 @@ outcome. Where the order is free, the outcome holds in every order.
      - Order free. A command accepted after the tick targets a later frame, so the commit never
        takes it.
    * - A report or usage record and a commit of the same Alloc-ID
-     - Order free. The request word and statistics come out the same in every order, because a
-       record framed before the activation is dropped by the guard check and a deactivation clears
-       the request word. Only the ``ERR_DROPPED`` count can differ by the one record. After a modify
-       that changes ``SERVICE`` or ``REPORTING`` the record is judged by whichever context it reads.
+     - A record taken before the port's commit starts is applied before it, whether it is held in
+       the report buffer or not, and a record taken later after it. The commit waits for the
+       records already past the FIFO. A held record that the commit drops flags ``ERR_DROPPED`` at
+       the commit.
    * - A report or usage record and the job of its port
-     - The record waits in the port's FIFO until the list is sealed.
+     - The record waits in the port's FIFO until the list is sealed. Records held in the report
+       buffer before the cutoff are applied before every read of the job.
    * - Two records of one Alloc-ID, back to back on its port
-     - Applied in the order taken. The later record is judged by the request word that the earlier
-       one left, guard bit included.
+     - Applied in the order taken, whether held or applied at once. The later record is judged by
+       the request word that the earlier one left, guard bit included.
+   * - A held record and a read-modify-write of a later record of its Alloc-ID
+     - The held records are applied first in the same access and leave the buffer with it.
+   * - A held usage record and the colorless pass reading its Alloc-ID as a companion
+     - ``rate`` is read with the held usage record applied.
+   * - An indirect read and a held record of its Alloc-ID
+     - The word is returned with the held records applied. A record taken in the cycles around
+       the read may or may not be included, as for a record applied at once.
    * - An indirect read and a job or a commit
      - Order free. The word returned is whole, as it stood before or after each update.
    * - A statistics read and a flush, usage record or activation of the same Alloc-ID
@@ -940,7 +988,7 @@ to its reset value, ``s_axi_awready``, ``s_axi_wready``, ``s_axi_arready``, ``s_
 ignored.
 
 A reset in mid-traffic loses everything in flight: staged entries, queued and running jobs, lists
-in the buffers and records in the input FIFOs. A list that was streaming stops without its
+in the buffers, and records in the input FIFOs and the report buffers. A list that was streaming stops without its
 ``gnt_tlast`` beat, and the framer discards it. Registers return to their reset values, ``TICKED``
 is cleared, and error status, counters, pointers and window counters return to 0.
 
@@ -979,14 +1027,16 @@ when any of these holds:
 * it is status-reporting and its request is nonzero at the cutoff of the frame's job.
 
 The request at the cutoff is the one this document defines with every record taken before the
-cutoff applied, not the value held in the design, which can lag while records wait in a buffer. A
+cutoff applied, not the value held in the design, which can lag while records wait in the report
+buffer. A
 non-reporting Alloc-ID counts only when it is due, even while a full burst has marked its queue
 backlogged, and a fixed Alloc-ID never counts as reporting.
 
 The scheduling bitmaps are flops, so walks, reports and jobs set and clear single bits without a
 RAM access. The context, request state, outstanding bytes and statistics deltas of an Alloc-ID
-share one word, so a visit reads it in one access and writes it back in one, and an applied report
-or usage record reads and writes it once. The statistics RAM is accessed only for flushes, misses,
+share one word, so a visit reads it in one access and writes it back in one. A record held in the
+report buffer costs no access of its own, because the write-back of the next visit takes it along,
+and a record applied at once reads and writes the word once. The statistics RAM is accessed only for flushes, misses,
 activations and indirect reads. Other accesses are left out wherever flops already hold
 the answer:
 
