@@ -1008,9 +1008,20 @@ or usage record reads and writes it once. The statistics RAM is accessed only fo
 activations and indirect reads. Other accesses are left out wherever flops already hold
 the answer:
 
-* The statistics event queue and the calendar insert queue hand an event straight to an
-  eight-entry flop FIFO at their head while their RAM is empty. Each queue RAM is written and read
-  only behind a deeper backlog.
+* The statistics event queue and the calendar insert queue hand an event straight to a flop FIFO
+  at their head while their RAM is empty, of eight entries for statistics and 64 for inserts. Each
+  queue RAM is written and read only behind a deeper backlog. The insert head is sized to hold
+  every insert of one job, because the passes post up to one insert a cycle while the drain links
+  one every three cycles and stops while a walk or commit holds the calendar. A job that posts at
+  most 64 inserts into an empty queue therefore never reaches the queue RAM. A job of the second
+  mix posts about 60.
+* The calendar keeps the SImax nodes that a walk reads, up to 64 of them, until their re-insert.
+  The insert takes its node from there and writes the whole node, so it reads no node. A node that
+  found no room, or whose port walks again before its insert (after a skipped job or a walk split
+  by a tick jump), is read by its insert.
+* A placement reads no slot word that the placement before it left in the calendar's word cache,
+  so a run of inserts into one word reads and writes the word once. The held node of a run is
+  written once with both links, and the old tail of a slot once per run.
 * The byte sums, chain links and burst entries of the first 32 Alloc-IDs and the first 32 bursts
   of a job are held in ledger flops, so a job of up to 32 Alloc-IDs makes no ledger RAM access.
   Past them, the ledger reads the byte sum of an Alloc-ID only when the Alloc-ID is already in the

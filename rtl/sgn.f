@@ -40,6 +40,7 @@ rtl/sgn_seq.sv
 rtl/sgn_cal_queue.sv
 rtl/sgn_cal_place.sv
 rtl/sgn_cal_walk.sv
+rtl/sgn_cal_due.sv
 rtl/sgn_cal_commit.sv
 rtl/sgn_cal_bank.sv
 rtl/sgn_cal.sv

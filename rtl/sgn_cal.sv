@@ -89,6 +89,11 @@ module sgn_cal
   logic [PORT_W-1:0] place_miss_port;
   logic [LOCAL_W-1:0] place_miss_local;
   logic place_over_budget;
+  logic due_fill;
+  logic [LOCAL_W-1:0] due_fill_local;
+  logic due_take;
+  logic due_hit;
+  node_t due_node;
 
   logic [NUM_PORTS-1:0][BYTES_W-1:0] budget;
   logic [NUM_PORTS-1:0][STAMP_W-1:0] walked;  // slots walked per port
@@ -246,6 +251,9 @@ module sgn_cal
       .op          (place_op),
       .req         (place_req),
       .rsp         (rsp),
+      .due_take    (due_take),
+      .due_hit     (due_hit),
+      .due_node    (due_node),
       .retire      (place_retire),
       .retire_port (place_retire_port),
       .miss        (place_miss),
@@ -272,7 +280,31 @@ module sgn_cal
       .bits_valid (walk_bits_valid),
       .bits_local (walk_bits_local),
       .bits_maps  (walk_bits_maps),
+      .due        (due_fill),
+      .due_local  (due_fill_local),
       .port       (walk_port)
+  );
+
+  // WALKED NODES
+  // A port's entries are dropped when it starts a walk, because every insert of its last job has
+  // been linked by then. Those of a skipped job read their nodes again.
+  sgn_cal_due u_due (
+      .clk            (engine_clk),
+      .rst_n          (rst_n),
+      .fill           (due_fill),
+      .fill_port      (walk_port),
+      .fill_local     (due_fill_local),
+      .fill_node      (rsp.node),
+      .drop_port      (walk_start),
+      .drop_port_index(walk.port),
+      .forget         (commit_start),
+      .forget_port    (commit.port),
+      .forget_local   (commit.local_index),
+      .take           (due_take),
+      .take_port      (place_op.port),
+      .take_local     (place_op.local_index),
+      .hit            (due_hit),
+      .hit_node       (due_node)
   );
 
   // COMMITS

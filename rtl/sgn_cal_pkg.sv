@@ -30,7 +30,13 @@ package sgn_cal_pkg;
   typedef slot_t [SLOTS_PER_WORD-1:0] slot_word_t;
 
   // QUEUE
+  // The flop head takes the inserts of a job of 60 fixed services without spilling to the RAM,
+  // while the drain links one every three cycles and walks of other ports hold it. The small
+  // build keeps a head of eight.
+  localparam int unsigned QUEUE_HEAD_DEPTH = (INSERT_QUEUE_DEPTH > 128) ? 64 : 8;
   localparam int unsigned QUEUE_ADDR_W = $clog2(INSERT_QUEUE_DEPTH);
+  // Walked SImax nodes held for their re-insert, enough for the 60 fixed services of a port frame
+  localparam int unsigned DUE_DEPTH = (ALLOCS_PER_PORT >= 64) ? 64 : 2;
   localparam int unsigned QUEUE_COUNT_W = QUEUE_ADDR_W + 1;
   localparam int unsigned MISS_DEPTH = 3;
 

@@ -18,6 +18,11 @@ module sgn_cal_place
     output ram_req_t req,
     input  ram_rsp_t rsp,
 
+    // WALKED NODES
+    output logic  due_take,
+    input  logic  due_hit,
+    input  node_t due_node,
+
     // RESULTS
     output logic               retire,
     output logic [ PORT_W-1:0] retire_port,
@@ -55,6 +60,8 @@ module sgn_cal_place
 
   // Request in the bank registers
   logic                                          read_valid;
+  logic                                          read_due;
+  node_t                                         read_due_node;
   place_op_t                                     read_op;
   logic        [   STAMP_W-1:0]                  read_walked;
   logic        [   STAMP_W-1:0]                  read_stamp;
@@ -65,6 +72,8 @@ module sgn_cal_place
 
   // Read data arriving
   logic                                          take_valid;
+  logic                                          take_due;
+  node_t                                         take_due_node;
   place_op_t                                     take_op;
   logic        [   STAMP_W-1:0]                  take_walked;
   logic        [   STAMP_W-1:0]                  take_stamp;
@@ -162,6 +171,10 @@ module sgn_cal_place
   logic spans_words;
   logic [FRAME_W-1:0] walked_frame;
 
+  // An SImax insert takes its node as the walk read it, and reads the RAM only when the walked
+  // nodes had no room for it.
+  assign due_take = issue && ((op.kind == PLACE_SERVED) || (op.kind == PLACE_CARRY));
+
   // A job's inserts follow the walk of their list frame, and a commit comes before it.
   assign walked_frame = (op.kind == PLACE_COMMIT) ? op.list_frame - 1'b1 : op.list_frame;
   assign base_word = word_of(slot_of(op.base));
@@ -171,10 +184,16 @@ module sgn_cal_place
   // window never take part in the choice, so the unread bank's data is not looked at.
   assign spans_words = (32'(lane_of(slot_of(op.base))) + 32'(op.window)) >= SLOTS_PER_WORD;
 
+  // A word held in the word cache is not read. The capture stage finds it in the cache, or in the
+  // write record when the operation ahead links another word and evicts it.
+  logic [WORD_BANKS-1:0] word_cached;
+
   always_comb begin
     for (int unsigned bank = 0; bank < WORD_BANKS; bank++) begin
       word_read[bank] = (bank_of(base_word) == bank[0]) || spans_words;
       word_addr[bank] = bank_addr_of((bank_of(base_word) == bank[0]) ? base_word : next_word);
+      word_cached[bank] = cache_valid && (cache_port == op.port)
+          && (cache_word == WORD_W'({word_addr[bank], bank[0]}));
     end
   end
 
@@ -191,6 +210,8 @@ module sgn_cal_place
   always_ff @(posedge clk) begin
     if (issue) begin
       read_op <= op;
+      read_due <= due_hit;
+      read_due_node <= due_node;
       read_walked <= walked[op.port];
       read_stamp <= walked[op.port] + STAMP_W'(op.base - walked_frame);
       read_book <= (op.kind == PLACE_SERVED) || (op.kind == PLACE_COMMIT);
@@ -199,6 +220,8 @@ module sgn_cal_place
     end
     if (read_valid) begin
       take_op <= read_op;
+      take_due <= read_due;
+      take_due_node <= read_due_node;
       take_walked <= read_walked;
       take_stamp <= read_stamp;
       take_book <= read_book;
@@ -223,7 +246,12 @@ module sgn_cal_place
       && (written_node_local == take_op.local_index);
   assign forward_min_node = written_min_node && (written_min_port == take_op.port)
       && (written_min_local == take_op.local_index);
-  assign take_node = forward_held ? held_data : (forward_node ? written_node_data : rsp.node);
+  always_comb begin
+    if (take_due) take_node = take_due_node;
+    else if (forward_held) take_node = held_data;
+    else if (forward_node) take_node = written_node_data;
+    else take_node = rsp.node;
+  end
 
   always_comb begin
     for (int unsigned bank = 0; bank < WORD_BANKS; bank++) begin
@@ -595,14 +623,14 @@ module sgn_cal_place
     req = '0;
 
     // Stage 0 reads
-    req.node.enable = issue && ((op.kind == PLACE_SERVED) || (op.kind == PLACE_CARRY));
+    req.node.enable = due_take && !due_hit;
     req.node.port = op.port;
     req.node.addr = op.local_index;
     req.min_node.enable = issue && (op.kind == PLACE_SI_MIN);
     req.min_node.port = op.port;
     req.min_node.addr = op.local_index;
     for (int unsigned bank = 0; bank < WORD_BANKS; bank++) begin
-      req.word[bank].enable = issue && word_read[bank];
+      req.word[bank].enable = issue && word_read[bank] && !word_cached[bank];
       req.word[bank].port   = op.port;
       req.word[bank].addr   = word_addr[bank];
     end

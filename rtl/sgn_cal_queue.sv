@@ -26,8 +26,7 @@ module sgn_cal_queue
     output logic [QUEUE_COUNT_W-1:0] count
 );
 
-  localparam int unsigned HEAD_DEPTH = 8;
-  localparam int unsigned FIFO_COUNT_W = $clog2(INSERT_QUEUE_DEPTH + HEAD_DEPTH + 1);
+  localparam int unsigned FIFO_COUNT_W = $clog2(INSERT_QUEUE_DEPTH + QUEUE_HEAD_DEPTH + 1);
 
   logic push;
   logic room;
@@ -38,8 +37,8 @@ module sgn_cal_queue
 
   logic [NUM_PORTS-1:0][QUEUE_COUNT_W-1:0] port_count;
 
-  // The FIFO has room for eight entries beyond the queue depth. The limit is kept on the total, so
-  // the queue reports overflow at its own depth.
+  // The FIFO has room for its head entries beyond the queue depth. The limit is kept on the total,
+  // so the queue reports overflow at its own depth.
   assign count = QUEUE_COUNT_W'(fifo_count);
   assign push_ready = open && room && (32'(fifo_count) < INSERT_QUEUE_DEPTH);
   assign push = push_valid && push_ready;
@@ -49,7 +48,7 @@ module sgn_cal_queue
   sgn_ram_fifo #(
       .DEPTH     (INSERT_QUEUE_DEPTH),
       .WIDTH     ($bits(insert_entry_t)),
-      .HEAD_DEPTH(HEAD_DEPTH)
+      .HEAD_DEPTH(QUEUE_HEAD_DEPTH)
   ) u_fifo (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -26,6 +26,10 @@ module sgn_cal_walk
     output logic      [LOCAL_W-1:0] bits_local,
     output map_mask_t               bits_maps,
 
+    // SIMAX NODES AS READ
+    output logic               due,
+    output logic [LOCAL_W-1:0] due_local,
+
     output logic [PORT_W-1:0] port
 );
 
@@ -246,6 +250,10 @@ module sgn_cal_walk
       bits_maps  = eligible_map(min_seen_service);
     end
   end
+
+  // Every SImax node read belongs to the slot being walked, so it is due from now on.
+  assign due = max_answer;
+  assign due_local = max_node;
 
   // RAM REQUESTS
   logic relink_write;

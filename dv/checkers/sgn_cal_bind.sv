@@ -50,6 +50,13 @@ bind sgn_cal sgn_cal_chk u_cal_chk (
     .queue_pop(drain_issue),
     .place_valid(place_valid),
     .place_busy(place_busy),
+    .place_issue(u_place.issue),
+    .place_word_skipped(u_place.word_read & u_place.word_cached),
+    .place_word_forwarded(u_place.forward_cache | u_place.forward_word),
+    .place_take_due(u_place.take_valid && u_place.take_due),
+    .place_take_due_node(u_place.take_due_node),
+    .place_take_walked(u_place.take_walked),
+    .due_matches(u_due.take_match),
     .relink_write(u_walk.relink_write),
     .relink_slot({u_walk.relink_word, u_walk.relink_lane}),
     .req(req)

@@ -57,6 +57,13 @@ module sgn_cal_chk
     input logic                         queue_pop,
     input logic                         place_valid,
     input logic                         place_busy,
+    input logic                         place_issue,
+    input logic     [   WORD_BANKS-1:0] place_word_skipped,
+    input logic     [   WORD_BANKS-1:0] place_word_forwarded,
+    input logic                         place_take_due,
+    input node_t                        place_take_due_node,
+    input logic     [      STAMP_W-1:0] place_take_walked,
+    input logic     [    DUE_DEPTH-1:0] due_matches,
     input logic                         relink_write,
     input logic     [       SLOT_W-1:0] relink_slot,
     input ram_req_t                     req
@@ -232,6 +239,34 @@ module sgn_cal_chk
   pending_has_work :
   assert property (@(posedge clk) disable iff (!rst_n)
     (inserts_queued != '0) |-> (queue_count != '0) || place_busy);
+
+  // PLACEMENT READS
+  // A slot word that the placement does not read must come from the word cache or the write
+  // record two cycles later, and a walked node taken instead of a node read must still be due.
+  logic [WORD_BANKS-1:0] skipped_read;
+  logic [WORD_BANKS-1:0] skipped_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      skipped_read <= '0;
+      skipped_take <= '0;
+    end else begin
+      skipped_read <= place_issue ? place_word_skipped : '0;
+      skipped_take <= skipped_read;
+    end
+  end
+
+  place_skipped_word_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (skipped_take & ~place_word_forwarded) == '0);
+
+  due_node_held_once :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(due_matches));
+
+  place_walked_node_due :
+  assert property (@(posedge clk) disable iff (!rst_n) place_take_due |-> node_state(
+      place_take_due_node, place_take_walked
+  ) == NODE_DUE);
 
   // ENGINES
   // Every set names one kind of map, and an eligible bit only in one tier.

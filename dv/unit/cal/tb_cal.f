@@ -17,6 +17,7 @@ rtl/sgn_cal_bank.sv
 rtl/sgn_cal_queue.sv
 rtl/sgn_cal_place.sv
 rtl/sgn_cal_walk.sv
+rtl/sgn_cal_due.sv
 rtl/sgn_cal_commit.sv
 rtl/sgn_cal.sv
 rtl/sgn_req_mux.sv

@@ -244,6 +244,9 @@ module tb_cal;
   int walk_drain_waits;  // cycles a walk waits on the inserts of its own port
   int commit_drain_waits;
   int held_waits;  // cycles a commit or walk waits on an insert held in the join
+  int walked_takes;  // SImax inserts that took their node as walked
+  int node_reads;  // SImax inserts that read their node
+  int cached_words;  // placements that read no slot word held in the word cache
 
   function automatic void count_probes();
     if (u_dut.u_place.link && u_dut.u_place.hit) head_hits++;
@@ -253,6 +256,11 @@ module tb_cal;
     if ((u_dut.u_commit.state.name() == "COMMIT_UNLINK") && !u_dut.u_commit.middle) unlink_end++;
     if (u_dut.u_place.link_max && u_dut.u_place.tail_held) chained_links++;
     if (u_dut.u_place.fix_push) tail_rewrites++;
+    if (u_dut.u_place.due_take && u_dut.u_place.due_hit) walked_takes++;
+    if (u_dut.u_place.due_take && !u_dut.u_place.due_hit) node_reads++;
+    if (u_dut.u_place.issue && ((u_dut.u_place.word_read & u_dut.u_place.word_cached) != '0)) begin
+      cached_words++;
+    end
     if (walk.valid && walk.inserts_pending[walk.port]) walk_drain_waits++;
     if (commit.valid && walk.inserts_pending[commit.port]) commit_drain_waits++;
     if ((commit.valid && inserts_held[commit.port]) || (walk.valid && inserts_held[walk.port])) begin
@@ -360,8 +368,12 @@ module tb_cal;
              "%0d expected misses of port %0d never reported", model.misses[port].size(), port));
       end
       if (budget_errors[port] != model.over_budget[port]) begin
-        fail($sformatf("%0d ERR_BUDGET pulses on port %0d, expected %0d", budget_errors[port],
-                       port, model.over_budget[port]));
+        fail($sformatf(
+             "%0d ERR_BUDGET pulses on port %0d, expected %0d",
+             budget_errors[port],
+             port,
+             model.over_budget[port]
+             ));
       end
     end
   endtask
@@ -1174,6 +1186,14 @@ module tb_cal;
            ));
     end
     if ((head_hits < 1000) || (head_evictions < 1000)) fail("too few word cache hits or evictions");
+    if ((walked_takes < 1000) || (node_reads < 100) || (cached_words < 1000)) begin
+      fail($sformatf(
+           "%0d inserts took walked nodes, %0d read them, %0d slot words not read",
+           walked_takes,
+           node_reads,
+           cached_words
+           ));
+    end
     if (walk_relinks < 20) fail("too few SImin events carried on by a walk");
     if ((chained_links < 1000) || (tail_rewrites < 1000)) begin
       fail($sformatf("%0d chained links, %0d old tails rewritten", chained_links, tail_rewrites));
@@ -1197,6 +1217,8 @@ module tb_cal;
              model.later_fits, model.least_booked);
     $display("tb_cal: word cache %0d hits, %0d evictions", head_hits, head_evictions);
     $display("tb_cal: %0d placements over budget", budget_total);
+    $display("tb_cal: %0d inserts took walked nodes, %0d read them, %0d slot words not read",
+             walked_takes, node_reads, cached_words);
     $display("tb_cal: %0d SImax links chained to the held node, %0d old tails rewritten",
              chained_links, tail_rewrites);
     $display(
