@@ -993,11 +993,17 @@ the answer:
 * The statistics event queue and the calendar insert queue hand an event straight to an
   eight-entry flop FIFO at their head while their RAM is empty. Each queue RAM is written and read
   only behind a deeper backlog.
-* The byte sums, chain links and burst entries of the first 32 Alloc-IDs and the first 32 bursts
-  of a job are held in ledger flops, so a job of up to 32 Alloc-IDs makes no ledger RAM access.
-  Past them, the ledger reads the byte sum of an Alloc-ID only when the Alloc-ID is already in the
-  list, and the burst entry of an ONU only when a new Alloc-ID joins that burst, and the seal does
-  not read the link of the last record of a burst.
+* The byte sums, chain links and burst entries of the first 96 Alloc-IDs and the first 96 bursts
+  of a job are held in ledger flops, so a job of up to 96 Alloc-IDs makes no ledger RAM access.
+  The front must hold the largest list of the second mix. That list has 77 records in
+  ``activity_fixed8`` (``make test``, 361 lists), and the front is that size rounded up to a
+  multiple of 32, which leaves about a quarter for lists that vary with the traffic. An Alloc-ID
+  slot has 38 flops (valid bit, local index, byte sum and link) and a burst slot 43 (valid bit,
+  ONU-ID, head, tail, record count and profile), 7,776 flops in all, beside the 1,536 present
+  bits. One ledger serves the eight ports, so the front is paid once. Past the front, the ledger
+  reads the byte sum of an Alloc-ID only when the Alloc-ID is already in the list, and the burst
+  entry of an ONU only when a new Alloc-ID joins that burst, and the seal does not read the link
+  of the last record of a burst.
 * A list-buffer word holds four records, written once at the seal and read once by the stream.
   The first word of each list buffer and the first 32 visit records of a job are held in flops
   in ``sgn_ram_front``, which keeps the first words of a RAM in flops and enables its RAM only for

@@ -13,12 +13,13 @@ package sgn_grant_pkg;
   } window_entry_t;
 
   // LEDGER FRONT
-  // The first Alloc-IDs and bursts of a job live in flops and the rest in RAM. The small build
-  // keeps a front of two, so that its proofs also reach the RAM side.
+  // The first Alloc-IDs and bursts of a job live in flops and the rest in RAM. The full-size front
+  // covers a list of 26 reporting Alloc-IDs and about 60 fixed services with room to spare. The
+  // small build keeps a front of two, so that its proofs also reach the RAM side.
 `ifdef SGN_SMALL
   localparam int unsigned LEDGER_FRONT = 2;
 `else
-  localparam int unsigned LEDGER_FRONT = 32;
+  localparam int unsigned LEDGER_FRONT = 96;
 `endif
   localparam int unsigned FRONT_IDX_W = (LEDGER_FRONT > 1) ? $clog2(LEDGER_FRONT) : 1;
 

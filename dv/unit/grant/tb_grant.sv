@@ -11,7 +11,7 @@ module tb_grant;
   localparam longint WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned WAIT_LIMIT = 40_000;  // cycles any single wait may take
   localparam int unsigned SEAL_BUDGET = 560;  // seal share of the job budget at 512 records
-  localparam int unsigned LEDGER_FLOPS = 32;  // Alloc-IDs and bursts of a job that touch no ledger RAM
+  localparam int unsigned LEDGER_FLOPS = 96;  // Alloc-IDs and bursts of a job that touch no ledger RAM
   localparam int unsigned LANES = 4;  // records per list-buffer word
 
   typedef sgn_grant_model::request_t request_t;
