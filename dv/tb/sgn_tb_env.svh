@@ -316,8 +316,17 @@ class sgn_env;
     return latest + NUM_PORTS * JOB_BUDGET + 8_000;
   endfunction
 
+  // A record held in a report buffer flags its drop only when a later write of its Alloc-ID takes it
+  // along, so the records stop first and every ticking port runs one more job.
+  task settle_records();
+    foreach (framer[p]) framer[p].hold = 1;
+    foreach (framer[p]) while (framer[p].usage_valid || framer[p].report_valid) @(ctrl.cb);
+    foreach (framer[p]) if (framer[p].ticking) @(framer[p].tick_sent);
+  endtask
+
   // Stops the ticks, lets every list stream out and replays what is left.
   task drain();
+    settle_records();
     foreach (framer[p]) framer[p].ticking = 0;
     wait_until(quiet_after());
     foreach (framer[p]) begin
