@@ -97,24 +97,32 @@
   end
 
   // CONTROL OUTPUTS
-  function automatic logic control_unknown();
-    return $isunknown(
-        {
-          s_axi_awready,
-          s_axi_wready,
-          s_axi_bvalid,
-          s_axi_bresp,
-          s_axi_arready,
-          s_axi_rvalid,
-          s_axi_rresp,
-          rpt_ready,
-          usg_ready,
-          gnt_tvalid,
-          gnt_tlast,
-          gnt_tuser,
-          irq
-        }
-    );
+  // Icarus 13 can answer $isunknown of a concatenation wrongly, so an X or a Z is found by the
+  // reduction XOR instead. A narrower value is zero-extended, which keeps its unknown bits.
+  function automatic logic has_unknown(input logic [255:0] value);
+    return (^value) === 1'bx;
+  endfunction
+
+  // Names of the control outputs that hold an X or a Z, empty when all are known.
+  function automatic string unknown_controls();
+    string names;
+    names = "";
+    if (has_unknown(s_axi_awready)) names = {names, " s_axi_awready"};
+    if (has_unknown(s_axi_wready)) names = {names, " s_axi_wready"};
+    if (has_unknown(s_axi_bvalid)) names = {names, " s_axi_bvalid"};
+    if (has_unknown(s_axi_bresp)) names = {names, " s_axi_bresp"};
+    if (has_unknown(s_axi_arready)) names = {names, " s_axi_arready"};
+    if (has_unknown(s_axi_rvalid)) names = {names, " s_axi_rvalid"};
+    if (has_unknown(s_axi_rresp)) names = {names, " s_axi_rresp"};
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (has_unknown(rpt_ready[p])) names = {names, $sformatf(" rpt_ready[%0d]", p)};
+      if (has_unknown(usg_ready[p])) names = {names, $sformatf(" usg_ready[%0d]", p)};
+      if (has_unknown(gnt_tvalid[p])) names = {names, $sformatf(" gnt_tvalid[%0d]", p)};
+      if (has_unknown(gnt_tlast[p])) names = {names, $sformatf(" gnt_tlast[%0d]", p)};
+      if (has_unknown(gnt_tuser[p*GRANT_TUSER_W+:GRANT_TUSER_W])) names = {names, $sformatf(" gnt_tuser[%0d]", p)};
+    end
+    if (has_unknown(irq)) names = {names, " irq"};
+    return names;
   endfunction
 
   // AXI4-LITE ACCESSES

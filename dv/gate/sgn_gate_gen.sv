@@ -5,21 +5,23 @@ module sgn_gate_gen;
   `include "sgn_gate_format.svh"
 
   // TIMELINE
-  // Port 1 ticks half a frame after port 0, so the cutoffs stay JOB_BUDGET apart. Records are offered
-  // well after the commit and walk of the tick and well before the cutoff, and staging commands well
-  // clear of every tick, so a few cycles of handshake delay cannot change the expected lists.
-  localparam int unsigned FRAMES = 14;
-  localparam int unsigned FRAME_CYCLES = 8_000;
+  // Frames are far shorter than the block's 60,000 cycles, because Icarus runs the netlist at a few
+  // cycles a second. A job of the small build seals well within the half frame between the cutoffs of
+  // the two ports, which are closer than JOB_BUDGET and flag ERR_SPACING. Records are offered after
+  // the commit and walk of the tick and well before the cutoff, and staging commands well clear of
+  // every tick, so a few cycles of handshake delay cannot change the expected lists.
+  localparam int unsigned FRAMES = 12;
+  localparam int unsigned FRAME_CYCLES = 800;
   localparam int unsigned STAGGER = FRAME_CYCLES / NUM_PORTS;
-  localparam int unsigned FIRST_TICK = 1_500;
-  localparam int unsigned CUTOFF = 2_000;
-  localparam int unsigned DEADLINE = 6_000;
-  localparam int unsigned RECORD_START = 600;
-  localparam int unsigned RECORD_SPACING = 40;
-  localparam int unsigned RECORD_MARGIN = 400;  // last record this far ahead of the cutoff
-  localparam int unsigned STAGE_START = 2_600;
-  localparam int unsigned REG_SPACING = 16;
-  localparam int unsigned DRAIN = 3_000;
+  localparam int unsigned FIRST_TICK = 800;
+  localparam int unsigned CUTOFF = 360;
+  localparam int unsigned DEADLINE = 720;
+  localparam int unsigned RECORD_START = 120;
+  localparam int unsigned RECORD_SPACING = 16;
+  localparam int unsigned RECORD_MARGIN = 100;  // last record this far ahead of the cutoff
+  localparam int unsigned STAGE_START = 420;
+  localparam int unsigned REG_SPACING = 8;
+  localparam int unsigned DRAIN = 600;
   localparam bit [FRAME_W-1:0] FIRST_FRAME = 16'hFFFA;  // list frames wrap through 0
 
   localparam bit [1:0] OKAY = 2'd0;

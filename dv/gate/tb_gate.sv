@@ -16,18 +16,30 @@ module tb_gate;
 
   // CONTROL OUTPUTS IN EVERY CYCLE
   // From the second cycle of reset on, the outputs that reset holds low must be 0. From the first cycle
-  // after reset on, every control output must be known.
+  // after reset on, every control output must be known. Each change in the set of unknown outputs is
+  // logged, and the test fails at its end, so the log shows how long each output stayed unknown.
   int unsigned reset_samples = 0;
+  int unsigned cycles_after_reset = 0;
+  int unsigned unknown_cycles = 0;
+  string unknown_before = "";
 
   always @(sample) begin
+    string unknown;
     if (!rst_n) begin
       reset_samples++;
       if (reset_samples > 1 && {s_axi_awready, s_axi_wready, s_axi_arready, s_axi_bvalid, s_axi_rvalid,
                                 gnt_tvalid, rpt_ready, usg_ready, irq} !== '0)
         fail("an output that reset holds low is not 0");
     end else begin
-      if (control_unknown()) fail("control output unknown");
+      unknown = unknown_controls();
+      if (unknown != unknown_before) begin
+        if (unknown == "") $display("INFO: %0d cycles after reset, every control output known", cycles_after_reset);
+        else $display("INFO: %0d cycles after reset, control outputs unknown:%s", cycles_after_reset, unknown);
+      end
+      unknown_before = unknown;
+      if (unknown != "") unknown_cycles++;
       if (irq !== 1'b0) fail("interrupt raised with no error enabled");
+      cycles_after_reset++;
     end
   end
 
@@ -70,6 +82,8 @@ module tb_gate;
     expect_read(REG_IRQ_ENABLE, AXI_DATA_W'((1 << NUM_PORTS) - 1), "IRQ_ENABLE");
 
     repeat (CHECK_CYCLES) @(negedge clk);
+    if (unknown_cycles != 0)
+      fail($sformatf("control outputs unknown in %0d of %0d cycles after reset", unknown_cycles, cycles_after_reset));
     $display("TEST PASSED: tb_gate");
     $finish;
   end

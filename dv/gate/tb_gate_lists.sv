@@ -10,7 +10,7 @@ module tb_gate_lists;
   localparam int unsigned RECORD_WAIT = 64;  // cycles a record may wait for ready
   localparam int unsigned ACCESS_WAIT = 400;  // cycles an access may start after its entry's cycle
   localparam int unsigned MAX_ERRORS = 20;
-  localparam longint unsigned WATCHDOG = 64'd2084 * 64'd400_000;
+  localparam longint unsigned WATCHDOG = 64'd2084 * 64'd40_000;
 
   `include "sgn_gate_bench.svh"
 
@@ -71,7 +71,7 @@ module tb_gate_lists;
 
     done = 1'b0;
     for (int unsigned i = 0; i < STIM_DEPTH && !done; i++) begin
-      if ($isunknown(stimulus[i]) || entry_port(stimulus[i]) >= NUM_PORTS) begin
+      if (has_unknown(stimulus[i]) || entry_port(stimulus[i]) >= NUM_PORTS) begin
         $display("TEST FAILED: tb_gate_lists: stimulus entry %0d unreadable", i);
         $finish;
       end
@@ -108,7 +108,7 @@ module tb_gate_lists;
 
     done = 1'b0;
     for (int unsigned i = 0; i < BEAT_DEPTH && !done; i++) begin
-      if ($isunknown(expected[i]) || expected[i][91:88] >= NUM_PORTS) begin
+      if (has_unknown(expected[i]) || expected[i][91:88] >= NUM_PORTS) begin
         if (expected[i] !== '1) begin
           $display("TEST FAILED: tb_gate_lists: expected beat %0d unreadable", i);
           $finish;
@@ -143,13 +143,31 @@ module tb_gate_lists;
   logic running = 1'b0;
   logic irq_enabled = 1'b0;
   int unsigned now = 0;
+  int unsigned beats_seen = 0;
+
+  // Handshake outputs must be known in every cycle after reset, and the responses, TLAST and TUSER
+  // whenever their valid is high. tb_gate checks every control output in every cycle.
+  function automatic logic handshake_unknown();
+    logic unknown;
+    unknown = has_unknown({s_axi_awready, s_axi_wready, s_axi_bvalid, s_axi_arready, s_axi_rvalid, rpt_ready, usg_ready,
+                           gnt_tvalid, irq});
+    if (s_axi_bvalid === 1'b1 && has_unknown(s_axi_bresp)) unknown = 1'b1;
+    if (s_axi_rvalid === 1'b1 && has_unknown(s_axi_rresp)) unknown = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++)
+    if (gnt_tvalid[p] === 1'b1 && has_unknown({gnt_tlast[p], gnt_tuser[p*GRANT_TUSER_W+:GRANT_TUSER_W]}))
+      unknown = 1'b1;
+    return unknown;
+  endfunction
 
   always @(sample) begin
     if (rst_n) begin
-      if (control_unknown()) report_error("control output unknown");
+      if (handshake_unknown()) report_error({"handshake output unknown:", unknown_controls()});
       if (!irq_enabled && irq !== 1'b0) report_error("interrupt raised before any was enabled");
     end
-    if (running) now++;
+    if (running) begin
+      now++;
+      if (now % 1000 == 0) $display("INFO: cycle %0d, %0d beats compared", now, beats_seen);
+    end
   end
 
   // TICKS
@@ -227,7 +245,6 @@ module tb_gate_lists;
   // GRANT STREAMS
   // Port 1 holds tready low one cycle in four.
   int unsigned beat_next[0:NUM_PORTS-1];
-  int unsigned beats_seen = 0;
 
   initial for (int p = 0; p < NUM_PORTS; p++) beat_next[p] = 0;
 
