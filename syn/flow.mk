@@ -95,12 +95,9 @@ power: syn-setup $(POWER_ACTIVITY)
 	syn/layout_report.py $(SYN_WORK) $(PNR_UNITS)
 
 # GATE LEVEL
-# The small build is synthesized and its netlist simulated in Icarus from unknown state, with the
-# ASAP7 cell models. tb_gate checks the control outputs through reset and initialisation. tb_gate_lists
-# replays dv/tests/cases/gate_stimulus.hex and compares every grant beat and register read with what
-# the reference model computed from the same stimulus (gate_lists.hex and the expected reads). The
-# replay also runs on the RTL in Verilator, so a mismatch on the netlist alone points at synthesis.
-# make gate-cases rewrites both case files from the model, and make gate fails when they are stale.
+# The small build is synthesized and simulated in Icarus from unknown state with the ASAP7 cell
+# models. The list replay also runs on the RTL in Verilator, so a mismatch on the netlist alone points
+# at synthesis, and the committed cases must match what the generator writes from the reference model.
 GATE_WORK = $(SYN_WORK)/gate
 GATE_NETLIST = $(GATE_WORK)/results/asap7/sgn_top/base/1_2_yosys.v
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \

@@ -10,7 +10,7 @@ module tb_gate_lists;
   localparam int unsigned RECORD_WAIT = 64;  // cycles a record may wait for ready
   localparam int unsigned ACCESS_WAIT = 400;  // cycles an access may start after its entry's cycle
   localparam int unsigned MAX_ERRORS = 20;
-  localparam longint unsigned WATCHDOG = 64'd2084 * 64'd40_000;
+  localparam int unsigned WATCHDOG_CYCLES = 40_000;
 
   `include "sgn_gate_bench.svh"
 
@@ -26,39 +26,9 @@ module tb_gate_lists;
   int unsigned beat_list[0:NUM_PORTS-1][0:BEAT_DEPTH-1];
   int unsigned beat_count[0:NUM_PORTS-1];
 
-  function automatic logic [31:0] entry_cycle(input logic [STIM_W-1:0] entry);
-    return entry[163:132];
-  endfunction
-
-  function automatic logic [3:0] entry_kind(input logic [STIM_W-1:0] entry);
-    return entry[131:128];
-  endfunction
-
-  function automatic int unsigned entry_port(input logic [STIM_W-1:0] entry);
-    return int'(entry[127:124]);
-  endfunction
-
-  function automatic logic [ALLOC_W-1:0] entry_alloc(input logic [STIM_W-1:0] entry);
-    return entry[123:112];
-  endfunction
-
-  function automatic logic [FRAME_W-1:0] entry_frame(input logic [STIM_W-1:0] entry);
-    return entry[111:96];
-  endfunction
-
-  function automatic logic [31:0] entry_a(input logic [STIM_W-1:0] entry);
-    return entry[95:64];
-  endfunction
-
-  function automatic logic [31:0] entry_b(input logic [STIM_W-1:0] entry);
-    return entry[63:32];
-  endfunction
-
-  function automatic logic [31:0] entry_c(input logic [STIM_W-1:0] entry);
-    return entry[31:0];
-  endfunction
-
   task automatic load(input string stimulus_name, input string list_name);
+    stim_entry_t entry;
+    beat_t beat;
     logic done;
     $readmemh(stimulus_name, stimulus);
     $readmemh(list_name, expected);
@@ -71,13 +41,12 @@ module tb_gate_lists;
 
     done = 1'b0;
     for (int unsigned i = 0; i < STIM_DEPTH && !done; i++) begin
-      if (has_unknown(stimulus[i]) || entry_port(stimulus[i]) >= NUM_PORTS) begin
+      entry = stimulus[i];
+      if (has_unknown(entry) || entry.port >= NUM_PORTS) begin
         $display("TEST FAILED: tb_gate_lists: stimulus entry %0d unreadable", i);
         $finish;
       end
-      case (entry_kind(
-          stimulus[i]
-      ))
+      case (entry.kind)
         STIM_WRITE, STIM_READ, STIM_IRQ: begin
           access_list[access_count] = i;
           access_count++;
@@ -87,8 +56,8 @@ module tb_gate_lists;
           tick_count++;
         end
         STIM_REPORT, STIM_USAGE: begin
-          record_list[entry_port(stimulus[i])][record_count[entry_port(stimulus[i])]] = i;
-          record_count[entry_port(stimulus[i])]++;
+          record_list[entry.port][record_count[entry.port]] = i;
+          record_count[entry.port]++;
         end
         STIM_END: begin
           access_list[access_count] = i;
@@ -96,7 +65,7 @@ module tb_gate_lists;
           done = 1'b1;
         end
         default: begin
-          $display("TEST FAILED: tb_gate_lists: stimulus entry %0d has kind %0d", i, entry_kind(stimulus[i]));
+          $display("TEST FAILED: tb_gate_lists: stimulus entry %0d has kind %0d", i, entry.kind);
           $finish;
         end
       endcase
@@ -108,16 +77,17 @@ module tb_gate_lists;
 
     done = 1'b0;
     for (int unsigned i = 0; i < BEAT_DEPTH && !done; i++) begin
-      if (has_unknown(expected[i]) || expected[i][91:88] >= NUM_PORTS) begin
-        if (expected[i] !== '1) begin
+      beat = expected[i];
+      if (has_unknown(beat) || beat.port >= NUM_PORTS) begin
+        if (beat !== '1) begin
           $display("TEST FAILED: tb_gate_lists: expected beat %0d unreadable", i);
           $finish;
         end
         done = 1'b1;
-        continue;
+      end else begin
+        beat_list[beat.port][beat_count[beat.port]] = i;
+        beat_count[beat.port]++;
       end
-      beat_list[expected[i][91:88]][beat_count[expected[i][91:88]]] = i;
-      beat_count[expected[i][91:88]]++;
     end
     if (!done) begin
       $display("TEST FAILED: tb_gate_lists: expected lists have no end entry");
@@ -153,9 +123,10 @@ module tb_gate_lists;
                            gnt_tvalid, irq});
     if (s_axi_bvalid === 1'b1 && has_unknown(s_axi_bresp)) unknown = 1'b1;
     if (s_axi_rvalid === 1'b1 && has_unknown(s_axi_rresp)) unknown = 1'b1;
-    for (int p = 0; p < NUM_PORTS; p++)
-    if (gnt_tvalid[p] === 1'b1 && has_unknown({gnt_tlast[p], gnt_tuser[p*GRANT_TUSER_W+:GRANT_TUSER_W]}))
-      unknown = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (gnt_tvalid[p] === 1'b1 && has_unknown({gnt_tlast[p], gnt_tuser[p*GRANT_TUSER_W+:GRANT_TUSER_W]}))
+        unknown = 1'b1;
+    end
     return unknown;
   endfunction
 
@@ -174,21 +145,21 @@ module tb_gate_lists;
   int unsigned tick_next = 0;
 
   always @(negedge clk) begin
+    stim_entry_t entry;
+    logic due;
     tick_valid <= '0;
-    if (running)
-      while (tick_next < tick_count && entry_cycle(
-          stimulus[tick_list[tick_next]]
-      ) <= now) begin
-        if (entry_cycle(stimulus[tick_list[tick_next]]) != now)
-          report_error($sformatf("tick entry %0d missed its cycle", tick_list[tick_next]));
-        tick_valid[entry_port(stimulus[tick_list[tick_next]])] <= 1'b1;
-        tick_frame[entry_port(
-            stimulus[tick_list[tick_next]]
-        )*FRAME_W+:FRAME_W] <= entry_frame(
-            stimulus[tick_list[tick_next]]
-        );
+    due = running;
+    while (due && tick_next < tick_count) begin
+      entry = stimulus[tick_list[tick_next]];
+      if (entry.cycle > now) begin
+        due = 1'b0;
+      end else begin
+        if (entry.cycle != now) report_error($sformatf("tick entry %0d missed its cycle", tick_list[tick_next]));
+        tick_valid[entry.port] <= 1'b1;
+        tick_frame[entry.port*FRAME_W+:FRAME_W] <= entry.frame;
         tick_next++;
       end
+    end
   end
 
   // RECORDS
@@ -198,7 +169,7 @@ module tb_gate_lists;
 
   initial begin
     logic [NUM_PORTS-1:0] taken;
-    logic [STIM_W-1:0] entry;
+    stim_entry_t entry;
     for (int p = 0; p < NUM_PORTS; p++) record_next[p] = 0;
     forever begin
       @(sample);
@@ -222,18 +193,18 @@ module tb_gate_lists;
         end
         if (running && !usg_valid[p] && !rpt_valid[p] && record_next[p] < record_count[p]) begin
           entry = stimulus[record_list[p][record_next[p]]];
-          if (entry_cycle(entry) <= now) begin
+          if (entry.cycle <= now) begin
             offer_cycle[p] = now;
-            if (entry_kind(entry) == STIM_USAGE) begin
-              usg_alloc_id[p*ALLOC_W+:ALLOC_W] = entry_alloc(entry);
-              usg_used_bytes[p*BYTES_W+:BYTES_W] = BYTES_W'(entry_a(entry));
-              usg_idle_bytes[p*BYTES_W+:BYTES_W] = BYTES_W'(entry_b(entry));
-              usg_frame[p*FRAME_W+:FRAME_W] = entry_frame(entry);
+            if (entry.kind == STIM_USAGE) begin
+              usg_alloc_id[p*ALLOC_W+:ALLOC_W] = entry.alloc_id;
+              usg_used_bytes[p*BYTES_W+:BYTES_W] = BYTES_W'(entry.a);
+              usg_idle_bytes[p*BYTES_W+:BYTES_W] = BYTES_W'(entry.b);
+              usg_frame[p*FRAME_W+:FRAME_W] = entry.frame;
               usg_valid[p] = 1'b1;
             end else begin
-              rpt_alloc_id[p*ALLOC_W+:ALLOC_W] = entry_alloc(entry);
-              rpt_bytes[p*REPORT_W+:REPORT_W] = REPORT_W'(entry_a(entry));
-              rpt_frame[p*FRAME_W+:FRAME_W] = entry_frame(entry);
+              rpt_alloc_id[p*ALLOC_W+:ALLOC_W] = entry.alloc_id;
+              rpt_bytes[p*REPORT_W+:REPORT_W] = REPORT_W'(entry.a);
+              rpt_frame[p*FRAME_W+:FRAME_W] = entry.frame;
               rpt_valid[p] = 1'b1;
             end
           end
@@ -256,31 +227,27 @@ module tb_gate_lists;
   always @(sample) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (rst_n && gnt_tvalid[p] === 1'b1 && gnt_tready[p]) begin
-        logic [BEAT_W-1:0] beat;
+        logic [GRANT_TDATA_W-1:0] data;
         logic [GRANT_TUSER_W-1:0] user;
+        beat_t beat;
+        data = gnt_tdata[p*GRANT_TDATA_W+:GRANT_TDATA_W];
+        user = gnt_tuser[p*GRANT_TUSER_W+:GRANT_TUSER_W];
         if (beat_next[p] >= beat_count[p]) begin
-          report_error($sformatf(
-                       "port %0d: beat past the expected lists, tdata %016h tuser %05h",
-                       p,
-                       gnt_tdata[p*GRANT_TDATA_W+:GRANT_TDATA_W],
-                       gnt_tuser[p*GRANT_TUSER_W+:GRANT_TUSER_W]
-                       ));
+          report_error($sformatf("port %0d: beat past the expected lists, tdata %016h tuser %05h", p, data, user));
         end else begin
           beat = expected[beat_list[p][beat_next[p]]];
-          user = {beat[71:68] != 0, beat[87:72]};
-          if (gnt_tdata[p*GRANT_TDATA_W+:GRANT_TDATA_W] !== beat[63:0] || gnt_tlast[p] !== (beat[67:64] != 0) ||
-              gnt_tuser[p*GRANT_TUSER_W+:GRANT_TUSER_W] !== user)
+          if (data !== beat.tdata || gnt_tlast[p] !== (beat.last != 0) || user !== {beat.late != 0, beat.frame})
             report_error($sformatf(
-                         "port %0d list frame %0d beat %0d: expected tdata %016h tlast %0d tuser %05h, seen %016h %b %05h",
+                         "port %0d list frame %0d beat %0d: expected %016h last %0d late %0d, seen %016h %b %05h",
                          p,
-                         beat[87:72],
+                         beat.frame,
                          beat_list[p][beat_next[p]],
-                         beat[63:0],
-                         beat[67:64] != 0,
-                         user,
-                         gnt_tdata[p*GRANT_TDATA_W+:GRANT_TDATA_W],
+                         beat.tdata,
+                         beat.last,
+                         beat.late,
+                         data,
                          gnt_tlast[p],
-                         gnt_tuser[p*GRANT_TUSER_W+:GRANT_TUSER_W]
+                         user
                          ));
           beat_next[p]++;
           beats_seen++;
@@ -292,58 +259,44 @@ module tb_gate_lists;
   // REGISTER ACCESSES OF THE STIMULUS
   task automatic run_accesses();
     for (int unsigned i = 0; i < access_count; i++) begin
-      logic [STIM_W-1:0] entry;
+      stim_entry_t entry;
       logic [1:0] response;
       logic [AXI_DATA_W-1:0] data;
       entry = stimulus[access_list[i]];
-      while (now < entry_cycle(entry)) @(negedge clk);
-      if (now > entry_cycle(entry) + ACCESS_WAIT)
-        report_error($sformatf("access entry %0d started %0d cycles late", access_list[i], now - entry_cycle(entry)));
-      case (entry_kind(
-          entry
-      ))
+      while (now < entry.cycle) @(negedge clk);
+      if (now > entry.cycle + ACCESS_WAIT)
+        report_error($sformatf("access entry %0d started %0d cycles late", access_list[i], now - entry.cycle));
+      case (entry.kind)
         STIM_WRITE: begin
-          if (entry_a(entry) == REG_IRQ_ENABLE) irq_enabled = 1'b1;
-          axi_write(entry_a(entry), entry_b(entry), response);
-          if (response !== entry_c(entry))
+          if (entry.a == REG_IRQ_ENABLE) irq_enabled = 1'b1;
+          axi_write(AXI_ADDR_W'(entry.a), entry.b, response);
+          if (response !== entry.c[1:0])
             report_error($sformatf(
                          "write of 0x%04h = 0x%08h (entry %0d) answered %b, expected %0d",
-                         entry_a(
-                             entry
-                         ),
-                         entry_b(
-                             entry
-                         ),
+                         entry.a,
+                         entry.b,
                          access_list[i],
                          response,
-                         entry_c(
-                             entry
-                         )
+                         entry.c
                          ));
         end
         STIM_READ: begin
-          axi_read(entry_a(entry), data, response);
-          if (response !== 2'b00 || (data & entry_c(entry)) !== (entry_b(entry) & entry_c(entry)))
+          axi_read(AXI_ADDR_W'(entry.a), data, response);
+          if (response !== 2'b00 || (data & entry.c) !== (entry.b & entry.c))
             report_error($sformatf(
                          "read of 0x%04h (entry %0d) answered %b with 0x%08h, expected 0x%08h under mask 0x%08h",
-                         entry_a(
-                             entry
-                         ),
+                         entry.a,
                          access_list[i],
                          response,
                          data,
-                         entry_b(
-                             entry
-                         ),
-                         entry_c(
-                             entry
-                         )
+                         entry.b,
+                         entry.c
                          ));
         end
         STIM_IRQ: begin
           repeat (4) @(negedge clk);
-          if (irq !== entry_b(entry))
-            report_error($sformatf("irq %b (entry %0d), expected %0d", irq, access_list[i], entry_b(entry)));
+          if (irq !== entry.b[0])
+            report_error($sformatf("irq %b (entry %0d), expected %0d", irq, access_list[i], entry.b[0]));
         end
         default: ;
       endcase
@@ -387,7 +340,7 @@ module tb_gate_lists;
 
   // WATCHDOG
   initial begin
-    #(WATCHDOG);
+    #(PERIOD * WATCHDOG_CYCLES);
     $display("TEST FAILED: tb_gate_lists: watchdog expired");
     $finish;
   end
