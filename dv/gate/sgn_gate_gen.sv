@@ -5,8 +5,8 @@ module sgn_gate_gen;
   `include "sgn_gate_format.svh"
 
   // TIMELINE
-  // Frames are far shorter than the block's 60,000 cycles, because Icarus runs the netlist at a few
-  // cycles a second. A job of the small build seals well within the half frame between the cutoffs of
+  // Frames are far shorter than the block's 60,000 cycles, because Icarus runs the netlist at about
+  // 16 cycles a second. A job of the small build seals well within the half frame between the cutoffs of
   // the two ports, which are closer than JOB_BUDGET and flag ERR_SPACING. Records are offered after
   // the commit and walk of the tick and well before the cutoff, and staging commands well clear of
   // every tick, so a few cycles of handshake delay cannot change the expected lists.

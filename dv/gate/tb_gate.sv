@@ -51,11 +51,15 @@ module tb_gate;
   logic [AXI_DATA_W-1:0] value;
   logic [1:0] response;
 
+  int unsigned read_errors = 0;
+
   task automatic expect_read(input logic [AXI_ADDR_W-1:0] address, input logic [AXI_DATA_W-1:0] expected,
                              input string name);
     axi_read(address, value, response);
-    if (response !== 2'b00 || value !== expected)
-      fail($sformatf("%s reads 0x%08h with response %b, expected 0x%08h", name, value, response, expected));
+    if (response !== 2'b00 || value !== expected) begin
+      $display("ERROR: %s reads 0x%08h with response %b, expected 0x%08h", name, value, response, expected);
+      read_errors++;
+    end
   endtask
 
   initial begin
@@ -81,16 +85,27 @@ module tb_gate;
     if (response !== 2'b00) fail($sformatf("IRQ_ENABLE write answered %b", response));
     expect_read(REG_IRQ_ENABLE, AXI_DATA_W'((1 << NUM_PORTS) - 1), "IRQ_ENABLE");
 
+    // Every word that the sweep clears
+    for (int unsigned alloc = 0; alloc < NUM_ALLOCS; alloc++)
+    for (int space = IND_CONTEXT; space <= IND_STATISTICS; space++) begin
+      axi_write(REG_IND_CMD, {18'd0, 2'(space), ALLOC_W'(alloc)}, response);
+      if (response !== 2'b00) fail($sformatf("IND_CMD write answered %b", response));
+      for (int unsigned i = 0; i < IND_WORDS; i++)
+      expect_read(REG_IND_DATA0 + AXI_ADDR_W'(4 * i), '0, $sformatf("alloc %0d space %0d IND_DATA%0d", alloc, space, i
+                  ));
+    end
+
     repeat (CHECK_CYCLES) @(negedge clk);
     if (unknown_cycles != 0)
       fail($sformatf("control outputs unknown in %0d of %0d cycles after reset", unknown_cycles, cycles_after_reset));
+    if (read_errors != 0) fail($sformatf("%0d reads gave other than the reset value", read_errors));
     $display("TEST PASSED: tb_gate");
     $finish;
   end
 
   // WATCHDOG
   initial begin
-    #(PERIOD * (RESET_CYCLES + CHECK_CYCLES + 8 * INIT_LIMIT + 256));
+    #(PERIOD * (RESET_CYCLES + CHECK_CYCLES + 8 * INIT_LIMIT + 4096));
     fail("watchdog expired");
   end
 
