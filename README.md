@@ -102,9 +102,9 @@ flushes them, and every unit sends its error pulses there.
 | `dv/unit/common/` | code the unit testbenches share: clock and watchdog, seed and failure report, port settings, and the ledger model that checks `sgn_grant` and answers `sgn_sur` |
 | `dv/checkers/` | bound checker modules with the concurrent assertions and the test plan's cover points |
 | `dv/formal/` | SymbiYosys harnesses of the bounded proofs at the small build |
-| `dv/gate/` | the gate-level checks of the synthesized small build |
+| `dv/gate/` | the gate-level benches of the synthesized small build and the generator of their cases |
 | `dv/coverage/` | coverage exclusions and listed shortfalls, each with its reason |
-| `dv/tests/` | the regression list and the known failures |
+| `dv/tests/` | the regression list, the known failures and the generated gate-level cases (`cases/`) |
 | `dv/mutants/` | the table of deliberate one-line test bugs |
 | `doc/` | the specification (`interface.rst`), the design review table, the test plan and the proof notes (`formal.rst`) |
 | `sw/` | the C register header |
@@ -231,10 +231,9 @@ other from the same config and SDC, because the whole block is far past the size
 reasonable time, and `syn/layout_report.py` prints the table below from the flow's reports. It fails
 on a missing report or section, a line it cannot parse, an unrouted net, a router DRC violation or a
 negative slack. `make power` dumps the switching activity of `surplus_saturation` as SAIF and reads
-it into the power report of every unit laid out at full size. `make gate` synthesizes the small
-build and simulates its netlist in Icarus from unknown state (`dv/gate/tb_gate.sv`), checking every
-control output after reset and a few register accesses. All of these need `FLOW_HOME` and run
-outside continuous integration.
+it into the power report of every unit laid out at full size. `make gate` runs the gate-level
+checks of the small build described below. All of these need `FLOW_HOME` and run outside continuous
+integration.
 
 Each RAM wrapper maps its array onto the ASAP7 macro shape that leaves the fewest bits unused, and
 of those the one with the fewest macros, from its depth and width. The one-port macros have no
@@ -259,13 +258,56 @@ routing):
 
 The other units have not been laid out (see the known issues).
 
+### Gate-level run
+
+`make gate` synthesizes the small build (`SGN_SMALL`: 2 ports, 4 Alloc-IDs per port, an 8-slot
+wheel) from the same config and simulates the netlist in Icarus with the platform's cell models
+(`*RVT*.v` and `empty.v`), every flop starting at X. Two benches run on it:
+
+- `dv/gate/tb_gate.sv` holds reset for 16 cycles, reads `ID` in the first cycle after it, waits for
+  `INIT_DONE`, and reads reset values and every context, request and statistics word, which the
+  sweep clears. From the second cycle of reset on, the outputs that reset
+  holds low must be 0. From the first cycle after reset on, every control output must hold no X
+  or Z: ready and valid of every stream, `gnt_tlast` and `gnt_tuser` of both ports, the B and R
+  channels and `irq`.
+- `dv/gate/tb_gate_lists.sv` replays `dv/tests/cases/gate_stimulus.hex` and compares every beat of
+  both grant streams with `dv/tests/cases/gate_lists.hex`. Every register read is compared with the
+  reference model too: the error counters, `FRAME`, the context, request and statistics words of
+  all eight Alloc-IDs, `IRQ_STATUS` and `irq`. The handshake outputs must be known in every cycle.
+
+The stimulus runs 12 frames of 800 cycles per port, port 1 half a frame behind port 0, with list
+frames that wrap through 0. Both ports carry fixed and reporting Alloc-IDs: fixed, assured,
+non-assured and best effort, a predictive pair on one ONU, a non-reporting best-effort Alloc-ID
+whose queue is inferred from full and one-byte-short bursts, and a serial-number window. Reports
+and usage records follow the lists, and in mid-run there are two modifies, two deactivations, a
+reactivation and a staging command rejected for a passed target. The frames are this short because
+Icarus runs the netlist at about 16 cycles a second, so the cutoffs of the two ports are closer
+than `JOB_BUDGET`, and the expected `ERR_SPACING` counts say so.
+
+`dv/gate/sgn_gate_gen.sv` writes both case files from the reference model alone
+(`make gate-cases`). `make gate` runs it again and fails when the committed files differ, so the expected
+lists follow the model. The replay also runs on the RTL in Verilator with the checkers bound, so a
+mismatch on the netlist alone points at synthesis. `make gate` fails when any of the three runs
+fails.
+
+Measured by `make gate` on the landed design:
+
+| run | result |
+| --- | --- |
+| synthesis of the small build | 403,283 cells, the largest units `sgn_sur_fill` (51,977) and `sgn_rpt_ingest` (42,593), no RAM macro |
+| `tb_gate` on the netlist in Icarus | fails: `gnt_tlast` and `gnt_tuser` of both ports are unknown in every one of the 906 cycles after reset. Every other control output is known, every output that reset holds low is 0, and the 120 reads of the words that the sweep clears return 0 |
+| `tb_gate_lists` on the netlist in Icarus | fails: all 82 beats of the 24 lists match the model, and so does every register access except the 8 reads of `IND_DATA4` of a statistics word, whose bits [31:28] (`granted` [47:44]) are unknown instead of 0. 12,316 cycles in 13 minutes |
+| `tb_gate_lists` on the RTL in Verilator | passes: 82 beats and 254 register accesses compared in 12,316 cycles |
+
 ## Known issues
 
 - The SRAM activity target is met in the first mix and missed in the second, after a third design of the memories: `activity_fixed8` takes 831.0 accesses per port frame against an allowance of 404.6, listed as a known failure. A fixed service costs about eleven accesses, because the fixed pass still reads and writes the Alloc-ID word instead of serving the Alloc-ID from its SImax node, each SImax insert still reads its own node, 60 services a frame backlog the calendar insert queue into its RAM, and jobs of more than 32 Alloc-IDs spill into the ledger RAMs. The report buffer of the plan, which would fold records into the next visit, is not built either, so every record costs a read-modify-write of its word.
 - `make synth` has not completed on the landed design, so it has no WC setup or BC hold figure. The last complete run, before the memory reshaping and the registered joins, missed WC setup by 28.6 ps on a path that the registered context join now cuts. The slacks of that run came without wire load, so nets that cross the die were optimistic.
 - Layout has been run for `sgn_act` alone (`make pnr PNR_UNITS=sgn_act`), which routes with no DRC violation and positive slack at both corners, with only +0.5 ps of hold slack at BC. `sgn_pred`, `sgn_seq` and `sgn_regs` have a floorplan in `syn/config.mk` but no layout run, and no reduced size set is defined for the units above 40,000 cells (`sgn_rpt`, `sgn_sur`, `sgn_grant`, `sgn_ctx`, `sgn_cal`). For `sgn_sur` no size below 30,000 cells keeps its paths, because the eight lanes of eight candidates in the fill dominate it.
 - Power has been read for `sgn_act` alone, from `surplus_saturation` (`make power`). The timing tool propagates it inside the unit from the activity of its ports, because the netlist names inside a unit do not match the dump.
-- The gate-level checks (`make gate`) are written but have not been run, and the netlist runs a directed bench of its own rather than a test of the class-based testbench, which needs the full size and probes the RTL hierarchy.
+- `make gate` fails. In the netlist of the small build `gnt_tlast` and `gnt_tuser` of both ports leave reset unknown and stay so until the port's first beat, because they come from flops of `sgn_grant_stream` without reset. The specification makes them meaningful only while `gnt_tvalid` is high, so no RTL test sees it, but the requirements' reset check asks for every control output known.
+- In the same netlist every statistics read after traffic returns `granted` bits [47:44] unknown where the model and the RTL give 0, so `tb_gate_lists` fails on the netlist although all 82 grant beats match. The words read 0 after the sweep, and the RTL replay (`BUILD/gate/rtl/Vtb_gate_lists`) reads 0 from the random initial states of `+verilator+seed+1` to `6`, so the unknown arises in the netlist's update of the counters. It has not been traced to a synthesis fault or to the pessimism of the gate models about X.
+- The gate-level list test is a replay of directed stimulus written by the reference model, not a test of the class-based testbench, which needs the full size and probes the RTL hierarchy. Its frames are 800 cycles long, because Icarus runs the 403,283-cell netlist at about 16 cycles a second.
 - `make long` was last run on a build of the reshaped design made before the flop front of `sgn_ram_front` was packed and its unused update path removed, neither of which changes behaviour, and without the SImax service checkers, which landed later. Both seeds passed with 0 SImax misses.
 - `sgn_rpt` synthesized to 427,499 cells around its 28,672 bitmap flops in the last complete `make synth`, nearly half the block, and its bitmaps are unchanged since.
 - Branches of `sgn_gtd_post.sv` miss the coverage goal at 88.9%, listed in `dv/coverage/known_shortfalls.txt`. `insert_queue_full` fills the calendar insert queue while jobs run, which sets the flag that marks an insert as taken, but no test offers a surplus visit or a colorless note while an insert waits, so the flags that mark those two outputs as taken are never set.
