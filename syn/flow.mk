@@ -102,7 +102,6 @@ GATE_WORK = $(SYN_WORK)/gate
 GATE_NETLIST = $(GATE_WORK)/results/asap7/sgn_top/base/1_2_yosys.v
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
              $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GATE_CASES = dv/tests/cases/gate_stimulus.hex dv/tests/cases/gate_lists.hex
 GATE_INCLUDES = dv/gate/sgn_gate_bench.svh dv/gate/sgn_gate_format.svh
 GATE_MODEL = $(wildcard dv/tb/sgn_tb_model*.svh) dv/tb/sgn_tb_types.svh dv/tb/sgn_tb_ledger.svh \
              dv/unit/common/sgn_grant_model.sv
