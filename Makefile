@@ -118,12 +118,15 @@ mutants: $(COV_BINARIES)
 	nice -n 10 scripts/mutants.sh run $(BUILD) $(JOBS) $(if $(filter test coverage,$(MAKECMDGOALS)),beside)
 
 # FORMAL
-# Bounded proofs at the small build, run beside each other. Each proof's depth is in its .sby file.
-FORMAL_PROOFS := cal seal service_gtd service_grant
+# Bounded proofs at the small build, each task's depth in its .sby file. Half as many tasks run at
+# once as there are jobs, so that under one make with the regression the proofs fill the processors
+# that the tests leave free rather than hold back the coverage builds.
+FORMAL_PROOFS := grant cal service_gtd
+FORMAL_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
 formal:
 	@mkdir -p $(BUILD)/formal
-	scripts/formal.sh $(BUILD)/formal $(FORMAL_PROOFS)
+	scripts/formal.sh $(BUILD)/formal $(FORMAL_JOBS) $(FORMAL_PROOFS)
 
 clean:
 	rm -rf $(BUILD)

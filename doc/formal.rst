@@ -1,16 +1,169 @@
-Service within SImax
-====================
+Formal proofs
+=============
 
-The requirements ask for a proof that guaranteed service arrives within SImax at the small build
-(``SGN_SMALL``: 2 ports, 4 Alloc-IDs per port, an 8-slot wheel). A proof of the whole top does not
-close at a useful depth, because a service cycle crosses the calendar, the bitmaps, the fixed pass,
-the ledger and the seal, and each of them holds queues and RAMs. We split the property into links
-at the unit interfaces. Each link is proved on its own unit, with the neighbouring links'
-guarantees as the assumptions of its harness, and the end-to-end property runs as a concurrent
-assertion in every top-level test.
+``make formal`` proves the calendar, the burst builder and the SImax service chain with SymbiYosys
+at the small build (``SGN_SMALL``: 2 ports, 4 Alloc-IDs per port, an 8-slot wheel). Each unit is
+proved in a harness of its own, which instantiates the unit, drives every channel from free inputs
+and holds those inputs to the rules of ``doc/interface.rst``. The properties are read from checker
+modules bound into the unit, and the same checkers run in Verilator, where each property is also
+written as a concurrent assertion and every top-level test checks it at full size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 58
+
+   * - Harness
+     - Unit
+     - Tasks of its ``.sby`` file
+   * - ``sgn_formal_cal``
+     - ``sgn_cal``
+     - ``cal``: ``prove``, ``reach``
+   * - ``sgn_formal_grant``
+     - ``sgn_grant``
+     - ``grant``: ``gap``, ``capacity``, ``onu``, ``fits``, ``listed`` and their reach tasks
+   * - ``sgn_formal_service_gtd``
+     - ``sgn_gtd``
+     - ``service_gtd``: ``links``, ``reach``
+
+The burst builder serves the seal proofs and the two service links that it carries, so its
+harness is shared and each task reads it with a define of its own, which keeps only that task's
+property in the cone. A reach task beside the proofs must fail, which shows that the scenario it
+names happens within the depth.
+
+Environment
+-----------
+
+Every harness resets its unit in the first cycle only and then lets it run from the state that
+reset leaves, with RAM contents unknown. Configuration registers are held flops without reset, so
+that every port sees an arbitrary constant set of registers. Every engine is clocked on each edge
+(``dv/formal/sgn_clock_gate.sv``), because the clock enables are checked in simulation. A request
+is held with its payload until it is taken, as the valid and ready rule of every channel asks.
+
+Beyond these rules each harness assumes the following. The reason is given with each assumption.
+Some of them are taken from the specification, and the others narrow the values that the solver
+explores, which we mark as a reduction.
+
+Calendar
+^^^^^^^^
+
+* Each port walks consecutive frames from a first frame just below the wrap of the frame number,
+  so every run crosses the wrap. Commits target the next frame to be walked and inserts the last
+  frame walked, because the sequencer orders a port's work that way.
+* Inserts come from a job and never run beside a commit, and a walk waits for them. No insert of a
+  port arrives while its walk is offered or running, because a job starts after the walk of its
+  frame.
+* ``SI_MAX`` lies between 1 and the wheel length, ``OFFSET`` is at least 1 and ``OFFSET`` +
+  ``RANGE`` is at most ``SI_MAX``, as the context rules state. The reserved codes of the insert kind
+  and the commit operation are never sent.
+* Reduction: bookings stay below 8 bytes and the budget of each port below 16. These small values
+  still reach every outcome of a placement (fits, over budget, window full) and keep the solver off
+  wide sums.
+* Reduction: every event is of the fixed type, and ``fixed_like`` is free. The type steers only the
+  SImin events, which the properties do not follow and simulation checks.
+
+Burst builder
+^^^^^^^^^^^^^
+
+* One job runs at a time, as the sequencer runs them, and its passes end at any cycle after its
+  start. Only data requests are sent, and the serial-number and ranging windows are off.
+* The ONU of a request is below the number of ONUs of the build.
+* Reduction: the seal tasks keep requests below 2^10 bytes and leave the capacity free, which a
+  few records fill when it is small. Holding the capacity below 2^10 bytes as well made these
+  tasks slower rather than faster, so they do not.
+* Reduction: the service tasks (``FIXED_FRAME``) fix the capacity at 500 bytes and keep requests
+  below 2^8, so that the third or fourth record is refused. With a free capacity the solver does not
+  get past the first answers.
+* Reduction: the overheads of the four profiles are fixed at 0, 9, 32 and 300 bytes, the minimum
+  grant at 16 and the report field at 4. The overheads differ, so a record laid with the wrong
+  profile shows. With free values the solver does not get past the first answers.
+* The granule is free, from 1 to 16 bytes.
+
+Fixed pass
+^^^^^^^^^^
+
+* The scanner returns the set bits of its snapshot once each, in ascending order, then a done beat,
+  or marks its last hit as the last beat.
+* Contexts change only between jobs, because commits never run beside a job. The rest of the
+  Alloc-ID word is free at every answer.
+* The context bank answers every access but ``CTX_WRITE`` in order, no earlier than
+  ``CTX_RSP_LATENCY`` cycles after it and then after a free delay. The ledger answers in request
+  order at any later cycle, with at most four requests open.
+* Reduction: at most six context accesses are open, against the nine that the registered join and
+  the bank can hold, because the solver does not reach the end of a fixed pass with more.
+* Reduction: the minimum grant is held below 2^6 bytes, and the base grants and the requests below
+  2^8.
+
+Properties
+----------
+
+The calendar and seal properties are stated in the test plan, and the links of the service chain
+below. Each harness asserts its own properties as single expressions, because Yosys takes no
+sequence, and reads the signals they need from the bound checker (``sgn_formal_cal_chk``,
+``sgn_formal_seal_chk``, ``sgn_formal_service_grant_chk`` and ``sgn_formal_service_gtd_chk``).
+
+Depths
+------
+
+Every task is bounded: it holds for every input sequence up to its depth in clock cycles from
+reset. We ran the fixed-pass and ledger harnesses in ``mode prove`` with ``abc pdr``, and neither
+closed within about ten minutes, the time a proof may take in continuous integration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Task
+     - Depth
+     - What the depth reaches
+   * - ``cal`` ``prove``
+     - 40
+     - Activation, modify and deactivation commits, inserts, and the first walks of each port.
+       ``reach`` finds an activated event placed and walked at cycle 32.
+   * - ``grant`` ``gap``
+     - 22
+     - Lists of up to four records in two bursts or more. ``reach_seal`` seals such a list at
+       cycle 20.
+   * - ``grant`` ``onu``
+     - 40
+     - A second list after a first list of two records or more. ``reach_second`` writes a record
+       of the second list at cycle 28.
+   * - ``grant`` ``capacity``
+     - 14
+     - Lists of one record.
+   * - ``grant`` ``fits``
+     - 8
+     - The answers of cycles 5 to 8, up to four, which is ``MAX_RECORDS`` at this build.
+       ``reach_fits`` answers the first fitting request at cycle 5.
+   * - ``grant`` ``listed``
+     - 24
+     - ``reach_listed`` streams a list of two granted Alloc-IDs at cycle 20.
+   * - ``service_gtd`` ``links``
+     - 22
+     - The fixed pass of the first job. ``reach`` ends a fixed pass with an urgent Alloc-ID granted
+       and its served insert posted at cycle 19.
+
+These depths fall short of the depth the project set, two turns of the wheel at a port (63 cycles
+at the small build). Each step of the calendar proof past 38 takes minutes with ``abc bmc3``, and
+keeping the traffic to one port did not shorten the steps. The capacity proof does not finish its
+fifteenth step within the time allowed, because the seal adds the charges of the ledger per burst,
+in another order than the ledger added them, and the solver has to show that both sums agree. The
+no-overlap proof doubles its time with each step past 20, and the ``fits`` and ``listed`` tasks do
+not reach a second job within the time allowed. An event placed again after its service, longer
+lists within capacity, and most of what carries over from one job to the next (queue pointers, list
+buffers and present bits) therefore rest on the bound checkers in simulation. Only the ``onu`` task
+reaches a second list.
+
+Service within SImax
+--------------------
+
+A proof of the whole top does not close at a useful depth, because a service cycle crosses the
+calendar, the bitmaps, the fixed pass, the ledger and the seal, and each of them holds queues and
+RAMs. We split the property into links at the unit interfaces. Each link is proved on its own unit,
+with the neighbouring links' guarantees as the assumptions of its harness, and the end-to-end
+property runs as a concurrent assertion in every top-level test.
 
 Statement
----------
+^^^^^^^^^
 
 An Alloc-ID is served in a list when the list carries a data record of it, a zero-byte poll
 included. Let *P* be the list frame of its last service, or *L* - ``OFFSET`` after an activation at
@@ -32,10 +185,9 @@ A modify whose new ``SI_MAX`` puts the deadline before its own list is a miss th
 counts, and it lets that Alloc-ID off in the same way.
 
 Chain
------
+^^^^^
 
-The links below carry one service to the next. The calendar link belongs to the calendar proof,
-and the others are ours.
+The links below carry one service to the next.
 
 .. list-table::
    :header-rows: 1
@@ -100,66 +252,18 @@ deadline is the walked frame, or whose missed flag is set, in ``MAP_DUE_CARRY``,
 of ``sgn_rpt`` hold a bit from the walk until the scan of the next job of the port, which returns
 it. Both are checked only by simulation (``sgn_cal_chk``, ``sgn_rpt_chk`` and the end-to-end check).
 
-Proofs
-------
-
-``make formal`` runs the links with SymbiYosys at the small build. Every task is bounded: it holds
-for every input sequence up to its depth in clock cycles from reset. A reach task beside each
-bound must fail, which shows that the depth reaches the step named.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 14 56
-
-   * - Proof and task
-     - Depth
-     - Covers
-   * - ``service_gtd`` ``links`` (G1 to G3)
-     - 22
-     - The fixed pass of the first job. ``reach`` ends a fixed pass with an urgent Alloc-ID granted
-       and its served insert posted at cycle 19.
-   * - ``service_grant`` ``fits`` (L)
-     - 8
-     - The answers of cycles 5 to 8, up to four, which is ``MAX_RECORDS`` at this build.
-       ``reach_fits`` answers the first fitting request at cycle 5.
-   * - ``service_grant`` ``listed`` (S)
-     - 24
-     - ``reach`` streams a list of two granted Alloc-IDs at cycle 20.
-   * - ``cal`` ``prove`` (C)
-     - 40
-     - The calendar proof, described with the other properties in the test plan.
-
-These depths do not reach two turns of the wheel (16 lists of a port), nor a second job in the
-fixed-pass and ledger harnesses. We ran both harnesses in ``mode prove`` with ``abc pdr``, and
-neither closed within about ten minutes, the time a proof may take in continuous integration, so
-the links are bounded. What carries over from one job to the next (queue pointers, list buffers
-and present bits) is therefore covered by simulation only, where the link checkers run at full
-size in every top-level test.
-
-The harnesses clock every engine on each edge and leave every handshake free. The fixed-pass
-harness models the scanner, the context bank and a ledger with at most four open requests. The
-bank answers every access but ``CTX_WRITE`` in order, no earlier than ``CTX_RSP_LATENCY`` cycles
-after it and then after a free delay. It leaves at most six accesses open, against the nine that
-the registered join and the bank can hold, because the solver does not reach the end of a fixed
-pass with more. Deeper queues are covered by simulation. Its context
-words change only between jobs, the rest of the Alloc-ID word is free at every answer, and the
-minimum grant, the base grants and the requests are held below 2^6, 2^8 and 2^8 bytes. The ledger harness fixes ``CAPACITY`` at 500 bytes, the overheads, the minimum grant and the
-report field, and keeps requests below 256 bytes, because the solver does not get past the first
-answers with free values.
-
 Simulation
 ----------
 
 The end-to-end property is ``service_within_si_max`` in ``sgn_formal_service_chk``, bound into
 ``sgn_top``, and every top-level test runs it at full size. The checker keeps, per Alloc-ID, the
 list frame of its last service from the grant streams and its calendar deadline from the served
-inserts. It computes *k* from the context word written by each commit (``CTX_ACTIVATE``, ``CTX_WRITE``
-and the masked ``CTX_MERGE``) and the port registers, not from the booking that ``sgn_regs``
-sends, and it evaluates admission at the start of each job. At the
-last record of every list it fails when an Alloc-ID that is armed, not in the list and served
-``SI_MAX`` or more frames ago is found. The link checkers ``sgn_formal_service_gtd_chk`` and
-``sgn_formal_service_grant_chk`` run in the same tests at full size, so each link is also checked
-with every value range and with the real neighbours in place of the harness models.
+inserts. It computes *k* from the context word written by each commit (``CTX_ACTIVATE``,
+``CTX_WRITE`` and the masked ``CTX_MERGE``) and the port registers, not from the booking that
+``sgn_regs`` sends, and it evaluates admission at the start of each job. At the last record of
+every list it fails when an Alloc-ID that is armed, not in the list and served ``SI_MAX`` or more
+frames ago is found. The link checkers run in the same tests at full size, so each link is also
+checked with every value range and with the real neighbours in place of the harness models.
 
 The fixed-pass checker pairs each context answer with the oldest access still open, because the
 registered join returns answers in order after a varying delay. Its ``service_access_order``

@@ -323,25 +323,5 @@ assertions in ``dv/checkers/sgn_formal_*_chk.sv``, which every top-level test ru
      - A record that opens a burst belongs to an ONU with no earlier burst in the list.
      - ``sgn_grant``
 
-Each proof is bounded. Its depth in clock cycles from reset is set in its ``.sby`` file, and a
-reach task beside it must fail, which shows how far into a run the depth reaches.
-
-.. table:: Proof depths
-
-   ======================== ======= ===========================================================
-   Property                 Depth   Reach
-   ======================== ======= ===========================================================
-   ``cal_due_once``         40      an event is walked within the depth (reach fails at cycle 32)
-   ``cal_due_in_time``      40      as above
-   ``seal_no_overlap``      22      a list of four records in two bursts or more is sealed at
-                                    cycle 21
-   ``seal_within_capacity`` 14      lists of one record only
-   ``seal_burst_per_onu``   22      as for ``seal_no_overlap``
-   ======================== ======= ===========================================================
-
-The calendar depth covers activation, modify and deactivation commits and the first walks of each
-port. An event placed again after its service lies beyond it, so that case rests on the bound
-checkers in simulation. The harnesses clock every engine on each edge. They start the frame count
-just below its wrap, and they keep bookings, budgets and requests small and fix the overheads, the
-minimum grant and the report field, so that the solver stays fast. Simulation checks the clock
-enables and the full value ranges.
+Each proof is bounded. ``doc/formal.rst`` gives the depth of every task, what it reaches, and the
+assumptions of each harness with their reasons.

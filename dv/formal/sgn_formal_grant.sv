@@ -1,22 +1,22 @@
-module sgn_formal_service_grant
+module sgn_formal_grant
   import sgn_pkg::*;
 (
     input logic clk,
 
     // FREE INPUTS
-    input logic                     job_offer,
-    input logic [       PORT_W-1:0] job_port,
-    input logic [      FRAME_W-1:0] job_frame,
-    input logic                     job_late,
-    input logic                     passes_offer,
-    input logic                     request_offer,
-    input logic [      LOCAL_W-1:0] request_local,
-    input logic [        ONU_W-1:0] request_onu,
-    input logic [    PROFILE_W-1:0] request_profile,
-    input logic [      BYTES_W-1:0] request_bytes,
-    input logic                     request_report,
-    input logic                     request_whole,
-    input logic [    NUM_PORTS-1:0] gnt_tready
+    input logic                 job_offer,
+    input logic [   PORT_W-1:0] job_port,
+    input logic [  FRAME_W-1:0] job_frame,
+    input logic                 job_late,
+    input logic                 passes_offer,
+    input logic                 request_offer,
+    input logic [  LOCAL_W-1:0] request_local,
+    input logic [    ONU_W-1:0] request_onu,
+    input logic [PROFILE_W-1:0] request_profile,
+    input logic [  BYTES_W-1:0] request_bytes,
+    input logic                 request_report,
+    input logic                 request_whole,
+    input logic [NUM_PORTS-1:0] gnt_tready
 );
 
   // RESET
@@ -82,6 +82,14 @@ module sgn_formal_service_grant
     end
   end
 
+  // A list of two records or more has been sealed, for the reach task of a second list
+  logic long_list_sealed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) long_list_sealed <= 1'b0;
+    else if (job.sealed && u_grant.u_formal_seal_chk.list_records >= 2) long_list_sealed <= 1'b1;
+  end
+
   assign job.start = rst_n && job_offer && !job_running && job.buffer_free[job_port];
   assign job.active = job_running;
   assign job.port = job_port;
@@ -124,16 +132,26 @@ module sgn_formal_service_grant
   assign alloc.whole = request_hold ? held_whole : request_whole;
 
   // LEGAL INPUTS
-  // Every register but the granule takes a fixed value, the overheads different per profile, and
-  // requests stay below 2^8 bytes. A capacity of 500 bytes still refuses the third or fourth
-  // record, and the solver stays off the top bits of every sum.
+  // Overheads, the minimum grant and the report field take fixed values, the overheads different
+  // per profile, and the granule is free. The seal proofs leave the capacity free and keep requests
+  // below 2^10 bytes, which fills a small capacity in a few records. The service proofs fix the
+  // capacity at 500 bytes and keep requests below 2^8, so that the third or fourth record is
+  // refused, because with a free capacity the solver does not get past the first answers.
   localparam logic [NUM_PROFILES-1:0][OVERHEAD_W-1:0] OVERHEADS = {12'd300, 12'd32, 12'd9, 12'd0};
 
   always_comb begin
     assume (32'(request_onu) < NUM_ONUS);
+`ifdef FIXED_FRAME
     assume (request_bytes < 256);
+`else
+    assume (request_bytes < 1024);
+`endif
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+`ifdef FIXED_FRAME
       assume (port_cfg[port].capacity == BYTES_W'(500));
+`else
+      assume (32'(port_cfg[port].capacity) <= MAX_CAPACITY);
+`endif
       assume (32'(port_cfg[port].granule_log) <= MAX_GRANULE_LOG);
       assume (port_cfg[port].min_grant == BYTES_W'(16));
       assume (port_cfg[port].report_bytes == REPORT_BYTES_W'(4));
@@ -142,44 +160,59 @@ module sgn_formal_service_grant
   end
 
   // PROPERTIES
-`ifdef REACH
-  // REACH
-  // The reach task expects this to fail, which shows that within the proof depth a list of
-  // two granted Alloc-IDs is sealed and streamed.
+  // One proof per define, so that each task carries only its own cone.
   always_comb begin
     if (rst_n) begin
-      service_two_listed : assert (!(u_grant.u_formal_service_grant_chk.list_end[0]
-          && $countones(u_grant.u_formal_service_grant_chk.seen_now[0]) >= 2));
-    end
-  end
-`elsif REACH_FITS
-  // This reach task expects a failure too, which shows that within the depth of the fits task a
-  // fitting request is answered.
-  always_comb begin
-    if (rst_n) begin
-      service_fit_answered : assert (!u_grant.u_formal_service_grant_chk.grant_expected);
-    end
-  end
-`else
-`ifndef SERVICE_LISTED_ONLY
-  always_comb begin
-    if (rst_n) begin
-      service_grant_fits : assert (!u_grant.u_formal_service_grant_chk.grant_expected
+`ifdef SEAL_GAP
+      seal_no_overlap :
+      assert (!u_grant.u_formal_seal_chk.list_write || u_grant.u_formal_seal_chk.gap_ok);
+`endif
+`ifdef SEAL_CAPACITY
+      seal_within_capacity :
+      assert (!u_grant.u_formal_seal_chk.list_write || u_grant.u_formal_seal_chk.capacity_ok);
+`endif
+`ifdef SEAL_ONU
+      seal_burst_per_onu :
+      assert (!u_grant.u_formal_seal_chk.list_write || u_grant.u_formal_seal_chk.onu_ok);
+`endif
+`ifdef SERVICE_FITS
+      service_grant_fits :
+      assert (!u_grant.u_formal_service_grant_chk.grant_expected
           || u_grant.u_formal_service_grant_chk.grant_ok);
       service_flight_bound : assert (32'(u_grant.u_formal_service_grant_chk.in_flight) < 8);
+`endif
+
+      // REACH
+      // Each reach task expects its assertion to fail, which shows that the scenario named is
+      // within the depth of the proofs beside it.
+`ifdef REACH_SEAL
+      seal_full_list : assert (!u_grant.u_formal_seal_chk.full_list_sealed);
+`endif
+`ifdef REACH_SECOND
+      seal_second_list : assert (!(u_grant.u_formal_seal_chk.list_write && long_list_sealed));
+`endif
+`ifdef REACH_FITS
+      service_fit_answered : assert (!u_grant.u_formal_service_grant_chk.grant_expected);
+`endif
+`ifdef REACH_LISTED
+      service_two_listed :
+      assert (!(u_grant.u_formal_service_grant_chk.list_end[0] && $countones(
+          u_grant.u_formal_service_grant_chk.seen_now[0]
+      ) >= 2));
+`endif
     end
   end
-`endif
-`ifndef SERVICE_FITS_ONLY
+
+`ifdef SERVICE_LISTED
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_listed
     always_comb begin
       if (rst_n) begin
-        service_grant_listed : assert (!u_grant.u_formal_service_grant_chk.list_end[port]
+        service_grant_listed :
+        assert (!u_grant.u_formal_service_grant_chk.list_end[port]
             || u_grant.u_formal_service_grant_chk.listed_ok[port]);
       end
     end
   end
-`endif
 `endif
 
 endmodule

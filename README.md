@@ -150,7 +150,8 @@ run, and every stage still runs to its end.
   must occur exactly once in its file (`scripts/mutants.sh check`), and its tests must pass without
   the fault, which the stage reads from the regression's logs. The two rows waived as equivalent are
   settled by Yosys equivalence proofs (`equiv_make`, `equiv_induct`).
-- `make formal` runs the bounded SymbiYosys proofs of `dv/formal/` at the small build.
+- `make formal` runs the bounded SymbiYosys proofs of `dv/formal/` at the small build,
+  `FORMAL_JOBS` tasks at a time (half of `JOBS` unless given). `doc/formal.rst` states each depth.
 - `make long` runs `surplus_random` at its default 2,000 frames on seeds 1 and 2
   (`dv/tests/regress_long.txt`) on the plain build, about an hour per seed, outside continuous
   integration.
@@ -269,13 +270,13 @@ The other units have not been laid out (see the known issues).
 - `make long` was last run on a build of the reshaped design made before the flop front of `sgn_ram_front` was packed and its unused update path removed, neither of which changes behaviour, and without the SImax service checkers, which landed later. Both seeds passed with 0 SImax misses.
 - `sgn_rpt` synthesized to 427,499 cells around its 28,672 bitmap flops in the last complete `make synth`, nearly half the block, and its bitmaps are unchanged since.
 - Branches of `sgn_gtd_post.sv` miss the coverage goal at 88.9%, listed in `dv/coverage/known_shortfalls.txt`. `insert_queue_full` fills the calendar insert queue while jobs run, which sets the flag that marks an insert as taken, but no test offers a surplus visit or a colorless note while an insert waits, so the flags that mark those two outputs as taken are never set.
-- The formal proofs are bounded below the depth the requirements set, two turns of the wheel (63 cycles at the small build). The calendar proof reaches depth 40, the seal proofs 22 for no overlap and one burst per ONU but 14 for capacity, which covers lists of one record, and the SImax service chain is proved link by link to the first job of each harness. Induction was tried and did not close. The same properties run at full size in every top-level test.
+- The formal proofs are bounded below the depth the requirements set, two turns of the wheel (63 cycles at the small build). The calendar proof reaches depth 40, the seal proofs 22 for no overlap, 40 for one burst per ONU (a second list) but 14 for capacity, which covers lists of one record, and the SImax service chain is proved link by link to the first job of each harness. Induction was tried and did not close. The same properties run at full size in every top-level test.
 - The SImax guarantee holds only while the urgent events of each list fit `CAPACITY`, and admission by booking divided by `OFFSET` does not bound them when placements with `RANGE` = 0 meet in one slot. A build that delayed the list writes and the publish by one cycle, before deadline-first service landed, missed SImax once in `ingest_guarantee` seed 1 (port 5, frame 6910). The landed design keeps the publish on time and passes, but the cause is not removed.
 - The calendar's count of pending inserts does not see the two that the insert join's skid buffer can hold, so a commit or walk that followed a seal within two cycles could start before they land. The seal always takes longer after the last insert of its job, but no assertion checks it.
 - The in-flight FIFOs of `sgn_gtd` and `sgn_pred` rely on the context join's bound on accesses in flight and take no backpressure. Their FIFO checkers would catch an overflow.
 - The surplus cost rule keeps the burst overhead of an ONU with several contenders in the ceiling search even when its first contender's share drops, so the search never budgets below what the ledger charges. When every contender of such an ONU drops, the reserved overhead goes to the leftover pass in round-robin order rather than by weight.
 - The `sgn_ram_front` checker covers the one one-port front left (the visit records of `sgn_sur`) and is not bound in the unit testbenches. The list buffers use the two-port front, whose same-address read and write in one cycle is not checked.
-- Continuous integration misses its half-hour aim: `.ci/run` took 32.0 minutes of wall time and 221 CPU-minutes with 8 jobs, with lint, the regression on coverage builds, elaboration, coverage, the proofs and the mutants. Coverage builds run the regression about 2.3 times slower than plain ones, and the mutant stage keeps plain builds of its own beside them.
+- Continuous integration missed its half-hour aim: `.ci/run` took 32.0 minutes of wall time and 221 CPU-minutes with 8 jobs, with lint, the regression on coverage builds, elaboration, coverage, the proofs and the mutants. Coverage builds run the regression about 2.3 times slower than plain ones. The mutant stage has since moved onto the coverage builds and no longer builds plain testbenches, and `.ci/run` has not been timed since.
 
 ## Release
 
