@@ -394,17 +394,30 @@ module sgn_sur_fill
   assign share_last  = stage_last[7];
 
   // LANE SUMS
-  logic [CANDIDATES-1:0][LANES/2-1:0][PAIR_W-1:0] pair_sum;
-  logic [CANDIDATES-1:0][LANES/4-1:0][QUAD_W-1:0] quad_sum;
+  // The tree has three adder stages for eight lanes. A layout size with fewer lanes sums zeros in
+  // the lanes it lacks, which keeps the pipeline depth.
+  localparam int unsigned TREE_LANES = 8;
+
+  logic [TREE_LANES-1:0][CANDIDATES-1:0][TERM_W-1:0] tree_term;
+  logic [CANDIDATES-1:0][TREE_LANES/2-1:0][PAIR_W-1:0] pair_sum;
+  logic [CANDIDATES-1:0][TREE_LANES/4-1:0][QUAD_W-1:0] quad_sum;
   logic [CANDIDATES-1:0][LINE_SUM_W-1:0] line_sum;
+
+  for (genvar lane = 0; lane < TREE_LANES; lane++) begin : g_tree_term
+    if (lane < LANES) begin : g_lane
+      assign tree_term[lane] = term[lane];
+    end else begin : g_empty
+      assign tree_term[lane] = '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int candidate = 0; candidate < int'(CANDIDATES); candidate++) begin
-      for (int pair = 0; pair < int'(LANES / 2); pair++) begin
-        pair_sum[candidate][pair] <= PAIR_W'(term[2*pair][candidate]) +
-            PAIR_W'(term[2*pair+1][candidate]);
+      for (int pair = 0; pair < int'(TREE_LANES / 2); pair++) begin
+        pair_sum[candidate][pair] <= PAIR_W'(tree_term[2*pair][candidate]) +
+            PAIR_W'(tree_term[2*pair+1][candidate]);
       end
-      for (int quad = 0; quad < int'(LANES / 4); quad++) begin
+      for (int quad = 0; quad < int'(TREE_LANES / 4); quad++) begin
         quad_sum[candidate][quad] <= QUAD_W'(pair_sum[candidate][2*quad]) +
             QUAD_W'(pair_sum[candidate][2*quad+1]);
       end
