@@ -16,6 +16,71 @@ package sgn_pkg;
   localparam int unsigned INSERT_QUEUE_DEPTH = 16;
   localparam int unsigned STAT_QUEUE_DEPTH = 16;
   localparam int unsigned INGEST_DEPTH = 4;
+
+  // LAYOUT SIZES
+  // A unit past 40,000 cells at full size is laid out alone at one of these sets (syn/config.mk),
+  // so that it routes in about an hour. A set cuts the copies of the logic that sets the cell count
+  // and keeps every field width, stage and register boundary, so each path keeps its cells but for
+  // the select trees over the copies removed, which lose a level per halving.
+`elsif SGN_LAYOUT_RPT
+  // Two ports of 128 Alloc-IDs. The bitmaps keep their 64-bit words, and their find-first-set its
+  // word and summary stages, with two words behind the summary instead of eight.
+  localparam int unsigned NUM_PORTS = 2;
+  localparam int unsigned ALLOCS_PER_PORT = 128;
+  localparam int unsigned WHEEL_SLOTS = 1024;
+  localparam int unsigned MAX_RECORDS = 512;
+  localparam int unsigned NUM_ONUS = 1024;
+  localparam int unsigned SHADOW_DEPTH = 16;
+  localparam int unsigned INSERT_QUEUE_DEPTH = 1024;
+  localparam int unsigned STAT_QUEUE_DEPTH = 512;
+  localparam int unsigned INGEST_DEPTH = 16;
+`elsif SGN_LAYOUT_SUR
+  // Two lanes and two ceiling candidates (below), four Alloc-IDs held in the visit-record flops and
+  // 64 ONUs. Every lane keeps its full multiply, ceiling, rounding and minimum-grant stages, and the
+  // lane sums keep their three adder stages.
+  localparam int unsigned NUM_PORTS = 8;
+  localparam int unsigned ALLOCS_PER_PORT = 4;
+  localparam int unsigned WHEEL_SLOTS = 1024;
+  localparam int unsigned MAX_RECORDS = 512;
+  localparam int unsigned NUM_ONUS = 64;
+  localparam int unsigned SHADOW_DEPTH = 16;
+  localparam int unsigned INSERT_QUEUE_DEPTH = 1024;
+  localparam int unsigned STAT_QUEUE_DEPTH = 512;
+  localparam int unsigned INGEST_DEPTH = 16;
+`elsif SGN_LAYOUT_GRANT
+  // Two ports, so two grant streams and four list buffers. The ledger of a job is unchanged.
+  localparam int unsigned NUM_PORTS = 2;
+  localparam int unsigned ALLOCS_PER_PORT = 512;
+  localparam int unsigned WHEEL_SLOTS = 1024;
+  localparam int unsigned MAX_RECORDS = 512;
+  localparam int unsigned NUM_ONUS = 1024;
+  localparam int unsigned SHADOW_DEPTH = 16;
+  localparam int unsigned INSERT_QUEUE_DEPTH = 1024;
+  localparam int unsigned STAT_QUEUE_DEPTH = 512;
+  localparam int unsigned INGEST_DEPTH = 16;
+`elsif SGN_LAYOUT_CTX
+  // One of the eight banks, with its full pipeline, forwarding and client arbiter.
+  localparam int unsigned NUM_PORTS = 1;
+  localparam int unsigned ALLOCS_PER_PORT = 512;
+  localparam int unsigned WHEEL_SLOTS = 1024;
+  localparam int unsigned MAX_RECORDS = 512;
+  localparam int unsigned NUM_ONUS = 1024;
+  localparam int unsigned SHADOW_DEPTH = 16;
+  localparam int unsigned INSERT_QUEUE_DEPTH = 1024;
+  localparam int unsigned STAT_QUEUE_DEPTH = 512;
+  localparam int unsigned INGEST_DEPTH = 16;
+`elsif SGN_LAYOUT_CAL
+  // Two of the eight wheels, each with its node and slot-word banks. The insert queue, placement,
+  // walk and commit logic are shared by the ports and unchanged.
+  localparam int unsigned NUM_PORTS = 2;
+  localparam int unsigned ALLOCS_PER_PORT = 512;
+  localparam int unsigned WHEEL_SLOTS = 1024;
+  localparam int unsigned MAX_RECORDS = 512;
+  localparam int unsigned NUM_ONUS = 1024;
+  localparam int unsigned SHADOW_DEPTH = 16;
+  localparam int unsigned INSERT_QUEUE_DEPTH = 1024;
+  localparam int unsigned STAT_QUEUE_DEPTH = 512;
+  localparam int unsigned INGEST_DEPTH = 16;
 `else
   localparam int unsigned NUM_PORTS = 8;
   localparam int unsigned ALLOCS_PER_PORT = 512;
@@ -26,6 +91,15 @@ package sgn_pkg;
   localparam int unsigned INSERT_QUEUE_DEPTH = 1024;
   localparam int unsigned STAT_QUEUE_DEPTH = 512;
   localparam int unsigned INGEST_DEPTH = 16;
+`endif
+
+  // Contenders read per cycle by the water-fill, and ceiling bits settled per sweep
+`ifdef SGN_LAYOUT_SUR
+  localparam int unsigned SURPLUS_LANES = 2;
+  localparam int unsigned SURPLUS_STEP_BITS = 1;
+`else
+  localparam int unsigned SURPLUS_LANES = 8;
+  localparam int unsigned SURPLUS_STEP_BITS = 3;
 `endif
 
   localparam int unsigned NUM_ALLOCS = NUM_PORTS * ALLOCS_PER_PORT;

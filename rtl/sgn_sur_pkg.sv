@@ -6,7 +6,7 @@ package sgn_sur_pkg;
   /* verilator lint_off UNUSEDPARAM */
 
   // CONTENDER LIST
-  localparam int unsigned LANES = 8;  // contenders per line
+  localparam int unsigned LANES = SURPLUS_LANES;  // contenders per line
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned NUM_TIERS = 2;
   localparam int unsigned TIER_LINES = (ALLOCS_PER_PORT + LANES - 1) / LANES;
@@ -65,7 +65,7 @@ package sgn_sur_pkg;
   // WATER-FILL
   localparam int unsigned CEILING_W = 18;
   localparam logic [CEILING_W-1:0] CEILING_MAX = '1;
-  localparam int unsigned STEP_BITS = 3;  // ceiling bits settled per sweep
+  localparam int unsigned STEP_BITS = SURPLUS_STEP_BITS;  // ceiling bits settled per sweep
   localparam int unsigned CANDIDATES = 1 << STEP_BITS;
   localparam int unsigned SWEEPS = CEILING_W / STEP_BITS;
   localparam int unsigned SWEEP_W = $clog2(SWEEPS + 1);

@@ -51,4 +51,23 @@ endif
 
 # SIZE LAID OUT
 # SGN_SIZE names the size set of rtl/sgn_pkg.sv that a unit is built with, and the reports print it.
+# A unit past 40,000 cells at full size takes its own reduced set unless SGN_SIZE is given, so that
+# it routes in about an hour. Each set and the reason it keeps the unit's paths are in the package.
+SGN_REDUCED_UNITS = sgn_rpt sgn_sur sgn_grant sgn_ctx sgn_cal
+ifneq ($(filter $(DESIGN_NAME),$(SGN_REDUCED_UNITS)),)
+  SGN_SIZE ?= $(DESIGN_NAME:sgn_%=%)
+endif
 export SGN_SIZE ?= full
+
+SGN_SIZE_DEFINE.small = SGN_SMALL
+SGN_SIZE_DEFINE.rpt = SGN_LAYOUT_RPT
+SGN_SIZE_DEFINE.sur = SGN_LAYOUT_SUR
+SGN_SIZE_DEFINE.grant = SGN_LAYOUT_GRANT
+SGN_SIZE_DEFINE.ctx = SGN_LAYOUT_CTX
+SGN_SIZE_DEFINE.cal = SGN_LAYOUT_CAL
+ifneq ($(SGN_SIZE),full)
+  ifeq ($(SGN_SIZE_DEFINE.$(SGN_SIZE)),)
+    $(error SGN_SIZE $(SGN_SIZE) names no size set of rtl/sgn_pkg.sv)
+  endif
+  export VERILOG_DEFINES ?= -D $(SGN_SIZE_DEFINE.$(SGN_SIZE))
+endif

@@ -30,6 +30,7 @@ synth: syn-setup
 # (make synth-unit UNIT=sgn_grant). Paths between the unit's own flops and macros are timed as in
 # the full design. Its interface ports take the 30% unit budget of the SDC, so a path that crosses
 # into another unit is only estimated, and the hold figures at those ports are not the full design's.
+# A unit with a layout size in syn/config.mk is built at that size unless SGN_SIZE=full is given.
 synth-unit: syn-setup
 	@test -n "$(UNIT)" || { echo "UNIT must name a unit, for example UNIT=sgn_grant"; exit 1; }
 	@rm -f $(SYN_WORK)/$(UNIT)_synth.txt
@@ -63,8 +64,8 @@ pnr-report:
 # Switching activity of the top-level test surplus_saturation, dumped as SAIF from a build of its
 # own, is cut down to each unit and read into the final timing of every unit laid out at full
 # size. A unit laid out at a reduced size keeps the flow's default activity, because the test runs
-# only at full size. Verilator writes every package as a top-level instance, which read_saif
-# refuses, so only the testbench's tree is kept.
+# only at full size, so its layout report is left as make pnr wrote it. Verilator writes every
+# package as a top-level instance, which read_saif refuses, so only the testbench's tree is kept.
 POWER_TEST ?= surplus_saturation
 POWER_ACTIVITY = $(abspath $(BUILD))/power/$(POWER_TEST).saif
 POWER_UNITS ?= $(PNR_UNITS)
@@ -85,6 +86,9 @@ $(POWER_ACTIVITY): $(BUILD)/power/tb/Vtb_top
 
 power: syn-setup $(POWER_ACTIVITY)
 	@for unit in $(POWER_UNITS); do \
+	  test -f $(SYN_WORK)/$${unit}_final.txt || { echo "power: $$unit has no layout, run make pnr"; exit 1; }; \
+	  grep -qx "size full" $(SYN_WORK)/$${unit}_final.txt || \
+	    { echo "power: $$unit is not laid out at full size, default activity kept"; continue; }; \
 	  instance=u_$${unit#sgn_}; \
 	  syn/unit_activity.py $(POWER_ACTIVITY) rtl/sgn_top.sv tb_top/u_dut $$instance \
 	    $(dir $(POWER_ACTIVITY))$$unit.saif || exit 1; \
