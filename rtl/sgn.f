@@ -5,6 +5,7 @@ rtl/sgn_gtd_pkg.sv
 rtl/if/sgn_cfg_if.sv
 rtl/if/sgn_tick_if.sv
 rtl/if/sgn_ctx_if.sv
+rtl/if/sgn_held_if.sv
 rtl/if/sgn_commit_if.sv
 rtl/if/sgn_insert_if.sv
 rtl/if/sgn_walk_if.sv
@@ -46,6 +47,7 @@ rtl/sgn_cal.sv
 rtl/sgn_rpt_fifo.sv
 rtl/sgn_rpt_rate.sv
 rtl/sgn_rpt_ingest.sv
+rtl/sgn_rpt_held.sv
 rtl/sgn_rpt_bitmap.sv
 rtl/sgn_rpt.sv
 rtl/sgn_gtd_post.sv

@@ -1,6 +1,7 @@
 // Read, modify and write pipeline of one Alloc-ID word bank.
 module sgn_ctx_bank
   import sgn_pkg::*;
+  import sgn_rpt_pkg::*;
 #(
     parameter int unsigned NUM_CLIENTS = 3
 ) (
@@ -26,6 +27,16 @@ module sgn_ctx_bank
     output logic        [LOCAL_W-1:0] ram_addr,
     output alloc_word_t               ram_wdata,
     input  alloc_word_t               ram_rdata,
+
+    // REPORT BUFFER
+    output logic                look_valid,
+    output logic  [LOCAL_W-1:0] look_local,
+    output logic                look_read,
+    output logic                look_write,
+    input  logic                held_hit,
+    input  held_t               held,
+    output logic                fold_report_dropped,
+    output logic                fold_usage_dropped,
 
     // RESPONSE
     output logic        [NUM_CLIENTS-1:0] rsp_client,
@@ -95,7 +106,15 @@ module sgn_ctx_bank
   alloc_word_t s4_rsp;
   logic s2_near;  // the op one ahead writes this word
   logic s2_far;  // the op two ahead writes this word
+  logic s2_hit;  // records of this Alloc-ID are held in the report buffer
+  held_t s2_held;
   logic s3_near;
+  logic s3_report_dropped;
+  logic s3_usage_dropped;
+  alloc_word_t stored_word;
+  alloc_word_t folded_word;
+  logic folded_report_dropped;
+  logic folded_usage_dropped;
   logic s4_event;
   stat_kind_e s4_event_kind;
   delta_t s4_event_delta;
@@ -123,15 +142,19 @@ module sgn_ctx_bank
       s2_tally <= s1_tally;
       s2_near  <= near_hit;
       s2_far   <= far_hit;
+      s2_hit   <= held_hit && op_reads(s1_tag.op);
+      s2_held  <= held;
     end
 
     if (s2_valid) begin
-      s3_tag   <= s2_tag;
+      s3_tag <= s2_tag;
       s3_wdata <= s2_wdata;
-      s3_mask  <= s2_mask;
+      s3_mask <= s2_mask;
       s3_tally <= s2_tally;
-      s3_near  <= s2_near;
-      s3_old   <= s2_far ? s4_new : ram_rdata;
+      s3_near <= s2_near;
+      s3_old <= s2_hit ? folded_word : stored_word;
+      s3_report_dropped <= s2_hit && folded_report_dropped;
+      s3_usage_dropped <= s2_hit && folded_usage_dropped;
     end
 
     if (s3_valid) begin
@@ -144,12 +167,29 @@ module sgn_ctx_bank
     end
   end
 
+  // HELD RECORDS
+  // The records that the report buffer holds for the Alloc-ID are applied to the word as it comes
+  // out of the RAM, so every op works on the word as if they had been applied when taken. The
+  // ops ahead that write the word have already taken the entry out of the buffer, so a forwarded
+  // word never meets a held entry.
+  assign stored_word = s2_far ? s4_new : ram_rdata;
+  always_comb begin
+    folded_word = held_apply(stored_word, s2_held, folded_report_dropped, folded_usage_dropped);
+  end
+
+  assign look_valid = s1_valid;
+  assign look_local = s1_tag.local_index;
+  assign look_read = op_reads(s1_tag.op);
+  assign look_write = op_writes(s1_tag.op);
+  assign fold_report_dropped = s3_valid && s3_report_dropped;
+  assign fold_usage_dropped = s3_valid && s3_usage_dropped;
+
   // FORWARDING
   // Writes land four cycles after the accept, so the two ops ahead of a read may still hold
   // newer data than the RAM. The far one sits in stage 4 when the read data returns, and the
   // near one reaches stage 4 a cycle later, just before the modify step.
   assign near_hit = s2_valid && op_writes(s2_tag.op) && (s1_tag.local_index == s2_tag.local_index);
-  assign far_hit  = s3_valid && op_writes(s3_tag.op) && (s1_tag.local_index == s3_tag.local_index);
+  assign far_hit = s3_valid && op_writes(s3_tag.op) && (s1_tag.local_index == s3_tag.local_index);
 
   // MODIFY
   alloc_word_t old_word;

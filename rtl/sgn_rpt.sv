@@ -1,6 +1,7 @@
 // Report and usage ingest, and the scheduling bitmaps of every port with a find-first-set scanner.
 module sgn_rpt
   import sgn_pkg::*;
+  import sgn_rpt_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -24,6 +25,7 @@ module sgn_rpt
 
     sgn_ingest_if.ingest ingest,
     sgn_ctx_if.client    ctx,
+    sgn_held_if.buffer   held,
     sgn_err_if.source    err,
 
     sgn_bitmap_if.sink cal_bits,
@@ -34,25 +36,97 @@ module sgn_rpt
   // INGEST
   sgn_bitmap_if ingest_bits ();
 
+  logic [PORT_W-1:0] query_port;
+  logic [LOCAL_W-1:0] query_local;
+  logic query_hit;
+  logic query_closed;
+  logic query_report_held;
+  logic query_usage_held;
+  logic query_free;
+  logic put_valid;
+  logic put_report;
+  logic [REPORT_W-1:0] put_bytes;
+  logic [BYTES_W-1:0] put_idle;
+  logic [FRAME_W-1:0] put_frame;
+  logic [BYTES_W-1:0] put_rate_step;
+  logic close_valid;
+  logic [NUM_PORTS-1:0] orphan_valid;
+  logic [NUM_PORTS-1:0][LOCAL_W-1:0] orphan_local;
+  logic orphan_take;
+  logic [PORT_W-1:0] orphan_port;
+  logic [NUM_PORTS-1:0] drop_blocked;
+  logic [NUM_PORTS-1:0] drop_pulse;
+  logic scan_pending;
+
   sgn_rpt_ingest u_ingest (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cfg           (cfg),
-      .rpt_valid     (rpt_valid),
-      .rpt_ready     (rpt_ready),
-      .rpt_alloc_id  (rpt_alloc_id),
-      .rpt_bytes     (rpt_bytes),
-      .rpt_frame     (rpt_frame),
-      .usg_valid     (usg_valid),
-      .usg_ready     (usg_ready),
-      .usg_alloc_id  (usg_alloc_id),
-      .usg_used_bytes(usg_used_bytes),
-      .usg_idle_bytes(usg_idle_bytes),
-      .usg_frame     (usg_frame),
-      .ingest        (ingest),
-      .ctx           (ctx),
-      .err           (err),
-      .bits          (ingest_bits.source)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              (cfg),
+      .rpt_valid        (rpt_valid),
+      .rpt_ready        (rpt_ready),
+      .rpt_alloc_id     (rpt_alloc_id),
+      .rpt_bytes        (rpt_bytes),
+      .rpt_frame        (rpt_frame),
+      .usg_valid        (usg_valid),
+      .usg_ready        (usg_ready),
+      .usg_alloc_id     (usg_alloc_id),
+      .usg_used_bytes   (usg_used_bytes),
+      .usg_idle_bytes   (usg_idle_bytes),
+      .usg_frame        (usg_frame),
+      .ingest           (ingest),
+      .ctx              (ctx),
+      .err              (err),
+      .bits             (ingest_bits.source),
+      .query_port       (query_port),
+      .query_local      (query_local),
+      .query_hit        (query_hit),
+      .query_closed     (query_closed),
+      .query_report_held(query_report_held),
+      .query_usage_held (query_usage_held),
+      .query_free       (query_free),
+      .put_valid        (put_valid),
+      .put_report       (put_report),
+      .put_bytes        (put_bytes),
+      .put_idle         (put_idle),
+      .put_frame        (put_frame),
+      .put_rate_step    (put_rate_step),
+      .close_valid      (close_valid),
+      .orphan_valid     (orphan_valid),
+      .orphan_local     (orphan_local),
+      .orphan_take      (orphan_take),
+      .orphan_port      (orphan_port),
+      .drop_blocked     (drop_blocked),
+      .drop_pulse       (drop_pulse)
+  );
+
+  // REPORT BUFFER
+  sgn_rpt_held u_held (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .banks            (held),
+      .query_port       (query_port),
+      .query_local      (query_local),
+      .query_hit        (query_hit),
+      .query_closed     (query_closed),
+      .query_report_held(query_report_held),
+      .query_usage_held (query_usage_held),
+      .query_free       (query_free),
+      .put_valid        (put_valid),
+      .put_report       (put_report),
+      .put_bytes        (put_bytes),
+      .put_idle         (put_idle),
+      .put_frame        (put_frame),
+      .put_rate_step    (put_rate_step),
+      .close_valid      (close_valid),
+      .port_held        (ingest.hold),
+      .orphan_valid     (orphan_valid),
+      .orphan_local     (orphan_local),
+      .orphan_take      (orphan_take),
+      .orphan_port      (orphan_port),
+      .scan_valid       (scan_pending),
+      .scan_port        (ffs.port),
+      .drop_blocked     (drop_blocked),
+      .drop_pulse       (drop_pulse)
   );
 
   // GEOMETRY
@@ -127,7 +201,7 @@ module sgn_rpt
   logic gated_clk;
 
   assign gate_enable = !rst_n || cal_bits.valid || engine_bits.valid || ingest_bits.valid ||
-      ffs.start_valid || (scan_state != SCAN_IDLE);
+      put_valid || ffs.start_valid || (scan_state != SCAN_IDLE);
 
   sgn_clock_gate u_clock_gate (
       .clk      (clk),
@@ -190,10 +264,31 @@ module sgn_rpt
     end
   end
 
-  // SNAPSHOT
+  // PENDING BITS
+  // An Alloc-ID with held records joins the next demand scan of its port, which starts the
+  // write-back that takes them along, so its bit clears when that scan starts.
   logic start_accept;
+  word_t [NUM_PORTS-1:0][NUM_WORDS-1:0] pending;  // packed, so synthesis keeps it in flops
+
+  assign scan_pending = start_accept && ffs.demand;
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      pending <= '0;
+    end else begin
+      if (scan_pending) pending[ffs.port] <= '0;
+      if (put_valid) begin
+        position_t position;
+        position = position_of(query_local);
+        pending[query_port][position.word][position.bit_index] <= 1'b1;
+      end
+    end
+  end
+
+  // SNAPSHOT
   logic demand_scan;  // the demand union instead of the OR of the selected maps
   word_t [NUM_MAPS-1:0][NUM_WORDS-1:0] snapshot;
+  word_t [NUM_WORDS-1:0] snapshot_pending;
   word_t [NUM_WORDS-1:0] snapshot_any;
   summary_t snapshot_summary;
 
@@ -208,6 +303,9 @@ module sgn_rpt
               {WORD_W{ffs.maps[map] || ffs.demand}};
         end
       end
+      for (int word = 0; word < int'(NUM_WORDS); word++) begin
+        snapshot_pending[word] <= pending[ffs.port][word] & {WORD_W{ffs.demand}};
+      end
     end
   end
 
@@ -216,7 +314,8 @@ module sgn_rpt
       if (demand_scan) begin
         snapshot_any[word] = snapshot[MAP_DUE_OTHER][word] |
             (snapshot[MAP_NONZERO_NA][word] & snapshot[MAP_ELIGIBLE_NA][word]) |
-            (snapshot[MAP_NONZERO_BE][word] & snapshot[MAP_ELIGIBLE_BE][word]);
+            (snapshot[MAP_NONZERO_BE][word] & snapshot[MAP_ELIGIBLE_BE][word]) |
+            snapshot_pending[word];
       end else begin
         snapshot_any[word] = '0;
         for (int map = 0; map < int'(NUM_MAPS); map++) begin

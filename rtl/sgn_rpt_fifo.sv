@@ -63,6 +63,7 @@ module sgn_rpt_fifo
 
   always_comb begin
     usage_record = '{
+        flush: 1'b0,
         report: 1'b0,
         foreign: foreign_of(usg_alloc_id, port),
         local_index: usg_alloc_id[LOCAL_W-1:0],
@@ -71,6 +72,7 @@ module sgn_rpt_fifo
         frame: usg_frame
     };
     report_record = '{
+        flush: 1'b0,
         report: 1'b1,
         foreign: foreign_of(rpt_alloc_id, port),
         local_index: rpt_alloc_id[LOCAL_W-1:0],

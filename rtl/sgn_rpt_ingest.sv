@@ -26,7 +26,29 @@ module sgn_rpt_ingest
     sgn_ingest_if.ingest ingest,
     sgn_ctx_if.client    ctx,
     sgn_err_if.source    err,
-    sgn_bitmap_if.source bits
+    sgn_bitmap_if.source bits,
+
+    // REPORT BUFFER
+    output logic [   PORT_W-1:0]              query_port,
+    output logic [  LOCAL_W-1:0]              query_local,
+    input  logic                              query_hit,
+    input  logic                              query_closed,
+    input  logic                              query_report_held,
+    input  logic                              query_usage_held,
+    input  logic                              query_free,
+    output logic                              put_valid,
+    output logic                              put_report,
+    output logic [ REPORT_W-1:0]              put_bytes,
+    output logic [  BYTES_W-1:0]              put_idle,
+    output logic [  FRAME_W-1:0]              put_frame,
+    output logic [  BYTES_W-1:0]              put_rate_step,
+    output logic                              close_valid,
+    input  logic [NUM_PORTS-1:0]              orphan_valid,
+    input  logic [NUM_PORTS-1:0][LOCAL_W-1:0] orphan_local,
+    output logic                              orphan_take,
+    output logic [   PORT_W-1:0]              orphan_port,
+    output logic [NUM_PORTS-1:0]              drop_blocked,
+    input  logic [NUM_PORTS-1:0]              drop_pulse
 );
 
   localparam map_mask_t NONZERO_NA_MASK = map_mask_t'(1) << MAP_NONZERO_NA;
@@ -94,60 +116,123 @@ module sgn_rpt_ingest
   logic [ENTRIES-1:0] entry_tier;  // the nonzero bit of its tier follows the request
   logic [ENTRIES-1:0] entry_tier_be;
   logic [ENTRIES-1:0] entry_result_ready;
+  logic [ENTRIES-1:0] entry_fold;  // the read applied held records, so the word is written
 
   entry_index_t tail_q;
   entry_index_t retire_q;
   entry_index_t classify_q;
   logic [ENTRY_COUNT_W-1:0] entry_count_q;
 
-  // POP
-  logic pop_valid_q;
-  logic [PORT_W-1:0] pop_port_q;
-  ingest_record_t pop_record_q;
-  logic [PORT_W-1:0] pop_pointer_q;
-  logic pop_advance;
+  // TAKE
+  // A port's next record is its FIFO head, or a flush of an entry left behind by its last job.
+  logic take_valid_q;
+  logic [PORT_W-1:0] take_port_q;
+  ingest_record_t take_record_q;
+  logic [PORT_W-1:0] take_pointer_q;
+  logic take_advance;
   logic pick_found;
   logic [PORT_W-1:0] pick_port;
+  logic pick_orphan;
   logic alloc_take;
+  ingest_record_t pick_record;
+  logic pop_valid_q;
+  logic pop_advance;
+  logic pop_done;
 
-  assign pop_advance = !pop_valid_q || alloc_take;
+  assign take_advance = !take_valid_q || pop_advance;
+  assign pop_advance  = !pop_valid_q || pop_done;
 
   always_comb begin
     pick_found = 1'b0;
-    pick_port  = pop_pointer_q;
+    pick_port  = take_pointer_q;
     for (int offset = 0; offset < NUM_PORTS; offset++) begin
       int unsigned index;
-      index = int'(pop_pointer_q) + offset;
+      index = int'(take_pointer_q) + offset;
       if (index >= NUM_PORTS) index -= NUM_PORTS;
-      if (!pick_found && head_valid[index] && !ingest.hold[index]) begin
+      if (!pick_found && (head_valid[index] || orphan_valid[index]) && !ingest.hold[index]) begin
         pick_found = 1'b1;
         pick_port  = PORT_W'(index);
       end
     end
+    pick_orphan = orphan_valid[pick_port];
+
+    pick_record = head[pick_port];
+    if (pick_orphan) begin
+      pick_record = '0;
+      pick_record.flush = 1'b1;
+      pick_record.local_index = orphan_local[pick_port];
+    end
 
     for (int p = 0; p < NUM_PORTS; p++) begin
-      pop[p] = pop_advance && pick_found && (pick_port == PORT_W'(p));
+      pop[p] = take_advance && pick_found && !pick_orphan && (pick_port == PORT_W'(p));
     end
   end
 
+  assign orphan_take = take_advance && pick_found && pick_orphan;
+  assign orphan_port = pick_port;
+
   always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
-      pop_valid_q   <= 1'b0;
-      pop_pointer_q <= '0;
-    end else if (pop_advance) begin
-      pop_valid_q <= pick_found;
+      take_valid_q   <= 1'b0;
+      take_pointer_q <= '0;
+    end else if (take_advance) begin
+      take_valid_q <= pick_found;
       if (pick_found) begin
-        pop_pointer_q <= (int'(pick_port) == NUM_PORTS - 1) ? '0 : pick_port + PORT_W'(1);
+        take_pointer_q <= (int'(pick_port) == NUM_PORTS - 1) ? '0 : pick_port + PORT_W'(1);
       end
     end
   end
 
   always_ff @(posedge gated_clk) begin
-    if (pop_advance && pick_found) begin
-      pop_port_q   <= pick_port;
-      pop_record_q <= head[pick_port];
+    if (take_advance && pick_found) begin
+      take_port_q   <= pick_port;
+      take_record_q <= pick_record;
     end
   end
+
+  // RATE STEP
+  // A usage record that goes into the report buffer carries the rate it sets when it has idle
+  // bytes, or the granule that a full burst grows the rate by, both from the registers of the
+  // cycle it is taken. The reciprocal product is split over this stage and the next.
+  localparam int unsigned LOW_W = 8;
+  localparam int unsigned HIGH_W = RECIP_W - LOW_W;
+  localparam int unsigned PRODUCT_W = BYTES_W + RECIP_W;
+
+  logic [RECIP_W-1:0] take_recip;
+  logic [BYTES_W-1:0] take_used;
+
+  assign take_recip = RECIP[cfg.port_cfg[take_port_q].loop_delay];
+  assign take_used  = take_record_q.bytes[BYTES_W-1:0];
+
+  // POP
+  logic [PORT_W-1:0] pop_port_q;
+  ingest_record_t pop_record_q;
+  logic [BYTES_W+LOW_W-1:0] pop_low_q;
+  logic [BYTES_W+HIGH_W-1:0] pop_high_q;
+  logic [MAX_GRANULE_LOG:0] pop_granule_q;
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) pop_valid_q <= 1'b0;
+    else if (pop_advance) pop_valid_q <= take_valid_q;
+  end
+
+  always_ff @(posedge gated_clk) begin
+    if (pop_advance && take_valid_q) begin
+      pop_port_q <= take_port_q;
+      pop_record_q <= take_record_q;
+      pop_low_q <= (BYTES_W + LOW_W)'(take_used) * (BYTES_W + LOW_W)'(take_recip[LOW_W-1:0]);
+      pop_high_q <= (BYTES_W + HIGH_W)'(take_used) *
+          (BYTES_W + HIGH_W)'(take_recip[RECIP_W-1:LOW_W]);
+      pop_granule_q <= (MAX_GRANULE_LOG + 1)'(1) << cfg.port_cfg[take_port_q].granule_log;
+    end
+  end
+
+  // The low half of the product lies below the 2^16 scale of the reciprocals
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PRODUCT_W-1:0] pop_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pop_product = PRODUCT_W'(pop_low_q) + (PRODUCT_W'(pop_high_q) << LOW_W);
 
   // CONTEXT REQUEST
   // One request flop set drives the channel, as sgn_ctx requires. The write of the oldest record
@@ -190,9 +275,67 @@ module sgn_rpt_ingest
       if (parent_match[i]) parent_index = parent_index | ENTRY_W'(i);
     end
     parent_found = (|parent_match) && !pop_record_q.foreign;
-    needs_read = !pop_record_q.foreign && !parent_found;
-    alloc_take = pop_valid_q && (entry_count_q != ENTRY_COUNT_W'(ENTRIES)) &&
+    needs_read = !pop_record_q.foreign && !parent_found && !put_valid;
+    alloc_take = pop_valid_q && !put_valid && (entry_count_q != ENTRY_COUNT_W'(ENTRIES)) &&
         (!needs_read || (ctx_loadable && !retire_write));
+  end
+
+  assign pop_done = put_valid || alloc_take;
+
+  // REPORT BUFFER
+  // A record joins its Alloc-ID's entry when the entry lacks a record of its kind, or takes a free
+  // entry. Otherwise it is applied at once, and its read also applies the entry, which then
+  // takes no more records. A write of this unit that may not have reached the bank yet
+  // has not taken the entry out, so a record of that Alloc-ID is applied at once too.
+  logic [RECENT_WRITES-1:0] recent_valid_q;
+  logic [RECENT_WRITES-1:0][PORT_W-1:0] recent_port_q;
+  logic [RECENT_WRITES-1:0][LOCAL_W-1:0] recent_local_q;
+  logic recent_match;
+  logic in_flight_match;  // a record of the Alloc-ID is still applied, retiring ones included
+  logic slot_taken;
+  logic pop_fold;  // the read of the record applies an entry, so the word is written back
+
+  always_comb begin
+    recent_match = ctx_valid_q && (ctx_op_q == CTX_WRITE) && (ctx_port_q == pop_port_q) &&
+        (ctx_local_q == pop_record_q.local_index);
+    in_flight_match = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      in_flight_match = in_flight_match || (entry_valid[i] && !entry_record[i].foreign &&
+                                            (entry_port[i] == pop_port_q) &&
+                                            (entry_record[i].local_index == pop_record_q.local_index));
+    end
+    for (int i = 0; i < RECENT_WRITES; i++) begin
+      recent_match = recent_match || (recent_valid_q[i] && (recent_port_q[i] == pop_port_q) &&
+                                      (recent_local_q[i] == pop_record_q.local_index));
+    end
+  end
+
+  assign query_port = pop_port_q;
+  assign query_local = pop_record_q.local_index;
+  assign slot_taken = pop_record_q.report ? query_report_held : query_usage_held;
+
+  assign put_valid = pop_valid_q && !pop_record_q.foreign && !pop_record_q.flush &&
+      !in_flight_match && !recent_match &&
+      (query_hit ? (!query_closed && !slot_taken) : query_free);
+  assign put_report = pop_record_q.report;
+  assign put_bytes = pop_record_q.bytes;
+  assign put_idle = pop_record_q.idle_bytes;
+  assign put_frame = pop_record_q.frame;
+  assign put_rate_step = (pop_record_q.idle_bytes != '0) ? BYTES_W'(pop_product[PRODUCT_W-1:16]) :
+      BYTES_W'(pop_granule_q);
+
+  assign pop_fold = pop_record_q.flush || (query_hit && !pop_record_q.foreign);
+  assign close_valid = alloc_take && needs_read && query_hit && !query_closed;
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) recent_valid_q <= '0;
+    else
+      recent_valid_q <= {recent_valid_q[RECENT_WRITES-2:0], ctx_accept && (ctx_op_q == CTX_WRITE)};
+  end
+
+  always_ff @(posedge gated_clk) begin
+    recent_port_q  <= {recent_port_q[RECENT_WRITES-2:0], ctx_port_q};
+    recent_local_q <= {recent_local_q[RECENT_WRITES-2:0], ctx_local_q};
   end
 
   // CONTEXT RESPONSES
@@ -275,6 +418,8 @@ module sgn_rpt_ingest
 
     if (class_record.foreign) begin
       class_action = ACT_MALFORMED;
+    end else if (class_record.flush) begin
+      class_action = ACT_FLUSH;
     end else if (class_record.report) begin
       if (!class_judge.active || (class_judge.service == SVC_FIXED) || !class_judge.reporting)
         class_action = ACT_DROPPED;
@@ -286,7 +431,7 @@ module sgn_rpt_ingest
       else class_action = ACT_USAGE;
     end
 
-    class_write = (class_action == ACT_REPORT) ||
+    class_write = entry_fold[classify_q] || (class_action == ACT_REPORT) ||
         ((class_action == ACT_USAGE) && (class_counted || class_guard)) ||
         ((class_action == ACT_COUNT_ONLY) && class_counted);
     class_tier = (class_judge.service inside {SVC_NON_ASSURED, SVC_BEST_EFFORT}) &&
@@ -514,7 +659,13 @@ module sgn_rpt_ingest
   assign bits.local_index = bits_local_q;
   assign bits.maps = bits_maps_q;
 
-  assign err.pulse = err_q;
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      drop_blocked[p] = err_q[p][ERR_DROPPED];
+      err.pulse[p] = err_q[p];
+      err.pulse[p][ERR_DROPPED] = err_q[p][ERR_DROPPED] || drop_pulse[p];
+    end
+  end
 
   // ENTRY STATE
   always_ff @(posedge gated_clk) begin
@@ -551,6 +702,7 @@ module sgn_rpt_ingest
         entry_has_child[i] <= 1'b0;
         entry_judged[i] <= 1'b0;
         entry_result_ready[i] <= 1'b0;
+        entry_fold[i] <= pop_fold;
       end
       if (alloc_take && parent_found && (parent_index == ENTRY_W'(i))) entry_has_child[i] <= 1'b1;
 
@@ -573,7 +725,7 @@ module sgn_rpt_ingest
         entry_tier_be[i] <= class_judge.service == SVC_BEST_EFFORT;
       end
       if (c_advance && (c_entry_q == ENTRY_W'(i)) &&
-          (c_action_q inside {ACT_MALFORMED, ACT_DROPPED})) begin
+          (c_action_q inside {ACT_MALFORMED, ACT_DROPPED, ACT_FLUSH})) begin
         entry_result_ready[i] <= 1'b1;
       end
       if (count_valid_q && (count_entry_q == ENTRY_W'(i))) begin
@@ -599,14 +751,16 @@ module sgn_rpt_ingest
       for (int i = 0; i < ENTRIES; i++) begin
         in_entries = in_entries || (entry_valid[i] && (entry_port[i] == PORT_W'(p)));
       end
-      ingest.busy[p] = in_entries || (pop_valid_q && (pop_port_q == PORT_W'(p))) ||
+      ingest.busy[p] = in_entries || (take_valid_q && (take_port_q == PORT_W'(p))) ||
+          (pop_valid_q && (pop_port_q == PORT_W'(p))) ||
           (ctx_valid_q && (ctx_op_q == CTX_WRITE) && (ctx_port_q == PORT_W'(p))) ||
           (bits_valid_q && (bits_port_q == PORT_W'(p)));
     end
   end
 
   // CLOCK GATE
-  assign gate_enable = !rst_n || (|push_any) || (|(head_valid & ~ingest.hold)) || pop_valid_q ||
+  assign gate_enable = !rst_n || (|push_any) || (|(head_valid & ~ingest.hold)) ||
+      (|orphan_valid) || take_valid_q || pop_valid_q || (|recent_valid_q) || (|drop_pulse) ||
       (entry_count_q != '0) || ctx_valid_q || (|tag_valid_q) || c_valid_q || count_valid_q ||
       report_valid_q || rate_busy || bits_valid_q || (err_q != '0);
 

@@ -12,8 +12,14 @@ package sgn_rpt_pkg;
   localparam int unsigned RECIP_W = 17;  // RECIP[1] = 2^16
   localparam int unsigned NUM_DELAYS = 16;
 
+  // REPORT BUFFER
+  localparam int unsigned HELD_ENTRIES = (ALLOCS_PER_PORT < 32) ? ALLOCS_PER_PORT : 32;  // per port
+  localparam int unsigned HELD_W = $clog2(HELD_ENTRIES);
+  localparam int unsigned RECENT_WRITES = 5;  // ingest writes that may still meet a new record
+
   // RECORDS
   typedef struct packed {
+    logic flush;  // no record: write the word with its held records applied
     logic report;  // 1 report, 0 usage record
     logic foreign;  // the port field names another port
     logic [LOCAL_W-1:0] local_index;
@@ -30,14 +36,127 @@ package sgn_rpt_pkg;
     logic [BYTES_W-1:0] pred_cap;
   } judge_t;
 
+  // Records of one Alloc-ID held in the report buffer
+  typedef struct packed {
+    logic has_report;
+    logic report_last;  // the report was taken after the usage record
+    logic [REPORT_W-1:0] report_bytes;
+    logic [FRAME_W-1:0] report_frame;
+    logic has_usage;
+    logic [BYTES_W-1:0] used;
+    logic [BYTES_W-1:0] idle;
+    logic [FRAME_W-1:0] usage_frame;
+    logic [BYTES_W-1:0] rate_step;  // the new rate when idle, else the granule it grows by
+  } held_t;
+
   // OUTCOMES
   typedef enum logic [2:0] {
     ACT_MALFORMED = 3'd0,  // another port's Alloc-ID
     ACT_DROPPED = 3'd1,  // inactive, fixed or non-reporting report, or framed before activation
     ACT_COUNT_ONLY = 3'd2,  // usage of an inactive Alloc-ID, statistics only
     ACT_REPORT = 3'd3,  // accepted report
-    ACT_USAGE = 3'd4  // accepted usage record
+    ACT_USAGE = 3'd4,  // accepted usage record
+    ACT_FLUSH = 3'd5  // held records written, nothing else
   } action_e;
+
+  // HELD RECORDS APPLIED
+  // A record framed before the activation frame is early while the guard is set.
+  function automatic logic early_record(input logic guard,
+                                        input logic [FRAME_W-1:0] activation_frame,
+                                        input logic [FRAME_W-1:0] frame);
+    return guard && frame_at_or_before(frame, activation_frame) && (frame != activation_frame);
+  endfunction
+
+  function automatic logic [REPORT_W-1:0] reported_request(
+      input logic [REPORT_W-1:0] bytes, input logic [OUTSTANDING_W-1:0] outstanding);
+    logic [REPORT_W:0] difference;
+    difference = {1'b0, bytes} - {1'b0, outstanding[REPORT_W-1:0]};
+    if (outstanding[OUTSTANDING_W-1]) return bytes;
+    if ((outstanding[OUTSTANDING_W-2:REPORT_W] != '0) || difference[REPORT_W]) return '0;
+    return difference[REPORT_W-1:0];
+  endfunction
+
+  // The held records in the order taken, each judged by the word the one before it left. The
+  // report that follows a usage record is sized against the outstanding bytes that the usage
+  // record left, computed beside them rather than after them, so the path from the RAM holds one
+  // adder.
+  function automatic alloc_word_t held_apply(input alloc_word_t word, input held_t held,
+                                             output logic report_dropped,
+                                             output logic usage_dropped);
+    alloc_word_t result;
+    tally_t tally;
+    logic active;
+    logic usage_early;
+    logic usage_accepted;
+    logic usage_counted;
+    logic guard_after;
+    logic context_drop;
+    logic report_drop;
+    logic report_accepted;
+    logic [BYTES_W:0] usage_sum;
+    logic [OUTSTANDING_W-1:0] outstanding_after;
+    logic [OUTSTANDING_W-1:0] after_difference;
+    logic [REPORT_W-1:0] first_request;
+    logic [REPORT_W-1:0] last_request;
+    logic [BYTES_W+1:0] grown;
+    logic [BYTES_W+1:0] candidate;
+
+    active = word.context_word.active;
+    usage_early =
+        early_record(word.request_word.guard, word.request_word.activation_frame, held.usage_frame);
+    usage_accepted = held.has_usage && active && !usage_early;
+    usage_counted = held.has_usage && (!active || !usage_early);
+    guard_after = word.request_word.guard && !usage_accepted;
+
+    // Usage record
+    usage_sum = (BYTES_W + 1)'(held.used) + (BYTES_W + 1)'(held.idle);
+    outstanding_after = word.outstanding - OUTSTANDING_W'(usage_sum);
+    tally = '0;
+    tally.used = held.used;
+    tally.idle = held.idle;
+    result = usage_counted ? add_tally(word, tally) : word;
+    result.request_word.guard = guard_after;
+
+    grown = (BYTES_W + 2)'(word.request_word.rate) + (BYTES_W + 2)'(word.request_word.rate >> 1) +
+        (BYTES_W + 2)'(held.rate_step);
+    candidate = (held.idle != '0) ? (BYTES_W + 2)'(held.rate_step) : grown;
+    if (usage_accepted && (usage_sum != '0)) begin
+      result.request_word.rate = (candidate > (BYTES_W + 2)'(word.context_word.pred_cap)) ?
+          word.context_word.pred_cap : BYTES_W'(candidate);
+      if (!word.context_word.reporting && (word.context_word.service != SVC_FIXED)) begin
+        result.request_word.queue_empty = held.idle != '0;
+        result.request_word.request = (held.idle != '0) ? '0 : '1;
+      end
+    end
+
+    // Report
+    context_drop = !active || (word.context_word.service == SVC_FIXED) ||
+        !word.context_word.reporting;
+    first_request = reported_request(held.report_bytes, word.outstanding);
+    after_difference = OUTSTANDING_W'(held.report_bytes) + OUTSTANDING_W'(usage_sum) -
+        word.outstanding;
+    if (!usage_counted) last_request = first_request;
+    else if (outstanding_after[OUTSTANDING_W-1]) last_request = held.report_bytes;
+    else if (after_difference[OUTSTANDING_W-1]) last_request = '0;
+    else last_request = after_difference[REPORT_W-1:0];
+
+    if (held.report_last) begin
+      report_drop = context_drop ||
+          early_record(guard_after, word.request_word.activation_frame, held.report_frame);
+    end else begin
+      report_drop = context_drop || early_record(
+          word.request_word.guard, word.request_word.activation_frame, held.report_frame);
+    end
+    report_accepted = held.has_report && !report_drop;
+    if (report_accepted) begin
+      result.request_word.request = held.report_last ? last_request : first_request;
+      result.request_word.last_report_frame = held.report_frame;
+    end
+
+    report_dropped = held.has_report && report_drop;
+    usage_dropped  = held.has_usage && active && usage_early;
+    return result;
+  endfunction
 
   // RATE RECIPROCALS
   // RECIP[e] = ceil(2^16 / e) for a loop delay e of 1 to 15, and entry 0 repeats entry 1.

@@ -62,6 +62,7 @@ module sgn_top
   sgn_ctx_if ctx_indirect ();
   sgn_ctx_if ctx_engine ();
   sgn_ctx_if ctx_ingest ();
+  sgn_held_if held ();
   sgn_ctx_if gtd_ctx ();
   sgn_ctx_if pred_ctx ();
   sgn_ctx_if sur_ctx ();
@@ -141,6 +142,7 @@ module sgn_top
       .engine_port  (ctx_engine.server),
       .ingest_port  (ctx_ingest.server),
       .indirect_port(ctx_indirect.server),
+      .held         (held.bank),
       .stat         (ctx_stat.source),
       .init_done    (ctx_init_done)
   );
@@ -191,6 +193,7 @@ module sgn_top
       .usg_frame     (usg_frame),
       .ingest        (ingest.ingest),
       .ctx           (ctx_ingest.client),
+      .held          (held.buffer),
       .err           (rpt_err.source),
       .cal_bits      (cal_bits.sink),
       .engine_bits   (engine_bits.sink),

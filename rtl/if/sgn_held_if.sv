@@ -1,0 +1,31 @@
+// Lookup of the report buffer by the word banks, one lookup per bank and cycle.
+interface sgn_held_if;
+  import sgn_pkg::*;
+  import sgn_rpt_pkg::*;
+
+  // An op in the first bank stage names its Alloc-ID. The entry comes back in the same cycle, and
+  // an op that writes the word takes the entry out of the buffer.
+  logic  [NUM_PORTS-1:0]              look_valid;
+  logic  [NUM_PORTS-1:0][LOCAL_W-1:0] look_local;
+  logic  [NUM_PORTS-1:0]              look_read;
+  logic  [NUM_PORTS-1:0]              look_write;
+  logic  [NUM_PORTS-1:0]              hit;
+  held_t [NUM_PORTS-1:0]              records;
+
+  // A read that found an entry reports in the next stage which of its records were dropped.
+  logic  [NUM_PORTS-1:0]              fold_report_dropped;
+  logic  [NUM_PORTS-1:0]              fold_usage_dropped;
+
+  modport buffer(
+      input look_valid, look_local, look_read, look_write, fold_report_dropped, fold_usage_dropped,
+      output hit, records
+  );
+  modport bank(
+      output look_valid, look_local, look_read, look_write, fold_report_dropped, fold_usage_dropped,
+      input hit, records
+  );
+  modport monitor(
+      input look_valid, look_local, look_read, look_write, fold_report_dropped, fold_usage_dropped,
+      input hit, records
+  );
+endinterface
