@@ -193,11 +193,8 @@ module sgn_gtd_chk
   end
 
   // SCAN AND BIT CLEAR
-  demand_hit_qualified :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    hit_accept && hit_found && demand_pass |->
-      hit_maps[MAP_DUE_OTHER] || hit_maps[MAP_NONZERO_NA] && hit_maps[MAP_ELIGIBLE_NA] ||
-      hit_maps[MAP_NONZERO_BE] && hit_maps[MAP_ELIGIBLE_BE]);
+  // A demand hit may carry no map bit at all, because the scan also brings in the Alloc-IDs with
+  // records held in the report buffer. The scanner's checker follows that union.
 
   clear_only :
   assert property (@(posedge clk) disable iff (!rst_n) bits_valid |-> !bits_set);

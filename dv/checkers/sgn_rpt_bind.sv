@@ -27,5 +27,8 @@ bind sgn_rpt sgn_rpt_chk u_rpt_chk (
     .hit_last    (ffs.hit_last),
     .hit_local   (ffs.hit_local),
     .hit_maps    (ffs.hit_maps),
+    .put_valid   (put_valid),
+    .put_port    (query_port),
+    .put_local   (query_local),
     .clock_enable(gate_enable)
 );

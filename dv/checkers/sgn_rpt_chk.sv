@@ -35,6 +35,11 @@ module sgn_rpt_chk
     input logic      [LOCAL_W-1:0] hit_local,
     input map_mask_t               hit_maps,
 
+    // HELD RECORDS
+    input logic               put_valid,
+    input logic [ PORT_W-1:0] put_port,
+    input logic [LOCAL_W-1:0] put_local,
+
     input logic clock_enable
 );
 
@@ -73,6 +78,25 @@ module sgn_rpt_chk
           end
           shadow[p][m] <= (shadow[p][m] | set_bits) & ~clear_bits;
         end
+      end
+    end
+  end
+
+  // SHADOW PENDING BITS
+  // An Alloc-ID with held records joins the next demand scan of its port.
+  row_t shadow_pending[NUM_PORTS];
+  row_t snapshot_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < int'(NUM_PORTS); p++) shadow_pending[p] <= '0;
+    end else begin
+      for (int p = 0; p < int'(NUM_PORTS); p++) begin
+        row_t next;
+        next = shadow_pending[p];
+        if (start_valid && start_ready && demand && port == PORT_W'(p)) next = '0;
+        if (put_valid && put_port == PORT_W'(p)) next[put_local] = 1'b1;
+        shadow_pending[p] <= next;
       end
     end
   end
@@ -117,6 +141,7 @@ module sgn_rpt_chk
         for (int m = 0; m < int'(NUM_MAPS); m++) begin
           snapshot[m] <= (maps[m] || demand) ? shadow[port][m] : '0;
         end
+        snapshot_pending <= demand ? shadow_pending[port] : '0;
       end else if (in_scan) begin
         if (hit_ready && scan_cycles != SCAN_COUNT_W'(SCAN_LIMIT + 1))
           scan_cycles <= scan_cycles + 1'b1;
@@ -135,7 +160,7 @@ module sgn_rpt_chk
     if (scan_demand) begin
       snapshot_any = snapshot[MAP_DUE_OTHER] |
           (snapshot[MAP_NONZERO_NA] & snapshot[MAP_ELIGIBLE_NA]) |
-          (snapshot[MAP_NONZERO_BE] & snapshot[MAP_ELIGIBLE_BE]);
+          (snapshot[MAP_NONZERO_BE] & snapshot[MAP_ELIGIBLE_BE]) | snapshot_pending;
     end else begin
       for (int m = 0; m < int'(NUM_MAPS); m++) snapshot_any = snapshot_any | snapshot[m];
     end

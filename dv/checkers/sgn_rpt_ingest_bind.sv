@@ -25,7 +25,7 @@ bind sgn_rpt_ingest sgn_rpt_ingest_chk u_rpt_ingest_chk (
     .tag_valid     (tag_valid_q),
     .bits_valid    (bits.valid),
     .bits_port     (bits.port),
-    .err_pulse     (err.pulse),
+    .err_pulse     (err_q),
     .push_any      (push_any),
     .clock_enable  (gate_enable)
 );

@@ -118,6 +118,7 @@ module sgn_rpt_ingest_chk
     idle_while_held :
     assert property (@(posedge clk) disable iff (!rst_n) hold[p] && !busy[p] |=> !busy[p] || !hold[p]);
 
+    // Drops of held records are flagged when a write takes them along, whoever writes.
     errors_of_busy_port :
     assert property (@(posedge clk) disable iff (!rst_n)
       err_pulse[p][ERR_MALFORMED] || err_pulse[p][ERR_DROPPED] |-> $past(

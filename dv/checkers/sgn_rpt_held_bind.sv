@@ -1,0 +1,22 @@
+bind sgn_rpt_held sgn_rpt_held_chk u_rpt_held_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .entry_valid (entry_valid),
+    .look_hits   (look_hits),
+    .look_release(look_release),
+    .look_index  (look_index),
+    .query_hits  (query_hits),
+    .query_port  (query_port),
+    .query_hit   (query_hit),
+    .query_closed(query_closed),
+    .put_valid   (put_valid),
+    .put_index   (put_index),
+    .close_valid (close_valid),
+    .port_held   (port_held),
+    .orphan_valid(orphan_valid),
+    .orphan_take (orphan_take),
+    .orphan_port (orphan_port),
+    .backlog     (backlog),
+    .drop_pulse  (drop_pulse),
+    .clock_enable(gate_enable)
+);
