@@ -4,6 +4,7 @@
 /* verilator lint_off DECLFILENAME */
 package tb_ctx_pkg;
   import sgn_pkg::*;
+  import sgn_rpt_pkg::held_t;
   import sgn_unit_pkg::fail;
 
   `include "sgn_ctx_model.sv"
@@ -89,6 +90,91 @@ package tb_ctx_pkg;
       default: mask = random_word();
     endcase
     return mask;
+  endfunction
+
+  // HELD RECORDS
+  // Records that the report buffer would hold for one Alloc-ID, applied by the rules of the
+  // specification in the order taken.
+  function automatic bit framed_early(request_t request, int unsigned frame);
+    int unsigned ahead;
+    ahead = (int'(request.activation_frame) - int'(frame)) & 32'hFFFF;
+    return request.guard && (ahead != 0) && (ahead < 32'h8000);
+  endfunction
+
+  function automatic ctx_word_t usage_applied(ctx_word_t word, held_t held, output bit dropped);
+    ctx_word_t result;
+    longint outstanding;
+    longint estimate;
+    result = word;
+    dropped = 1'b0;
+    if (word.context_word.active && framed_early(word.request_word, held.usage_frame)) begin
+      dropped = 1'b1;
+      return result;
+    end
+    outstanding = longint'(word.outstanding) - longint'(held.used) - longint'(held.idle);
+    result.outstanding = OUTSTANDING_W'(outstanding & 64'hFFFF_FFFF);
+    result.delta.used = DELTA_W'((longint'(word.delta.used) + longint'(held.used)) % (1 << DELTA_W));
+    result.delta.idle = DELTA_W'((longint'(word.delta.idle) + longint'(held.idle)) % (1 << DELTA_W));
+    if (!word.context_word.active) return result;
+    result.request_word.guard = 1'b0;
+    if (held.used == 0 && held.idle == 0) return result;
+    if (held.idle != 0) estimate = longint'(held.rate_step);
+    else
+      estimate = longint'(word.request_word.rate) + longint'(word.request_word.rate >> 1) +
+          longint'(held.rate_step);
+    if (estimate > longint'(word.context_word.pred_cap)) estimate = longint'(word.context_word.pred_cap);
+    result.request_word.rate = BYTES_W'(estimate);
+    if (!word.context_word.reporting && word.context_word.service != SVC_FIXED) begin
+      result.request_word.queue_empty = held.idle != 0;
+      result.request_word.request = (held.idle != 0) ? '0 : '1;
+    end
+    return result;
+  endfunction
+
+  function automatic ctx_word_t report_applied(ctx_word_t word, held_t held, output bit dropped);
+    ctx_word_t result;
+    longint outstanding;
+    result = word;
+    dropped = !word.context_word.active || word.context_word.service == SVC_FIXED ||
+        !word.context_word.reporting || framed_early(word.request_word, held.report_frame);
+    if (dropped) return result;
+    outstanding = longint'($signed(word.outstanding));
+    if (outstanding < 0) outstanding = 0;
+    result.request_word.request = (longint'(held.report_bytes) > outstanding) ?
+        REPORT_W'(longint'(held.report_bytes) - outstanding) : '0;
+    result.request_word.last_report_frame = held.report_frame;
+    return result;
+  endfunction
+
+  function automatic ctx_word_t held_applied(ctx_word_t word, held_t held, output bit report_dropped,
+                                             output bit usage_dropped);
+    ctx_word_t result;
+    result = word;
+    report_dropped = 1'b0;
+    usage_dropped = 1'b0;
+    if (held.has_report && !held.report_last) result = report_applied(result, held, report_dropped);
+    if (held.has_usage) result = usage_applied(result, held, usage_dropped);
+    if (held.has_report && held.report_last) result = report_applied(result, held, report_dropped);
+    return result;
+  endfunction
+
+  // Frames near the word's activation frame, so that some records fall before it.
+  function automatic held_t random_held(ctx_word_t word);
+    held_t held;
+    int unsigned base;
+    held = '0;
+    base = word.request_word.activation_frame;
+    held.has_report = $urandom_range(2, 0) != 0;
+    held.has_usage = !held.has_report || ($urandom_range(1, 0) == 1);
+    held.report_last = held.has_report && held.has_usage && ($urandom_range(1, 0) == 1);
+    held.report_bytes = random_bytes();
+    held.report_frame = FRAME_W'(base + $urandom_range(4, 0) - 2);
+    held.used = ($urandom_range(4, 0) == 0) ? '0 : BYTES_W'($urandom_range(20000, 0));
+    held.idle = ($urandom_range(1, 0) == 0) ? '0 : BYTES_W'($urandom_range(3000, 1));
+    held.usage_frame = FRAME_W'(base + $urandom_range(4, 0) - 2);
+    held.rate_step = (held.idle != 0) ? BYTES_W'($urandom_range(40000, 0)) :
+        BYTES_W'(1 << $urandom_range(4, 0));
+    return held;
   endfunction
 
   // TRANSACTION
@@ -358,6 +444,17 @@ package tb_ctx_pkg;
 
     // Handshake history per bank, index 0 being the cycle before.
     accept_record_t history[NUM_PORTS][HISTORY];
+
+    // Report buffer as the banks look it up. The model applies an entry to its word when the entry
+    // is made, because every later op sees the entry applied until a write takes it along.
+    bit held_valid[NUM_PORTS][ALLOCS_PER_PORT];
+    held_t held_records[NUM_PORTS][ALLOCS_PER_PORT];
+    bit held_report_dropped[NUM_PORTS][ALLOCS_PER_PORT];
+    bit held_usage_dropped[NUM_PORTS][ALLOCS_PER_PORT];
+    int held_made;
+    int held_folds;
+    int held_releases;
+    int held_drops;
     int indirect_wait;
     int indirect_stall;
     int cycles_since_reset;
@@ -421,12 +518,40 @@ package tb_ctx_pkg;
       sweep_resets = 0;
       first_cycle_requests = 0;
       responses_checked = 0;
+      held_made = 0;
+      held_folds = 0;
+      held_releases = 0;
+      held_drops = 0;
     endfunction
 
     function void clear_history();
       for (int bank = 0; bank < NUM_PORTS; bank++) begin
         for (int age = 0; age < HISTORY; age++) history[bank][age].valid = 1'b0;
+        for (int l = 0; l < ALLOCS_PER_PORT; l++) held_valid[bank][l] = 1'b0;
       end
+    endfunction
+
+    // An entry is made only while no op of its Alloc-ID is in the bank pipeline, as the ingest
+    // makes one only while no write of the word is in flight.
+    function bit hold_records(int bank, int local_index);
+      ctx_word_t word;
+      held_t held;
+      bit report_dropped;
+      bit usage_dropped;
+      if (held_valid[bank][local_index]) return 1'b0;
+      for (int age = 0; age < HISTORY; age++) begin
+        if (history[bank][age].valid && history[bank][age].local_index == local_index) return 1'b0;
+      end
+      word = model.peek(bank, local_index);
+      held = random_held(word);
+      model.poke(bank, local_index, held_applied(word, held, report_dropped, usage_dropped));
+      held_valid[bank][local_index] = 1'b1;
+      held_records[bank][local_index] = held;
+      held_report_dropped[bank][local_index] = report_dropped;
+      held_usage_dropped[bank][local_index] = usage_dropped;
+      held_made++;
+      held_drops += int'(report_dropped) + int'(usage_dropped);
+      return 1'b1;
     endfunction
 
     function void clear_events();
@@ -733,6 +858,7 @@ endpackage
 
 module tb_ctx;
   import sgn_pkg::*;
+  import sgn_rpt_pkg::held_t;
   import tb_ctx_pkg::*;
   import sgn_unit_pkg::fail;
 
@@ -749,6 +875,7 @@ module tb_ctx;
 
   sgn_ctx_if channel[NUM_CLIENTS] ();
   sgn_stat_if stat ();
+  sgn_held_if held ();
 
   sgn_ctx u_dut (
       .clk          (clk),
@@ -757,6 +884,7 @@ module tb_ctx;
       .engine_port  (channel[CLIENT_ENGINE]),
       .ingest_port  (channel[CLIENT_INGEST]),
       .indirect_port(channel[CLIENT_INDIRECT]),
+      .held         (held),
       .stat         (stat),
       .init_done    (init_done)
   );
@@ -807,6 +935,61 @@ module tb_ctx;
       end
     end
   end
+
+  // REPORT BUFFER
+  // Lookups see the entries made by the test until a write takes them out. A read that finds one
+  // must report the records the model dropped two cycles later.
+  bit buffer_valid[NUM_PORTS][ALLOCS_PER_PORT];
+  held_t buffer_records[NUM_PORTS][ALLOCS_PER_PORT];
+  bit [1:0] fold_due[NUM_PORTS];
+  bit [1:0] fold_report[NUM_PORTS];
+  bit [1:0] fold_usage[NUM_PORTS];
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_PORTS; bank++) begin
+      held.hit[bank] = held.look_valid[bank] && buffer_valid[bank][held.look_local[bank]];
+      held.records[bank] = buffer_records[bank][held.look_local[bank]];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int bank = 0; bank < NUM_PORTS; bank++) begin
+      if (rst_n && scoreboard != null) begin
+        if (held.fold_report_dropped[bank] !== (fold_due[bank][1] && fold_report[bank][1]) ||
+            held.fold_usage_dropped[bank] !== (fold_due[bank][1] && fold_usage[bank][1]))
+          fail($sformatf("bank %0d reported drops %b%b in cycle %0d, expected %b%b", bank,
+                         held.fold_report_dropped[bank], held.fold_usage_dropped[bank], cycle,
+                         fold_due[bank][1] && fold_report[bank][1], fold_due[bank][1] && fold_usage[bank][1]));
+      end
+      fold_due[bank][1] <= fold_due[bank][0];
+      fold_report[bank][1] <= fold_report[bank][0];
+      fold_usage[bank][1] <= fold_usage[bank][0];
+      fold_due[bank][0] <= rst_n && held.hit[bank] && held.look_read[bank];
+      if (scoreboard != null) begin
+        fold_report[bank][0] <= scoreboard.held_report_dropped[bank][held.look_local[bank]];
+        fold_usage[bank][0] <= scoreboard.held_usage_dropped[bank][held.look_local[bank]];
+        if (rst_n && held.hit[bank]) begin
+          if (held.look_read[bank]) scoreboard.held_folds++;
+          if (held.look_write[bank]) begin
+            buffer_valid[bank][held.look_local[bank]] <= 1'b0;
+            scoreboard.held_valid[bank][held.look_local[bank]] = 1'b0;
+            scoreboard.held_releases++;
+          end
+        end
+      end
+      if (!rst_n) begin
+        for (int l = 0; l < ALLOCS_PER_PORT; l++) buffer_valid[bank][l] <= 1'b0;
+      end
+    end
+  end
+
+  // Called after the scoreboard step of a cycle, so the entry is seen from the next lookup on.
+  function automatic bit make_entry(int bank, int local_index);
+    if (!scoreboard.hold_records(bank, local_index)) return 1'b0;
+    buffer_valid[bank][local_index] = 1'b1;
+    buffer_records[bank][local_index] = scoreboard.held_records[bank][local_index];
+    return 1'b1;
+  endfunction
 
   // STATISTICS SINK
   // Answers to reads are driven from the scoreboard's queue, and the scoreboard checks that the
@@ -1013,6 +1196,87 @@ module tb_ctx;
     drain();
   endtask
 
+  // Random traffic while entries come and go on a few hot Alloc-IDs of every bank.
+  task automatic held_traffic(int cycles);
+    int hot_local[NUM_PORTS];
+    for (int bank = 0; bank < NUM_PORTS; bank++) hot_local[bank] = $urandom_range(ALLOCS_PER_PORT - 1, 0);
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      if ($urandom_range(1, 0) == 0) generators[client].set_spread($urandom_range(60, 10));
+      else
+        generators[client].set_hot($urandom_range(NUM_PORTS - 1, 0), hot_local[$urandom_range(NUM_PORTS - 1, 0)],
+                                   $urandom_range(60, 20));
+    end
+    repeat (cycles) begin
+      @(negedge clk);
+      #(2 * CHECK_DELAY);
+      if ($urandom_range(3, 0) == 0) begin
+        int bank;
+        bank = $urandom_range(NUM_PORTS - 1, 0);
+        void'(make_entry(bank, ($urandom_range(1, 0) == 0) ? hot_local[bank] :
+                                                             $urandom_range(ALLOCS_PER_PORT - 1, 0)));
+      end
+    end
+  endtask
+
+  // An entry is held, then a visit write-back, a usage read-modify-write, a commit and a flush of
+  // the deltas reach its Alloc-ID in adjacent cycles, in a random order.
+  task automatic held_adjacent(int rounds);
+    drain();
+    repeat (rounds) begin
+      int bank;
+      int local_index;
+      int order[4];
+      bank = $urandom_range(NUM_PORTS - 1, 0);
+      local_index = $urandom_range(ALLOCS_PER_PORT - 1, 0);
+      @(negedge clk);
+      #(2 * CHECK_DELAY);
+      if (!make_entry(bank, local_index)) fail("no entry made on an idle bank");
+      order = '{0, 1, 2, 3};
+      order.shuffle();
+      foreach (order[step]) begin
+        ctx_item item;
+        item = new();
+        item.bank = bank;
+        item.local_index = local_index;
+        item.mask = '0;
+        item.tally = '0;
+        item.wdata = random_word();
+        case (order[step])
+          0: begin
+            item.op = CTX_WRITE;
+            item.tally.granted = BYTES_W'($urandom_range(3000, 0));
+            drivers[CLIENT_ENGINE].pending = item;
+          end
+          1: begin
+            item.op = CTX_MERGE;
+            item.mask.request_word = '1;
+            item.tally.used = BYTES_W'($urandom_range(2000, 0));
+            item.tally.idle = BYTES_W'($urandom_range(200, 0));
+            drivers[CLIENT_INGEST].pending = item;
+          end
+          2: begin
+            item.op = ($urandom_range(1, 0) == 0) ? CTX_ACTIVATE : CTX_MERGE;
+            item.mask.context_word.active = 1'b1;
+            item.mask.request_word = '1;
+            drivers[CLIENT_COMMIT].pending = item;
+          end
+          default: begin
+            // A write that leaves the granted delta past half its range flushes all three
+            item.op = CTX_WRITE;
+            item.wdata.delta = '0;
+            item.wdata.delta.granted = DELTA_W'((1 << (DELTA_W - 1)) - 1 - 50);
+            item.tally.granted = BYTES_W'($urandom_range(200, 60));
+            drivers[CLIENT_INDIRECT].pending = item;
+          end
+        endcase
+        wait_cycles(1);
+      end
+      run_until_done();
+      wait_cycles(CTX_RSP_LATENCY + 2);
+    end
+    drain();
+  endtask
+
   // Writes are not answered and the init sweep takes no traffic, so the reset waits for a cycle
   // with several answers in flight, because one of them can land before the reset does.
   task automatic reset_in_traffic(int delay, int length);
@@ -1075,6 +1339,7 @@ module tb_ctx;
 
   // TEST SEQUENCE
   initial begin
+    $display("tb_ctx: seed %0d", sgn_unit_pkg::seed_random());
     rst_n = 1'b0;
     stat_ready_percent = 100;
     scoreboard = new();
@@ -1113,6 +1378,9 @@ module tb_ctx;
     measure_stream("read stream", CTX_READ, STREAM_LENGTH);
     measure_stream("write stream", CTX_WRITE, STREAM_LENGTH);
     adjacent_updates(40);
+    held_adjacent(40);
+    held_traffic(4000);
+    drain();
     measure_indirect_wait(CTX_READ);
     measure_indirect_wait(CTX_MERGE);
 
@@ -1130,6 +1398,10 @@ module tb_ctx;
     scan_all();
 
     check_coverage();
+    $display("tb_ctx: %0d entries held, %0d lookups applied them, %0d taken out by writes, %0d records dropped",
+             scoreboard.held_made, scoreboard.held_folds, scoreboard.held_releases, scoreboard.held_drops);
+    if (scoreboard.held_made < 100 || scoreboard.held_releases < 50 || scoreboard.held_drops < 20)
+      fail("too few held entries, releases or dropped records");
     $display("tb_ctx: %0d responses checked, %0d resets under traffic",
              scoreboard.responses_checked, scoreboard.traffic_resets);
     $display("TEST PASSED: tb_ctx");

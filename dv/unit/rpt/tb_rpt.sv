@@ -2,6 +2,8 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_rpt;
   import sgn_pkg::*;
+  import sgn_rpt_pkg::held_t;
+  import sgn_rpt_pkg::HELD_ENTRIES;
   import sgn_unit_pkg::*;
 
   localparam int unsigned HALF_PERIOD = 5;
@@ -32,6 +34,7 @@ module tb_rpt;
   sgn_cfg_if cfg ();
   sgn_ingest_if ingest ();
   sgn_ctx_if ctx ();
+  sgn_held_if held ();
   sgn_err_if err ();
   sgn_bitmap_if cal_bits ();
   sgn_bitmap_if engine_bits ();
@@ -54,6 +57,7 @@ module tb_rpt;
       .usg_frame     (usg_frame),
       .ingest        (ingest.ingest),
       .ctx           (ctx.client),
+      .held          (held.buffer),
       .err           (err.source),
       .cal_bits      (cal_bits.sink),
       .engine_bits   (engine_bits.sink),
@@ -80,6 +84,10 @@ module tb_rpt;
   int unsigned seed;
   logic init_done;
   logic [NUM_PORTS-1:0] hold;
+  logic [NUM_PORTS-1:0] bench_hold;  // a job or commit of the port is emulated
+  logic [NUM_PORTS-1:0] was_held_idle;
+  int unsigned popped[NUM_PORTS];  // records taken out of the input FIFO
+  int unsigned applied[NUM_PORTS];  // taken records the reference has applied
 
   // Knobs of the running phase
   int unsigned offer_rate;  // percent of cycles a stream offers a new record
@@ -279,6 +287,8 @@ module tb_rpt;
         endcase
         request = request_t'({$urandom, $urandom, $urandom});
         request.guard = $urandom_range(1);
+        // The nonzero bits start clear, so a visit that sets them from the request agrees
+        if (word.service inside {SVC_NON_ASSURED, SVC_BEST_EFFORT}) request.request = '0;
         counters.granted = {$urandom, $urandom};
         counters.misses = MISS_W'($urandom);
         case ($urandom_range(
@@ -391,6 +401,118 @@ module tb_rpt;
     end
   end
 
+  // HELD RECORDS
+  // The records that the report buffer holds for one Alloc-ID, applied to its word by the rules
+  // of the specification in the order taken, as every bank access does.
+  function automatic alloc_word_t held_applied(int unsigned port, int unsigned local_index,
+                                               alloc_word_t word, held_t records,
+                                               output logic report_dropped,
+                                               output logic usage_dropped);
+    record_t record;
+    alloc_word_t result;
+    context_t context_word;
+    result = word;
+    context_word = word.context_word;
+    report_dropped = 1'b0;
+    usage_dropped = 1'b0;
+    for (int step = 0; step < 3; step++) begin
+      logic report;
+      logic early;
+      if (step == 1 && !records.has_usage) continue;
+      if (step == 0 && !(records.has_report && !records.report_last)) continue;
+      if (step == 2 && !(records.has_report && records.report_last)) continue;
+      report = step != 1;
+      early = frame_before(report ? records.report_frame : records.usage_frame,
+                           result.request_word.activation_frame) && result.request_word.guard;
+      if (report) begin
+        longint outstanding;
+        if (!context_word.active || context_word.service == SVC_FIXED || !context_word.reporting ||
+            early) begin
+          report_dropped = 1'b1;
+          continue;
+        end
+        outstanding = longint'(result.outstanding);
+        if (outstanding >= (64'd1 << 31)) outstanding = 0;
+        result.request_word.request = (longint'(records.report_bytes) > outstanding) ?
+            REPORT_W'(longint'(records.report_bytes) - outstanding) : '0;
+        result.request_word.last_report_frame = records.report_frame;
+      end else begin
+        longint rate;
+        if (context_word.active && early) begin
+          usage_dropped = 1'b1;
+          continue;
+        end
+        result.outstanding = OUTSTANDING_W'((longint'(result.outstanding) - longint'(records.used) -
+                                             longint'(records.idle)) & 64'hFFFF_FFFF);
+        result.delta.used = DELTA_W'((longint'(result.delta.used) + longint'(records.used)) % (1 << DELTA_W));
+        result.delta.idle = DELTA_W'((longint'(result.delta.idle) + longint'(records.idle)) % (1 << DELTA_W));
+        if (!context_word.active) continue;
+        result.request_word.guard = 1'b0;
+        if (records.used == 0 && records.idle == 0) continue;
+        // The rate step was taken from the registers of the cycle the record was taken
+        if (records.idle != 0) rate = longint'(records.rate_step);
+        else
+          rate = longint'(result.request_word.rate) + (longint'(result.request_word.rate) >> 1) +
+              longint'(records.rate_step);
+        result.request_word.rate = BYTES_W'((rate < longint'(context_word.pred_cap)) ? rate :
+                                            longint'(context_word.pred_cap));
+        if (!context_word.reporting && context_word.service != SVC_FIXED) begin
+          result.request_word.queue_empty = records.idle != 0;
+          result.request_word.request = (records.idle != 0) ? '0 : '1;
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic alloc_word_t stored_word(int unsigned port, int unsigned local_index);
+    alloc_word_t word;
+    word.context_word = context_store[port][local_index];
+    word.request_word = request_store[port][local_index];
+    word.outstanding = outstanding_store[port][local_index];
+    word.delta = delta_store[port][local_index];
+    return word;
+  endfunction
+
+  function automatic void store_word(int unsigned port, int unsigned local_index, alloc_word_t word);
+    context_store[port][local_index] = word.context_word;
+    request_store[port][local_index] = word.request_word;
+    outstanding_store[port][local_index] = word.outstanding;
+    delta_store[port][local_index] = word.delta;
+  endfunction
+
+  // BANK LOOKUPS
+  // A bank looks its op up one cycle after the accept, and a read reports the dropped records two
+  // cycles after that. The job and commit emulation looks up on held ports only, where the ingest
+  // sends nothing.
+  logic [NUM_PORTS-1:0] ingest_look_valid;
+  logic [NUM_PORTS-1:0] ingest_look_write;
+  logic [NUM_PORTS-1:0][LOCAL_W-1:0] ingest_look_local;
+  logic [NUM_PORTS-1:0] bench_look_valid;
+  logic [NUM_PORTS-1:0] bench_look_read;
+  logic [NUM_PORTS-1:0] bench_look_write;
+  logic [NUM_PORTS-1:0][LOCAL_W-1:0] bench_look_local;
+  logic [NUM_PORTS-1:0][1:0] drop_line_valid;
+  logic [NUM_PORTS-1:0][1:0] drop_line_report;
+  logic [NUM_PORTS-1:0][1:0] drop_line_usage;
+  longint held_folds;
+  longint held_drops;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      held.look_valid[p] = ingest_look_valid[p] || bench_look_valid[p];
+      held.look_local[p] = bench_look_valid[p] ? bench_look_local[p] : ingest_look_local[p];
+      held.look_read[p]  = bench_look_valid[p] ? bench_look_read[p] : !ingest_look_write[p];
+      held.look_write[p] = bench_look_valid[p] ? bench_look_write[p] : ingest_look_write[p];
+      held.fold_report_dropped[p] = drop_line_valid[p][1] && drop_line_report[p][1];
+      held.fold_usage_dropped[p] = drop_line_valid[p][1] && drop_line_usage[p][1];
+    end
+  end
+
+  // The word that the emulated job or commit read in its last lookup
+  alloc_word_t bench_word[NUM_PORTS];
+  logic [NUM_PORTS-1:0] bench_found;
+
   // CONTEXT STORE
   // Reads see every write accepted before them, which is what the forwarding of sgn_ctx gives.
   logic ctx_ready_q;
@@ -404,23 +526,54 @@ module tb_rpt;
   assign ctx.rsp_word  = ctx_line[CTX_RSP_LATENCY-1];
 
   always @(posedge clk) begin
+    logic accepted;
+    accepted = rst_n && ctx.req_valid && ctx.req_ready;
+    ingest_look_valid <= '0;
+    for (int stage = CTX_RSP_LATENCY - 1; stage > 0; stage--) begin
+      ctx_line[stage] <= ctx_line[stage-1];
+    end
+
+    // Lookups of this cycle
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic found;
+      logic report_dropped;
+      logic usage_dropped;
+      alloc_word_t base;
+      alloc_word_t folded;
+      found = rst_n && held.hit[p] && held.look_read[p];
+      report_dropped = 1'b0;
+      usage_dropped = 1'b0;
+      base = bench_look_valid[p] ? stored_word(p, bench_look_local[p]) : ctx_line[0];
+      folded = base;
+      if (found) begin
+        folded = held_applied(p, held.look_local[p], base, held.records[p], report_dropped,
+                              usage_dropped);
+        held_folds++;
+        held_drops += longint'(report_dropped) + longint'(usage_dropped);
+      end
+      if (bench_look_valid[p]) begin
+        bench_word[p] = folded;
+        bench_found[p] = found;
+      end else if (ingest_look_valid[p] && !ingest_look_write[p]) begin
+        ctx_line[1] <= folded;
+      end
+      drop_line_valid[p] <= {drop_line_valid[p][0], found};
+      drop_line_report[p] <= {drop_line_report[p][0], report_dropped};
+      drop_line_usage[p] <= {drop_line_usage[p][0], usage_dropped};
+    end
+
     if (!rst_n) begin
       ctx_line_valid <= '0;
     end else begin
-      logic accepted;
-      accepted = ctx.req_valid && ctx.req_ready;
       ctx_line_valid <= {ctx_line_valid[CTX_RSP_LATENCY-2:0], accepted && ctx.req_op == CTX_READ};
-      for (int stage = CTX_RSP_LATENCY - 1; stage > 0; stage--) begin
-        ctx_line[stage] <= ctx_line[stage-1];
-      end
       if (accepted) begin
+        ingest_look_valid[ctx.req_port] <= 1'b1;
+        ingest_look_local[ctx.req_port] <= ctx.req_local;
+        ingest_look_write[ctx.req_port] <= ctx.req_op == CTX_WRITE;
+        if (hold[ctx.req_port] && was_held_idle[ctx.req_port])
+          fail($sformatf("ingest access of port %0d while it was held and idle", ctx.req_port));
         if (ctx.req_op == CTX_READ) begin
-          alloc_word_t word;
-          word.context_word = context_store[ctx.req_port][ctx.req_local];
-          word.request_word = request_store[ctx.req_port][ctx.req_local];
-          word.outstanding = outstanding_store[ctx.req_port][ctx.req_local];
-          word.delta = delta_store[ctx.req_port][ctx.req_local];
-          ctx_line[0] <= word;
+          ctx_line[0] <= stored_word(ctx.req_port, ctx.req_local);
           ctx_reads++;
         end else if (ctx.req_op == CTX_WRITE && ctx.req_tally == '0) begin
           if (ctx.req_wdata.context_word != context_store[ctx.req_port][ctx.req_local])
@@ -455,7 +608,6 @@ module tb_rpt;
   // A port is held at random, as a commit or a job would hold it. No new record of a held port
   // may touch the stores once its records in flight are done.
   int unsigned hold_left[NUM_PORTS];
-  request_t held_request[NUM_PORTS][HOT_LOCALS];
 
   assign ingest.hold = hold;
 
@@ -464,6 +616,8 @@ module tb_rpt;
       if (!rst_n) begin
         hold[p] <= 1'b0;
         hold_left[p] = 0;
+      end else if (bench_hold[p]) begin
+        hold[p] <= 1'b1;
       end else if (hold[p]) begin
         if (!ingest.busy[p]) begin
           if (hold_left[p] == 0) hold[p] <= 1'b0;
@@ -476,25 +630,155 @@ module tb_rpt;
     end
   end
 
-  // A held and idle port keeps its request words, as a job of that port reads them
-  logic [NUM_PORTS-1:0] was_held_idle;
+  // A held and idle port takes no ingest access until the hold drops, as a job of the port
+  // reads its words meanwhile.
 
   always @(posedge clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (rst_n && hold[p] && !ingest.busy[p]) begin
-        if (was_held_idle[p]) begin
-          for (int h = 0; h < HOT_LOCALS; h++) begin
-            if (request_store[p][hot_local(h)] != held_request[p][h])
-              fail($sformatf("request word of port %0d changed while held", p));
-          end
-        end
-        for (int h = 0; h < HOT_LOCALS; h++) held_request[p][h] = request_store[p][hot_local(h)];
-        was_held_idle[p] = 1'b1;
-      end else begin
-        was_held_idle[p] = 1'b0;
-      end
+      was_held_idle[p] <= rst_n && hold[p] && (!ingest.busy[p] || was_held_idle[p]);
     end
   end
+
+  // Records leave the input FIFO in the order taken, so a count says which of them came before a
+  // commit.
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rst_n && u_dut.u_ingest.pop[p]) popped[p]++;
+    end
+  end
+
+  // Hazard counts read from the design
+  longint jobs_run;
+  longint visits_folded;
+  longint commits_run;
+  longint commits_on_entries;
+  longint buffer_full_cycles;
+  longint closed_entries;
+  longint orphan_flushes;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (u_dut.u_held.entry_valid[p] == '1) buffer_full_cycles++;
+      end
+      if (u_dut.u_ingest.close_valid) closed_entries++;
+      if (u_dut.u_ingest.orphan_take) orphan_flushes++;
+    end
+  end
+
+  function automatic void apply_taken(int unsigned port, int unsigned count);
+    while (applied[port] < count && taken[port].size() != 0) begin
+      model_apply(port, taken[port].pop_front());
+      applied[port]++;
+    end
+  endfunction
+
+  // JOB AND COMMIT EMULATION
+  // The port is held as the sequencer holds it, and its words are looked up in the bank order
+  // that sgn_ctx gives.
+  task automatic hold_port(int unsigned port);
+    bench_hold[port] = 1'b1;
+    do @(posedge clk); while (!(hold[port] && !ingest.busy[port]));
+    @(negedge clk);
+  endtask
+
+  task automatic release_port(int unsigned port);
+    @(negedge clk);
+    bench_hold[port] = 1'b0;
+  endtask
+
+  // One lookup of a held port in the coming cycle, after which bench_word holds the word read.
+  task automatic bench_lookup(int unsigned port, int unsigned local_index, logic read, logic write);
+    bench_look_valid[port] = 1'b1;
+    bench_look_local[port] = LOCAL_W'(local_index);
+    bench_look_read[port] = read;
+    bench_look_write[port] = write;
+    @(negedge clk);
+    bench_look_valid[port] = 1'b0;
+  endtask
+
+  task automatic set_bits(int unsigned port, int unsigned local_index, logic set, map_mask_t maps);
+    engine_bits.valid <= 1'b1;
+    engine_bits.set <= set;
+    engine_bits.port <= PORT_W'(port);
+    engine_bits.local_index <= LOCAL_W'(local_index);
+    engine_bits.maps <= maps;
+    @(negedge clk);
+    engine_bits.valid <= 1'b0;
+  endtask
+
+  // A job: the demand scan, then each visit reads its word and, when it is active, writes it back
+  // and sets the nonzero bit of its tier as the write-back of the surplus phase does.
+  task automatic run_job(int unsigned port);
+    int unsigned visits[$];
+    logic done;
+    hold_port(port);
+    ffs.start_valid <= 1'b1;
+    ffs.port <= PORT_W'(port);
+    ffs.maps <= '0;
+    ffs.demand <= 1'b1;
+    ffs.hit_ready <= 1'b1;
+    do @(posedge clk); while (!ffs.start_ready);
+    @(negedge clk);
+    ffs.start_valid <= 1'b0;
+    done = 1'b0;
+    while (!done) begin
+      @(posedge clk);
+      if (ffs.hit_valid && ffs.hit_found) visits.push_back(ffs.hit_local);
+      if (ffs.hit_valid && ffs.hit_last) done = 1'b1;
+      @(negedge clk);
+    end
+    jobs_run++;
+    foreach (visits[i]) begin
+      alloc_word_t word;
+      bench_lookup(port, visits[i], 1'b1, 1'b0);
+      word = bench_word[port];
+      if (bench_found[port]) visits_folded++;
+      if (!word.context_word.active) continue;
+      // The write-back comes well after the read's drops are back
+      repeat (2) @(negedge clk);
+      store_word(port, visits[i], word);
+      bench_lookup(port, visits[i], 1'b0, 1'b1);
+      if (word.context_word.service == SVC_NON_ASSURED)
+        set_bits(port, visits[i], word.request_word.request != 0, map_mask_t'(1) << MAP_NONZERO_NA);
+      if (word.context_word.service == SVC_BEST_EFFORT)
+        set_bits(port, visits[i], word.request_word.request != 0, map_mask_t'(1) << MAP_NONZERO_BE);
+    end
+    release_port(port);
+  endtask
+
+  // A deactivation commit: one read-modify-write that applies the held records first.
+  task automatic deactivate(int unsigned port, int unsigned local_index);
+    alloc_word_t word;
+    hold_port(port);
+    apply_taken(port, popped[port]);
+    for (int i = 0; i < int'(HELD_ENTRIES); i++) begin
+      if (u_dut.u_held.entry_valid[port][i] && u_dut.u_held.entry_local[port][i] == LOCAL_W'(local_index))
+        commits_on_entries++;
+    end
+    bench_lookup(port, local_index, 1'b1, 1'b1);
+    word = bench_word[port];
+    word.context_word.active = 1'b0;
+    word.request_word = '0;
+    store_word(port, local_index, word);
+    model_request[port][local_index] = '0;
+    model_nonzero_na[port][local_index] = 1'b0;
+    model_nonzero_be[port][local_index] = 1'b0;
+    set_bits(port, local_index, 1'b0, '1);
+    commits_run++;
+    release_port(port);
+  endtask
+
+  // Jobs on every port take every held record along, and the design then flushes what inactive
+  // Alloc-IDs left behind.
+  task automatic flush_buffers();
+    for (int p = 0; p < NUM_PORTS; p++) run_job(p);
+    wait_quiet();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (u_dut.u_held.entry_valid[p] != '0)
+        fail($sformatf("port %0d keeps held records after its job", p));
+    end
+  endtask
 
   // BITMAP READBACK
   // Scans the nonzero maps of one port through the find-first-set port.
@@ -620,7 +904,12 @@ module tb_rpt;
     while (quiet < QUIET_CYCLES) begin
       logic pending;
       @(posedge clk);
-      pending = (ingest.busy != '0) || (rpt_valid != '0) || (usg_valid != '0) || (hold != '0);
+      pending = (ingest.busy != '0) || (rpt_valid != '0) || (usg_valid != '0) || (hold != '0) ||
+          (u_dut.u_held.backlog != '0);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        pending = pending ||
+            ((u_dut.u_held.entry_valid[p] & u_dut.u_held.entry_visited[p]) != '0);
+      end
       for (int p = 0; p < NUM_PORTS; p++) begin
         pending = pending || (script_report[p].size() != 0) || (script_usage[p].size() != 0);
       end
@@ -632,7 +921,8 @@ module tb_rpt;
     longint checked;
     checked = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      while (taken[p].size() != 0) model_apply(p, taken[p].pop_front());
+      apply_taken(p, popped[p]);
+      if (taken[p].size() != 0) fail($sformatf("port %0d left %0d records in its FIFO", p, taken[p].size()));
       if (seen_malformed[p] != model_malformed[p])
         fail($sformatf(
              "%s: port %0d flagged %0d malformed records, expected %0d",
@@ -690,15 +980,58 @@ module tb_rpt;
              checked, ctx_reads, ctx_writes);
   endtask
 
+  // Usage records of distinct Alloc-IDs on one port, more than the buffer holds
+  task automatic fill_buffer(int unsigned port, int unsigned count);
+    for (int n = 0; n < int'(count); n++) begin
+      record_t record;
+      record = random_record(port, 1'b0);
+      record.alloc_id = port * ALLOCS_PER_PORT + ((n * 7 + 3) % ALLOCS_PER_PORT);
+      record.bytes = $urandom_range(1, 20_000);
+      script_usage[port].push_back(record);
+    end
+  endtask
+
+  // Records keep coming while jobs and deactivations of their ports are emulated.
+  task automatic jobs_under_traffic(int unsigned rounds);
+    repeat (rounds) begin
+      int unsigned port;
+      port = $urandom_range(NUM_PORTS - 1);
+      if ($urandom_range(9) == 0) deactivate(port, hot_local($urandom_range(HOT_LOCALS - 1)));
+      else run_job(port);
+      repeat ($urandom_range(40, 5)) @(posedge clk);
+    end
+  endtask
+
+  task automatic start_records(int unsigned count);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int n = 0; n < int'(count); n++) begin
+        script_report[p].push_back(random_record(p, 1'b1));
+        script_usage[p].push_back(random_record(p, 1'b0));
+      end
+    end
+  endtask
+
   initial begin
     seed = seed_random();
     ctx_reads = 0;
     ctx_writes = 0;
+    held_folds = 0;
+    held_drops = 0;
+    jobs_run = 0;
+    visits_folded = 0;
+    commits_run = 0;
+    commits_on_entries = 0;
+    buffer_full_cycles = 0;
+    closed_entries = 0;
+    orphan_flushes = 0;
     init_done = 1'b0;
     offer_rate = 0;
     ctx_ready_rate = 100;
     hold_rate = 0;
     hit_ready_rate = 100;
+    bench_hold = '0;
+    bench_look_valid = '0;
+    drop_line_valid = '0;
     cfg.init_done = 1'b0;
     cfg.sn_restart = '0;
     cfg.ranging_restart = '0;
@@ -706,6 +1039,10 @@ module tb_rpt;
     engine_bits.valid = 1'b0;
     ffs.start_valid = 1'b0;
     ffs.hit_ready = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      popped[p] = 0;
+      applied[p] = 0;
+    end
     provision();
 
     // Records are offered through reset and initialisation, and none may be taken.
@@ -725,21 +1062,55 @@ module tb_rpt;
     @(negedge clk);
     cfg.init_done <= 1'b1;
 
-    // Random phase: backpressure, holds and same-Alloc-ID runs
+    // Random phase: backpressure, holds, same-Alloc-ID runs, and jobs and deactivations under
+    // traffic
     ctx_ready_rate = 60;
     hold_rate = 5;
     offer_rate = 60;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int n = 0; n < RECORDS_PER_PORT; n++) begin
-        script_report[p].push_back(random_record(p, 1'b1));
-        script_usage[p].push_back(random_record(p, 1'b0));
-      end
-    end
-    repeat (RECORDS_PER_PORT) @(posedge clk);
+    start_records(RECORDS_PER_PORT);
+    jobs_under_traffic(60);
     hold_rate = 0;
     wait_quiet();
+    flush_buffers();
     hit_ready_rate = 50;
     check_results("random");
+
+    // A full buffer sends the records it has no room for to the read-modify-write path
+    hit_ready_rate = 100;
+    ctx_ready_rate = 100;
+    offer_rate = 100;
+    fill_buffer(0, HELD_ENTRIES + 16);
+    wait_quiet();
+    if (u_dut.u_held.entry_valid[0] != '1) fail("buffer of port 0 not full");
+    flush_buffers();
+    check_results("full buffer");
+
+    // Reset with every entry of port 0 in use loses the held records
+    fill_buffer(0, HELD_ENTRIES);
+    wait_quiet();
+    if (u_dut.u_held.entry_valid[0] != '1) fail("buffer of port 0 not full before the reset");
+    offer_rate = 0;
+    @(negedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (u_dut.u_held.entry_valid != '0) fail("held records survived the reset");
+    if (u_dut.pending != '0) fail("pending bits survived the reset");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      taken[p].delete();
+      popped[p] = 0;
+      applied[p] = 0;
+    end
+    provision();
+    offer_rate = 60;
+    ctx_ready_rate = 60;
+    start_records(RECORDS_PER_PORT / 4);
+    jobs_under_traffic(10);
+    wait_quiet();
+    flush_buffers();
+    check_results("after reset");
 
     // Throughput phase: every stream offers every cycle, on distinct Alloc-IDs
     begin
@@ -764,9 +1135,17 @@ module tb_rpt;
       if (cycles * 10 > longint'(NUM_PORTS * BURST_RECORDS) * 25)
         fail("throughput below 0.4 records per cycle");
     end
+    flush_buffers();
     check_results("throughput");
     for (int p = 0; p < NUM_PORTS; p++) check_demand_scan(p);
 
+    $display("tb_rpt: %0d jobs with %0d visits applying held records, %0d deactivations (%0d with an entry held)",
+             jobs_run, visits_folded, commits_run, commits_on_entries);
+    $display("tb_rpt: %0d lookups applied held records and dropped %0d, %0d entries applied by a later record, %0d left behind and flushed, %0d port cycles with a full buffer",
+             held_folds, held_drops, closed_entries, orphan_flushes, buffer_full_cycles);
+    if (visits_folded < 50 || commits_on_entries < 1 || closed_entries < 20 || buffer_full_cycles < 10 ||
+        held_drops < 10)
+      fail("a report buffer hazard was reached too rarely");
     $display("TEST PASSED: tb_rpt");
     $finish;
   end
