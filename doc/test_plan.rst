@@ -214,6 +214,12 @@ Each top-level test runs on seed 1, and a few also on seed 2.
        can wait sit below those at their deadline, SImax 1 ones included, and no SImax miss is
        allowed. The test file works the numbers for
        port 0, and port 1 draws its ABmin values per seed under the same three limits.
+   * - budget_overbook
+     - Eight RANGE 0 fixed Alloc-IDs booked into one slot at twice ``GTD_BUDGET`` on ports 1 and 5,
+       with a two-slot window found full, a modify that moves an event into the heavy slot, and on
+       port 5 a ``CAPACITY`` that holds only six of the eight, so two miss each time they are
+       activated back into the slot. ``ERR_BUDGET`` and its status bit are read late in every frame
+       and must equal the model, port 1 must miss nothing and port 5 exactly its two per activation.
 
 Line and branch coverage
 ------------------------

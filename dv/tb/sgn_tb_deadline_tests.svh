@@ -257,9 +257,16 @@ class sgn_test_deadline_first extends sgn_surplus_test;
 
   task check_misses(int unsigned port);
     int unsigned count;
+    int unsigned over_budget;
     bit [IND_WORDS*AXI_DATA_W-1:0] value;
     stat_word_t seen;
     read_error_count(port, ERR_MISS, count);
+    read_error_count(port, ERR_BUDGET, over_budget);
+    $display("INFO: port %0d SImax misses %0d (window check %0d), over-budget placements %0d (model %0d)", port, count,
+             env.scoreboard.window_misses[port], over_budget, env.model.err_count[port][ERR_BUDGET]);
+    if (over_budget != env.model.err_count[port][ERR_BUDGET])
+      fail($sformatf("port %0d: ERR_BUDGET count %0d, model %0d", port, over_budget,
+                     env.model.err_count[port][ERR_BUDGET]));
     if (count != 0) fail($sformatf("port %0d: ERR_MISS count %0d", port, count));
     if (env.model.err_count[port][ERR_MISS] != 0)
       fail($sformatf("port %0d: the model counts %0d SImax misses", port, env.model.err_count[port][ERR_MISS]));
@@ -275,11 +282,236 @@ class sgn_test_deadline_first extends sgn_surplus_test;
   endtask
 endclass
 
+// BUDGET_OVERBOOK
+// Ports 1 and 5 book one wheel slot above GTD_BUDGET with eight RANGE 0 fixed Alloc-IDs of booking 500
+// (ABmin 400, overhead 100, SImax = OFFSET = 8), all activated for list T. On port 1 (CAPACITY 20,000,
+// GTD_BUDGET 2,000) the slot holds 4,000 and every list still fits, so the placements past the fourth are
+// flagged and nothing is missed. Four fillers fill slot T + 1 to the budget, and two Alloc-IDs with OFFSET 7
+// and RANGE 1 that fire there find both slots of their window full, so they are flagged too. A mover is
+// modified into the heavy slot. On port 5 (CAPACITY 3,000, GTD_BUDGET 1,500) only six of the eight fit, so
+// the other two miss and are carried, and they are activated into the heavy slot again every few lists.
+class sgn_test_budget_overbook extends sgn_ingest_test;
+  localparam int unsigned FIT_PORT = 1;
+  localparam int unsigned SHORT_PORT = 5;
+  localparam int unsigned HEAVY_FIRST = 8;
+  localparam int unsigned HEAVY_COUNT = 8;
+  localparam int unsigned FILLER_FIRST = 16;
+  localparam int unsigned WINDOW_FIRST = 24;
+  localparam int unsigned MOVER = 26;
+  localparam int unsigned SPAN = 8;
+
+  port_cfg_t cfg[NUM_PORTS];
+  sgn_alloc_spec heavy[NUM_PORTS][$];
+  sgn_alloc_spec fillers[$];
+  sgn_alloc_spec windows[$];
+  sgn_alloc_spec mover;
+  bit [FRAME_W-1:0] heavy_frame[NUM_PORTS];
+  int unsigned checks[NUM_PORTS];
+  int unsigned status_checks;
+  int unsigned reactivations;
+  bit [FRAME_W-1:0] last_reactivation;
+  int unsigned moves;
+  bit running;
+
+  function new(sgn_env env);
+    super.new("budget_overbook", env);
+    period = 8_000;
+    frames_from_plusarg(64);
+    cycle_limit = longint'(frames + 40) * period + 2_000_000;
+  endfunction
+
+  function sgn_alloc_spec spec_at(int unsigned port, int unsigned local_index, int unsigned offset,
+                                  int unsigned range);
+    return sgn_alloc_spec::fixed(port, local_index, local_index, 0, 400, SPAN, offset, range);
+  endfunction
+
+  function port_cfg_t port_setup(int unsigned capacity, int unsigned budget);
+    port_cfg_t value;
+    value = plain_cfg(2_000, 6_000);
+    value.capacity = BYTES_W'(capacity);
+    value.gtd_budget = BYTES_W'(budget);
+    value.overhead[0] = 100;
+    return value;
+  endfunction
+
+  task activate_at(sgn_alloc_spec spec, bit [FRAME_W-1:0] target);
+    bit accepted;
+    env.stage(COMMIT_ACTIVATE, spec.alloc_id(), spec.ctx, 0, accepted, 1, target);
+    if (!accepted) fail($sformatf("port %0d alloc %0d: activation for list %0d refused", spec.port, spec.local_index,
+                                  target));
+  endtask
+
+  // First list at least two ahead whose slot is the heavy one.
+  function bit [FRAME_W-1:0] next_heavy(int unsigned port);
+    bit [FRAME_W-1:0] frame;
+    frame = env.model.list_frame[port] + FRAME_W'(2);
+    while (FRAME_W'(frame - heavy_frame[port]) % SPAN != 0) frame++;
+    return frame;
+  endfunction
+
+  // ERR_COUNT of the cause and its status bit, late in each frame, once the list and its inserts are done.
+  task check_frames(int unsigned port);
+    int unsigned cleared_at;
+    bit status_known;
+    status_known = 0;
+    cleared_at = 0;
+    while (running) begin
+      bit [AXI_DATA_W-1:0] status;
+      int unsigned count;
+      int unsigned expected;
+      wait_after_tick(port, period - 1_000);
+      if (!running) break;
+      read_error_count(port, ERR_BUDGET, count);
+      expected = env.model.err_count[port][ERR_BUDGET];
+      checks[port]++;
+      if (count != expected)
+        fail($sformatf("port %0d list %0d: ERR_BUDGET count %0d, model %0d", port, env.model.list_frame[port], count,
+                       expected));
+
+      // The status bit is cleared once, and set again by the next flagged placement only
+      env.read_reg(port_reg(port, PREG_ERR_STATUS), status);
+      if (status_known && status[ERR_BUDGET] != (expected > cleared_at)) begin
+        fail($sformatf("port %0d list %0d: ERR_STATUS bit %0d is %0b with %0d flags since it was cleared", port,
+                       env.model.list_frame[port], ERR_BUDGET, status[ERR_BUDGET], expected - cleared_at));
+      end else if (!status_known && status[ERR_BUDGET] != (expected > 0)) begin
+        fail($sformatf("port %0d list %0d: ERR_STATUS bit %0d is %0b with %0d flags", port,
+                       env.model.list_frame[port], ERR_BUDGET, status[ERR_BUDGET], expected));
+      end
+      if (status_known) status_checks++;
+      if (port == FIT_PORT && !status_known && checks[port] == 16) begin
+        env.write_reg(port_reg(port, PREG_ERR_STATUS), 32'(1) << ERR_BUDGET);
+        cleared_at = expected;
+        status_known = 1;
+      end
+    end
+  endtask
+
+  // Port 5 sends its two refused Alloc-IDs back into the heavy slot. Port 1 moves the mover between
+  // OFFSET 7 and 4, and OFFSET 4 from a service in a heavy list lands in the heavy slot again.
+  task churn();
+    int unsigned round;
+    round = 0;
+    while (running) begin
+      wait_after_tick(FIT_PORT, 3_000);
+      if (!running) break;
+      round++;
+      if (round % SPAN == 0) begin
+        last_reactivation = next_heavy(SHORT_PORT);
+        for (int unsigned i = HEAVY_COUNT - 2; i < HEAVY_COUNT; i++)
+          activate_at(heavy[SHORT_PORT][i], last_reactivation);
+        reactivations++;
+      end
+      if (round % 5 == 0) begin
+        mover.ctx.offset = SI_W'((mover.ctx.offset == 4) ? 7 : 4);
+        env.modify(mover, 2);
+        moves++;
+      end
+    end
+  endtask
+
+  function int unsigned logged(int unsigned port, placement_e kind, bit with_range);
+    int unsigned count;
+    count = 0;
+    foreach (env.model.budget_log[port][i])
+      if (env.model.budget_log[port][i].kind == kind && (env.model.budget_log[port][i].range != 0) == with_range)
+        count++;
+    return count;
+  endfunction
+
+  virtual task run();
+    bit [FRAME_W-1:0] first[NUM_PORTS];
+    bit [NUM_PORTS-1:0] mask;
+    int unsigned start_tick;
+
+    env.start();
+    env.scoreboard.keep_history = 1;
+    mask = '0;
+    mask[FIT_PORT] = 1;
+    mask[SHORT_PORT] = 1;
+    cfg[FIT_PORT] = port_setup(20_000, 2_000);
+    cfg[SHORT_PORT] = port_setup(3_000, 1_500);
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (!mask[p]) continue;
+      env.write_port_cfg(p, cfg[p], 1);
+      for (int unsigned i = 0; i < HEAVY_COUNT; i++) heavy[p].push_back(spec_at(p, HEAVY_FIRST + i, SPAN, 0));
+      first[p] = FRAME_W'($urandom);
+    end
+    for (int unsigned i = 0; i < 4; i++) fillers.push_back(spec_at(FIT_PORT, FILLER_FIRST + i, SPAN, 0));
+    for (int unsigned i = 0; i < 2; i++) windows.push_back(spec_at(FIT_PORT, WINDOW_FIRST + i, 7, 1));
+    mover = spec_at(FIT_PORT, MOVER, 7, 0);
+    env.scoreboard.miss_target_zero[FIT_PORT] = 1;
+    start_ports(mask, period / NUM_PORTS, first);
+    wait_ticks(SHORT_PORT, 2);
+
+    // Heavy slot T, then the window pair and the fillers at T + 1 and the mover at T + 4
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (!mask[p]) continue;
+      heavy_frame[p] = env.model.list_frame[p] + FRAME_W'(4);
+      foreach (heavy[p][i]) activate_at(heavy[p][i], heavy_frame[p]);
+    end
+    foreach (windows[i]) activate_at(windows[i], heavy_frame[FIT_PORT]);
+    foreach (fillers[i]) activate_at(fillers[i], heavy_frame[FIT_PORT] + 1'b1);
+    activate_at(mover, heavy_frame[FIT_PORT] + FRAME_W'(4));
+
+    // The mover, served in list T + 4, goes to T + 8 with OFFSET 4
+    while (env.model.list_frame[FIT_PORT] != heavy_frame[FIT_PORT] + FRAME_W'(5)) wait_ticks(FIT_PORT, 1);
+    mover.ctx.offset = 4;
+    env.modify(mover, 1);
+    moves++;
+
+    start_tick = env.framer[FIT_PORT].ticks_sent;
+    running = 1;
+    fork
+      check_frames(FIT_PORT);
+      check_frames(SHORT_PORT);
+      churn();
+    join_none
+    while (env.framer[FIT_PORT].ticks_sent < start_tick + frames) @(env.framer[FIT_PORT].tick_sent);
+    running = 0;
+
+    // Every reactivation staged reaches its list before the ticks stop
+    while (reactivations > 0 && frame_at_or_before(env.model.list_frame[SHORT_PORT], last_reactivation + 1'b1))
+      wait_ticks(SHORT_PORT, 1);
+    wait_ticks(FIT_PORT, 2);
+    env.finish(32);
+
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (!mask[p]) continue;
+      $display("INFO: port %0d over-budget placements %0d: activation %0d, served with RANGE 0 %0d and with a window %0d, moved %0d; SImax misses %0d (window check %0d), lists %0d, carried %0d, %0d counts read",
+               p, env.model.err_count[p][ERR_BUDGET], logged(p, PLACE_ACTIVATION, 0) + logged(p, PLACE_ACTIVATION, 1),
+               logged(p, PLACE_SERVED, 0), logged(p, PLACE_SERVED, 1), logged(p, PLACE_MOVE, 0),
+               env.model.err_count[p][ERR_MISS], env.scoreboard.window_misses[p], env.scoreboard.lists[p],
+               env.scoreboard.carried[p], checks[p]);
+      if (logged(p, PLACE_ACTIVATION, 0) == 0) fail($sformatf("port %0d: no activation placed above the budget", p));
+      if (logged(p, PLACE_SERVED, 0) == 0) fail($sformatf("port %0d: no served event placed above the budget", p));
+      if (checks[p] < frames - 2) fail($sformatf("port %0d: only %0d counts read", p, checks[p]));
+    end
+    if (logged(FIT_PORT, PLACE_SERVED, 1) == 0)
+      fail($sformatf("port %0d: no window of two slots found both above the budget", FIT_PORT));
+    if (logged(FIT_PORT, PLACE_MOVE, 0) == 0) fail($sformatf("port %0d: no modify moved an event above the budget", FIT_PORT));
+    if (env.model.err_count[FIT_PORT][ERR_MISS] != 0)
+      fail($sformatf("port %0d: %0d SImax misses with every list inside CAPACITY", FIT_PORT,
+                     env.model.err_count[FIT_PORT][ERR_MISS]));
+    if (env.model.err_count[SHORT_PORT][ERR_MISS] != 2 * (reactivations + 1))
+      fail($sformatf("port %0d: %0d SImax misses, expected two per heavy activation (%0d)", SHORT_PORT,
+                     env.model.err_count[SHORT_PORT][ERR_MISS], reactivations + 1));
+    if (status_checks == 0) fail("ERR_STATUS never checked after it was cleared");
+    $display("RESULT: budget_overbook over-budget placements %0d on port %0d with %0d SImax misses, %0d on port %0d with %0d misses, %0d moves, %0d reactivations",
+             env.model.err_count[FIT_PORT][ERR_BUDGET], FIT_PORT, env.model.err_count[FIT_PORT][ERR_MISS],
+             env.model.err_count[SHORT_PORT][ERR_BUDGET], SHORT_PORT, env.model.err_count[SHORT_PORT][ERR_MISS], moves,
+             reactivations);
+  endtask
+endclass
+
 // DISPATCH
 function automatic sgn_test make_deadline_test(string name, sgn_env env);
   case (name)
     "deadline_first": begin
       sgn_test_deadline_first chosen = new(env);
+      return chosen;
+    end
+    "budget_overbook": begin
+      sgn_test_budget_overbook chosen = new(env);
       return chosen;
     end
     default: return null;

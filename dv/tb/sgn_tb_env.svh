@@ -344,7 +344,7 @@ class sgn_env;
         int expected;
         string text;
         case (err_cause_e'(c))
-          ERR_TICK, ERR_SPACING, ERR_SKIP, ERR_COMMIT, ERR_MISS, ERR_MALFORMED, ERR_WINDOW:
+          ERR_TICK, ERR_SPACING, ERR_SKIP, ERR_COMMIT, ERR_MISS, ERR_MALFORMED, ERR_WINDOW, ERR_BUDGET:
             expected = int'(model.err_count[p][c]);
           ERR_DROPPED: expected = (model.dropped_slack[p] == 0) ? int'(model.err_count[p][c]) : -1;
           ERR_LATE: expected = int'(scoreboard.late_lists[p]);
@@ -419,10 +419,10 @@ class sgn_env;
              port, scoreboard.lists[port], scoreboard.records[port],
              scoreboard.empty_lists[port], scoreboard.late_lists[port], scoreboard.skipped_frames[port].size(),
              scoreboard.carried[port], scoreboard.max_records[port], scoreboard.max_used[port]);
-    $display("INFO: port %0d JOB_CYCLES last %0d max %0d, cutoff to first beat max %0d, budget %0d, SImax misses %0d (window check %0d)",
+    $display("INFO: port %0d JOB_CYCLES last %0d max %0d, cutoff to first beat max %0d, budget %0d, SImax misses %0d (window check %0d), over-budget placements %0d",
              port, job_cycles[15:0], job_cycles[31:16],
              scoreboard.max_seal_bound[port], JOB_BUDGET, model.err_count[port][ERR_MISS],
-             scoreboard.window_misses[port]);
+             scoreboard.window_misses[port], model.err_count[port][ERR_BUDGET]);
     if (framer[port].usage_enable || framer[port].report_enable)
       $display("INFO: port %0d usage taken %0d (accepted %0d), reports taken %0d (accepted %0d), both in one cycle %0d, near a cutoff %0d, dropped %0d malformed %0d, contenders %0d, surplus grants %0d bytes %0d, colorless %0d, raised to the minimum grant %0d",
                port, framer[port].usage_taken, model.usage_accepted[port], framer[port].reports_taken,

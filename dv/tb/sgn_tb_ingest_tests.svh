@@ -518,8 +518,9 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
     $display("INFO: port %0d admitted load in %% of capacity %0d: %0.1f at the start, %0.1f mean, %0.1f lowest, %0.1f highest, %0.1f at the end",
              port, cfg.capacity, percent(load_start), percent(load_sum / real'((load_samples > 0) ? load_samples : 1)),
              percent(load_low), percent(load_high), percent(load));
-    $display("INFO: SImax misses %0d by the model, %0d by ERR_MISS, %0d in the statistics (window check %0d) over %0d lists",
-             model_misses, register_misses, stat_misses, env.scoreboard.window_misses[port], env.scoreboard.lists[port]);
+    $display("INFO: SImax misses %0d by the model, %0d by ERR_MISS, %0d in the statistics (window check %0d), over-budget placements %0d, over %0d lists",
+             model_misses, register_misses, stat_misses, env.scoreboard.window_misses[port],
+             env.model.err_count[port][ERR_BUDGET], env.scoreboard.lists[port]);
   endtask
 endclass
 

@@ -57,7 +57,24 @@ typedef struct {
 typedef struct {
   int unsigned local_index;
   int unsigned left;
+  int unsigned guaranteed;
 } demand_visit_t;
+
+// OVER-BUDGET PLACEMENT
+typedef enum {
+  PLACE_ACTIVATION,
+  PLACE_SERVED,
+  PLACE_MOVE
+} placement_e;
+
+typedef struct {
+  int unsigned local_index;
+  bit [FRAME_W-1:0] frame;  // list frame of the placement
+  placement_e kind;
+  int unsigned range;  // 0 for a move, which has one slot
+  int unsigned slot;
+  int unsigned booked;  // slot booking with this placement
+} budget_event_t;
 
 // FRAME ACTIVITY
 // Counts of one port frame, from its tick to the next. An Alloc-ID counts once in due_or_reporting however
@@ -78,6 +95,10 @@ typedef struct {
   int unsigned simin_inserts;
   int unsigned surplus_grants;
   int unsigned records;
+  int unsigned insert_runs;  // posted inserts of one kind into one slot, back to back
+  int unsigned flushes;
+  int unsigned allocs_granted;  // data records of the job
+  int unsigned bursts;
 } frame_activity_t;
 
 // STATISTICS POINT
@@ -142,6 +163,7 @@ class sgn_ref_model;
   longint unsigned used[NUM_PORTS][ALLOCS_PER_PORT];
   longint unsigned idle[NUM_PORTS][ALLOCS_PER_PORT];
   int unsigned misses[NUM_PORTS][ALLOCS_PER_PORT];
+  longint unsigned delta[NUM_PORTS][ALLOCS_PER_PORT][3];  // granted, used and idle since the last flush
   sgn_ledger ledger;
 `ifdef SGN_TB_ALLOC_MODEL
   sgn_window_model window_model[NUM_PORTS];
@@ -159,6 +181,7 @@ class sgn_ref_model;
   int unsigned err_count[NUM_PORTS][NUM_ERRS];
   int unsigned dropped_slack[NUM_PORTS];
   miss_event_t miss_log[NUM_PORTS][$];
+  budget_event_t budget_log[NUM_PORTS][$];
   bit [FRAME_W-1:0] skipped[NUM_PORTS][$];
   int unsigned lists_expected[NUM_PORTS];
   int unsigned carries[NUM_PORTS];
@@ -171,6 +194,8 @@ class sgn_ref_model;
   int unsigned colorless_cut[NUM_PORTS];  // colorless grants smaller than asked
   int unsigned notes_out_of_index[NUM_PORTS];  // lists whose fixed-pass notes pass a lower demand-pass note
   int unsigned polls[NUM_PORTS];
+  int unsigned notes[NUM_PORTS];  // Alloc-IDs noted for the colorless pass
+  int unsigned surplus_only_visits[NUM_PORTS];  // demand visits that are not due and make a contender
   int unsigned raised_to_min[NUM_PORTS];  // guaranteed requests lifted to the minimum grant
   ingest_record_t record_log[NUM_PORTS][$];
   bit keep_record_log;
@@ -184,6 +209,9 @@ class sgn_ref_model;
   bit frame_open[NUM_PORTS];
   frame_activity_t open_frame[NUM_PORTS];
   frame_activity_t activity[NUM_PORTS][$];
+  bit run_open[NUM_PORTS];
+  bit run_simin[NUM_PORTS];
+  int unsigned run_slot[NUM_PORTS];
 
   function new();
     ledger = new();
@@ -209,6 +237,8 @@ class sgn_ref_model;
       events[p].delete();
       merge_next[p] = 0;
       miss_log[p].delete();
+      budget_log[p].delete();
+      run_open[p] = 0;
       cutoff_cycles[p].delete();
       skipped[p].delete();
       lists_expected[p] = 0;
@@ -231,6 +261,7 @@ class sgn_ref_model;
         used[p][a] = 0;
         idle[p][a] = 0;
         misses[p][a] = 0;
+        delta[p][a] = '{0, 0, 0};
         committed[p][a] = 0;
         touched[p][a] = 0;
         stat_history[p][a].delete();
@@ -388,7 +419,22 @@ class sgn_ref_model;
   function void add_usage(int unsigned port, int unsigned local_index, ingest_record_t record);
     used[port][local_index] = (used[port][local_index] + record.used) & ((64'd1 << COUNTER_W) - 1);
     idle[port][local_index] = (idle[port][local_index] + record.idle) & ((64'd1 << COUNTER_W) - 1);
+    add_delta(port, local_index, 0, record.used, record.idle);
     note_stat(port, local_index);
+  endfunction
+
+  // A word write that leaves any delta at 2^23 or above flushes all three.
+  function void add_delta(int unsigned port, int unsigned local_index, longint unsigned granted_bytes,
+                          longint unsigned used_bytes, longint unsigned idle_bytes);
+    delta[port][local_index][0] += granted_bytes;
+    delta[port][local_index][1] += used_bytes;
+    delta[port][local_index][2] += idle_bytes;
+    foreach (delta[port][local_index][k])
+      if (delta[port][local_index][k] >= (64'd1 << (DELTA_W - 1))) begin
+        open_frame[port].flushes++;
+        delta[port][local_index] = '{0, 0, 0};
+        break;
+      end
   endfunction
 
   function void note_stat(int unsigned port, int unsigned local_index);
@@ -548,7 +594,7 @@ class sgn_ref_model;
 
   // First candidate that fits the budget, else the least booked, first on ties.
   function void place(int unsigned port, int unsigned local_index, bit [FRAME_W-1:0] base,
-                      int unsigned range, int unsigned amount);
+                      int unsigned range, int unsigned amount, bit [FRAME_W-1:0] frame, placement_e kind);
     int unsigned chosen;
     int unsigned least;
     chosen = slot_of(base);
@@ -566,6 +612,27 @@ class sgn_ref_model;
       end
     end
     link(port, local_index, chosen, amount);
+    check_budget(port, local_index, frame, kind, range);
+  endfunction
+
+  // Every placement that leaves its slot booked above GTD_BUDGET flags ERR_BUDGET once.
+  function void check_budget(int unsigned port, int unsigned local_index, bit [FRAME_W-1:0] frame, placement_e kind,
+                             int unsigned range);
+    int unsigned slot;
+    slot = node[port][local_index].slot;
+    if (booked[port][slot] <= int'(cfg[port].gtd_budget)) return;
+    err_count[port][ERR_BUDGET]++;
+    budget_log[port].push_back('{local_index: local_index, frame: frame, kind: kind, range: range, slot: slot,
+                                 booked: booked[port][slot]});
+  endfunction
+
+  // Runs of one kind of insert into one slot, in the order a job posts them.
+  function void note_insert(int unsigned port, bit simin_list, int unsigned slot);
+    if (run_open[port] && run_simin[port] == simin_list && run_slot[port] == slot) return;
+    open_frame[port].insert_runs++;
+    run_open[port] = 1;
+    run_simin[port] = simin_list;
+    run_slot[port] = slot;
   endfunction
 
   function void count_miss(int unsigned port, int unsigned local_index, bit [FRAME_W-1:0] frame);
@@ -589,6 +656,7 @@ class sgn_ref_model;
     open_frame[port].simin_inserts++;
     simin[port][local_index].linked = 1;
     simin[port][local_index].slot = slot_of(simin[port][local_index].wanted);
+    note_insert(port, 1, simin[port][local_index].slot);
   endfunction
 
   // COMMITS
@@ -615,6 +683,7 @@ class sgn_ref_model;
     used[port][local_index] = 0;
     idle[port][local_index] = 0;
     misses[port][local_index] = 0;
+    delta[port][local_index] = '{0, 0, 0};
     note_stat(port, local_index);
     if (value.service == SVC_NON_ASSURED) maps[port][MAP_ELIGIBLE_NA][local_index] = 1;
     if (value.service == SVC_BEST_EFFORT) maps[port][MAP_ELIGIBLE_BE][local_index] = 1;
@@ -624,7 +693,7 @@ class sgn_ref_model;
     fresh.prev_service = frame - value.offset;
     fresh.deadline = fresh.prev_service + value.si_max;
     node[port][local_index] = fresh;
-    place(port, local_index, frame, value.range, booking_amount(value, cfg[port]));
+    place(port, local_index, frame, value.range, booking_amount(value, cfg[port]), frame, PLACE_ACTIVATION);
   endfunction
 
   function void modify(int unsigned port, int unsigned local_index, context_t value, bit [FRAME_W-1:0] frame);
@@ -659,6 +728,7 @@ class sgn_ref_model;
         unbook(port, local_index);
         moved = frame_later(node[port][local_index].prev_service + value.offset, frame);
         link(port, local_index, slot_of(moved), booking_amount(value, cfg[port]));
+        check_budget(port, local_index, frame, PLACE_MOVE, 0);
         node[port][local_index].deadline = node[port][local_index].prev_service + value.si_max;
         if (frame_before(node[port][local_index].deadline, frame) && !node[port][local_index].missed)
           count_miss(port, local_index, frame);
@@ -731,7 +801,8 @@ class sgn_ref_model;
     node[port][local_index].missed = 0;
     node[port][local_index].carry = 0;
     open_frame[port].simax_inserts++;
-    place(port, local_index, frame + value.offset, value.range, booking_amount(value, cfg[port]));
+    place(port, local_index, frame + value.offset, value.range, booking_amount(value, cfg[port]), frame, PLACE_SERVED);
+    note_insert(port, 0, node[port][local_index].slot);
   endfunction
 
   function void carry_event(int unsigned port, int unsigned local_index, bit [FRAME_W-1:0] frame);
@@ -739,6 +810,7 @@ class sgn_ref_model;
     open_frame[port].simax_inserts++;
     node[port][local_index].carry = 1;
     link(port, local_index, slot_of(frame + 1'b1), 0);
+    note_insert(port, 0, node[port][local_index].slot);
     if (frame_at_or_before(node[port][local_index].deadline, frame) && !node[port][local_index].missed)
       count_miss(port, local_index, frame);
   endfunction
@@ -765,10 +837,14 @@ class sgn_ref_model;
     end
 
     serve_event(port, local_index, value, frame);
+    if (given > 0) add_delta(port, local_index, given, 0, 0);
     if (fixed_like(value)) open_frame[port].fixed_services++;
     if (value.reporting && given > 0)
       request[port][local_index].request = REPORT_W'((asked > given) ? asked - given : 0);
-    if (value.predictive && value.reporting) noted.push_back(local_index);
+    if (value.predictive && value.reporting) begin
+      noted.push_back(local_index);
+      notes[port]++;
+    end
   endfunction
 
   // DEMAND PASS
@@ -849,10 +925,14 @@ class sgn_ref_model;
         if (value.service == SVC_NON_ASSURED) na.push_back(entry);
         else be.push_back(entry);
         contenders[port]++;
+        if (!due) surplus_only_visits[port]++;
       end
 
-      if (value.predictive && value.reporting && due && !refused) noted.push_back(a);
-      visits.push_back('{local_index: a, left: left});
+      if (value.predictive && value.reporting && due && !refused) begin
+        noted.push_back(a);
+        notes[port]++;
+      end
+      visits.push_back('{local_index: a, left: left, guaranteed: first});
       open_frame[port].visits++;
     end
   endfunction
@@ -880,6 +960,7 @@ class sgn_ref_model;
       if (bytes == 0) continue;
       if (ledger.request(b, ctx[port][b].onu_id, ctx[port][b].profile, bytes, 0, 0, given)) begin
         colorless_grants[port]++;
+        add_delta(port, b, given, 0, 0);
         if (given < bytes) colorless_cut[port]++;
         if (result.colorless.exists(b)) result.colorless[b] += given;
         else result.colorless[b] = given;
@@ -898,6 +979,7 @@ class sgn_ref_model;
       got = received.exists(a) ? received[a] : 0;
       left = (visits[i].left > got) ? visits[i].left - got : 0;
       request[port][a].request = REPORT_W'(left);
+      add_delta(port, a, visits[i].guaranteed + got, 0, 0);
       case (ctx[port][a].service)
         SVC_NON_ASSURED: begin
           maps[port][MAP_NONZERO_NA][a] = left != 0;
@@ -944,6 +1026,7 @@ class sgn_ref_model;
 
     // Fixed pass, carried events first
     ledger.start(cfg[port]);
+    run_open[port] = 0;
     for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) begin
       if (maps[port][MAP_DUE_CARRY][a]) begin
         maps[port][MAP_DUE_CARRY][a] = 0;
@@ -992,6 +1075,10 @@ class sgn_ref_model;
       if (result.records[i].kind == REC_DATA) begin
         granted[port][result.records[i].alloc_id[LOCAL_W-1:0]] += result.records[i].size;
         note_stat(port, result.records[i].alloc_id[LOCAL_W-1:0]);
+        open_frame[port].allocs_granted++;
+        if (i == 0 || result.records[i].onu_id != result.records[i-1].onu_id ||
+            result.records[i-1].kind != REC_DATA)
+          open_frame[port].bursts++;
       end
     result.carried = carries[port] - result.carried;
     return result;

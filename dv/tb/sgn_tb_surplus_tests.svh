@@ -942,6 +942,7 @@ class sgn_test_surplus_random extends sgn_surplus_test;
     int unsigned half;
     int unsigned lists_before[NUM_PORTS];
     int unsigned misses_before[NUM_PORTS];
+    int unsigned budget_before[NUM_PORTS];
 
     env.start();
     traffic(specs);
@@ -952,6 +953,7 @@ class sgn_test_surplus_random extends sgn_surplus_test;
     foreach (lists_before[p]) begin
       lists_before[p] = env.scoreboard.lists[p];
       misses_before[p] = env.model.err_count[p][ERR_MISS];
+      budget_before[p] = env.model.err_count[p][ERR_BUDGET];
     end
 
     // Reset in mid-traffic, then the same load again on the cleared block
@@ -965,9 +967,10 @@ class sgn_test_surplus_random extends sgn_surplus_test;
     show_misses();
 
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      $display("INFO: random port %0d: %0d lists before the reset and %0d after, %0d surplus grants, %0d windows, SImax misses %0d",
+      $display("INFO: random port %0d: %0d lists before the reset and %0d after, %0d surplus grants, %0d windows, SImax misses %0d, over-budget placements %0d",
                p, lists_before[p], env.scoreboard.lists[p] - lists_before[p], env.scoreboard.surplus_grants[p],
-               env.scoreboard.windows_seen[p], misses_before[p] + env.model.err_count[p][ERR_MISS]);
+               env.scoreboard.windows_seen[p], misses_before[p] + env.model.err_count[p][ERR_MISS],
+               budget_before[p] + env.model.err_count[p][ERR_BUDGET]);
       if (misses_before[p] + env.model.err_count[p][ERR_MISS] != 0)
         fail($sformatf("port %0d: %0d SImax misses counted by the model", p,
                        misses_before[p] + env.model.err_count[p][ERR_MISS]));

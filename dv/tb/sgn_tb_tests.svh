@@ -1062,9 +1062,10 @@ class sgn_test_fixed_guarantee extends sgn_fixed_test;
     if (env.scoreboard.lists[port] < frames)
       fail($sformatf("port %0d: %0d lists checked, fewer than %0d frames", port, env.scoreboard.lists[port], frames));
     foreach (churn_count[kind]) $display("INFO: churn %s %0d", kind, churn_count[kind]);
-    $display("RESULT: fixed_guarantee port %0d frames %0d lists %0d records %0d misses %0d (window check %0d) worst JOB_CYCLES %0d late %0d carried %0d load %0.1f%% peak %0.1f%% of capacity, %0d cycles",
+    $display("RESULT: fixed_guarantee port %0d frames %0d lists %0d records %0d misses %0d (window check %0d) over-budget placements %0d worst JOB_CYCLES %0d late %0d carried %0d load %0.1f%% peak %0.1f%% of capacity, %0d cycles",
              port, env.framer[port].ticks_sent - ticks_at_start, env.scoreboard.lists[port],
-             env.scoreboard.records[port], misses, env.scoreboard.window_misses[port], job_cycles[31:16],
+             env.scoreboard.records[port], misses, env.scoreboard.window_misses[port],
+             env.model.err_count[port][ERR_BUDGET], job_cycles[31:16],
              env.scoreboard.late_lists[port], env.scoreboard.carried[port], 100.0 * load / real'(cfg.capacity),
              100.0 * load_peak / real'(cfg.capacity), env.now() - started_at);
   endtask
