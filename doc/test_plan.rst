@@ -145,8 +145,9 @@ Each top-level test runs on seed 1, and a few also on seed 2.
      - SRAM accesses with 26 reporting Alloc-IDs per port and the other 486 fixed and non-reporting
        with SImax spread from 16 to 512, compared in total with 4 per due or reporting Alloc-ID plus
        64 per port frame, and the engine clock enables. It prints the model's counts per port frame
-       (due, accepted reports, nonzero requests, visits, fixed services, SImax and SImin events,
-       records) and the accesses of every RAM instance.
+       (due, accepted reports, nonzero requests, visits, reports, usage records, fixed services,
+       SImax and SImin events, insert runs, records and flushes), the Alloc-IDs and bursts of each
+       job, worst and mean, and the accesses of every RAM instance.
    * - activity_fixed8
      - The same mix and checks with every fixed SImax at 8, so about 60 fixed services per port
        frame.

@@ -1146,27 +1146,36 @@ class sgn_test_activity_sparse extends sgn_ingest_test;
     sum.simin_inserts += item.simin_inserts;
     sum.surplus_grants += item.surplus_grants;
     sum.records += item.records;
+    sum.insert_runs += item.insert_runs;
+    sum.flushes += item.flushes;
+    sum.allocs_granted += item.allocs_granted;
+    sum.bursts += item.bursts;
   endfunction
 
   static function string frame_text(frame_activity_t item);
     return $sformatf({"due %0d, reports accepted %0d, nonzero requests %0d, due or reporting %0d, ",
                       "reports %0d, usage %0d, visits %0d, fixed services %0d, SImax events %0d, ",
-                      "SImin events %0d walked %0d posted, surplus grants %0d, records %0d"},
+                      "SImin events %0d walked %0d posted, insert runs %0d, surplus grants %0d, records %0d, ",
+                      "flushes %0d, job of %0d Alloc-IDs in %0d bursts"},
                      item.due, item.reports, item.standing, item.due_or_reporting, item.reports_applied,
                      item.usage_applied, item.visits, item.fixed_services, item.simax_inserts, item.simin_walked,
-                     item.simin_inserts, item.surplus_grants, item.records);
+                     item.simin_inserts, item.insert_runs, item.surplus_grants, item.records, item.flushes,
+                     item.allocs_granted, item.bursts);
   endfunction
 
   static function string frame_average(frame_activity_t sum, int unsigned frames);
     return $sformatf({"due %0.1f, reports accepted %0.1f, nonzero requests %0.1f, due or reporting %0.1f, ",
                       "reports %0.1f, usage %0.1f, visits %0.1f, fixed services %0.1f, SImax events %0.1f, ",
-                      "SImin events %0.1f walked %0.1f posted, surplus grants %0.1f, records %0.1f"},
+                      "SImin events %0.1f walked %0.1f posted, insert runs %0.1f, surplus grants %0.1f, ",
+                      "records %0.1f, flushes %0.2f, job of %0.1f Alloc-IDs in %0.1f bursts"},
                      per_frame(sum.due, frames), per_frame(sum.reports, frames), per_frame(sum.standing, frames),
                      per_frame(sum.due_or_reporting, frames), per_frame(sum.reports_applied, frames),
                      per_frame(sum.usage_applied, frames), per_frame(sum.visits, frames),
                      per_frame(sum.fixed_services, frames), per_frame(sum.simax_inserts, frames),
                      per_frame(sum.simin_walked, frames), per_frame(sum.simin_inserts, frames),
-                     per_frame(sum.surplus_grants, frames), per_frame(sum.records, frames));
+                     per_frame(sum.insert_runs, frames), per_frame(sum.surplus_grants, frames),
+                     per_frame(sum.records, frames), per_frame(sum.flushes, frames),
+                     per_frame(sum.allocs_granted, frames), per_frame(sum.bursts, frames));
   endfunction
 
   function sgn_alloc_spec fixed_spec(int unsigned port, int unsigned local_index);
@@ -1183,6 +1192,8 @@ class sgn_test_activity_sparse extends sgn_ingest_test;
     longint unsigned accesses;
     longint unsigned allowance;
     int unsigned frames_counted;
+    int unsigned most_allocs;
+    int unsigned most_bursts;
     frame_activity_t sum;
     real worst_off;
     string worst_gate;
@@ -1230,6 +1241,8 @@ class sgn_test_activity_sparse extends sgn_ingest_test;
     // Allowance over the frames whose tick fell in the window
     allowance = 0;
     frames_counted = 0;
+    most_allocs = 0;
+    most_bursts = 0;
     sum = '{default: 0};
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       foreach (env.model.activity[p][i]) begin
@@ -1241,6 +1254,8 @@ class sgn_test_activity_sparse extends sgn_ingest_test;
         allowance += frame_allowance;
         add_frame(sum, item);
         frames_counted++;
+        if (item.allocs_granted > most_allocs) most_allocs = item.allocs_granted;
+        if (item.bursts > most_bursts) most_bursts = item.bursts;
         $display("INFO: port %0d list %0d: %s, allowance %0d", p, item.list_frame, frame_text(item),
                  frame_allowance);
       end
@@ -1280,6 +1295,8 @@ class sgn_test_activity_sparse extends sgn_ingest_test;
                per_frame(per_unit[unit], frames_counted));
     $display("INFO: total over %0d port frames: %s", frames_counted, frame_text(sum));
     $display("INFO: per port frame: %s", frame_average(sum, frames_counted));
+    $display("INFO: job size: Alloc-IDs granted worst %0d mean %0.1f, bursts worst %0d mean %0.1f", most_allocs,
+             per_frame(sum.allocs_granted, frames_counted), most_bursts, per_frame(sum.bursts, frames_counted));
     $display("RESULT: %s SRAM accesses %0d (%0.1f per port frame) in %0d cycles over %0d port frames, allowance %0d (%0.1f per port frame) from %0d due or reporting Alloc-IDs (%0.1f per port frame)",
              name, accesses, per_frame(accesses, frames_counted), sgn_activity_counter::cycles, frames_counted,
              allowance, per_frame(allowance, frames_counted), sum.due_or_reporting,
