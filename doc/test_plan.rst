@@ -145,8 +145,9 @@ Each top-level test runs on seed 1, and a few also on seed 2.
      - SRAM accesses with 26 reporting Alloc-IDs per port and the other 486 fixed and non-reporting
        with SImax spread from 16 to 512, compared in total with 4 per due or reporting Alloc-ID plus
        64 per port frame, and the engine clock enables. It prints the model's counts per port frame
-       (due, accepted reports, nonzero requests, visits, fixed services, SImax and SImin events,
-       records) and the accesses of every RAM instance.
+       (due, accepted reports, nonzero requests, visits, reports, usage records, fixed services,
+       SImax and SImin events, insert runs, records and flushes), the Alloc-IDs and bursts of each
+       job, worst and mean, and the accesses of every RAM instance.
    * - activity_fixed8
      - The same mix and checks with every fixed SImax at 8, so about 60 fixed services per port
        frame.
@@ -238,6 +239,12 @@ Each top-level test runs on seed 1, and a few also on seed 2.
        report and usage streams, second reports, reports of fixed, non-reporting, inactive and
        other ports' Alloc-IDs, and a tenth of each port deactivated and later reactivated, over
        200 frames on seeds 1 and 2.
+   * - budget_overbook
+     - Eight RANGE 0 fixed Alloc-IDs booked into one slot at twice ``GTD_BUDGET`` on ports 1 and 5,
+       with a two-slot window found full, a modify that moves an event into the heavy slot, and on
+       port 5 a ``CAPACITY`` that holds only six of the eight, so two miss each time they are
+       activated back into the slot. ``ERR_BUDGET`` and its status bit are read late in every frame
+       and must equal the model, port 1 must miss nothing and port 5 exactly its two per activation.
 
 Line and branch coverage
 ------------------------
