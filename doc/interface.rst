@@ -135,7 +135,8 @@ Grant stream
 Each port has an AXI4-Stream master that carries one record per beat. A list is a run of beats in
 start order, and ``gnt_tlast`` is high on its last beat. ``gnt_tuser`` bits [15:0] hold the list
 frame and bit 16 is the late flag, set when the list was sealed at or after its deadline. Both
-are the same on every beat of a list.
+are the same on every beat of a list. While ``gnt_tvalid`` is low, ``gnt_tlast`` and ``gnt_tuser``
+are 0.
 
 .. table:: Grant record in ``gnt_tdata`` (``grant_record_t``, 64 bits)
 

@@ -197,10 +197,11 @@ module sgn_grant_stream
     end
   end
 
-  // Valid is masked by the reset itself, so it is low from the first cycle of a reset.
+  // Valid is masked by the reset itself, so it is low from the first cycle of a reset. The output
+  // slots have no reset, so last and user are masked by valid to leave reset known.
   assign tvalid = output_count != '0 && rst_n;
   assign tdata  = front.record;
-  assign tlast  = front.last;
-  assign tuser  = front.user;
+  assign tlast  = tvalid && front.last;
+  assign tuser  = tvalid ? front.user : '0;
 
 endmodule
