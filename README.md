@@ -87,7 +87,7 @@ flushes them, and every unit sends its error pulses there.
   flushes, error status and counters, and the interrupt.
 - Memories shaped for activity: one wide word per Alloc-ID, calendar nodes that carry both links
   with slot words of eight slots, inserts into one slot written as one chain, ledger tables with a
-  flop front for the first 32 Alloc-IDs of a job, and list buffers of four records a word.
+  flop front for the first 96 Alloc-IDs and bursts of a job, and list buffers of four records a word.
 - A clock gate on every engine, and every RAM behind a wrapper that maps it onto the ASAP7 macro
   shape that leaves the fewest bits unused.
 
@@ -179,7 +179,7 @@ target on the seeds of `dv/tests/regress.txt`.
 | SImax misses, every phase on eight ports at 90% admitted load with surplus on top, 2,000 frames | 0 on seeds 1 and 2 | 0 | `make long`, `surplus_random` (200 frames of seed 1 in `make test`) |
 | SImax misses, due events of one list at twice `CAPACITY` with the urgent ones fitting, ports 0 and 1 | 0 | 0 | `make test`, `deadline_first` |
 | SRAM accesses with 5% of Alloc-IDs reporting and fixed SImax from 16 to 512, 64 port frames | 6,112 (95.5 per port frame) | below 10,544 (4 per due or reporting Alloc-ID plus 64 per port frame, 25.2 due or reporting per port frame) | `make test`, `activity_sparse` |
-| SRAM accesses with 5% of Alloc-IDs reporting and every fixed SImax at 8, 64 port frames | 53,183 (831.0 per port frame), missed | below 25,892 (85.1 due or reporting per port frame, 60.8 of them fixed services) | `make test`, `activity_fixed8` |
+| SRAM accesses with 5% of Alloc-IDs reporting and every fixed SImax at 8, 64 port frames | 45,399 (709.4 per port frame), missed | below 25,892 (85.1 due or reporting per port frame, 60.8 of them fixed services) | `make test`, `activity_fixed8` |
 | engine clock enables off, `activity_sparse` | 97.8% (`u_grant`) to 100% (`u_stat`) | at least 85% | `make test`, `activity_sparse` |
 | line and branch coverage of the RTL, at the top level or in the unit testbench | every file at 90% or more of lines and branches except `sgn_gtd_post.sv`, whose branches are at 88.9%, missed and listed | 90% per file | `make coverage` |
 
@@ -192,18 +192,18 @@ The SRAM figures count every enabled port cycle of every RAM wrapper instance. P
 | calendar slot words (`u_cal`) | 13.3 | 73.9 |
 | SImin nodes (`u_cal`) | 12.0 | 12.0 |
 | calendar insert queue RAM (`u_cal`) | 0 | 104.8 |
-| ledger byte sums, chains, bursts and order (`u_grant`) | 0 | 121.6 |
+| ledger byte sums, chains, bursts and order (`u_grant`) | 0 | 0 |
 | list buffers (`u_grant`) | 2.3 | 32.2 |
 | contender list and received bytes (`u_sur`) | 8.3 | 8.3 |
 | statistics (`u_stat`) | 0 | 0 |
-| total | 95.5 | 831.0 |
+| total | 95.5 | 709.4 |
 
 In `activity_sparse` a port frame has on average 3.6 due Alloc-IDs, 6.7 accepted reports, 24.3
 nonzero requests at the cutoff, 7.8 usage records, 7.7 visits and 7.2 records. In `activity_fixed8`
-it has 60.8 fixed services, 67.4 usage records and 67.2 records, so a fixed service costs about
-eleven accesses: its word read and write-back, its node read and re-insert, a usage
-read-modify-write, a share of its slot words, and the insert queue and ledger RAMs once the job
-passes their flop fronts.
+it has 60.8 fixed services, 67.4 usage records and 67.2 records (77 at most), so a fixed service
+costs about ten accesses: its word read and write-back, its node read and re-insert, a usage
+read-modify-write, a share of its slot words, and the insert queue RAM once the job passes its flop
+head. The ledger holds every list of this mix in flops.
 
 `make formal` proves each property at the small build to a bounded depth:
 
@@ -261,7 +261,7 @@ The other units have not been laid out (see the known issues).
 
 ## Known issues
 
-- The SRAM activity target is met in the first mix and missed in the second, after a third design of the memories: `activity_fixed8` takes 831.0 accesses per port frame against an allowance of 404.6, listed as a known failure. A fixed service costs about eleven accesses, because the fixed pass still reads and writes the Alloc-ID word instead of serving the Alloc-ID from its SImax node, each SImax insert still reads its own node, 60 services a frame backlog the calendar insert queue into its RAM, and jobs of more than 32 Alloc-IDs spill into the ledger RAMs. The report buffer of the plan, which would fold records into the next visit, is not built either, so every record costs a read-modify-write of its word.
+- The SRAM activity target is met in the first mix and missed in the second, after a third design of the memories: `activity_fixed8` takes 709.4 accesses per port frame against an allowance of 404.6, listed as a known failure. A fixed service costs about ten accesses, because the fixed pass still reads and writes the Alloc-ID word instead of serving the Alloc-ID from its SImax node, each SImax insert still reads its own node, and 60 services a frame backlog the calendar insert queue into its RAM. The report buffer of the plan, which would fold records into the next visit, is not built either, so every record costs a read-modify-write of its word.
 - `make synth` has not completed on the landed design, so it has no WC setup or BC hold figure. The last complete run, before the memory reshaping and the registered joins, missed WC setup by 28.6 ps on a path that the registered context join now cuts. The slacks of that run came without wire load, so nets that cross the die were optimistic.
 - Layout has been run for `sgn_act` alone (`make pnr PNR_UNITS=sgn_act`), which routes with no DRC violation and positive slack at both corners, with only +0.5 ps of hold slack at BC. `sgn_pred`, `sgn_seq` and `sgn_regs` have a floorplan in `syn/config.mk` but no layout run, and no reduced size set is defined for the units above 40,000 cells (`sgn_rpt`, `sgn_sur`, `sgn_grant`, `sgn_ctx`, `sgn_cal`). For `sgn_sur` no size below 30,000 cells keeps its paths, because the eight lanes of eight candidates in the fill dominate it.
 - Power has been read for `sgn_act` alone, from `surplus_saturation` (`make power`). The timing tool propagates it inside the unit from the activity of its ports, because the netlist names inside a unit do not match the dump.
