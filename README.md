@@ -306,7 +306,7 @@ Measured by `make gate` on the landed design:
 - Layout has been run for `sgn_act` alone (`make pnr PNR_UNITS=sgn_act`), which routes with no DRC violation and positive slack at both corners, with only +0.5 ps of hold slack at BC. `sgn_pred`, `sgn_seq` and `sgn_regs` have a floorplan in `syn/config.mk` but no layout run, and no reduced size set is defined for the units above 40,000 cells (`sgn_rpt`, `sgn_sur`, `sgn_grant`, `sgn_ctx`, `sgn_cal`). For `sgn_sur` no size below 30,000 cells keeps its paths, because the eight lanes of eight candidates in the fill dominate it.
 - Power has been read for `sgn_act` alone, from `surplus_saturation` (`make power`). The timing tool propagates it inside the unit from the activity of its ports, because the netlist names inside a unit do not match the dump.
 - `make gate` fails. In the netlist of the small build `gnt_tlast` and `gnt_tuser` of both ports leave reset unknown and stay so until the port's first beat, because they come from flops of `sgn_grant_stream` without reset. The specification makes them meaningful only while `gnt_tvalid` is high, so no RTL test sees it, but the requirements' reset check asks for every control output known.
-- In the same netlist every statistics read after traffic returns `granted` bits [47:44] unknown where the model and the RTL give 0, so `tb_gate_lists` fails on the netlist although all 82 grant beats match. The words read 0 after the sweep, and the RTL replay (`BUILD/gate/rtl/Vtb_gate_lists`) reads 0 from the random initial states of `+verilator+seed+1` to `6`, so the unknown arises in the netlist's update of the counters. It has not been traced to a synthesis fault or to the pessimism of the gate models about X.
+- In the same netlist every statistics read after traffic returns `granted` bits [47:44] unknown where the model and the RTL give 0, so `tb_gate_lists` fails on the netlist although all 82 grant beats match. The words read 0 after the sweep, and the RTL replay (`BUILD/gate/rtl/Vtb_gate_lists`) reads 0 from the random initial states of `+verilator+seed+1` to `6`, so the unknown arises in the netlist's update of the counters. A probe of the statistics bank in the same replay shows the activation of Alloc-ID 0x000 writing bit 46 of its `granted` counter unknown, although the word and the delta it clears are both 0. It has not been traced further, to a synthesis fault or to reconvergent X in the gate models.
 - The gate-level list test is a replay of directed stimulus written by the reference model, not a test of the class-based testbench, which needs the full size and probes the RTL hierarchy. Its frames are 800 cycles long, because Icarus runs the 403,283-cell netlist at about 16 cycles a second.
 - `make long` was last run on a build of the reshaped design made before the flop front of `sgn_ram_front` was packed and its unused update path removed, neither of which changes behaviour, and without the SImax service checkers, which landed later. Both seeds passed with 0 SImax misses.
 - `sgn_rpt` synthesized to 427,499 cells around its 28,672 bitmap flops in the last complete `make synth`, nearly half the block, and its bitmaps are unchanged since.
