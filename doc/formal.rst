@@ -142,16 +142,16 @@ closed within about ten minutes, the time a proof may take in continuous integra
      - The fixed pass of the first job. ``reach`` ends a fixed pass with an urgent Alloc-ID granted
        and its served insert posted at cycle 19.
 
-These depths fall short of the depth the project set, two turns of the wheel at a port (63 cycles
-at the small build). Each step of the calendar proof past 38 takes minutes with ``abc bmc3``, and
-keeping the traffic to one port did not shorten the steps. The capacity proof does not finish its
-fifteenth step within the time allowed, because the seal adds the charges of the ledger per burst,
-in another order than the ledger added them, and the solver has to show that both sums agree. The
-no-overlap proof doubles its time with each step past 20, and the ``fits`` and ``listed`` tasks do
-not reach a second job within the time allowed. An event placed again after its service, longer
-lists within capacity, and most of what carries over from one job to the next (queue pointers, list
-buffers and present bits) therefore rest on the bound checkers in simulation. Only the ``onu`` task
-reaches a second list.
+These depths fall short of the depth the project set, two turns of the wheel at a port (63 cycles at
+the small build). Each step of the calendar proof past 38 takes minutes with ``abc bmc3``, and
+taking the parameters of each insert from the Alloc-ID's last commit, rather than leaving them free,
+did not shorten the steps. The capacity proof does not finish its fifteenth step within the time
+allowed, because the seal adds the charges of the ledger per burst, in another order than the ledger
+added them, and the solver has to show that both sums agree. The no-overlap proof nearly doubles its
+time with each step past 20, and the ``fits`` and ``listed`` tasks do not reach a second job within
+the time allowed. An event placed again after its service, longer lists within capacity, and most of
+what carries over from one job to the next (queue pointers, list buffers and present bits) therefore
+rest on the bound checkers in simulation. Only the ``onu`` task reaches a second list.
 
 Service within SImax
 --------------------

@@ -42,7 +42,7 @@ for entry in "${list[@]}"; do
   folder=$work/${proof}_$task
   expected=PASS
   grep -q -E "^$task: *expect fail" "dv/formal/$proof.sby" && expected=FAIL
-  result=$(head -1 "$folder/status" 2>/dev/null)
+  result=$(awk 'NR == 1 { print $1 }' "$folder/status" 2>/dev/null)
   summary=$(grep -h -E 'summary: (engine|Elapsed)|DONE \(' "$folder/logfile.txt" 2>/dev/null | tail -1)
   depth=$(sed -n -E "s/^$task: *depth ([0-9]+)/\1/p" "dv/formal/$proof.sby")
   echo "$proof $task: ${result:-NO RESULT} (expected $expected) at depth ${depth:-unset}, ${summary#*] }"
