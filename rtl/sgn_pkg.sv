@@ -21,7 +21,8 @@ package sgn_pkg;
   // A unit past 40,000 cells at full size is laid out alone at one of these sets (syn/config.mk),
   // so that it routes in about an hour. A set cuts the copies of the logic that sets the cell count
   // and keeps every field width, stage and register boundary, so each path keeps its cells but for
-  // the select trees over the copies removed, which lose a level per halving.
+  // the select trees over the copies removed, which lose a level per halving. Note that a RAM cut
+  // to 4,096 bits or fewer is built as flops.
 `elsif SGN_LAYOUT_RPT
   // Two ports of 128 Alloc-IDs. The bitmaps keep their 64-bit words, and their find-first-set its
   // word and summary stages, with two words behind the summary instead of eight.
@@ -35,9 +36,9 @@ package sgn_pkg;
   localparam int unsigned STAT_QUEUE_DEPTH = 512;
   localparam int unsigned INGEST_DEPTH = 16;
 `elsif SGN_LAYOUT_SUR
-  // Two lanes and two ceiling candidates (below), four Alloc-IDs held in the visit-record flops and
-  // 64 ONUs. Every lane keeps its full multiply, ceiling, rounding and minimum-grant stages, and the
-  // lane sums keep their three adder stages.
+  // Two lanes and two ceiling candidates (below), four Alloc-IDs, all held in the visit-record
+  // flops, and 64 ONUs. Every lane keeps its multiply, ceiling, rounding and minimum-grant stages,
+  // and the lane sums keep their three adder stages.
   localparam int unsigned NUM_PORTS = 8;
   localparam int unsigned ALLOCS_PER_PORT = 4;
   localparam int unsigned WHEEL_SLOTS = 1024;
@@ -48,8 +49,9 @@ package sgn_pkg;
   localparam int unsigned STAT_QUEUE_DEPTH = 512;
   localparam int unsigned INGEST_DEPTH = 16;
 `elsif SGN_LAYOUT_GRANT
-  // Two ports, so two grant streams and four list buffers. The ledger of a job is unchanged.
-  localparam int unsigned NUM_PORTS = 2;
+  // One port, so one grant stream and two list buffers. The ledger of a job is unchanged, because
+  // fewer Alloc-IDs or ONUs would turn its tables into flops.
+  localparam int unsigned NUM_PORTS = 1;
   localparam int unsigned ALLOCS_PER_PORT = 512;
   localparam int unsigned WHEEL_SLOTS = 1024;
   localparam int unsigned MAX_RECORDS = 512;
@@ -71,7 +73,8 @@ package sgn_pkg;
   localparam int unsigned INGEST_DEPTH = 16;
 `elsif SGN_LAYOUT_CAL
   // Two of the eight wheels, each with its node and slot-word banks. The insert queue, placement,
-  // walk and commit logic are shared by the ports and unchanged.
+  // walk and commit logic serve every port and are unchanged, which keeps the unit near 70,000
+  // cells.
   localparam int unsigned NUM_PORTS = 2;
   localparam int unsigned ALLOCS_PER_PORT = 512;
   localparam int unsigned WHEEL_SLOTS = 1024;
