@@ -225,30 +225,78 @@ end-to-end property `service_within_si_max` runs as a concurrent assertion in ev
 
 `make synth` synthesizes the full design with the OpenROAD flow scripts for ASAP7 (`syn/config.mk`,
 `syn/constraints.sdc`, 2,083 ps period) and times the netlist at the slow (WC) and fast (BC)
-corners. `make synth-unit UNIT=sgn_grant` does the same for one unit in a few minutes, with the
-SDC's unit budget on its interface ports. `make pnr` lays out the units of `PNR_UNITS` one after the
-other from the same config and SDC, because the whole block is far past the size that routes in
-reasonable time, and `syn/layout_report.py` prints the table below from the flow's reports. It fails
-on a missing report or section, a line it cannot parse, an unrouted net, a router DRC violation or a
-negative slack. `make power` dumps the switching activity of `surplus_saturation` as SAIF and reads
-it into the power report of every unit laid out at full size. `make gate` synthesizes the small
-build and simulates its netlist in Icarus from unknown state (`dv/gate/tb_gate.sv`), checking every
-control output after reset and a few register accesses. All of these need `FLOW_HOME` and run
-outside continuous integration.
+corners. `make synth-unit UNIT=sgn_grant` does the same for one unit, with the SDC's unit budget on
+its interface ports. `make pnr` lays out the units of `PNR_UNITS` one after the other from the same
+config and SDC, because the whole block is far past the size that routes in reasonable time, and
+`syn/layout_report.py` prints the table below from the flow's reports. It fails on a missing
+report, a missing or repeated section, a line it cannot parse, an unrouted net, a router DRC
+violation or a negative slack at either corner. `make power` dumps the switching activity of
+`surplus_saturation` as SAIF and reads it into the power report of every unit laid out at full
+size. `make gate` synthesizes the small build and simulates its netlist in Icarus from unknown state
+(`dv/gate/tb_gate.sv`), checking every control output after reset and a few register accesses. All
+of these need `FLOW_HOME` and run outside continuous integration.
 
 Each RAM wrapper maps its array onto the ASAP7 macro shape that leaves the fewest bits unused, and
-of those the one with the fewest macros, from its depth and width. The one-port macros have no
-write mask, so a partial-word update is a read and a write. Every port has a minimum and a maximum
-delay in `syn/constraints.sdc`, and the timing step fails on a port without both.
+of those the one with the fewest macros, from its depth and width. An array of 4,096 bits or fewer
+is built as flops. The one-port macros have no write mask, so a partial-word update is a read and a
+write. Every port has a minimum and a maximum delay in `syn/constraints.sdc`, and the timing step
+fails on a port without both.
 
-`make synth` has not completed on the landed design. A run on the design with the registered joins,
-before the memory reshaping, finished synthesis and picked the shapes fakeram7 256x32, 64x256 and
-128x64 and fakeregfile 32x46 and 128x64, but its timing step did not finish. The last complete
-figures come from the design before both changes: 907,403 standard cells and 627 RAM macros, WC
-setup missed by 28.6 ps on a path of 55 cells from the colorless grant queue count in `u_pred`
-through the context request join and `u_ctx` into an ingest FIFO count in `u_rpt`, and BC hold met
-at +9.0 ps after buffering. Every join now registers both ways, which cuts that path at the join,
-but no timing figure of the landed design has been measured.
+### Layout sizes
+
+A unit past 40,000 cells is laid out alone at a reduced size set of `rtl/sgn_pkg.sv`
+(`SGN_LAYOUT_RPT` and the like), which `syn/config.mk` selects by `SGN_SIZE` for that unit, so that
+`make pnr` and `make synth-unit` build it at that size unless `SGN_SIZE=full` is given. A set cuts
+the copies of the logic that sets the cell count (ports, lanes, candidates, per-job tables) and
+keeps every field width, pipeline stage and register boundary. A path therefore keeps its cells,
+except that a select tree over the copies loses one level per halving, and a RAM cut to 4,096 bits
+or fewer becomes flops. The sizes at the layout size come from `make synth-unit UNIT=<unit>`,
+counted after synthesis and before buffering, with the slacks after buffering and resizing and
+the SDC's unit budget on the interface ports. The
+full-size count of `sgn_sur` comes from `make synth-unit UNIT=sgn_sur SGN_SIZE=full` on the landed
+design, and the others from the last complete `make synth`, on an earlier design.
+
+| unit | cells at full size | layout size | cells at layout size | RAM macros | WC setup slack | BC hold slack |
+| --- | ---: | --- | ---: | ---: | ---: | ---: |
+| `sgn_sur` | 210,015 | 8 ports, 4 Alloc-IDs, 64 ONUs, 2 lanes, 2 ceiling candidates | 37,296 | 0 | +834.7 ps | +16.2 ps |
+| `sgn_ctx` | 68,650 | 1 bank | 25,163 | 20 | +421.9 ps | +3.4 ps |
+| `sgn_cal` | 66,086 | 2 wheels | 70,091 | 96 | +136.1 ps | +11.4 ps |
+| `sgn_grant` | 76,625 | 1 port | 49,446 | 60 | +829.5 ps | +10.9 ps |
+| `sgn_rpt` | 427,499 | 2 ports of 128 Alloc-IDs | 84,627 | 0 | +565.6 ps | +16.2 ps |
+
+What each set keeps, and what stands above 30,000 cells:
+
+- `sgn_sur` keeps the multiply, ceiling, rounding, minimum-grant and lane-sum stages of every lane,
+  whose tree has the same three adder stages at two lanes. The candidate pick is one level deep
+  instead of three, the Alloc-ID and ONU look-ups lose levels, and the visit records and the
+  contender list are held in flops. The unit is still about 37,000 cells, because the records
+  travel as whole Alloc-ID words through its queues.
+- `sgn_ctx` keeps the bank's pipeline, forwarding and client arbiter whole. The response and
+  flush paths that choose between banks have no choice left. At two banks it was 49,191 cells.
+- `sgn_cal` keeps the per-port node and slot-word banks whole, but only about 3,700 of its cells
+  are per port. The placement (about 32,000 cells with its two slot words, forwarding caches and
+  eight candidate slots), the commit, the walk and the insert queue serve every port, so no set of
+  `rtl/sgn_pkg.sv` brings it under 30,000 cells without shortening those paths.
+- `sgn_grant` keeps each stream and list buffer whole, and its ledger (about 35,000 cells) serves
+  every port. A set of 64 Alloc-IDs and 128 ONUs made the ledger tables flops and came out larger
+  (59,779 cells at one port). The flop front of the ledger is set in `sgn_grant_pkg`, outside the
+  size sets.
+- `sgn_rpt` is cut to two ports of 128 Alloc-IDs. Its bitmaps keep their 64-bit words and the
+  find-first-set its word and summary stages, with two words behind the summary instead of eight.
+  The fourteen bitmaps are then about 18,700 cells and the two input FIFOs 12,600, but the ingest
+  pipeline, which serves every port, is 41,943, so the unit stays above 80,000 cells.
+
+### Synthesis of the full design
+
+`make synth` has not completed on the landed design. A run on it with two cores of a shared, loaded
+machine was still mapping the bitmaps of `u_rpt` after two hours and had not reached the timing
+step, so no cell count or slack of the whole landed design is given here. The last complete figures come from the design before the memory
+reshaping and the registered joins: 907,403 standard cells and 627 RAM macros, WC setup missed by
+28.6 ps on a path of 55 cells from the colorless grant queue count in `u_pred` through the context
+request join and `u_ctx` into an ingest FIFO count in `u_rpt`, and BC hold met at +9.0 ps after
+buffering. Every join now registers both ways, which cuts that path at the join.
+
+### Layout
 
 Measured by `make pnr PNR_UNITS=sgn_act` and `make power` (clock 2,083 ps, WC and BC after
 routing):
@@ -257,13 +305,15 @@ routing):
 | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
 | `sgn_act` | full | 5,906 | 744.4 µm² | 17.3% | +658.6 ps | +0.5 ps | 0 | 0 | 0.771 mW (`surplus_saturation`) |
 
-The other units have not been laid out (see the known issues).
+A layout of `sgn_pred`, `sgn_seq` and `sgn_regs` at full size was still in detailed routing of
+`sgn_pred` when these figures were taken. `sgn_sur` at its layout size and the other units have not
+been laid out.
 
 ## Known issues
 
 - The SRAM activity target is met in the first mix and missed in the second, after a third design of the memories: `activity_fixed8` takes 831.0 accesses per port frame against an allowance of 404.6, listed as a known failure. A fixed service costs about eleven accesses, because the fixed pass still reads and writes the Alloc-ID word instead of serving the Alloc-ID from its SImax node, each SImax insert still reads its own node, 60 services a frame backlog the calendar insert queue into its RAM, and jobs of more than 32 Alloc-IDs spill into the ledger RAMs. The report buffer of the plan, which would fold records into the next visit, is not built either, so every record costs a read-modify-write of its word.
 - `make synth` has not completed on the landed design, so it has no WC setup or BC hold figure. The last complete run, before the memory reshaping and the registered joins, missed WC setup by 28.6 ps on a path that the registered context join now cuts. The slacks of that run came without wire load, so nets that cross the die were optimistic.
-- Layout has been run for `sgn_act` alone (`make pnr PNR_UNITS=sgn_act`), which routes with no DRC violation and positive slack at both corners, with only +0.5 ps of hold slack at BC. `sgn_pred`, `sgn_seq` and `sgn_regs` have a floorplan in `syn/config.mk` but no layout run, and no reduced size set is defined for the units above 40,000 cells (`sgn_rpt`, `sgn_sur`, `sgn_grant`, `sgn_ctx`, `sgn_cal`). For `sgn_sur` no size below 30,000 cells keeps its paths, because the eight lanes of eight candidates in the fill dominate it.
+- Layout has been completed for `sgn_act` alone (`make pnr PNR_UNITS=sgn_act`), which routes with no DRC violation and positive slack at both corners, with only +0.5 ps of hold slack at BC. `sgn_pred`, `sgn_seq` and `sgn_regs` are being laid out but have no result yet. Reduced size sets are defined for the units above 40,000 cells, but only `sgn_ctx` (25,163 cells at one bank) and `sgn_sur` (37,296 cells) come near the 30,000 cells that route in about an hour, and neither has been laid out. `sgn_rpt` (84,627 cells at two ports of 128 Alloc-IDs), `sgn_cal` (70,091 cells at two wheels) and `sgn_grant` (49,446 cells at one port) are dominated by logic that serves every port, and `sgn_sur` at its size holds its visit records and contender list in flops rather than RAM.
 - Power has been read for `sgn_act` alone, from `surplus_saturation` (`make power`). The timing tool propagates it inside the unit from the activity of its ports, because the netlist names inside a unit do not match the dump.
 - The gate-level checks (`make gate`) are written but have not been run, and the netlist runs a directed bench of its own rather than a test of the class-based testbench, which needs the full size and probes the RTL hierarchy.
 - `make long` was last run on a build of the reshaped design made before the flop front of `sgn_ram_front` was packed and its unused update path removed, neither of which changes behaviour, and without the SImax service checkers, which landed later. Both seeds passed with 0 SImax misses.
