@@ -288,13 +288,13 @@ What each set keeps, and what stands above 30,000 cells:
 
 ### Synthesis of the full design
 
-`make synth` has not completed on the landed design. A run on it with two cores of a shared, loaded
-machine was still mapping the bitmaps of `u_rpt` after two hours and had not reached the timing
-step, so no cell count or slack of the whole landed design is given here. The last complete figures come from the design before the memory
-reshaping and the registered joins: 907,403 standard cells and 627 RAM macros, WC setup missed by
-28.6 ps on a path of 55 cells from the colorless grant queue count in `u_pred` through the context
-request join and `u_ctx` into an ingest FIFO count in `u_rpt`, and BC hold met at +9.0 ps after
-buffering. Every join now registers both ways, which cuts that path at the join.
+`make synth` has not completed on the landed design. A run on it with two cores was still mapping
+the bitmaps of `u_rpt` after two hours and had not reached the timing step, so no cell count or
+slack of the whole landed design is given here. The last complete figures come from the design
+before the memory reshaping and the registered joins: 907,403 standard cells and 627 RAM macros,
+WC setup missed by 28.6 ps on a path of 55 cells from the colorless grant queue count in `u_pred`
+through the context request join and `u_ctx` into an ingest FIFO count in `u_rpt`, and BC hold met
+at +9.0 ps after buffering. Every join now registers both ways, which cuts that path at the join.
 
 ### Layout
 
