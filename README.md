@@ -246,15 +246,16 @@ fails on a port without both.
 
 A unit past 40,000 cells is laid out alone at a reduced size set of `rtl/sgn_pkg.sv`
 (`SGN_LAYOUT_RPT` and the like), which `syn/config.mk` selects by `SGN_SIZE` for that unit, so that
-`make pnr` and `make synth-unit` build it at that size unless `SGN_SIZE=full` is given. A set cuts
-the copies of the logic that sets the cell count (ports, lanes, candidates, per-job tables) and
-keeps every field width, pipeline stage and register boundary. A path therefore keeps its cells,
-except that a select tree over the copies loses one level per halving, and a RAM cut to 4,096 bits
-or fewer becomes flops. The sizes at the layout size come from `make synth-unit UNIT=<unit>`,
-counted after synthesis and before buffering, with the slacks after buffering and resizing and
-the SDC's unit budget on the interface ports. The
-full-size count of `sgn_sur` comes from `make synth-unit UNIT=sgn_sur SGN_SIZE=full` on the landed
-design, and the others from the last complete `make synth`, on an earlier design.
+`make pnr` and `make synth-unit` build it at that size unless `SGN_SIZE=full` is given. The flow
+does not track `SGN_SIZE`, so a unit built at another size needs its results in the build folder
+removed first. A set cuts the copies of the logic that sets the cell count (ports, lanes,
+candidates, per-job tables) and keeps every field width, pipeline stage and register boundary. A
+path therefore keeps its cells, except that a select tree over the copies loses one level per
+halving, and a RAM cut to 4,096 bits or fewer becomes flops. The sizes at the layout size come from
+`make synth-unit UNIT=<unit>`, counted after synthesis and before buffering, with the slacks after
+buffering and resizing and the SDC's unit budget on the interface ports. The full-size count of
+`sgn_sur` comes from `make synth-unit UNIT=sgn_sur SGN_SIZE=full` on the landed design, and the
+others from the last complete `make synth`, on an earlier design.
 
 | unit | cells at full size | layout size | cells at layout size | RAM macros | WC setup slack | BC hold slack |
 | --- | ---: | --- | ---: | ---: | ---: | ---: |
