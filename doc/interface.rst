@@ -824,10 +824,11 @@ Report buffer
 Most records are not written to the Alloc-ID word when they are taken. Each port has a report
 buffer of 32 entries, and an entry holds the records of one Alloc-ID: at most one report and one
 usage record, in the order taken. A record taken from the input FIFO goes into the entry of its
-Alloc-ID when that entry has no record of its kind yet, and otherwise into a free entry. A record
-that finds its kind already held, or no free entry, is applied at once by a read and a write of the
-word, and the held records of its Alloc-ID are applied ahead of it in the same access. A malformed
-record is never held. The ``LOOP_DELAY`` and ``GRANULE`` that a held usage record needs for the
+Alloc-ID when that entry has no record of its kind yet, or into a free entry when its Alloc-ID has
+none. A record that finds its kind already held, or no free entry, is applied at once by a read and
+a write of the word, and the held records of its Alloc-ID are applied ahead of it in the same
+access. A record whose Alloc-ID has an earlier record still being applied at once is applied at once
+too, so the two keep their order. A malformed record is never held. The ``LOOP_DELAY`` and ``GRANULE`` that a held usage record needs for the
 rate estimate are taken from the registers when the record is taken.
 
 We keep the buffer invisible at the ports. Every access to an Alloc-ID word applies the held
