@@ -171,7 +171,7 @@ target on the seeds of `dv/tests/regress.txt`.
 
 | quantity | measured | target | measured by |
 | --- | --- | --- | --- |
-| cutoff to seal, 512 reporting Alloc-IDs and 512 records on each of the 8 ports, worst job | 2,971 cycles | 3,750 cycles | `make test`, `surplus_headroom` |
+| cutoff to seal, 512 reporting Alloc-IDs and 512 records on each of the 8 ports, worst job | 2,993 cycles | 3,750 cycles | `make test`, `surplus_headroom` |
 | cutoff to seal, 512 reporting non-assured Alloc-IDs all granted surplus under SImin 2 to 9, one port | 3,720 cycles | 3,750 cycles | `make test`, `headroom_simin` |
 | cutoff to seal, 512 due fixed Alloc-IDs on one port | 1,657 cycles | 3,750 cycles | `make test`, `fixed_512` |
 | surplus phase of 512 contenders, worst job | 1,953 cycles | 2,000 cycles (plan budget within the 3,750) | `make test`, `tb_sur` |
