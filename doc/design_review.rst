@@ -169,7 +169,7 @@ failures.
        colorless grant to a companion that the demand pass visited marks the word, and the
        write-back then merges the request state instead of writing its stale copy.
      - usage_during_job, tb_sur (write-back of marked words), tb_pred (marks and word updates),
-       colorless_companion, ingest_backtoback
+       colorless_companion, ingest_backtoback, tb_rpt (jobs and commits emulated under traffic)
    * - T2
      - Nothing held the whole word between the demand pass and the final pass, so each write-back
        became a read and a write, 1,024 bank cycles for 512 visits, and a parameter change that
@@ -188,7 +188,8 @@ failures.
      - Granted bytes go into the Alloc-ID word's deltas instead of a statistics access at the
        seal, and inserts into one slot are written as one chain, with the slot word and the old
        neighbour's link once per run. Serving a fixed Alloc-ID from its SImax node, so the fixed
-       pass reads no word, is not built, and neither is the report buffer.
+       pass reads no word, is not built. The report buffer is built, but the usage records of
+       fixed Alloc-IDs take its entries and each still costs a visit.
      - activity_fixed8 (target missed, known failure)
    * - T4
      - Counting every Alloc-ID with a nonzero request as reporting took in non-reporting fixed
