@@ -428,16 +428,42 @@ endclass
 // and each posts its inserts while those of the jobs before it are still draining. The queue fills, which is
 // counted as ERR_QUEUE, and every list still follows the model.
 class sgn_test_insert_queue_full extends sgn_review_test;
-  localparam int unsigned PORTS = 4;
   localparam int unsigned PROVISION_PERIOD = 16_000;
   localparam int unsigned STRESS_PERIOD = 30_000;
+  int unsigned ports = 4;
   int unsigned stress_frames;
+  int unsigned stress_start[NUM_PORTS][4];  // surplus-only visits, notes, contenders, colorless grants
+  int unsigned stress_end[NUM_PORTS][4];
 
-  function new(sgn_env env);
-    super.new("insert_queue_full", env);
+  function new(sgn_env env, string name = "insert_queue_full");
+    super.new(name, env);
     period = PROVISION_PERIOD;
     if (!$value$plusargs("FRAMES=%d", stress_frames)) stress_frames = 6;
     cycle_limit = 64 * longint'(PROVISION_PERIOD) + longint'(stress_frames + 6) * STRESS_PERIOD;
+  endfunction
+
+  virtual function sgn_alloc_spec stress_spec(int unsigned port, int unsigned local_index);
+    sgn_alloc_spec spec;
+    sgn_traffic_cbr source;
+    spec = make_spec(port, local_index, local_index / 8, SVC_NON_ASSURED, 1, 32, 1, 96, 2 + local_index % 8);
+    source = new(1_000.0);
+    spec.source = source;
+    return spec;
+  endfunction
+
+  // Model figures at the first stress list and after the last
+  function void stress_mark(int unsigned frame);
+    for (int unsigned p = 0; p < ports; p++) begin
+      int unsigned figures[4];
+      figures = '{env.model.surplus_only_visits[p], env.model.notes[p], env.model.contenders[p],
+                  env.model.colorless_grants[p]};
+      if (frame == 0) stress_start[p] = figures;
+      stress_end[p] = figures;
+    end
+  endfunction
+
+  function int unsigned in_stress(int unsigned port, int unsigned figure);
+    return stress_end[port][figure] - stress_start[port][figure];
   endfunction
 
   virtual task run();
@@ -449,50 +475,44 @@ class sgn_test_insert_queue_full extends sgn_review_test;
     port_cfg_t cfg;
 
     env.start();
-    mask = NUM_PORTS'((1 << PORTS) - 1);
+    mask = NUM_PORTS'((1 << ports) - 1);
     cfg = plain_cfg(2_500, 15_000);
     cfg.loop_delay = 1;
-    for (int unsigned p = 0; p < PORTS; p++) begin
+    for (int unsigned p = 0; p < ports; p++) begin
       env.write_port_cfg(p, cfg, 1);
-      for (int unsigned i = 0; i < ALLOCS_PER_PORT; i++) begin
-        sgn_alloc_spec spec;
-        sgn_traffic_cbr source;
-        spec = make_spec(p, i, i / 8, SVC_NON_ASSURED, 1, 32, 1, 96, 2 + i % 8);
-        source = new(1_000.0);
-        spec.source = source;
-        specs[p].push_back(spec);
-      end
+      for (int unsigned i = 0; i < ALLOCS_PER_PORT; i++) specs[p].push_back(stress_spec(p, i));
       attach_specs(p, specs[p]);
       env.scoreboard.miss_target_zero[p] = 1;
       env.queue_expected[p] = -1;
-      offsets[p] = p * 4_000;
+      offsets[p] = p * (PROVISION_PERIOD / ports);
     end
 
-    // Provisioning with the cutoffs one job budget apart
+    // Provisioning with the cutoffs spread over the frame
     start_ports_at(mask, offsets);
     provision_ports(mask, specs);
-    wait_ticks(PORTS - 1, 2);
+    wait_ticks(ports - 1, 2);
 
     // Every port ticks within a few cycles of the others, with traffic on
-    wait_after_tick(PORTS - 1, 1_000);
+    wait_after_tick(ports - 1, 1_000);
     cfg.deadline = CYCLE_W'(STRESS_PERIOD - 1_000);
-    base = env.framer[PORTS - 1].next_tick_cycle + PROVISION_PERIOD;
-    for (int unsigned p = 0; p < PORTS; p++) begin
+    base = env.framer[ports - 1].next_tick_cycle + PROVISION_PERIOD;
+    for (int unsigned p = 0; p < ports; p++) begin
       env.write_port_cfg(p, cfg);
       loop_on(p, cfg.loop_delay);
       env.framer[p].period = STRESS_PERIOD;
     end
     wait_until_ticks_done(mask);
-    for (int unsigned p = 0; p < PORTS; p++) env.framer[p].next_tick_cycle = base + 4 * p;
+    for (int unsigned p = 0; p < ports; p++) env.framer[p].next_tick_cycle = base + 4 * p;
 
     // Port 0's job is the first of each group, so its own cycles are those of a lone job
     for (int unsigned frame = 0; frame < stress_frames; frame++) begin
       bit [AXI_DATA_W-1:0] job_cycles;
       int unsigned waits[$];
-      wait_ticks(PORTS - 1, 1);
-      wait_list(PORTS - 1, env.framer[PORTS-1].last_frame + 1'b1);
+      stress_mark(frame);
+      wait_ticks(ports - 1, 1);
+      wait_list(ports - 1, env.framer[ports-1].last_frame + 1'b1);
       env.read_reg(port_reg(0, PREG_JOB_CYCLES), job_cycles);
-      for (int unsigned p = 0; p < PORTS; p++) begin
+      for (int unsigned p = 0; p < ports; p++) begin
         int unsigned count;
         read_error_count(p, ERR_QUEUE, count);
         waits.push_back(count);
@@ -500,24 +520,26 @@ class sgn_test_insert_queue_full extends sgn_review_test;
       $display("INFO: stress list %0d: port 0 job %0d cycles from cutoff to seal, ERR_QUEUE so far %p", frame,
                job_cycles[15:0], waits);
     end
+    stress_mark(stress_frames);
     wait_ticks(0, 1);
     env.finish(32);
 
     total = 0;
-    for (int unsigned p = 0; p < PORTS; p++) begin
+    for (int unsigned p = 0; p < ports; p++) begin
       int unsigned count;
       read_error_count(p, ERR_QUEUE, count);
       total += count;
-      $display("INFO: port %0d ERR_QUEUE %0d", p, count);
+      $display("INFO: port %0d ERR_QUEUE %0d, in the stress lists %0d visits only for surplus, %0d colorless notes, %0d contenders, %0d colorless grants",
+               p, count, in_stress(p, 0), in_stress(p, 1), in_stress(p, 2), in_stress(p, 3));
     end
-    $display("RESULT: insert_queue_full %0d inserts waited for room over %0d ports", total, PORTS);
+    $display("RESULT: %s %0d inserts waited for room over %0d ports", name, total, ports);
     if (total == 0) fail("the calendar insert queue never filled");
-    for (int unsigned p = 0; p < PORTS; p++) expect_ingest(p, 1, 1);
+    for (int unsigned p = 0; p < ports; p++) expect_ingest(p, 1, 1);
   endtask
 
   // Waits until every port of the mask has taken its next tick at the old spacing.
   task wait_until_ticks_done(bit [NUM_PORTS-1:0] mask);
-    for (int unsigned p = 0; p < PORTS; p++) if (mask[p]) wait_ticks(p, 1);
+    for (int unsigned p = 0; p < ports; p++) if (mask[p]) wait_ticks(p, 1);
   endtask
 endclass
 
@@ -594,6 +616,81 @@ class sgn_test_headroom_simin extends sgn_review_test;
   endtask
 endclass
 
+// INSERT_QUEUE_DEMAND
+// The insert_queue_full load on six ports, with the demand pass serving most Alloc-IDs, so that it posts
+// inserts, contender entries and colorless notes while the insert queue is full. SImax 1 events are always
+// at their deadline and go to the fixed pass, so the demand-pass Alloc-IDs take SImax 2 with OFFSET 1. In
+// every eight local indexes, from 32 up:
+//
+//   0  non-assured, predictive, SImax 2, SImin 2 to 9   insert, contender and note
+//   1  non-assured, SImax 2, SImin 2 to 9               insert and contender, companion of 0
+//   2  non-assured, SImax 2, SImin 2 to 9               insert and contender
+//   3  assured, predictive, SImax 2                     insert and note
+//   4  best effort, SImax 2, SImin 2 to 9               insert and contender, companion of 3
+//   5  non-assured, SImax 2, SImin 2 to 9               insert and contender
+//   6  best effort, predictive, SImax 2, SImin 2 to 9   insert, contender and note
+//   7  non-assured, SImax 64, SImin 1                   mostly contender only, companion of 6
+//
+// Below 32, fixed Alloc-IDs due every list fill the queue in the fixed pass, and the even ones of 16 to 31
+// are reporting and predictive, so the fixed pass notes them too.
+class sgn_test_insert_queue_demand extends sgn_test_insert_queue_full;
+  localparam int unsigned FIXED_BELOW = 32;
+
+  function new(sgn_env env);
+    super.new(env, "insert_queue_demand");
+    ports = 6;
+  endfunction
+
+  virtual function sgn_alloc_spec stress_spec(int unsigned port, int unsigned local_index);
+    sgn_alloc_spec spec;
+    sgn_traffic_cbr source;
+    int unsigned onu;
+    int unsigned simin;
+    onu = local_index / 8;
+    simin = 2 + (local_index / 8) % 8;
+    if (local_index < FIXED_BELOW) begin
+      bit predictive;
+      predictive = local_index >= FIXED_BELOW / 2 && local_index % 2 == 0;
+      spec = make_spec(port, local_index, onu, SVC_FIXED, predictive, 32, 1);
+      spec.ctx.predictive = predictive;
+      if (predictive) spec.ctx.companion = LOCAL_W'(local_index + 1);
+    end else begin
+      case (local_index % 8)
+        3: spec = make_spec(port, local_index, onu, SVC_ASSURED, 1, 32, 1);
+        4, 6: spec = make_spec(port, local_index, onu, SVC_BEST_EFFORT, 1, 32, 1, 96, simin);
+        7: spec = make_spec(port, local_index, onu, SVC_NON_ASSURED, 1, 32, 64, 96, 1);
+        default: spec = make_spec(port, local_index, onu, SVC_NON_ASSURED, 1, 32, 1, 96, simin);
+      endcase
+      if (local_index % 8 inside {0, 3, 6}) begin
+        spec.ctx.predictive = 1;
+        spec.ctx.companion = LOCAL_W'(local_index + 1);
+      end
+
+      // An event placed one frame ahead of a deadline two frames out is due without being urgent, so the
+      // demand pass serves it and posts its insert
+      if (spec.ctx.si_max == 1) begin
+        spec.ctx.si_max = 2;
+        spec.ctx.offset = 1;
+      end
+    end
+
+    // A backlog on every queue keeps the rate estimates of the companions at the cap
+    spec.ctx.pred_cap = 128;
+    source = new(1_000.0);
+    spec.source = source;
+    return spec;
+  endfunction
+
+  virtual task run();
+    super.run();
+    for (int unsigned p = 0; p < ports; p++) begin
+      if (in_stress(p, 0) == 0) fail($sformatf("port %0d: no visit only for surplus in the stress lists", p));
+      if (in_stress(p, 1) == 0) fail($sformatf("port %0d: no colorless note in the stress lists", p));
+      if (in_stress(p, 3) == 0) fail($sformatf("port %0d: no colorless grant in the stress lists", p));
+    end
+  endtask
+endclass
+
 function automatic sgn_test make_review_test(string name, sgn_env env);
   case (name)
     "usage_during_job": begin
@@ -614,6 +711,10 @@ function automatic sgn_test make_review_test(string name, sgn_env env);
     end
     "insert_queue_full": begin
       sgn_test_insert_queue_full chosen = new(env);
+      return chosen;
+    end
+    "insert_queue_demand": begin
+      sgn_test_insert_queue_demand chosen = new(env);
       return chosen;
     end
     default: return null;
