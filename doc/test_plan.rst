@@ -208,9 +208,9 @@ Each top-level test runs on seed 1, and a few also on seed 2.
      - The load of insert_queue_full on six ports, with most Alloc-IDs due in the demand pass
        (SImax 2, OFFSET 1), some of them predictive, and some that only contend for surplus, so
        the demand pass posts inserts, contender entries and colorless notes while the insert queue
-       is full. Fixed Alloc-IDs due in every list fill the queue in the fixed pass first. Every
-       list follows the model, ``ERR_QUEUE`` must count, and each port must see such visits, notes
-       and colorless grants.
+       is full. Fixed Alloc-IDs due in every list post their inserts in the fixed pass first.
+       Every list follows the model, ``ERR_QUEUE`` must count, and each port must see such visits,
+       notes and colorless grants.
    * - headroom_simin
      - One port of 512 reporting non-assured Alloc-IDs due in every list and granted surplus under
        SImin 2 to 9, so each job also posts its SImin events. Reports start once all 512 are active,

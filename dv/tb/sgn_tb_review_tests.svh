@@ -626,12 +626,12 @@ endclass
 //   1  non-assured, SImax 2, SImin 2 to 9               insert and contender, companion of 0
 //   2  non-assured, SImax 2, SImin 2 to 9               insert and contender
 //   3  assured, predictive, SImax 2                     insert and note
-//   4  best effort, SImax 2, SImin 2 to 9               insert and contender, companion of 3
+//   4  best effort, SImax 2, SImin 2 to 9               insert and contender, companion of 3 and 6
 //   5  non-assured, SImax 2, SImin 2 to 9               insert and contender
 //   6  best effort, predictive, SImax 2, SImin 2 to 9   insert, contender and note
-//   7  non-assured, SImax 64, SImin 1                   mostly contender only, companion of 6
+//   7  non-assured, SImax 64, SImin 1                   mostly contender only
 //
-// Below 32, fixed Alloc-IDs due every list fill the queue in the fixed pass, and the even ones of 16 to 31
+// Below 32, fixed Alloc-IDs due every list post their inserts in the fixed pass, and the even ones of 16 to 31
 // are reporting and predictive, so the fixed pass notes them too.
 class sgn_test_insert_queue_demand extends sgn_test_insert_queue_full;
   localparam int unsigned FIXED_BELOW = 32;
@@ -661,9 +661,11 @@ class sgn_test_insert_queue_demand extends sgn_test_insert_queue_full;
         7: spec = make_spec(port, local_index, onu, SVC_NON_ASSURED, 1, 32, 64, 96, 1);
         default: spec = make_spec(port, local_index, onu, SVC_NON_ASSURED, 1, 32, 1, 96, simin);
       endcase
+      // Colorless grants raise a companion's outstanding bytes past its reports, so the surplus-only
+      // Alloc-IDs of index 7 are nobody's companion
       if (local_index % 8 inside {0, 3, 6}) begin
         spec.ctx.predictive = 1;
-        spec.ctx.companion = LOCAL_W'(local_index + 1);
+        spec.ctx.companion = LOCAL_W'((local_index % 8 == 6) ? local_index - 2 : local_index + 1);
       end
 
       // An event placed one frame ahead of a deadline two frames out is due without being urgent, so the
