@@ -217,18 +217,21 @@ Each top-level test runs on seed 1, and a few also on seed 2.
    * - report_buffer_full
      - Two ports of 72 Alloc-IDs of every type, nearly all with a usage record and one or two
        reports in every frame, loop delays 2 to 8. More than 32 Alloc-IDs have records for one job,
-       and later records of the first 32 come once that point is passed. Every list, and the
-       context, request word and statistics of every Alloc-ID halfway and at the end, follow the
-       model.
+       and later records of the first 32 come once that point is passed. Every list follows the
+       model, and so do the context, request word and statistics of every Alloc-ID, read halfway
+       on port 0 with records taken after its list and on port 1 after its next job, and on both at
+       the end.
    * - report_during_job
-     - Four ports tick 150 cycles apart with one cutoff offset, so three jobs wait in the queue,
-       and records are offered slowly through each cutoff. Records must meet a queued and a running
-       job on at least two ports, and every list and word follows the model.
+     - Four ports whose cutoffs come 150 cycles apart, the first with 160 more fixed Alloc-IDs, so
+       three jobs wait in the queue, and records are offered slowly through each cutoff. Records
+       must meet a queued and a running job on at least three ports, and every list and word
+       follows the model.
    * - report_deactivate_pending
      - Records of twelve Alloc-IDs taken after a job and before the tick that commits their
        deactivation or parameter change, late records of the old instance after the commit, and
        the same around the reactivation, whose late records are dropped by the guard. Words are
-       read back after each commit and ``ERR_DROPPED`` is exact.
+       read back with the records taken before each commit and again after the commit's job, and
+       ``ERR_DROPPED`` is exact after each job.
    * - report_reset_full
      - A reset while more than 32 Alloc-IDs of port 0 have records for the next job, an indirect
        read, a register read and a record from the first cycle after reset, then the same

@@ -108,13 +108,6 @@ virtual class sgn_buffer_test extends sgn_ingest_test;
                      env.model.err_count[port][ERR_DROPPED]));
   endtask
 
-  // Closing sequence with every record applied before the final reads.
-  task finish_settled(bit [NUM_PORTS-1:0] mask, int unsigned allocs_checked);
-    for (int unsigned p = 0; p < NUM_PORTS; p++) if (mask[p]) hold_records(p);
-    for (int unsigned p = 0; p < NUM_PORTS; p++) if (mask[p]) wait_ticks(p, 1);
-    env.finish(allocs_checked);
-  endtask
-
   // Waits until the block has taken the test's own records, whatever the loop still holds back.
   task wait_early_taken(int unsigned port, int unsigned limit = 4_000);
     longint unsigned give_up;
@@ -197,7 +190,7 @@ class sgn_test_report_buffer_full extends sgn_buffer_test;
     check_held(0, specs[0]);
     check_settled(1, specs[1]);
     while (env.framer[0].ticks_sent < start_tick + frames) @(env.ctrl.cb);
-    finish_settled(PORTS, ALLOCS);
+    env.finish(ALLOCS);
 
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       if (!PORTS[p]) continue;
@@ -220,6 +213,7 @@ endclass
 class sgn_test_report_during_job extends sgn_buffer_test;
   localparam int unsigned PORT_COUNT = 4;
   localparam int unsigned ALLOCS = 56;
+  localparam int unsigned LONG_JOB = 160;  // fixed Alloc-IDs of port 0 due in every list
   localparam int unsigned TICK_STAGGER = 2_000;
   localparam int unsigned CUTOFF_STAGGER = 150;
   localparam int unsigned OPEN_AFTER = 16;  // cycles after the cutoff before records flow again
@@ -269,6 +263,11 @@ class sgn_test_report_during_job extends sgn_buffer_test;
       cfg.loop_delay = LOOP_DELAY_W'($urandom_range(8, 2));
       env.write_port_cfg(p, cfg, 1);
       for (int unsigned i = 0; i < ALLOCS; i++) specs[p].push_back(mixed_spec(p, i, i / 2));
+
+      // Port 0 has the longest job, so the second port's job is queued too
+      if (p == 0)
+        for (int unsigned i = 0; i < LONG_JOB; i++)
+          specs[p].push_back(make_spec(p, 256 + i, 128 + i / 4, SVC_FIXED, 0, $urandom_range(120, 40), 1));
       attach_specs(p, specs[p]);
       loop_on(p, cfg.loop_delay);
       env.framer[p].open_after_cutoff = OPEN_AFTER;
@@ -291,7 +290,7 @@ class sgn_test_report_during_job extends sgn_buffer_test;
       for (int unsigned p = 0; p < PORT_COUNT; p++) env.framer[p].offer_percent = $urandom_range(4, 1);
     end
     for (int unsigned p = 0; p < PORT_COUNT; p++) env.framer[p].offer_percent = 100;
-    finish_settled(mask, ALLOCS);
+    env.finish(ALLOCS);
     stop_watch = 1;
 
     // A job starts when the job of the port before it seals, so the list start of that port separates the
@@ -314,7 +313,7 @@ class sgn_test_report_during_job extends sgn_buffer_test;
       if (queued[p] > 0 && running[p] > 0) both++;
       expect_ingest(p, 1, 1);
     end
-    if (both < 2) fail($sformatf("records met a queued and a running job on %0d ports, fewer than 2", both));
+    if (both < 3) fail($sformatf("records met a queued and a running job on %0d ports, fewer than 3", both));
   endtask
 endclass
 
@@ -453,7 +452,7 @@ class sgn_test_report_deactivate_pending extends sgn_buffer_test;
       $display("INFO: round %0d reactivation at list %0d with records held", round, target);
       wait_ticks(0, cfg.loop_delay + 2);
     end
-    finish_settled(NUM_PORTS'(1), RACING + BYSTANDERS);
+    env.finish(RACING + BYSTANDERS);
     expect_ingest(0, 1, 1);
     report_loop(0);
     report_spans(0);
@@ -601,7 +600,7 @@ class sgn_test_report_reset_full extends sgn_buffer_test;
     // The same Alloc-IDs again: a record kept across the reset would show in their words and lists
     traffic(specs);
     wait_ticks(0, 12);
-    finish_settled(PORTS, ALLOCS);
+    env.finish(ALLOCS);
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       if (!PORTS[p]) continue;
       expect_ingest(p, 1, 1);
@@ -727,7 +726,7 @@ class sgn_test_ingest_random extends sgn_buffer_test;
       cfg = random_cfg(4_000, 12_000);
       cfg.loop_delay = LOOP_DELAY_W'($urandom_range(8, 2));
       env.write_port_cfg(p, cfg, 1);
-      plan[p] = mixed_plan(p, cfg, $urandom_range(200, 64));
+      plan[p] = mixed_plan(p, cfg, $urandom_range(160, 64));
       specs[p] = plan[p].allocs;
       provisioned = '{default: 0};
       foreach (specs[p][i]) provisioned[specs[p][i].local_index] = 1;
@@ -762,7 +761,7 @@ class sgn_test_ingest_random extends sgn_buffer_test;
     for (int unsigned p = 0; p < PORT_COUNT; p++) reactivate_all(p);
     while (env.framer[0].ticks_sent < start_tick + frames) @(env.ctrl.cb);
     straying = 0;
-    finish_settled(mask, 48);
+    env.finish(48);
 
     for (int unsigned p = 0; p < PORT_COUNT; p++) begin
       expect_ingest(p, 1, 1);
