@@ -4,11 +4,12 @@ Design review
 The plan was reviewed before design work by working concrete cases through it. Rows R1 to R12 are
 the faults found in the plan, and rows S1 to S6 are the faults found when the settled rules were
 reviewed again. Row V1 is a fault that the tests found in the built design. Rows T1 to T5 are the
-faults found when the memories were reshaped around one word per Alloc-ID. Each fault is fixed in
+faults found when the memories were reshaped around one word per Alloc-ID, and rows U1 to U4 the
+findings of a reading of the reshaped design as built. Each fault is fixed in
 the specification and, except where its row says otherwise, in the RTL, and each row names the
 tests of ``dv/tests/regress.txt`` that cover it. The activity rows R10, S6, T3 and T4 are measured
-by ``activity_sparse`` and ``activity_fixed8``, which miss their target and are listed as known
-failures.
+by ``activity_sparse`` and ``activity_fixed8``. The second misses its target and is listed as a
+known failure.
 
 .. list-table::
    :header-rows: 1
@@ -210,3 +211,39 @@ failures.
      - stat_read_order, tb_stat (flush and read in adjacent cycles in both orders), tb_ctx
        (write-back, usage, commit and statistics read of one word in adjacent cycles),
        stat_readback
+   * - U1
+     - The calendar counted a port's inserts as pending only from its own queue, so the two inserts
+       that the registered insert join can hold were unseen, and a commit or walk of the port
+       could start while the last insert of its job was still on its way.
+     - high
+     - The join reports per port the inserts it holds, and the calendar counts each insert from
+       the cycle the join takes it until its placement retires. A commit or walk of the port waits
+       for both. The calendar checker asserts that no commit or walk starts while an insert of its
+       port is in the join, at the queue input, in the queue or in the placement pipeline.
+     - tb_cal (``held_inserts``: the join's output held so that a commit and a walk arrive behind
+       the last insert of a job), the checker in every top-level test
+   * - U2
+     - A placement with ``RANGE`` = 0, or one whose whole window is booked, takes a slot above
+       ``GTD_BUDGET`` with the admission rule met, so the urgent events of one list can exceed
+       ``CAPACITY`` and software had no way to see it.
+     - high
+     - Every placement with no fitting candidate flags ``ERR_BUDGET`` on its port, enabled and
+       counted like the other causes. The SImax guarantee is stated for a port with no such
+       placement, and the reference model computes the flag.
+     - budget_overbook, tb_cal (count of over-budget placements against its model), the guarantee
+       tests print the count beside their misses
+   * - U3
+     - The gate-level run checked reset and a few register accesses, and no grant list.
+     - medium
+     - ``make gate`` replays a two-port stimulus of fixed, reporting, predictive and non-reporting
+       Alloc-IDs with commits and a quiet window on the small netlist and on the RTL, and compares
+       every list with lists the reference model wrote. ``gnt_tlast`` and ``gnt_tuser`` are now 0
+       while ``gnt_tvalid`` is low, so the stream leaves reset known.
+     - ``make gate`` (``tb_gate``, ``tb_gate_lists``), outside continuous integration
+   * - U4
+     - Continuous integration took 32.0 minutes against its half-hour aim, because the mutant stage
+       kept plain builds of its own beside the coverage builds of the regression.
+     - low
+     - The mutant copies are coverage builds that take every unchanged object from the compiler
+       cache the regression fills, and the proofs run half as many at a time as there are jobs.
+     - ``.ci/run``
