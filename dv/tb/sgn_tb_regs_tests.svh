@@ -813,7 +813,7 @@ class sgn_test_regs_axi extends sgn_regs_test_base;
           fail($sformatf("random read %0d of ID: response %0d data 0x%08h", index, response, data));
       end
       1: begin
-        address = port_reg($urandom_range(NUM_PORTS - 1), 8'h8C + 8'(4 * $urandom_range(28)));
+        address = port_reg($urandom_range(NUM_PORTS - 1), 8'h90 + 8'(4 * $urandom_range(27)));
         env.axi.read(address, data, response);
         if (response != AXI_SLVERR || data != 0)
           fail($sformatf("random read %0d of undefined 0x%04h: response %0d data 0x%08h", index, address, response,

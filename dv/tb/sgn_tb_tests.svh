@@ -856,6 +856,9 @@ class sgn_test_overrun extends sgn_fixed_test;
     wait_ticks(0, overrun_frames);
     regime_last = env.model.list_frame[0];
     env.overrun_expected[0] = int'(FRAME_W'(regime_last - regime_from));
+
+    // The closing checks wait for one more tick of every ticking port, which would overrun again
+    env.framer[0].ticking = 0;
     env.finish(64);
 
     for (bit [FRAME_W-1:0] frame = regime_from; frame != regime_last + 1'b1; frame++) begin
