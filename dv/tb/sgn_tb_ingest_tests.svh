@@ -835,6 +835,18 @@ class sgn_test_ingest_drops extends sgn_ingest_test;
     cycle_limit = 4_000_000;
   endfunction
 
+  task wait_list(int unsigned port, bit [FRAME_W-1:0] frame);
+    longint unsigned give_up;
+    give_up = env.now() + 4 * period;
+    while (!(env.framer[port].list_seen_valid && env.framer[port].list_seen == frame)) begin
+      if (env.now() > give_up) begin
+        fail($sformatf("port %0d: list %0d not seen within four frames", port, frame));
+        return;
+      end
+      @(env.ctrl.cb);
+    end
+  endtask
+
   // Sends one record and checks the two counters of the port and the interrupt.
   task send_and_check(int unsigned port, ingest_record_t record, int unsigned malformed, int unsigned dropped,
                       string what);
@@ -844,6 +856,13 @@ class sgn_test_ingest_drops extends sgn_ingest_test;
     wait_after_tick(port, 800);
     env.framer[port].inject(record);
     wait_taken(port);
+
+    // A record that can be held flags its drop only when a write takes it along, at the latest in the
+    // port's next job. The counters are read once the list of that job has been seen.
+    if (malformed == 0) begin
+      wait_ticks(port, 1);
+      wait_list(port, FRAME_W'(env.framer[port].last_frame + 1'b1));
+    end
     env.wait_cycles(40);
     expected_malformed += malformed;
     expected_dropped += dropped;
