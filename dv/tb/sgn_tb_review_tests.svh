@@ -622,14 +622,14 @@ endclass
 // at their deadline and go to the fixed pass, so the demand-pass Alloc-IDs take SImax 2 with OFFSET 1. In
 // every eight local indexes, from 32 up:
 //
-//   0  non-assured, predictive, SImax 2, SImin 2 to 9   insert, contender and note
-//   1  non-assured, SImax 2, SImin 2 to 9               insert and contender, companion of 0
-//   2  non-assured, SImax 2, SImin 2 to 9               insert and contender
-//   3  assured, predictive, SImax 2                     insert and note
-//   4  best effort, SImax 2, SImin 2 to 9               insert and contender, companion of 3 and 6
-//   5  non-assured, SImax 2, SImin 2 to 9               insert and contender
-//   6  best effort, predictive, SImax 2, SImin 2 to 9   insert, contender and note
-//   7  non-assured, SImax 64, SImin 1                   mostly contender only
+//   0  non-assured, predictive, SImax 2, SImin 2 to 9     insert, contender and note
+//   1  non-assured, SImax 2, SImin 2 to 9                 insert and contender, companion of 0
+//   2  non-assured, SImax 2, SImin 2 to 9                 insert and contender
+//   3  assured, predictive, SImax 2                       insert and note
+//   4  best effort, SImax 2, SImin 2 to 9                 insert and contender, companion of 3 and 6
+//   5  non-assured, SImax 2, SImin 2 to 9                 insert and contender
+//   6  best effort, predictive, SImax 2, SImin 2 to 9     insert, contender and note
+//   7  non-assured, SImax 4, OFFSET 3, RANGE 1, SImin 1   mostly contender only
 //
 // Below 32, fixed Alloc-IDs due every list post their inserts in the fixed pass, and the even ones of 16 to 31
 // are reporting and predictive, so the fixed pass notes them too.
@@ -658,7 +658,14 @@ class sgn_test_insert_queue_demand extends sgn_test_insert_queue_full;
       case (local_index % 8)
         3: spec = make_spec(port, local_index, onu, SVC_ASSURED, 1, 32, 1);
         4, 6: spec = make_spec(port, local_index, onu, SVC_BEST_EFFORT, 1, 32, 1, 96, simin);
-        7: spec = make_spec(port, local_index, onu, SVC_NON_ASSURED, 1, 32, 64, 96, 1);
+        7: begin
+          // Poll every three or four frames, so the reports come back during the stress lists and the
+          // lists between events see a request. A long SImax polls only at the activation, before the
+          // report loop is on.
+          spec = make_spec(port, local_index, onu, SVC_NON_ASSURED, 1, 32, 4, 96, 1);
+          spec.ctx.offset = 3;
+          spec.ctx.range = 1;
+        end
         default: spec = make_spec(port, local_index, onu, SVC_NON_ASSURED, 1, 32, 1, 96, simin);
       endcase
       // Colorless grants raise a companion's outstanding bytes past its reports, so the surplus-only
