@@ -395,9 +395,12 @@ class sgn_test_window_full_frame extends sgn_window_test;
       if (port == 0 || port == 5 || jobs == span)
         expect_error_count(port, ERR_WINDOW, expected, $sformatf("after %0d jobs in full frames", jobs));
 
-      // The interrupt rises with the first ERR_WINDOW of port 0, the only cause enabled
+      // The interrupt rises with the first ERR_WINDOW of port 0, the only cause enabled. The fixed
+      // grants that fill the frame book their slots above GTD_BUDGET, so ERR_BUDGET is left to the
+      // closing count against the model.
       if (port == 0) begin
         env.read_reg(port_reg(0, PREG_ERR_STATUS), data);
+        data[ERR_BUDGET] = 1'b0;
         if (data[NUM_ERRS-1:0] != (NUM_ERRS'(expected > 0) << ERR_WINDOW))
           fail($sformatf("port 0 after %0d jobs: ERR_STATUS 0x%03h, expected ERR_WINDOW %0b alone", jobs,
                          data[NUM_ERRS-1:0], expected > 0));
