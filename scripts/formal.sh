@@ -31,9 +31,11 @@ for proof in "${proofs[@]}"; do
 done
 
 # Each task runs alone, so that JOBS bounds the solvers at work. The .sby files name their sources
-# relative to dv/formal, so sby starts there.
+# relative to dv/formal, so sby starts there. Every task gets a work folder of its own rather than
+# a shared prefix, because tasks of one .sby under one prefix share a status database, and two of
+# them starting together can both try to create it.
 printf '%s\n' "${list[@]}" | xargs -P "$jobs" -L 1 bash -c \
-  'cd dv/formal && timeout "$limit" sby -f --prefix "$work/$0" "$0.sby" "$1" > "$work/${0}_$1.log" 2>&1'
+  'cd dv/formal && timeout "$limit" sby -f -d "$work/${0}_$1" "$0.sby" "$1" > "$work/${0}_$1.log" 2>&1'
 
 # Every task must end with its expected status: PASS, or FAIL for a reach task that shows a
 # scenario is within the depth. Any other status, a time-out or a missing status fails.
