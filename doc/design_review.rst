@@ -246,4 +246,6 @@ known failure.
      - low
      - The mutant copies are coverage builds that take every unchanged object from the compiler
        cache the regression fills, and the proofs run half as many at a time as there are jobs.
+       The aim is still missed and listed, because the copies build slowly and the regression
+       has grown.
      - ``.ci/run``

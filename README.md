@@ -168,97 +168,67 @@ unit testbench.
 ## Measured results
 
 Targets are the requirements' figures. Every figure below comes from one run of the named make
-target on the seeds of `dv/tests/regress.txt`.
+target on the seeds of `dv/tests/regress.txt`, on the landed design.
 
 | quantity | measured | target | measured by |
 | --- | --- | --- | --- |
 | cutoff to seal, 512 reporting Alloc-IDs and 512 records on each of the 8 ports, worst job | 2,993 cycles | 3,750 cycles | `make test`, `surplus_headroom` |
 | cutoff to seal, 512 reporting non-assured Alloc-IDs all granted surplus under SImin 2 to 9, one port | 3,720 cycles | 3,750 cycles | `make test`, `headroom_simin` |
 | cutoff to seal, 512 due fixed Alloc-IDs on one port | 1,657 cycles | 3,750 cycles | `make test`, `fixed_512` |
-| surplus phase of 512 contenders, worst job | 1,953 cycles | 2,000 cycles (plan budget within the 3,750) | `make test`, `tb_sur` |
+| surplus phase of 512 contenders, worst job | 1,877 cycles | 2,000 cycles (plan budget within the 3,750) | `make test`, `tb_sur` |
 | unassigned bytes per saturated list, 200 frames | worst 28, mean 5.9 | below 288 (one burst overhead plus the minimum grant) | `make test`, `surplus_saturation` |
 | surplus spread of 64 equal-weight best-effort Alloc-IDs, 1,000 frames | 0.003% | within 1% | `make test`, `surplus_fairness` |
-| SImax misses, 2,000 frames, fixed load admitted at 90% | 0 | 0 | `make test`, `fixed_guarantee` |
-| SImax misses, 2,019 lists, reporting and fixed load admitted at 90.0% on one port, loop delays 2 to 8 | 0 | 0 | `make test`, `ingest_guarantee` |
-| SImax misses, every phase on eight ports at 90% admitted load with surplus on top, 2,000 frames | 0 on seeds 1 and 2 | 0 | `make long`, `surplus_random` (200 frames of seed 1 in `make test`) |
-| SImax misses, due events of one list at twice `CAPACITY` with the urgent ones fitting, ports 0 and 1 | 0 | 0 | `make test`, `deadline_first` |
-| SRAM accesses with 5% of Alloc-IDs reporting and fixed SImax from 16 to 512, 64 port frames | 5,736 (89.6 per port frame) | below 10,544 (4 per due or reporting Alloc-ID plus 64 per port frame, 25.2 due or reporting per port frame) | `make test`, `activity_sparse` |
-| SRAM accesses with 5% of Alloc-IDs reporting and every fixed SImax at 8, 64 port frames | 40,582 (634.1 per port frame), missed | below 25,892 (85.1 due or reporting per port frame, 60.8 of them fixed services) | `make test`, `activity_fixed8` |
-| SRAM accesses with 5% of Alloc-IDs reporting and fixed SImax from 16 to 512, 64 port frames | 6,112 (95.5 per port frame) | below 10,544 (4 per due or reporting Alloc-ID plus 64 per port frame, 25.2 due or reporting per port frame) | `make test`, `activity_sparse` |
-| SRAM accesses with 5% of Alloc-IDs reporting and every fixed SImax at 8, 64 port frames | 45,399 (709.4 per port frame), missed | below 25,892 (85.1 due or reporting per port frame, 60.8 of them fixed services) | `make test`, `activity_fixed8` |
-| engine clock enables off, `activity_sparse` | 97.8% (`u_grant`) to 100% (`u_stat`) | at least 85% | `make test`, `activity_sparse` |
-| SRAM accesses with 5% of Alloc-IDs reporting and fixed SImax from 16 to 512, 64 port frames | 5,259 (82.2 per port frame) | below 10,544 (4 per due or reporting Alloc-ID plus 64 per port frame, 25.2 due or reporting per port frame) | `make test`, `activity_sparse` |
-| SRAM accesses with 5% of Alloc-IDs reporting and every fixed SImax at 8, 64 port frames | 53,075 (829.3 per port frame), missed | below 25,892 (85.1 due or reporting per port frame, 60.8 of them fixed services) | `make test`, `activity_fixed8` |
+| SImax misses, 2,001 frames, fixed load admitted at 90% | 0 (546 over-budget placements) | 0 | `make test`, `fixed_guarantee` |
+| SImax misses, 2,020 lists, reporting and fixed load admitted at 90.0% on one port, loop delays 2 to 8 | 0 (1,415 over-budget placements) | 0 | `make test`, `ingest_guarantee` |
+| SImax misses, every phase on eight ports at 90% admitted load with surplus on top, 200 frames | 0 | 0 (over 2,000 frames) | `make test`, `surplus_random` (`make long` runs 2,000 frames and has not run on this design) |
+| SImax misses, due events of one list at twice `CAPACITY` with the urgent ones fitting, ports 0 and 1 | 0 on seeds 1 and 2 | 0 | `make test`, `deadline_first` |
+| SRAM accesses with 5% of Alloc-IDs reporting and fixed SImax from 16 to 512, 64 port frames | 4,885 (76.3 per port frame) | below 10,544 (4 per due or reporting Alloc-ID plus 64 per port frame, 25.2 due or reporting per port frame) | `make test`, `activity_sparse` |
+| SRAM accesses with 5% of Alloc-IDs reporting and every fixed SImax at 8, 64 port frames | 32,690 (510.8 per port frame), missed | below 25,892 (85.1 due or reporting per port frame, 60.8 of them fixed services) | `make test`, `activity_fixed8` |
 | engine clock enables off, `activity_sparse` | 97.6% (`u_grant`) to 100% (`u_stat`) | at least 85% | `make test`, `activity_sparse` |
-| line and branch coverage of the RTL, at the top level or in the unit testbench | every file at 90% or more of lines and branches except `sgn_gtd_post.sv`, whose branches are at 88.9%, missed and listed | 90% per file | `make coverage` |
+| line and branch coverage of the RTL, at the top level or in the unit testbench | every file at 90% or more of lines and branches except `sgn_gtd_post.sv`, whose branches are at 88.9%, missed and listed (read from a regression in which `window_full_frame` and `insert_queue_demand` failed and left no data) | 90% per file | `make coverage` |
 
 The SRAM figures count every enabled port cycle of every RAM wrapper instance. Per port frame:
 
 | RAM | `activity_sparse` | `activity_fixed8` |
 | --- | ---: | ---: |
-| Alloc-ID words (`u_ctx`) | 43.4 | 282.8 |
-| SImax nodes (`u_cal`) | 12.5 | 163.3 |
-| calendar slot words (`u_cal`) | 11.1 | 13.8 |
 | Alloc-ID words (`u_ctx`) | 29.9 | 274.2 |
-| SImax nodes (`u_cal`) | 16.1 | 195.3 |
-| calendar slot words (`u_cal`) | 13.5 | 73.9 |
+| SImax nodes (`u_cal`) | 12.5 | 163.3 |
+| calendar slot words (`u_cal`) | 11.3 | 13.9 |
 | SImin nodes (`u_cal`) | 12.0 | 12.0 |
 | calendar insert queue RAM (`u_cal`) | 0 | 0 |
-| ledger byte sums, chains, bursts and order (`u_grant`) | 0 | 121.6 |
+| ledger byte sums, chains, bursts and order (`u_grant`) | 0 | 0 |
 | list buffers (`u_grant`) | 2.3 | 32.2 |
 | contender list, received bytes and visit records (`u_sur`) | 8.4 | 15.2 |
 | statistics (`u_stat`) | 0 | 0 |
-| total | 89.6 | 634.1 |
-| total | 82.2 | 829.3 |
+| total | 76.3 | 510.8 |
 
 In `activity_sparse` a port frame has on average 3.6 due Alloc-IDs, 6.7 accepted reports, 24.3
-nonzero requests at the cutoff, 7.8 usage records, 7.7 visits and 7.2 records. In `activity_fixed8`
-it has 60.8 fixed services, 67.4 usage records and 67.2 records, so a fixed service costs about
-eight accesses: its word read and write-back, its node read by the walk and its re-insert, a usage
-read-modify-write, a share of its slot words, often a second node read when the walked nodes kept
-for re-inserts have no room, and the ledger RAMs once the job passes their flop front.
-| calendar insert queue RAM (`u_cal`) | 0 | 104.8 |
-| ledger byte sums, chains, bursts and order (`u_grant`) | 0 | 0 |
-| total | 95.5 | 709.4 |
-it has 60.8 fixed services, 67.4 usage records and 67.2 records (77 at most), so a fixed service
-costs about ten accesses: its word read and write-back, its node read and re-insert, a usage
-read-modify-write, a share of its slot words, and the insert queue RAM once the job passes its flop
-head. The ledger holds every list of this mix in flops.
-eleven accesses: its word read and write-back, its node read and re-insert, its usage record (a
-read and a write, whether the record waits in the report buffer for a demand visit or finds the
-buffer full), a share of its slot words, and the insert queue and ledger RAMs once the job passes
-their flop fronts. The report buffer saves little there, because the usage records of fixed
-Alloc-IDs take its entries and each of them still costs a visit of its own.
+nonzero requests at the cutoff, 7.8 usage records, 7.7 visits and 7.2 Alloc-IDs granted. In
+`activity_fixed8` it has 60.8 fixed services, 67.4 usage records, 67.7 visits and 67.2 Alloc-IDs
+granted (77 at most), so a fixed service costs about six accesses: its word read and write-back in
+the fixed pass, its usage record (a demand visit or a read-modify-write of the word), its node
+read by the walk and its re-insert, and a share of the slot words and list buffers. Serving the
+fixed pass from the SImax node would remove the first two.
 
-`make formal` proves each property at the small build to a bounded depth:
+`make formal` proves each property at the small build to a bounded depth (`doc/formal.rst`):
 
 | property | depth (cycles) | result |
 | --- | --- | --- |
-| `cal_due_once` | 40 | pass |
-| `cal_due_in_time` | 40 | pass |
+| `cal_due_once`, `cal_due_in_time` | 40 | pass |
 | `seal_no_overlap` | 22 | pass |
 | `seal_within_capacity` | 14 | pass |
-| `seal_burst_per_onu` | 22 | pass |
+| `seal_burst_per_onu` | 40 | pass |
 | `service_urgent_first`, `service_urgent_sized`, `service_urgent_outcome`, `service_due_settled`, `service_access_order` (fixed-pass link of the SImax service chain) | 22 | pass |
 | `service_grant_fits` (ledger link) | 8 | pass |
 | `service_grant_listed` (seal link) | 24 | pass |
 
-The SImax service chain, its links and what each link assumes are in `doc/formal.rst`. The
-end-to-end property `service_within_si_max` runs as a concurrent assertion in every top-level test.
+The end-to-end property `service_within_si_max` runs as a concurrent assertion in every top-level
+test.
 
 ## Synthesis and layout
 
 `make synth` synthesizes the full design with the OpenROAD flow scripts for ASAP7 (`syn/config.mk`,
 `syn/constraints.sdc`, 2,083 ps period) and times the netlist at the slow (WC) and fast (BC)
-corners. `make synth-unit UNIT=sgn_grant` does the same for one unit in a few minutes, with the
-SDC's unit budget on its interface ports. `make pnr` lays out the units of `PNR_UNITS` one after the
-other from the same config and SDC, because the whole block is far past the size that routes in
-reasonable time, and `syn/layout_report.py` prints the table below from the flow's reports. It fails
-on a missing report or section, a line it cannot parse, an unrouted net, a router DRC violation or a
-negative slack. `make power` dumps the switching activity of `surplus_saturation` as SAIF and reads
-it into the power report of every unit laid out at full size. `make gate` runs the gate-level
-checks of the small build described below. All of these need `FLOW_HOME` and run outside continuous
-integration.
 corners. `make synth-unit UNIT=sgn_grant` does the same for one unit, with the SDC's unit budget on
 its interface ports. `make pnr` lays out the units of `PNR_UNITS` one after the other from the same
 config and SDC, because the whole block is far past the size that routes in reasonable time, and
@@ -266,9 +236,8 @@ config and SDC, because the whole block is far past the size that routes in reas
 report, a missing or repeated section, a line it cannot parse, an unrouted net, a router DRC
 violation or a negative slack at either corner. `make power` dumps the switching activity of
 `surplus_saturation` as SAIF and reads it into the power report of every unit laid out at full
-size. `make gate` synthesizes the small build and simulates its netlist in Icarus from unknown state
-(`dv/gate/tb_gate.sv`), checking every control output after reset and a few register accesses. All
-of these need `FLOW_HOME` and run outside continuous integration.
+size. `make gate` runs the gate-level checks of the small build described below. All of these
+need `FLOW_HOME` and run outside continuous integration.
 
 Each RAM wrapper maps its array onto the ASAP7 macro shape that leaves the fewest bits unused, and
 of those the one with the fewest macros, from its depth and width. An array of 4,096 bits or fewer
@@ -323,13 +292,16 @@ What each set keeps, and what stands above 30,000 cells:
 
 ### Synthesis of the full design
 
-`make synth` has not completed on the landed design. A run on it with two cores was still mapping
-the bitmaps of `u_rpt` after two hours and had not reached the timing step, so no cell count or
-slack of the whole landed design is given here. The last complete figures come from the design
-before the memory reshaping and the registered joins: 907,403 standard cells and 627 RAM macros,
-WC setup missed by 28.6 ps on a path of 55 cells from the colorless grant queue count in `u_pred`
-through the context request join and `u_ctx` into an ingest FIFO count in `u_rpt`, and BC hold met
-at +9.0 ps after buffering. Every join now registers both ways, which cuts that path at the join.
+`make synth` has not completed on the landed design. A run with two cores on the design before the
+report buffer, the walked-node table and the larger ledger front, on a loaded machine, was still
+mapping the bitmaps of `u_rpt` after two hours and forty minutes and was stopped. Hierarchical
+synthesis maps each of the 56 bitmap instances of `u_rpt` on its own, which takes most of that
+time. No cell count or slack of the whole landed design is therefore given. The last complete
+figures come from the design before the memory reshaping and the registered joins: 907,403
+standard cells and 627 RAM macros, WC setup missed by 28.6 ps on a path of 55 cells from the
+colorless grant queue count in `u_pred` through the context request join and `u_ctx` into an
+ingest FIFO count in `u_rpt`, and BC hold met at +9.0 ps after buffering. Every join now registers
+both ways, which cuts that path at the join.
 
 ### Layout
 
@@ -340,9 +312,11 @@ routing):
 | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
 | `sgn_act` | full | 5,906 | 744.4 µm² | 17.3% | +658.6 ps | +0.5 ps | 0 | 0 | 0.771 mW (`surplus_saturation`) |
 
-A layout of `sgn_pred`, `sgn_seq` and `sgn_regs` at full size was still in detailed routing of
-`sgn_pred` when these figures were taken. `sgn_sur` at its layout size and the other units have not
-been laid out.
+`make pnr PNR_UNITS="sgn_pred sgn_seq sgn_regs"` was started on the design before this landing's
+merges and stopped in the detailed routing of `sgn_pred`, its first unit. Global routing had
+finished, but the router still had 4,363 violations after its first repair iteration, two hours
+in, on a core at 11% placement utilisation that is sized for the unit's 1,907 pins. `sgn_seq`,
+`sgn_regs`, `sgn_sur` at its layout size and the other units have not been laid out.
 
 ### Gate-level run
 
@@ -376,7 +350,7 @@ lists follow the model. The replay also runs on the RTL in Verilator with the ch
 mismatch on the netlist alone points at synthesis. `make gate` fails when any of the three runs
 fails.
 
-Measured by `make gate` on the landed design:
+Measured by `make gate` on the design before `gnt_tlast` and `gnt_tuser` were held at 0 while `gnt_tvalid` is low, and before the last merges of this landing:
 
 | run | result |
 | --- | --- |
@@ -387,25 +361,24 @@ Measured by `make gate` on the landed design:
 
 ## Known issues
 
-- The SRAM activity target is met in the first mix and missed in the second: `activity_fixed8` takes 634.1 accesses per port frame against an allowance of 404.6, listed as a known failure. The fixed pass still reads and writes the Alloc-ID word of every fixed service (282.8 per port frame) instead of serving the Alloc-ID from its SImax node, and jobs of more than 32 Alloc-IDs spill into the ledger RAMs (121.6). SImax nodes take 163.3, about 36 more than a walk read and a write per event. Those are reads by inserts whose node found no room among the 64 walked nodes that the calendar keeps, and old-tail rewrites. The table is shared by the ports, so it fills when the due sets of several ports wait for their jobs at once. The report buffer of the plan, which would fold records into the next visit, is not built either, so every record costs a read-modify-write of its word.
-- The SRAM activity target is met in the first mix and missed in the second, after a third design of the memories: `activity_fixed8` takes 709.4 accesses per port frame against an allowance of 404.6, listed as a known failure. A fixed service costs about ten accesses, because the fixed pass still reads and writes the Alloc-ID word instead of serving the Alloc-ID from its SImax node, each SImax insert still reads its own node, and 60 services a frame backlog the calendar insert queue into its RAM. The report buffer of the plan, which would fold records into the next visit, is not built either, so every record costs a read-modify-write of its word.
-- The SRAM activity target is met in the first mix and missed in the second, after a third design of the memories: `activity_fixed8` takes 829.3 accesses per port frame against an allowance of 404.6, listed as a known failure. A fixed service costs about eleven accesses, because the fixed pass still reads and writes the Alloc-ID word instead of serving the Alloc-ID from its SImax node, each SImax insert still reads its own node, 60 services a frame backlog the calendar insert queue into its RAM, and jobs of more than 32 Alloc-IDs spill into the ledger RAMs. The report buffer cannot tell a fixed Alloc-ID's usage record from a reporting one's when it takes it, so those records fill its entries and cost a demand visit each, as much as the read-modify-write the plan gives them.
-- `make synth` has not completed on the landed design, so it has no WC setup or BC hold figure. The last complete run, before the memory reshaping and the registered joins, missed WC setup by 28.6 ps on a path that the registered context join now cuts. The slacks of that run came without wire load, so nets that cross the die were optimistic.
-- Layout has been completed for `sgn_act` alone (`make pnr PNR_UNITS=sgn_act`), which routes with no DRC violation and positive slack at both corners, with only +0.5 ps of hold slack at BC. `sgn_pred`, `sgn_seq` and `sgn_regs` are being laid out but have no result yet. Reduced size sets are defined for the units above 40,000 cells, but only `sgn_ctx` (25,163 cells at one bank) and `sgn_sur` (37,296 cells) come near the 30,000 cells that route in about an hour, and neither has been laid out. `sgn_rpt` (84,627 cells at two ports of 128 Alloc-IDs), `sgn_cal` (70,091 cells at two wheels) and `sgn_grant` (49,446 cells at one port) are dominated by logic that serves every port, and `sgn_sur` at its size holds its visit records and contender list in flops rather than RAM.
-- Power has been read for `sgn_act` alone, from `surplus_saturation` (`make power`). The timing tool propagates it inside the unit from the activity of its ports, because the netlist names inside a unit do not match the dump.
-- `make gate` fails. In the netlist of the small build `gnt_tlast` and `gnt_tuser` of both ports leave reset unknown and stay so until the port's first beat, because they come from flops of `sgn_grant_stream` without reset. The specification makes them meaningful only while `gnt_tvalid` is high, so no RTL test sees it, but the requirements' reset check asks for every control output known.
-- In the same netlist every statistics read after traffic returns `granted` bits [47:44] unknown where the model and the RTL give 0, so `tb_gate_lists` fails on the netlist although all 82 grant beats match. The words read 0 after the sweep, and the RTL replay (`BUILD/gate/rtl/Vtb_gate_lists`) reads 0 from the random initial states of `+verilator+seed+1` to `6`, so the unknown arises in the netlist's update of the counters. A probe of the statistics bank in the same replay shows the activation of Alloc-ID 0x000 writing bit 46 of its `granted` counter unknown, although the word and the delta it clears are both 0. It has not been traced further, to a synthesis fault or to reconvergent X in the gate models.
-- The gate-level list test is a replay of directed stimulus written by the reference model, not a test of the class-based testbench, which needs the full size and probes the RTL hierarchy. Its frames are 800 cycles long, because Icarus runs the 403,283-cell netlist at about 16 cycles a second.
-- `make long` was last run on a build of the reshaped design made before the flop front of `sgn_ram_front` was packed and its unused update path removed, neither of which changes behaviour, and without the SImax service checkers, which landed later. Both seeds passed with 0 SImax misses.
-- `sgn_rpt` synthesized to 427,499 cells around its 28,672 bitmap flops in the last complete `make synth`, nearly half the block, and its bitmaps are unchanged since. The report buffer adds about 38,600 flops (32,512 in the entries of 127 bits, 4,608 in the pending bits and their scan copy, 928 in the word banks and about 550 in the ingest stages and the lookup pipeline of the buffer), and no synthesis or timing run has been made with it. The path from the word RAM through the held records to the modify stage of each bank, and the path from an ingest record's buffer lookup to its FIFO pop, are the ones to watch.
-- `ingest_drops` is listed as a known failure: it reads `ERR_DROPPED` 40 cycles after each record, while a record held in the report buffer is now counted at the write that takes it along, in its port's next job or later. The test needs to wait for that job.
-- Branches of `sgn_gtd_post.sv` miss the coverage goal at 88.9%, listed in `dv/coverage/known_shortfalls.txt`. `insert_queue_full` fills the calendar insert queue while jobs run, which sets the flag that marks an insert as taken, but no test offers a surplus visit or a colorless note while an insert waits, so the flags that mark those two outputs as taken are never set.
-- The formal proofs are bounded below the depth the requirements set, two turns of the wheel (63 cycles at the small build). The calendar proof reaches depth 40, the seal proofs 22 for no overlap, 40 for one burst per ONU (a second list) but 14 for capacity, which covers lists of one record, and the SImax service chain is proved link by link to the first job of each harness. Induction was tried and did not close. The same properties run at full size in every top-level test.
-- The SImax guarantee holds only while the urgent events of each list fit `CAPACITY`, and admission by booking divided by `OFFSET` does not bound them when placements with `RANGE` = 0 meet in one slot. A build that delayed the list writes and the publish by one cycle, before deadline-first service landed, missed SImax once in `ingest_guarantee` seed 1 (port 5, frame 6910). The landed design keeps the publish on time and passes, but the cause is not removed.
+- The SRAM activity target is met in the first mix and missed in the second: `activity_fixed8` takes 510.8 accesses per port frame against an allowance of 404.6, listed as a known failure. The fixed pass still reads and writes the Alloc-ID word of every fixed service instead of serving the Alloc-ID from its SImax node (design review T3, not built). The report buffer cannot tell a fixed Alloc-ID's usage record from a reporting one's when it takes it, so those records fill its entries and each costs a demand visit, as much as the read-modify-write the plan gives them. The table of 64 walked nodes is shared by the eight ports and fills when the due sets of several ports wait for their jobs at once, so some inserts still read their node.
+- `make synth` has not completed on the landed design, so the design has no WC setup or BC hold figure as a whole, and the report buffer, the walked-node table and the 96-slot ledger front have not been synthesized at all. The paths to watch are the word RAM through the held records into the modify stage of each bank, an ingest record's buffer lookup into its FIFO pop, and the 96-way key compares of the ledger front.
+- Layout has been completed for `sgn_act` alone (`make pnr PNR_UNITS=sgn_act`), which routes with no DRC violation and positive slack at both corners, with only +0.5 ps of hold slack at BC. The layout of `sgn_pred` stopped in detailed routing with 4,363 violations after two hours. Reduced size sets are defined for the units above 40,000 cells, but only `sgn_ctx` (25,163 cells at one bank) and `sgn_sur` (37,296) come near the 30,000 cells that route in about an hour, and neither has been laid out. `sgn_rpt` (84,627 cells at two ports of 128 Alloc-IDs), `sgn_cal` (70,091 at two wheels) and `sgn_grant` (49,446 at one port) are dominated by logic that serves every port.
+- Power has been read for `sgn_act` alone, from `surplus_saturation` (`make power`).
+- `make gate` failed on the design before this landing's last change: `gnt_tlast` and `gnt_tuser` left reset unknown in the netlist, because they came from output flops without reset. They are now held at 0 while `gnt_tvalid` is low, and `make gate` has not run since, so `tb_gate` stays listed.
+- In the netlist of the small build every statistics read after traffic returns `granted` bits [47:44] unknown where the model and the RTL give 0, so `tb_gate_lists` fails on the netlist although all 82 grant beats match. The RTL replay reads 0 from the random initial states of `+verilator+seed+1` to `6`. A probe shows the activation of Alloc-ID 0x000 writing bit 46 of its `granted` counter unknown, although the word and the delta it clears are both 0. It has not been traced to a synthesis fault or to reconvergent X in the gate models.
+- The gate-level list test is a replay of directed stimulus written by the reference model, not a test of the class-based testbench, and its frames are 800 cycles long, because Icarus runs the 403,283-cell netlist at about 16 cycles a second.
+- `make long` has not run on the landed design. Its last run, on the reshaped design before the report buffer, the walked-node table and the larger ledger front, passed both seeds with 0 SImax misses.
+- The report buffer adds about 38,600 flops to `sgn_rpt`, which already synthesized to 427,499 cells around its 28,672 bitmap flops. Entries still held after a seal are written once a port's hold drops, 15 cycles later, on the assumption that the job's last write-back has reached the bank by then. No assertion checks it, and a record that joined an entry in between could be taken out by a late write-back.
+- `ERR_BUDGET` is flagged under the admission rule of the specification too: `fixed_guarantee` counts 546 over-budget placements at 90% admitted load with no SImax miss. The guarantee is stated for a port with no such placement, so the guarantee tests run outside it and pass.
+- The ledger front of 96 slots comes from the largest list of one seed of `activity_fixed8` (77 records). A larger list goes back to the ledger RAMs, correctly but at a cost in accesses.
+- Branches of `sgn_gtd_post.sv` missed the coverage goal at 88.9% in the last measured regression, listed in `dv/coverage/known_shortfalls.txt`. `insert_queue_demand` now offers surplus visits and colorless notes while inserts wait, which is what the missing branches need, but it failed its own check in that regression and left no data, so its effect has not been measured.
+- The formal proofs are bounded below the depth the requirements set, two turns of the wheel (63 cycles at the small build). The calendar proof reaches depth 40, the burst-builder proofs 22 for no overlap, 40 for one burst per ONU but 14 for capacity, which covers lists of one record, and the SImax service chain is proved link by link to the first job of each harness (`doc/formal.rst`). Induction was tried and did not close. The same properties run at full size as concurrent assertions in every top-level test.
 - The in-flight FIFOs of `sgn_gtd` and `sgn_pred` rely on the context join's bound on accesses in flight and take no backpressure. Their FIFO checkers would catch an overflow.
 - The surplus cost rule keeps the burst overhead of an ONU with several contenders in the ceiling search even when its first contender's share drops, so the search never budgets below what the ledger charges. When every contender of such an ONU drops, the reserved overhead goes to the leftover pass in round-robin order rather than by weight.
-- Continuous integration missed its half-hour aim: `.ci/run` took 32.0 minutes of wall time and 221 CPU-minutes with 8 jobs, with lint, the regression on coverage builds, elaboration, coverage, the proofs and the mutants. Coverage builds run the regression about 2.3 times slower than plain ones. The mutant stage has since moved onto the coverage builds and no longer builds plain testbenches, and `.ci/run` has not been timed since.
+- `sgn_rpt_ingest.sv` has about 630 lines of logic, past the size at which a module is split. The layout size sets of `rtl/sgn_pkg.sv` repeat every size parameter in each set.
+- Continuous integration misses its half-hour aim. `.ci/run` took 58.2 minutes of wall time and 344 CPU-minutes with 8 jobs, on a machine that also ran two testbench builds and a gate-level synthesis. The mutant stage no longer makes plain builds, but its coverage copies took 26 to 45 minutes each to build, and the regression gained seven long tests. That run failed on `window_full_frame`, whose status check did not expect `ERR_BUDGET`, and on three proof tasks that left no status because tasks of one proof shared a status database. Both are fixed, and `.ci/run` has not run again since.
 
 ## Release
 
-Release 1.0 has not been declared. Between main and the release stand the activity target of the second mix, layout of every unit with `make pnr`, a clean `make synth` at both corners on the landed design, the gate-level run, and proofs at the depth the requirements set.
+Release 1.0 has not been declared. Between main and the release stand the activity target of the second mix (the fixed pass served from the SImax node), a `make synth` that completes and meets timing at both corners, layout of every unit with `make pnr`, a clean `make gate`, `make long` on the landed design, and proofs at the depth the requirements set.
