@@ -362,7 +362,7 @@ Measured by `make gate` on the design before `gnt_tlast` and `gnt_tuser` were he
 ## Known issues
 
 - The SRAM activity target is met in the first mix and missed in the second: `activity_fixed8` takes 510.8 accesses per port frame against an allowance of 404.6, listed as a known failure. The fixed pass still reads and writes the Alloc-ID word of every fixed service instead of serving the Alloc-ID from its SImax node (design review T3, not built). The report buffer cannot tell a fixed Alloc-ID's usage record from a reporting one's when it takes it, so those records fill its entries and each costs a demand visit, as much as the read-modify-write the plan gives them. The table of 64 walked nodes is shared by the eight ports and fills when the due sets of several ports wait for their jobs at once, so some inserts still read their node.
-- `make synth` has not completed on the landed design, so the design has no WC setup or BC hold figure as a whole, and the report buffer, the walked-node table and the 96-slot ledger front have not been synthesized at all. The paths to watch are the word RAM through the held records into the modify stage of each bank, an ingest record's buffer lookup into its FIFO pop, and the 96-way key compares of the ledger front.
+- `make synth` has not completed on the landed design, so the design has no WC setup or BC hold figure as a whole, and the report buffer, the walked-node table and the 96-slot ledger front have not been synthesized at all. The paths to watch are the word RAM through the held records into the modify stage of each bank, an ingest record's buffer lookup into its FIFO pop, the 64-entry associative lookup of the walked-node table, and the 96-way key compares of the ledger front.
 - Layout has been completed for `sgn_act` alone (`make pnr PNR_UNITS=sgn_act`), which routes with no DRC violation and positive slack at both corners, with only +0.5 ps of hold slack at BC. The layout of `sgn_pred` stopped in detailed routing with 4,363 violations after two hours. Reduced size sets are defined for the units above 40,000 cells, but only `sgn_ctx` (25,163 cells at one bank) and `sgn_sur` (37,296) come near the 30,000 cells that route in about an hour, and neither has been laid out. `sgn_rpt` (84,627 cells at two ports of 128 Alloc-IDs), `sgn_cal` (70,091 at two wheels) and `sgn_grant` (49,446 at one port) are dominated by logic that serves every port.
 - Power has been read for `sgn_act` alone, from `surplus_saturation` (`make power`).
 - `make gate` failed on the design before this landing's last change: `gnt_tlast` and `gnt_tuser` left reset unknown in the netlist, because they came from output flops without reset. They are now held at 0 while `gnt_tvalid` is low, and `make gate` has not run since, so `tb_gate` stays listed.
