@@ -43,18 +43,6 @@ virtual class sgn_buffer_test extends sgn_ingest_test;
     endcase
   endfunction
 
-  task wait_list(int unsigned port, bit [FRAME_W-1:0] frame);
-    longint unsigned give_up;
-    give_up = env.now() + 4 * period;
-    while (!(env.framer[port].list_seen_valid && env.framer[port].list_seen == frame)) begin
-      if (env.now() > give_up) begin
-        fail($sformatf("port %0d: list %0d not seen within four frames", port, frame));
-        return;
-      end
-      @(env.ctrl.cb);
-    end
-  endtask
-
   // Stops new records on the port and waits until the block has taken those on the streams.
   task hold_records(int unsigned port);
     env.framer[port].hold = 1;

@@ -6,6 +6,19 @@ virtual class sgn_ingest_test extends sgn_fixed_test;
     super.new(name, env);
   endfunction
 
+  // Waits for the port's list of the frame as the framer saw it
+  task wait_list(int unsigned port, bit [FRAME_W-1:0] frame);
+    longint unsigned give_up;
+    give_up = env.now() + 4 * period;
+    while (!(env.framer[port].list_seen_valid && env.framer[port].list_seen == frame)) begin
+      if (env.now() > give_up) begin
+        fail($sformatf("port %0d: list %0d not seen within four frames", port, frame));
+        return;
+      end
+      @(env.ctrl.cb);
+    end
+  endtask
+
   // Regression runs are short. A longer run takes +FRAMES=n.
   function void frames_from_plusarg(int unsigned regression_frames);
     if (!$value$plusargs("FRAMES=%d", frames)) frames = regression_frames;
@@ -834,18 +847,6 @@ class sgn_test_ingest_drops extends sgn_ingest_test;
     period = 16_000;
     cycle_limit = 4_000_000;
   endfunction
-
-  task wait_list(int unsigned port, bit [FRAME_W-1:0] frame);
-    longint unsigned give_up;
-    give_up = env.now() + 4 * period;
-    while (!(env.framer[port].list_seen_valid && env.framer[port].list_seen == frame)) begin
-      if (env.now() > give_up) begin
-        fail($sformatf("port %0d: list %0d not seen within four frames", port, frame));
-        return;
-      end
-      @(env.ctrl.cb);
-    end
-  endtask
 
   // Sends one record and checks the two counters of the port and the interrupt.
   task send_and_check(int unsigned port, ingest_record_t record, int unsigned malformed, int unsigned dropped,

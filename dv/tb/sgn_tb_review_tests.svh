@@ -13,18 +13,6 @@ virtual class sgn_review_test extends sgn_ingest_test;
       if (mask[p]) env.framer[p].start_ticks(base + offsets[p], FRAME_W'($urandom), period);
   endtask
 
-  task wait_list(int unsigned port, bit [FRAME_W-1:0] frame);
-    longint unsigned give_up;
-    give_up = env.now() + 4 * period;
-    while (!(env.framer[port].list_seen_valid && env.framer[port].list_seen == frame)) begin
-      if (env.now() > give_up) begin
-        fail($sformatf("port %0d: list %0d not seen within four frames", port, frame));
-        return;
-      end
-      @(env.ctrl.cb);
-    end
-  endtask
-
   // Stops the port's records, lets the block apply those it took and brings the model to the same point.
   task quiet_port(int unsigned port);
     env.framer[port].hold = 1;
