@@ -1,12 +1,14 @@
 bind sgn_ctx_bank sgn_ctx_bank_chk #(
-    .ENTRIES(GRANT_ENTRIES),
-    .GRANT_BYTES_W(GRANT_BYTES_W)
+    .ENTRIES      (GRANT_ENTRIES),
+    .GRANT_BYTES_W(GRANT_BYTES_W),
+    .CLIENTS      (NUM_CLIENTS)
 ) u_ctx_bank_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .s1_valid         (s1_valid),
     .s1_op            (s1_tag.op),
     .s1_local         (s1_tag.local_index),
+    .s1_client        (s1_tag.client),
     .s1_reads         (s1_reads),
     .s1_writes        (s1_writes),
     .s2_valid         (s2_valid),
@@ -26,5 +28,6 @@ bind sgn_ctx_bank sgn_ctx_bank_chk #(
     .grant_valid      (grant_valid),
     .grant_local      (grant_local),
     .grant_match      (grant_match),
+    .grant_free       (grant_free),
     .hold_fallback    (hold_fallback)
 );

@@ -3,13 +3,15 @@ module sgn_ctx_bank_chk
   import sgn_pkg::*;
 #(
     parameter int unsigned ENTRIES = 64,
-    parameter int unsigned GRANT_BYTES_W = 20
+    parameter int unsigned GRANT_BYTES_W = 20,
+    parameter int unsigned CLIENTS = 4
 ) (
     input logic clk,
     input logic rst_n,
     input logic s1_valid,
     input ctx_op_e s1_op,
     input logic [LOCAL_W-1:0] s1_local,
+    input logic [CLIENTS-1:0] s1_client,
     input logic s1_reads,
     input logic s1_writes,
     input logic s2_valid,
@@ -29,6 +31,7 @@ module sgn_ctx_bank_chk
     input logic [ENTRIES-1:0] grant_valid,
     input logic [ENTRIES-1:0][LOCAL_W-1:0] grant_local,
     input logic [ENTRIES-1:0] grant_match,
+    input logic [ENTRIES-1:0] grant_free,
     input logic hold_fallback
 );
 
@@ -80,6 +83,41 @@ module sgn_ctx_bank_chk
 
   grant_freed_by_write :
   assert property (@(posedge clk) disable iff (!rst_n) written |-> written_left == '0);
+
+  // A whole-word write frees the entry without adding its bytes, so the word it carries must come
+  // from a read by the same client after the last hold of the entry, which applied the bytes.
+  logic [ENTRIES-1:0][CLIENTS-1:0] read_since_hold;
+  logic hold_kept;
+  logic write_carries_grant;
+
+  assign hold_kept = s1_valid && (s1_op == CTX_HOLD_GRANT) && !hold_fallback;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_since_hold <= '0;
+    end else begin
+      for (int entry = 0; entry < int'(ENTRIES); entry++) begin
+        if (hold_kept && ((grant_match != '0) ? grant_match[entry] : grant_free[entry])) begin
+          read_since_hold[entry] <= '0;
+        end else if (s1_reads && grant_match[entry]) begin
+          read_since_hold[entry] <= read_since_hold[entry] | s1_client;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    write_carries_grant = 1'b0;
+    for (int entry = 0; entry < int'(ENTRIES); entry++) begin
+      if (grant_match[entry] && ((read_since_hold[entry] & s1_client) != '0)) begin
+        write_carries_grant = 1'b1;
+      end
+    end
+  end
+
+  write_read_after_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s1_valid && (s1_op == CTX_WRITE) && (grant_match != '0) |-> write_carries_grant);
 
   // A hold goes to the RAM only when it falls back to a read-modify-write.
   hold_kept_no_read :

@@ -363,10 +363,12 @@ package tb_ctx_pkg;
   class ctx_driver;
     ctx_generator generator;
     ctx_item pending;
+    ctx_item shown;  // the request presented in the cycle before
 
     function new(ctx_generator source);
       generator = source;
       pending   = null;
+      shown     = null;
     endfunction
 
     function bit busy();
@@ -379,6 +381,11 @@ package tb_ctx_pkg;
       if (accepted) pending = null;
       if ((pending == null) && generator.wants()) pending = generator.next();
       return pending;
+    endfunction
+
+    // A request not presented before, which may still be changed
+    function bit fresh();
+      return (pending != null) && (pending != shown);
     endfunction
 
     // Idle fields carry noise so that nothing downstream may depend on them.
@@ -454,6 +461,10 @@ package tb_ctx_pkg;
     ctx_expect expected[NUM_CLIENTS][$];
     bit accepted[NUM_CLIENTS];
 
+    // Clients that read each Alloc-ID since its last kept hold. A whole-word write frees the held
+    // grant without adding it, so the clients of the bank only write a word whose grant they read.
+    bit read_since_hold[NUM_CLIENTS][NUM_PORTS][ALLOCS_PER_PORT];
+
     // Statistics channel as the testbench sink sees it, and the counters behind it
     event_record_t expected_events[NUM_PORTS][$];
     int event_count[NUM_PORTS];
@@ -525,8 +536,10 @@ package tb_ctx_pkg;
     int grant_discards;  // activations
     int grant_takes;  // other writes that took a grant along
     int grant_flushes;  // writes whose flush carried a held grant
+    int grant_writes;  // whole-word writes that freed a grant their client had read
+    int writes_turned;  // whole-word writes sent as reads to keep the grant rule
+    int holds_turned;  // holds sent as reads beside a waiting whole-word write
     int hold_then_read;
-    int hold_then_write;
     int write_then_hold;
     int hold_then_hold;
     int hold_then_stat;
@@ -585,9 +598,11 @@ package tb_ctx_pkg;
       grant_forwarded = 0;
       grant_discards = 0;
       grant_takes = 0;
+      grant_writes = 0;
+      writes_turned = 0;
+      holds_turned = 0;
       grant_flushes = 0;
       hold_then_read = 0;
-      hold_then_write = 0;
       write_then_hold = 0;
       hold_then_hold = 0;
       hold_then_stat = 0;
@@ -724,6 +739,7 @@ package tb_ctx_pkg;
         return;
       end
       if (model.last_grant == 0) return;
+      if (request.op == CTX_WRITE) grant_writes++;
       if (request.op != CTX_WRITE) begin
         grant_reads++;
         if (history[request.bank][2].valid && history[request.bank][2].writes &&
@@ -736,10 +752,16 @@ package tb_ctx_pkg;
         if (flushes) grant_flushes++;
       end
       if (same && previous.kept) begin
-        if (request.op == CTX_WRITE) hold_then_write++;
-        else if (request.op == CTX_READ_STAT) hold_then_stat++;
+        if (request.op == CTX_READ_STAT) hold_then_stat++;
         else hold_then_read++;
       end
+    endfunction
+
+    // A whole-word write keeps the grant rule when its Alloc-ID has no held grant or its client
+    // has read the word since the grant was held.
+    function bit write_allowed(int client, ctx_item item);
+      return !model.grants[item.bank].exists(item.local_index) ||
+          read_since_hold[client][item.bank][item.local_index];
     endfunction
 
     // Called in the middle of every cycle, when the handshake signals have settled.
@@ -963,6 +985,13 @@ package tb_ctx_pkg;
 
         count_grant(request, emits && (event_kind == STAT_FLUSH));
 
+        if ((request.op == CTX_HOLD_GRANT) && !model.last_fallback) begin
+          for (int other = 0; other < NUM_CLIENTS; other++)
+            read_since_hold[other][request.bank][request.local_index] = 1'b0;
+        end else if (request.op != CTX_WRITE) begin
+          read_since_hold[client][request.bank][request.local_index] = 1'b1;
+        end
+
         history[request.bank][0].valid = 1'b1;
         history[request.bank][0].writes = op_writes(request.op) || model.last_fallback;
         history[request.bank][0].emits = emits;
@@ -1049,24 +1078,60 @@ module tb_ctx;
   );
 
   // PER-CYCLE WORK
-  // Requests change just after the clock edge and are sampled in mid-cycle, once settled.
+  // Requests change just after the clock edge and are sampled in mid-cycle, once settled. The
+  // clients are served in one loop, so a new request sees the requests that wait beside it.
+  ctx_item presented[NUM_CLIENTS];
+  event requests_chosen;
+
+  // A new whole-word write whose client has not read the held grant, and a new write or hold of
+  // an Alloc-ID on which another client's hold or write waits, go out as reads instead, because
+  // the bank could otherwise take the hold between the write and the read whose word it carries.
+  function automatic void keep_grant_rule(int client, ctx_item item);
+    bit crossed;
+    crossed = 1'b0;
+    for (int other = 0; other < NUM_CLIENTS; other++) begin
+      if ((other != client) && (drivers[other].pending != null) &&
+          (drivers[other].pending.bank == item.bank) &&
+          (drivers[other].pending.local_index == item.local_index)) begin
+        if ((item.op == CTX_WRITE) && (drivers[other].pending.op == CTX_HOLD_GRANT)) crossed = 1'b1;
+        if ((item.op == CTX_HOLD_GRANT) && (drivers[other].pending.op == CTX_WRITE)) crossed = 1'b1;
+      end
+    end
+    if ((item.op == CTX_WRITE) && (crossed || !scoreboard.write_allowed(client, item))) begin
+      item.op = CTX_READ;
+      scoreboard.writes_turned++;
+    end else if ((item.op == CTX_HOLD_GRANT) && crossed) begin
+      item.op = CTX_READ;
+      scoreboard.holds_turned++;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    #(DRIVE_DELAY);
+    if (scoreboard != null) begin
+      for (int client = 0; client < NUM_CLIENTS; client++) begin
+        presented[client] = drivers[client].present(scoreboard.accepted[client]);
+        if (drivers[client].fresh()) keep_grant_rule(client, presented[client]);
+        drivers[client].shown = presented[client];
+      end
+      ->requests_chosen;
+    end
+  end
+
   for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_channel
-    always @(posedge clk) begin
+    always @(requests_chosen) begin
       ctx_item item;
       bit valid;
-      #(DRIVE_DELAY);
-      if (scoreboard != null) begin
-        item  = drivers[client].present(scoreboard.accepted[client]);
-        valid = item != null;
-        if (!valid) item = drivers[client].noise();
-        channel[client].req_valid = valid;
-        channel[client].req_op = item.op;
-        channel[client].req_port = PORT_W'(item.bank);
-        channel[client].req_local = LOCAL_W'(item.local_index);
-        channel[client].req_wdata = item.wdata;
-        channel[client].req_mask = item.mask;
-        channel[client].req_tally = item.tally;
-      end
+      item  = presented[client];
+      valid = item != null;
+      if (!valid) item = drivers[client].noise();
+      channel[client].req_valid = valid;
+      channel[client].req_op = item.op;
+      channel[client].req_port = PORT_W'(item.bank);
+      channel[client].req_local = LOCAL_W'(item.local_index);
+      channel[client].req_wdata = item.wdata;
+      channel[client].req_mask = item.mask;
+      channel[client].req_tally = item.tally;
     end
 
     always @(negedge clk) begin
@@ -1253,9 +1318,23 @@ module tb_ctx;
   // One client alone sends a stream, and the accept rate is measured.
   task automatic measure_stream(string label, ctx_op_e op, int allowed_cycles);
     int span;
+    int bank;
+    bank = $urandom_range(NUM_PORTS - 1, 0);
     drain();
+
+    // Grants left by earlier traffic are taken along first, so that no write of the stream has
+    // to go out as a read.
+    if (op == CTX_WRITE) begin
+      ctx_item items[$];
+      longint held_grants[int];
+      held_grants = scoreboard.model.grants[bank];
+      foreach (held_grants[local_index]) items.push_back(item_of(CTX_MERGE, bank, local_index));
+      if (items.size() > 0) run_script(items);
+      drain();
+    end
+
     scoreboard.restart_measurement();
-    generators[CLIENT_ENGINE].set_stream($urandom_range(NUM_PORTS - 1, 0), op, STREAM_LENGTH);
+    generators[CLIENT_ENGINE].set_stream(bank, op, STREAM_LENGTH);
     run_until_done();
     drain();
     span = int'(scoreboard.last_accept[CLIENT_ENGINE] - scoreboard.first_accept[CLIENT_ENGINE]) + 1;
@@ -1469,7 +1548,12 @@ module tb_ctx;
         items.delete();
         case (which)
           0: items = '{item_of(CTX_HOLD_GRANT, bank, local_index), item_of(CTX_READ, bank, local_index)};
-          1: items = '{item_of(CTX_HOLD_GRANT, bank, local_index), item_of(CTX_WRITE, bank, local_index)};
+          1:
+          items = '{
+              item_of(CTX_HOLD_GRANT, bank, local_index),
+              item_of(CTX_READ, bank, local_index),
+              item_of(CTX_WRITE, bank, local_index)
+          };
           2:
           items = '{
               item_of(CTX_WRITE, bank, local_index),
@@ -1638,8 +1722,8 @@ module tb_ctx;
     $display("tb_ctx: held grants applied by %0d reads (%0d on a forwarded word), %0d discarded, %0d taken along, %0d flushed",
              scoreboard.grant_reads, scoreboard.grant_forwarded, scoreboard.grant_discards,
              scoreboard.grant_takes, scoreboard.grant_flushes);
-    $display("tb_ctx: hold then read %0d, then write %0d, then hold %0d, then statistics read %0d; write then hold %0d, statistics read then hold %0d",
-             scoreboard.hold_then_read, scoreboard.hold_then_write, scoreboard.hold_then_hold,
+    $display("tb_ctx: hold then read %0d, then hold %0d, then statistics read %0d; write then hold %0d, statistics read then hold %0d",
+             scoreboard.hold_then_read, scoreboard.hold_then_hold,
              scoreboard.hold_then_stat, scoreboard.write_then_hold, scoreboard.stat_then_hold);
     if ((scoreboard.holds_kept < 200) || (scoreboard.holds_added < 20) ||
         (scoreboard.fallbacks_full < 2) || (scoreboard.fallbacks_crowded < 10))
@@ -1652,10 +1736,13 @@ module tb_ctx;
              scoreboard.writing_offered, scoreboard.writing_looked_up);
     if ((scoreboard.writing_offered < 100) || (scoreboard.writing_looked_up < 100))
       fail("too few writes reported on their way to a bank");
-    if ((scoreboard.hold_then_read < 20) || (scoreboard.hold_then_write < 10) ||
+    if ((scoreboard.hold_then_read < 20) ||
         (scoreboard.hold_then_hold < 20) || (scoreboard.hold_then_stat < 20) ||
         (scoreboard.write_then_hold < 20) || (scoreboard.stat_then_hold < 10))
       fail("too few held grants met by an op in the next cycle");
+    $display("tb_ctx: %0d whole-word writes freed a grant read by their client, %0d writes and %0d holds sent as reads to keep the rule",
+             scoreboard.grant_writes, scoreboard.writes_turned, scoreboard.holds_turned);
+    if (scoreboard.grant_writes < 10) fail("too few whole-word writes freeing a held grant");
   endtask
 
   // TEST SEQUENCE
