@@ -69,6 +69,11 @@ module sgn_rpt_held_chk
   put_after_writes :
   assert property (@(posedge clk) disable iff (!rst_n) put_valid |-> !writing[query_port]);
 
+  // A record applied at once by its read-modify-write takes the entry along, and a commit or job
+  // write still on its way could write an older copy of the word over both.
+  close_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> !writing[query_port]);
+
   put_or_close :
   assert property (@(posedge clk) disable iff (!rst_n) !(put_valid && close_valid));
 
