@@ -1106,15 +1106,18 @@ module tb_ctx;
     end
   endfunction
 
-  always @(posedge clk) begin
-    #(DRIVE_DELAY);
-    if (scoreboard != null) begin
-      for (int client = 0; client < NUM_CLIENTS; client++) begin
-        presented[client] = drivers[client].present(scoreboard.accepted[client]);
-        if (drivers[client].fresh()) keep_grant_rule(client, presented[client]);
-        drivers[client].shown = presented[client];
+  initial begin
+    forever begin
+      @(posedge clk);
+      #(DRIVE_DELAY);
+      if (scoreboard != null) begin
+        for (int client = 0; client < NUM_CLIENTS; client++) begin
+          presented[client] = drivers[client].present(scoreboard.accepted[client]);
+          if (drivers[client].fresh()) keep_grant_rule(client, presented[client]);
+          drivers[client].shown = presented[client];
+        end
+        ->requests_chosen;
       end
-      ->requests_chosen;
     end
   end
 
