@@ -26,10 +26,12 @@ Each unit testbench runs on seeds 1 and 2.
      - Context and request banks under random traffic from every client, forwarding between
        back-to-back operations on one Alloc-ID, stream throughput, sparse traffic behind a closed
        clock gate, and resets in mid-traffic and during the sweep. Held grants from every client,
-       and in adjacent cycles on one Alloc-ID a hold with a read, a write-back, another hold, a
-       statistics read in both orders, an activation and a deactivation merge, a grant that
-       carries the granted delta over the flush threshold, a crowded entry and a full bank. The
-       commit and job writes that the bank reports to the report buffer are checked every cycle.
+       and in adjacent cycles on one Alloc-ID a hold with a read, another hold, a statistics read
+       in both orders, an activation and a deactivation merge, a grant that carries the granted
+       delta over the flush threshold, a crowded entry and a full bank. A whole-word write goes
+       out only after its client has read the held grant, and a write that would break that rule
+       is sent as a read. The commit and job writes that the bank reports to the report buffer
+       are checked every cycle.
    * - tb_cal
      - Commits, walks and queued inserts against the calendar model, a full slot of 512 SImax and
        512 SImin events walked within the walk budget, flexible-interval edges, booking and commit
