@@ -45,9 +45,12 @@ for entry in "${list[@]}"; do
   expected=PASS
   grep -q -E "^$task: *expect fail" "dv/formal/$proof.sby" && expected=FAIL
   result=$(awk 'NR == 1 { print $1 }' "$folder/status" 2>/dev/null)
-  summary=$(grep -h -E 'summary: (engine|Elapsed)|DONE \(' "$folder/logfile.txt" 2>/dev/null | tail -1)
   depth=$(sed -n -E "s/^$task: *depth ([0-9]+)/\1/p" "dv/formal/$proof.sby")
-  echo "$proof $task: ${result:-NO RESULT} (expected $expected) at depth ${depth:-unset}, ${summary#*] }"
+  engine=$(sed -n -E 's/.*summary: engine_0 \((.*)\) returned.*/\1/p' "$folder/logfile.txt" 2>/dev/null | head -1)
+  wall=$(sed -n -E 's/.*summary: Elapsed clock time.*\(([0-9]+)\)$/\1/p' "$folder/logfile.txt" 2>/dev/null)
+  cpu=$(sed -n -E 's/.*summary: Elapsed process time.*\(([0-9]+)\)$/\1/p' "$folder/logfile.txt" 2>/dev/null)
+  echo "$proof $task: ${result:-NO RESULT} (expected $expected) at depth ${depth:-unset}, ${engine:-no engine}," \
+    "${wall:-?} s wall, ${cpu:-?} s process"
   [ "${result%% *}" = "$expected" ] || status=1
 done
 exit $status
