@@ -216,6 +216,24 @@ We tried the following to close the proofs or to reach 63 cycles. Each was run a
   rather than proved, each step past 14 still took about twice the one before.
 * The no-overlap proof nearly doubles its time with each step past 20, and the ``fits`` and
   ``listed`` tasks do not reach a second job within the time allowed.
+* The SAT solver inside ``abc bmc3`` matters little. With Glucose (``-g``) or CaDiCaL (``-c``) in
+  place of its default, ``cal`` ``prove`` and ``gap`` took as long per step or longer, run side by
+  side with the default. ``smtbmc bitwuzla`` reached step 14 of ``links`` in the time that ``abc
+  bmc3`` took to reach step 18.
+* ``btor btormc`` cannot read the ``cal`` model as Yosys writes it, because the one-word slot RAMs
+  of the 8-slot wheel get an address of zero bits. With the memories mapped to flops it reached
+  bound 23 in the time that ``abc bmc3`` took to reach 29.
+* ABC's sequential reductions find little to remove. ``scorr`` took 200 s to cut the latches of
+  ``cal`` ``prove`` by 4 %, and ``dc2`` ahead of ``bmc3`` did not shorten the steps.
+* A job of the seal proofs can be started whatever the buffer flags say, which only adds behaviour
+  and takes the streams and list buffers out of the cone. That cuts the ``onu`` model from 4,389
+  latches to 955 and the ``gap`` model from 4,452 to 1,392, but neither got faster per step. Their
+  cost lies in the ledger's arithmetic rather than in the state, so the harness keeps the flags.
+* ``abc pdr`` on ``onu``, ``listed`` and ``links``, and ABC's ``int`` and ``dprove`` on ``cal``
+  ``prove``, had not closed after several minutes each. k-induction of ``onu`` with ``smtbmc yices``
+  finds a counterexample to induction at every depth up to 11. Closing it needs invariants that tie
+  the seal's burst queue and walk to the ledger's burst order, present bits and burst entries, and
+  those to the forwarding between the ledger's stages.
 
 Service within SImax
 --------------------
