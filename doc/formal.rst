@@ -122,64 +122,77 @@ bounded: it holds for every input sequence up to its depth in clock cycles from 
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 10 14 8 48
+   :widths: 18 9 14 9 9 41
 
    * - Task
      - Depth
      - Engine
+     - Processor time
      - Wall time
      - What the depth reaches
    * - ``cal`` ``prove``
      - 40
      - ``abc bmc3``
-     - 588 s
+     - 377 s
+     - 975 s
      - Activation, modify and deactivation commits, inserts, and the first walks of each port.
        ``reach`` finds an activated event placed and walked at cycle 32.
    * - ``grant`` ``gap``
      - 22
      - ``abc bmc3``
-     - 621 s
+     - 373 s
+     - 732 s
      - Lists of up to four records in two bursts or more. ``reach_seal`` seals such a list at
        cycle 20, and ``reach_bursts`` lays the last record of a list of four records in three
        bursts at cycle 18.
    * - ``grant`` ``onu``
      - 40
      - ``abc bmc3``
-     - 393 s
+     - 267 s
+     - 533 s
      - A second list after a first list of two records or more. ``reach_second`` writes a record
        of the second list at cycle 28.
    * - ``grant`` ``capacity``
      - 14
      - ``abc bmc3``
-     - 30 s
+     - 16 s
+     - 42 s
      - Lists of one record.
    * - ``grant`` ``ledger``
      - unbounded
      - ``smtbmc yices``
+     - 3 s
      - 5 s
      - k-induction at depth 2.
    * - ``grant`` ``fits``
      - 8
      - ``smtbmc bitwuzla``
-     - 27 s
+     - 19 s
+     - 45 s
      - The answers of cycles 5 to 8, up to four, which is ``MAX_RECORDS`` at this build.
        ``reach_fits`` answers the first fitting request at cycle 5.
    * - ``grant`` ``listed``
      - 24
      - ``abc bmc3``
-     - 72 s
+     - 34 s
+     - 56 s
      - ``reach_listed`` streams a list of two granted Alloc-IDs at cycle 20.
    * - ``service_gtd`` ``links``
      - 22
      - ``abc bmc3``
-     - 709 s
+     - 385 s
+     - 1,085 s
      - The fixed pass of the first job. ``reach`` ends a fixed pass with an urgent Alloc-ID granted
        and its served insert posted at cycle 19.
 
-The wall times come from one ``make formal`` run with ``FORMAL_JOBS=2`` on a shared machine. The
-seven reach tasks took 6 to 96 s each, and the whole stage took about 25 minutes, past the 15
-minutes that continuous integration allows it on four processors. With four tasks at a time the
-stage cannot end before the longest task, ``service_gtd`` ``links``.
+The times come from one ``make formal`` run with ``FORMAL_JOBS=2`` on a shared machine of eight
+processors, whose load average stayed between 24 and 52 during the run. The processor time of a
+task is what its processes used, Yosys included, and the wall time is up to three times that. The
+seven reach tasks used 4 to 110 s each, and the whole stage took 35 minutes. All tasks together
+use 1,752 s of processor time, of which the four longest take 1,402 s. At two tasks at a time on
+otherwise idle processors the stage therefore ends after about 15 minutes, at the limit set for it
+in continuous integration, and with four tasks at a time it cannot end before ``service_gtd``
+``links``.
 
 The bounded depths fall short of the depth the project set, two turns of the wheel at a port (63
 cycles at the small build). An event placed again after its service, longer lists within capacity,
