@@ -221,9 +221,9 @@ We tried the following to close the proofs or to reach 63 cycles. Each was run a
 * The capacity proof ends at 14 steps, which covers lists of one record, while a list of three
   bursts needs 19 (``reach_bursts``). Its 15th step did not end within two minutes with ``smtbmc
   bitwuzla`` or ``smtbmc yices``, nor within 12 minutes of processor time with ``abc bmc3``, with
-  its default SAT solver or with Glucose. Holding the capacity at 500 bytes, leaving out
-  the report field or asking each Alloc-ID once per job got ``abc bmc3`` through the 15th step, but
-  none of them through the 16th within two and a half minutes. Whole requests only, a granule of
+  its default SAT solver or with Glucose. Holding the capacity at 500 bytes, leaving out the
+  report field or asking each Alloc-ID once per job got ``abc bmc3`` through the 15th step, but none
+  of them through the 16th within two and a half minutes. Whole requests only, a granule of
   one byte and assuming the ledger invariants did not get through the 15th. Nor did lemmas that give
   each Alloc-ID the bytes its grants added to used and tie each record the seal sizes to that
   figure, which an smtbmc task assumes at every step it has proved. With every seal lemma assumed
