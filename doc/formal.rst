@@ -122,64 +122,77 @@ bounded: it holds for every input sequence up to its depth in clock cycles from 
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 10 14 8 48
+   :widths: 18 9 14 9 9 41
 
    * - Task
      - Depth
      - Engine
+     - Processor time
      - Wall time
      - What the depth reaches
    * - ``cal`` ``prove``
      - 40
      - ``abc bmc3``
-     - 588 s
+     - 377 s
+     - 975 s
      - Activation, modify and deactivation commits, inserts, and the first walks of each port.
        ``reach`` finds an activated event placed and walked at cycle 32.
    * - ``grant`` ``gap``
      - 22
      - ``abc bmc3``
-     - 621 s
+     - 373 s
+     - 732 s
      - Lists of up to four records in two bursts or more. ``reach_seal`` seals such a list at
        cycle 20, and ``reach_bursts`` lays the last record of a list of four records in three
        bursts at cycle 18.
    * - ``grant`` ``onu``
      - 40
      - ``abc bmc3``
-     - 393 s
+     - 267 s
+     - 533 s
      - A second list after a first list of two records or more. ``reach_second`` writes a record
        of the second list at cycle 28.
    * - ``grant`` ``capacity``
      - 14
      - ``abc bmc3``
-     - 30 s
+     - 16 s
+     - 42 s
      - Lists of one record.
    * - ``grant`` ``ledger``
      - unbounded
      - ``smtbmc yices``
+     - 3 s
      - 5 s
      - k-induction at depth 2.
    * - ``grant`` ``fits``
      - 8
      - ``smtbmc bitwuzla``
-     - 27 s
+     - 19 s
+     - 45 s
      - The answers of cycles 5 to 8, up to four, which is ``MAX_RECORDS`` at this build.
        ``reach_fits`` answers the first fitting request at cycle 5.
    * - ``grant`` ``listed``
      - 24
      - ``abc bmc3``
-     - 72 s
+     - 34 s
+     - 56 s
      - ``reach_listed`` streams a list of two granted Alloc-IDs at cycle 20.
    * - ``service_gtd`` ``links``
      - 22
      - ``abc bmc3``
-     - 709 s
+     - 385 s
+     - 1,085 s
      - The fixed pass of the first job. ``reach`` ends a fixed pass with an urgent Alloc-ID granted
        and its served insert posted at cycle 19.
 
-The wall times come from one ``make formal`` run with ``FORMAL_JOBS=2`` on a shared machine. The
-seven reach tasks took 6 to 96 s each, and the whole stage took about 25 minutes, past the 15
-minutes that continuous integration allows it on four processors. With four tasks at a time the
-stage cannot end before the longest task, ``service_gtd`` ``links``.
+The times come from one ``make formal`` run with ``FORMAL_JOBS=2`` on a shared machine of eight
+processors, whose load average stayed between 24 and 52 during the run. The processor time of a
+task is what its processes used, Yosys included, and the wall time is up to three times that. The
+seven reach tasks used 4 to 110 s each, and the whole stage took 35 minutes. All tasks together
+use 1,752 s of processor time, of which the four longest take 1,402 s. At two tasks at a time on
+otherwise idle processors the stage therefore ends after about 15 minutes, at the limit set for it
+in continuous integration, and with four tasks at a time it cannot end before ``service_gtd``
+``links``.
 
 The bounded depths fall short of the depth the project set, two turns of the wheel at a port (63
 cycles at the small build). An event placed again after its service, longer lists within capacity,
@@ -206,16 +219,35 @@ We tried the following to close the proofs or to reach 63 cycles. Each was run a
   times the step before, so 63 steps are out of reach at that rate. Taking the parameters of each
   insert from the Alloc-ID's last commit did not shorten the steps.
 * The capacity proof ends at 14 steps, which covers lists of one record, while a list of three
-  bursts needs 19 (``reach_bursts``). Its 15th step did not end within two minutes with ``abc
-  bmc3``, ``smtbmc bitwuzla`` or ``smtbmc yices``. Holding the capacity at 500 bytes, leaving out
-  the report field or asking each Alloc-ID once per job got ``abc bmc3`` through the 15th step, but
-  none of them through the 16th within two and a half minutes. Whole requests only, a granule of
+  bursts needs 19 (``reach_bursts``). Its 15th step did not end within two minutes with ``smtbmc
+  bitwuzla`` or ``smtbmc yices``, nor within 12 minutes of processor time with ``abc bmc3``, with
+  its default SAT solver or with Glucose. Holding the capacity at 500 bytes, leaving out the
+  report field or asking each Alloc-ID once per job got ``abc bmc3`` through the 15th step, but none
+  of them through the 16th within two and a half minutes. Whole requests only, a granule of
   one byte and assuming the ledger invariants did not get through the 15th. Nor did lemmas that give
   each Alloc-ID the bytes its grants added to used and tie each record the seal sizes to that
   figure, which an smtbmc task assumes at every step it has proved. With every seal lemma assumed
   rather than proved, each step past 14 still took about twice the one before.
 * The no-overlap proof nearly doubles its time with each step past 20, and the ``fits`` and
   ``listed`` tasks do not reach a second job within the time allowed.
+* The SAT solver inside ``abc bmc3`` matters little. With Glucose (``-g``) or CaDiCaL (``-c``) in
+  place of its default, ``cal`` ``prove`` and ``gap`` took as long per step or longer, run side by
+  side with the default. ``smtbmc bitwuzla`` reached step 14 of ``links`` in the time that ``abc
+  bmc3`` took to reach step 18.
+* ``btor btormc`` cannot read the ``cal`` model as Yosys writes it, because the one-word slot RAMs
+  of the 8-slot wheel get an address of zero bits. With the memories mapped to flops it reached
+  bound 23 in the time that ``abc bmc3`` took to reach 29.
+* ABC's sequential reductions find little to remove. ``scorr`` took 200 s to cut the latches of
+  ``cal`` ``prove`` by 4 %, and ``dc2`` ahead of ``bmc3`` did not shorten the steps.
+* A job of the seal proofs can be started whatever the buffer flags say, which only adds behaviour
+  and takes the streams and list buffers out of the cone. That cuts the ``onu`` model from 4,389
+  latches to 955 and the ``gap`` model from 4,452 to 1,392, but neither got faster per step. Their
+  cost lies in the ledger's arithmetic rather than in the state, so the harness keeps the flags.
+* ``abc pdr`` on ``onu``, ``listed`` and ``links``, and ABC's ``int`` and ``dprove`` on ``cal``
+  ``prove``, had not closed after several minutes each. k-induction of ``onu`` with ``smtbmc yices``
+  finds a counterexample to induction at every depth up to 11. Closing it needs invariants that tie
+  the seal's burst queue and walk to the ledger's burst order, present bits and burst entries, and
+  those to the forwarding between the ledger's stages.
 
 Service within SImax
 --------------------
