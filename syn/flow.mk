@@ -139,6 +139,9 @@ power: syn-setup $(POWER_ACTIVITY)
 # The small build is synthesized and simulated in Icarus from unknown state with the ASAP7 cell
 # models. The list replay also runs on the RTL in Verilator, so a mismatch on the netlist alone points
 # at synthesis, and the committed cases must match what the generator writes from the reference model.
+# The random traffic bench runs the environment, reference model and scoreboard of the top-level
+# testbench on the netlist and on the RTL with the checkers. Its netlist runs in Verilator, because its
+# frames are ten times as long as those of the replay.
 GATE_WORK = $(SYN_WORK)/gate
 GATE_NETLIST = $(GATE_WORK)/results/asap7/sgn_top/base/1_2_yosys.v
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
@@ -148,6 +151,12 @@ GATE_MODEL = $(wildcard dv/tb/sgn_tb_model*.svh) dv/tb/sgn_tb_types.svh dv/tb/sg
              dv/unit/common/sgn_grant_model.sv
 GATE_GENERATOR = $(BUILD)/gate/gen/Vsgn_gate_gen
 GATE_RTL_LISTS = $(BUILD)/gate/rtl/Vtb_gate_lists
+GATE_TRAFFIC_FLAGS = --timescale 1ps/1ps +define+SGN_SMALL +define+SGN_TB_ALLOC_MODEL +incdir+dv/tb +incdir+dv/unit/common \
+                     +incdir+dv/gate
+GATE_TRAFFIC_TB = dv/tb/sgn_tb_if.sv dv/gate/sgn_gate_tb_pkg.sv dv/gate/tb_gate_traffic.sv
+GATE_TRAFFIC_SOURCES = $(GATE_TRAFFIC_TB) dv/gate/sgn_gate_traffic_test.svh $(wildcard dv/tb/*.svh) $(UNIT_COMMON)
+GATE_RTL_TRAFFIC = $(BUILD)/gate/rtl_traffic/Vtb_gate_traffic
+GATE_NETLIST_TRAFFIC = $(GATE_WORK)/traffic/Vtb_gate_traffic
 
 $(GATE_GENERATOR): rtl/sgn_pkg.sv dv/gate/sgn_gate_model_pkg.sv dv/gate/sgn_gate_gen.sv dv/gate/sgn_gate_format.svh \
                    $(GATE_MODEL)
@@ -159,10 +168,14 @@ $(GATE_RTL_LISTS): $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) dv/gate/tb_gate
 	$(call verilate,$(BUILD)/gate/rtl,tb_gate_lists,Vtb_gate_lists,+define+SGN_SMALL +incdir+dv/gate -f $(RTL_F) \
 	  $(CHECKERS) dv/gate/tb_gate_lists.sv)
 
+$(GATE_RTL_TRAFFIC): $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(GATE_TRAFFIC_SOURCES)
+	$(call verilate,$(BUILD)/gate/rtl_traffic,tb_gate_traffic,Vtb_gate_traffic,$(GATE_TRAFFIC_FLAGS) -f $(RTL_F) \
+	  $(CHECKERS) $(GATE_TRAFFIC_TB))
+
 gate-cases: $(GATE_GENERATOR)
 	$(GATE_GENERATOR) +stimulus=dv/tests/cases/gate_stimulus.hex +lists=dv/tests/cases/gate_lists.hex
 
-gate: syn-setup $(GATE_GENERATOR) $(GATE_RTL_LISTS)
+gate: syn-setup $(GATE_GENERATOR) $(GATE_RTL_LISTS) $(GATE_RTL_TRAFFIC)
 	@mkdir -p $(GATE_WORK)
 	$(GATE_GENERATOR) +stimulus=$(GATE_WORK)/gate_stimulus.hex +lists=$(GATE_WORK)/gate_lists.hex \
 	  > $(GATE_WORK)/cases.log 2>&1 || { tail -20 $(GATE_WORK)/cases.log; exit 1; }
@@ -178,10 +191,14 @@ gate: syn-setup $(GATE_GENERATOR) $(GATE_RTL_LISTS)
 	    dv/gate/$$bench.sv > $(GATE_WORK)/$$bench.iverilog.log 2>&1 || \
 	    { tail -30 $(GATE_WORK)/$$bench.iverilog.log; exit 1; }; \
 	done
+	$(call verilate,$(GATE_WORK)/traffic,tb_gate_traffic,Vtb_gate_traffic,-Wno-lint -Wno-style -Wno-SPECIFYIGN \
+	  $(GATE_TRAFFIC_FLAGS) rtl/sgn_pkg.sv $(GATE_NETLIST) $(GATE_CELLS) $(GATE_TRAFFIC_TB))
 	@failed=0; \
 	for run in "tb_gate netlist vvp -n $(GATE_WORK)/tb_gate" \
 	           "tb_gate_lists netlist vvp -n $(GATE_WORK)/tb_gate_lists" \
-	           "tb_gate_lists rtl $(GATE_RTL_LISTS) +verilator+rand+reset+2 +verilator+seed+1"; do \
+	           "tb_gate_lists rtl $(GATE_RTL_LISTS) +verilator+rand+reset+2 +verilator+seed+1" \
+	           "tb_gate_traffic netlist $(GATE_NETLIST_TRAFFIC) +SEED=1 +verilator+rand+reset+2 +verilator+seed+1" \
+	           "tb_gate_traffic rtl $(GATE_RTL_TRAFFIC) +SEED=1 +verilator+rand+reset+2 +verilator+seed+1"; do \
 	  set -- $$run; bench=$$1; design=$$2; shift 2; \
 	  "$$@" > $(GATE_WORK)/$$bench.$$design.log 2>&1; \
 	  if grep -q "^TEST PASSED: $$bench$$" $(GATE_WORK)/$$bench.$$design.log; then \
