@@ -172,6 +172,12 @@ $(GATE_RTL_TRAFFIC): $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(GATE_TRAFFI
 	$(call verilate,$(BUILD)/gate/rtl_traffic,tb_gate_traffic,Vtb_gate_traffic,$(GATE_TRAFFIC_FLAGS) -f $(RTL_F) \
 	  $(CHECKERS) $(GATE_TRAFFIC_TB))
 
+# The netlist build of the traffic bench comes last in make gate, because Verilator takes long over the
+# flat netlist, and the Icarus results should not wait for it.
+$(GATE_NETLIST_TRAFFIC): $(GATE_NETLIST) $(GATE_TRAFFIC_SOURCES)
+	$(call verilate,$(GATE_WORK)/traffic,tb_gate_traffic,Vtb_gate_traffic,-Wno-lint -Wno-style -Wno-SPECIFYIGN \
+	  $(GATE_TRAFFIC_FLAGS) rtl/sgn_pkg.sv $(GATE_NETLIST) $(GATE_CELLS) $(GATE_TRAFFIC_TB))
+
 gate-cases: $(GATE_GENERATOR)
 	$(GATE_GENERATOR) +stimulus=dv/tests/cases/gate_stimulus.hex +lists=dv/tests/cases/gate_lists.hex
 
@@ -191,15 +197,16 @@ gate: syn-setup $(GATE_GENERATOR) $(GATE_RTL_LISTS) $(GATE_RTL_TRAFFIC)
 	    dv/gate/$$bench.sv > $(GATE_WORK)/$$bench.iverilog.log 2>&1 || \
 	    { tail -30 $(GATE_WORK)/$$bench.iverilog.log; exit 1; }; \
 	done
-	$(call verilate,$(GATE_WORK)/traffic,tb_gate_traffic,Vtb_gate_traffic,-Wno-lint -Wno-style -Wno-SPECIFYIGN \
-	  $(GATE_TRAFFIC_FLAGS) rtl/sgn_pkg.sv $(GATE_NETLIST) $(GATE_CELLS) $(GATE_TRAFFIC_TB))
 	@failed=0; \
 	for run in "tb_gate netlist vvp -n $(GATE_WORK)/tb_gate" \
 	           "tb_gate_lists netlist vvp -n $(GATE_WORK)/tb_gate_lists" \
 	           "tb_gate_lists rtl $(GATE_RTL_LISTS) +verilator+rand+reset+2 +verilator+seed+1" \
-	           "tb_gate_traffic netlist $(GATE_NETLIST_TRAFFIC) +SEED=1 +verilator+rand+reset+2 +verilator+seed+1" \
-	           "tb_gate_traffic rtl $(GATE_RTL_TRAFFIC) +SEED=1 +verilator+rand+reset+2 +verilator+seed+1"; do \
+	           "tb_gate_traffic rtl $(GATE_RTL_TRAFFIC) +SEED=1 +verilator+rand+reset+2 +verilator+seed+1" \
+	           "tb_gate_traffic netlist $(GATE_NETLIST_TRAFFIC) +SEED=1 +verilator+rand+reset+2 +verilator+seed+1"; do \
 	  set -- $$run; bench=$$1; design=$$2; shift 2; \
+	  if [ "$$bench.$$design" = tb_gate_traffic.netlist ]; then \
+	    $(MAKE) --no-print-directory $(GATE_NETLIST_TRAFFIC) || { echo "gate: tb_gate_traffic did not build on the netlist"; failed=1; continue; }; \
+	  fi; \
 	  "$$@" > $(GATE_WORK)/$$bench.$$design.log 2>&1; \
 	  if grep -q "^TEST PASSED: $$bench$$" $(GATE_WORK)/$$bench.$$design.log; then \
 	    echo "gate: $$bench on the $$design passed"; \
