@@ -162,18 +162,22 @@ module sgn_rpt_held
   // INGEST QUERY
   entry_mask_t  query_hits;
   entry_mask_t  query_free_one;
+  entry_mask_t  query_reports;
+  entry_mask_t  query_usages;
   entry_index_t query_index;
   entry_index_t free_index;
 
   always_comb begin
     for (int i = 0; i < int'(HELD_ENTRIES); i++) begin
       query_hits[i] = entry_valid[query_port][i] && (entry_local[query_port][i] == query_local);
+      query_reports[i] = entry_held[query_port][i].has_report;
+      query_usages[i] = entry_held[query_port][i].has_usage;
     end
     query_index = index_of(query_hits);
     query_hit = query_hits != '0;
     query_closed = |(query_hits & entry_closed[query_port]);
-    query_report_held = entry_held[query_port][query_index].has_report;
-    query_usage_held = entry_held[query_port][query_index].has_usage;
+    query_report_held = |(query_hits & query_reports);
+    query_usage_held = |(query_hits & query_usages);
     query_free_one = lowest(~entry_valid[query_port]);
     query_free = query_free_one != '0;
     free_index = index_of(query_free_one);
@@ -193,57 +197,108 @@ module sgn_rpt_held
     end
   end
 
-  // ENTRY CONTROL
+  // ENTRY SELECT
+  // Every entry decodes its own write enables from the one-hot masks, because a write through a
+  // port and entry index becomes one select over the whole buffer, which took synthesis hours.
+  // The entry index of a put is read by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
   entry_index_t put_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  entry_mask_t  put_one;
+  entry_mask_t  orphan_taken_one;
 
   assign put_index = query_hit ? query_index : free_index;
+  assign put_one = query_hit ? query_hits : query_free_one;
+  assign orphan_taken_one = orphan_one[orphan_port];
 
-  always_ff @(posedge gated_clk) begin
-    if (!rst_n) begin
-      entry_valid <= '0;
+  // ENTRY DATA
+  // A record fills its own half of the entry. A new entry clears the other half, and a report
+  // taken after the usage record is marked as such.
+  logic  put_report_half;
+  logic  put_usage_half;
+  held_t put_held;
+
+  assign put_report_half = put_report || !query_hit;
+  assign put_usage_half  = !put_report || !query_hit;
+
+  always_comb begin
+    put_held = '0;
+    put_held.has_report = put_report || (query_hit && query_report_held);
+    put_held.has_usage = !put_report || (query_hit && query_usage_held);
+    put_held.report_last = put_report && query_hit && query_usage_held;
+    if (put_report) begin
+      put_held.report_bytes = put_bytes;
+      put_held.report_frame = put_frame;
     end else begin
-      if (put_valid) begin
-        entry_valid[query_port][put_index] <= 1'b1;
-        entry_closed[query_port][put_index] <= 1'b0;
-        entry_visited[query_port][put_index] <= 1'b0;
-        entry_report_dropped[query_port][put_index] <= 1'b0;
-        entry_usage_dropped[query_port][put_index] <= 1'b0;
-      end
-      if (close_valid) entry_closed[query_port][query_index] <= 1'b1;
-      if (orphan_take) entry_closed[orphan_port][index_of(orphan_one[orphan_port])] <= 1'b1;
-
-      if (scan_valid) entry_visited[scan_port] <= entry_visited[scan_port] | entry_valid[scan_port];
-
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (judge_store[p]) begin
-          entry_report_dropped[p][look3_index[p]] <= banks.fold_report_dropped[p];
-          entry_usage_dropped[p][look3_index[p]]  <= banks.fold_usage_dropped[p];
-        end
-        if (look_release[p]) entry_valid[p][look_index[p]] <= 1'b0;
-      end
+      put_held.used = BYTES_W'(put_bytes);
+      put_held.idle = put_idle;
+      put_held.usage_frame = put_frame;
+      put_held.rate_step = put_rate_step;
     end
   end
 
-  // ENTRY DATA
-  always_ff @(posedge gated_clk) begin
-    if (put_valid) begin
-      held_t next;
-      next = query_hit ? entry_held[query_port][query_index] : '0;
-      if (put_report) begin
-        next.has_report   = 1'b1;
-        next.report_last  = next.has_usage;
-        next.report_bytes = put_bytes;
-        next.report_frame = put_frame;
-      end else begin
-        next.has_usage = 1'b1;
-        next.report_last = 1'b0;
-        next.used = BYTES_W'(put_bytes);
-        next.idle = put_idle;
-        next.usage_frame = put_frame;
-        next.rate_step = put_rate_step;
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    logic port_put;
+    logic port_close;
+    logic port_orphan;
+    logic port_scan;
+
+    assign port_put = put_valid && (query_port == PORT_W'(p));
+    assign port_close = close_valid && (query_port == PORT_W'(p));
+    assign port_orphan = orphan_take && (orphan_port == PORT_W'(p));
+    assign port_scan = scan_valid && (scan_port == PORT_W'(p));
+
+    for (genvar i = 0; i < HELD_ENTRIES; i++) begin : g_entry
+      logic put;
+      logic judged;
+
+      assign put = port_put && put_one[i];
+      assign judged = judge_store[p] && (look3_index[p] == HELD_W'(i));
+
+      // ENTRY CONTROL
+      always_ff @(posedge gated_clk) begin
+        if (!rst_n) begin
+          entry_valid[p][i] <= 1'b0;
+        end else begin
+          if (put) begin
+            entry_valid[p][i] <= 1'b1;
+            entry_closed[p][i] <= 1'b0;
+            entry_visited[p][i] <= 1'b0;
+            entry_report_dropped[p][i] <= 1'b0;
+            entry_usage_dropped[p][i] <= 1'b0;
+          end
+          if (port_close && query_hits[i]) entry_closed[p][i] <= 1'b1;
+          if (port_orphan && orphan_taken_one[i]) entry_closed[p][i] <= 1'b1;
+
+          if (port_scan) entry_visited[p][i] <= entry_visited[p][i] || entry_valid[p][i];
+
+          if (judged) begin
+            entry_report_dropped[p][i] <= banks.fold_report_dropped[p];
+            entry_usage_dropped[p][i]  <= banks.fold_usage_dropped[p];
+          end
+          if (look_release[p] && look_hits[p][i]) entry_valid[p][i] <= 1'b0;
+        end
       end
-      entry_held[query_port][put_index]  <= next;
-      entry_local[query_port][put_index] <= query_local;
+
+      // ENTRY FIELDS
+      always_ff @(posedge gated_clk) begin
+        if (put) begin
+          entry_local[p][i] <= query_local;
+          entry_held[p][i].has_report <= put_held.has_report;
+          entry_held[p][i].report_last <= put_held.report_last;
+          entry_held[p][i].has_usage <= put_held.has_usage;
+        end
+        if (put && put_report_half) begin
+          entry_held[p][i].report_bytes <= put_held.report_bytes;
+          entry_held[p][i].report_frame <= put_held.report_frame;
+        end
+        if (put && put_usage_half) begin
+          entry_held[p][i].used <= put_held.used;
+          entry_held[p][i].idle <= put_held.idle;
+          entry_held[p][i].usage_frame <= put_held.usage_frame;
+          entry_held[p][i].rate_step <= put_held.rate_step;
+        end
+      end
     end
   end
 
