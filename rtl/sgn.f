@@ -49,6 +49,7 @@ rtl/sgn_cal_bank.sv
 rtl/sgn_cal.sv
 rtl/sgn_rpt_fifo.sv
 rtl/sgn_rpt_rate.sv
+rtl/sgn_rpt_take.sv
 rtl/sgn_rpt_ingest.sv
 rtl/sgn_rpt_held.sv
 rtl/sgn_rpt_bitmap.sv

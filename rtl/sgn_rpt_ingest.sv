@@ -1,4 +1,4 @@
-// Report and usage ingest: eight input FIFOs and one shared apply pipeline.
+// Report and usage ingest: the records taken from the port FIFOs pass one shared apply pipeline.
 module sgn_rpt_ingest
   import sgn_pkg::*;
   import sgn_rpt_pkg::*;
@@ -62,42 +62,45 @@ module sgn_rpt_ingest
 
   logic gated_clk;
   logic gate_enable;
-  logic accepting_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) accepting_q <= 1'b0;
-    else accepting_q <= cfg.init_done;
-  end
+  // TAKE
+  logic [NUM_PORTS-1:0] take_busy;
+  logic take_active;
+  logic pop_valid;
+  logic [PORT_W-1:0] pop_port;
+  ingest_record_t pop_record;
+  logic pop_done;
 
-  // INPUT FIFOS
-  logic [NUM_PORTS-1:0] head_valid;
-  ingest_record_t [NUM_PORTS-1:0] head;
-  logic [NUM_PORTS-1:0] pop;
-  logic [NUM_PORTS-1:0] push_any;
+  sgn_rpt_take u_take (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .gated_clk     (gated_clk),
+      .cfg           (cfg),
+      .rpt_valid     (rpt_valid),
+      .rpt_ready     (rpt_ready),
+      .rpt_alloc_id  (rpt_alloc_id),
+      .rpt_bytes     (rpt_bytes),
+      .rpt_frame     (rpt_frame),
+      .usg_valid     (usg_valid),
+      .usg_ready     (usg_ready),
+      .usg_alloc_id  (usg_alloc_id),
+      .usg_used_bytes(usg_used_bytes),
+      .usg_idle_bytes(usg_idle_bytes),
+      .usg_frame     (usg_frame),
+      .hold          (ingest.hold),
+      .orphan_valid  (orphan_valid),
+      .orphan_local  (orphan_local),
+      .orphan_take   (orphan_take),
+      .orphan_port   (orphan_port),
+      .busy          (take_busy),
+      .active        (take_active),
+      .pop_valid     (pop_valid),
+      .pop_port      (pop_port),
+      .pop_record    (pop_record),
+      .pop_rate_step (put_rate_step),
+      .pop_done      (pop_done)
+  );
 
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_fifo
-    sgn_rpt_fifo u_fifo (
-        .gated_clk     (gated_clk),
-        .rst_n         (rst_n),
-        .accepting     (accepting_q),
-        .port          (PORT_W'(port)),
-        .usg_valid     (usg_valid[port]),
-        .usg_ready     (usg_ready[port]),
-        .usg_alloc_id  (usg_alloc_id[port]),
-        .usg_used_bytes(usg_used_bytes[port]),
-        .usg_idle_bytes(usg_idle_bytes[port]),
-        .usg_frame     (usg_frame[port]),
-        .rpt_valid     (rpt_valid[port]),
-        .rpt_ready     (rpt_ready[port]),
-        .rpt_alloc_id  (rpt_alloc_id[port]),
-        .rpt_bytes     (rpt_bytes[port]),
-        .rpt_frame     (rpt_frame[port]),
-        .head_valid    (head_valid[port]),
-        .head          (head[port]),
-        .pop           (pop[port]),
-        .push_any      (push_any[port])
-    );
-  end
 
   // ENTRIES
   // A record holds an entry from the cycle it leaves its FIFO until its word is handed to the
@@ -123,116 +126,6 @@ module sgn_rpt_ingest
   entry_index_t classify_q;
   logic [ENTRY_COUNT_W-1:0] entry_count_q;
 
-  // TAKE
-  // A port's next record is its FIFO head, or a flush of an entry left behind by its last job.
-  logic take_valid_q;
-  logic [PORT_W-1:0] take_port_q;
-  ingest_record_t take_record_q;
-  logic [PORT_W-1:0] take_pointer_q;
-  logic take_advance;
-  logic pick_found;
-  logic [PORT_W-1:0] pick_port;
-  logic pick_orphan;
-  logic alloc_take;
-  ingest_record_t pick_record;
-  logic pop_valid_q;
-  logic pop_advance;
-  logic pop_done;
-
-  assign take_advance = !take_valid_q || pop_advance;
-  assign pop_advance  = !pop_valid_q || pop_done;
-
-  always_comb begin
-    pick_found = 1'b0;
-    pick_port  = take_pointer_q;
-    for (int offset = 0; offset < NUM_PORTS; offset++) begin
-      int unsigned index;
-      index = int'(take_pointer_q) + offset;
-      if (index >= NUM_PORTS) index -= NUM_PORTS;
-      if (!pick_found && (head_valid[index] || orphan_valid[index]) && !ingest.hold[index]) begin
-        pick_found = 1'b1;
-        pick_port  = PORT_W'(index);
-      end
-    end
-    pick_orphan = orphan_valid[pick_port];
-
-    pick_record = head[pick_port];
-    if (pick_orphan) begin
-      pick_record = '0;
-      pick_record.flush = 1'b1;
-      pick_record.local_index = orphan_local[pick_port];
-    end
-
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      pop[p] = take_advance && pick_found && !pick_orphan && (pick_port == PORT_W'(p));
-    end
-  end
-
-  assign orphan_take = take_advance && pick_found && pick_orphan;
-  assign orphan_port = pick_port;
-
-  always_ff @(posedge gated_clk) begin
-    if (!rst_n) begin
-      take_valid_q   <= 1'b0;
-      take_pointer_q <= '0;
-    end else if (take_advance) begin
-      take_valid_q <= pick_found;
-      if (pick_found) begin
-        take_pointer_q <= (int'(pick_port) == NUM_PORTS - 1) ? '0 : pick_port + PORT_W'(1);
-      end
-    end
-  end
-
-  always_ff @(posedge gated_clk) begin
-    if (take_advance && pick_found) begin
-      take_port_q   <= pick_port;
-      take_record_q <= pick_record;
-    end
-  end
-
-  // RATE STEP
-  // A usage record that goes into the report buffer carries the rate it sets when it has idle
-  // bytes, or the granule that a full burst grows the rate by, both from the registers of the
-  // cycle it is taken. The reciprocal product is split over this stage and the next.
-  localparam int unsigned LOW_W = 8;
-  localparam int unsigned HIGH_W = RECIP_W - LOW_W;
-  localparam int unsigned PRODUCT_W = BYTES_W + RECIP_W;
-
-  logic [RECIP_W-1:0] take_recip;
-  logic [BYTES_W-1:0] take_used;
-
-  assign take_recip = RECIP[cfg.port_cfg[take_port_q].loop_delay];
-  assign take_used  = take_record_q.bytes[BYTES_W-1:0];
-
-  // POP
-  logic [PORT_W-1:0] pop_port_q;
-  ingest_record_t pop_record_q;
-  logic [BYTES_W+LOW_W-1:0] pop_low_q;
-  logic [BYTES_W+HIGH_W-1:0] pop_high_q;
-  logic [MAX_GRANULE_LOG:0] pop_granule_q;
-
-  always_ff @(posedge gated_clk) begin
-    if (!rst_n) pop_valid_q <= 1'b0;
-    else if (pop_advance) pop_valid_q <= take_valid_q;
-  end
-
-  always_ff @(posedge gated_clk) begin
-    if (pop_advance && take_valid_q) begin
-      pop_port_q <= take_port_q;
-      pop_record_q <= take_record_q;
-      pop_low_q <= (BYTES_W + LOW_W)'(take_used) * (BYTES_W + LOW_W)'(take_recip[LOW_W-1:0]);
-      pop_high_q <= (BYTES_W + HIGH_W)'(take_used) *
-          (BYTES_W + HIGH_W)'(take_recip[RECIP_W-1:LOW_W]);
-      pop_granule_q <= (MAX_GRANULE_LOG + 1)'(1) << cfg.port_cfg[take_port_q].granule_log;
-    end
-  end
-
-  // The low half of the product lies below the 2^16 scale of the reciprocals
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [PRODUCT_W-1:0] pop_product;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign pop_product = PRODUCT_W'(pop_low_q) + (PRODUCT_W'(pop_high_q) << LOW_W);
 
   // CONTEXT REQUEST
   // One request flop set drives the channel, as sgn_ctx requires. The write of the oldest record
@@ -260,23 +153,24 @@ module sgn_rpt_ingest
   logic needs_read;
   logic retire_go;
   logic retire_write;
+  logic alloc_take;
 
   always_comb begin
     parent_match = '0;
     for (int i = 0; i < ENTRIES; i++) begin
       retiring[i] = retire_go && (retire_q == ENTRY_W'(i));
       parent_match[i] = entry_valid[i] && !retiring[i] && !entry_record[i].foreign &&
-          !entry_has_child[i] && (entry_port[i] == pop_port_q) &&
-          (entry_record[i].local_index == pop_record_q.local_index);
+          !entry_has_child[i] && (entry_port[i] == pop_port) &&
+          (entry_record[i].local_index == pop_record.local_index);
     end
 
     parent_index = '0;
     for (int i = 0; i < ENTRIES; i++) begin
       if (parent_match[i]) parent_index = parent_index | ENTRY_W'(i);
     end
-    parent_found = (|parent_match) && !pop_record_q.foreign;
-    needs_read = !pop_record_q.foreign && !parent_found && !put_valid;
-    alloc_take = pop_valid_q && !put_valid && (entry_count_q != ENTRY_COUNT_W'(ENTRIES)) &&
+    parent_found = (|parent_match) && !pop_record.foreign;
+    needs_read = !pop_record.foreign && !parent_found && !put_valid;
+    alloc_take = pop_valid && !put_valid && (entry_count_q != ENTRY_COUNT_W'(ENTRIES)) &&
         (!needs_read || (ctx_loadable && !retire_write));
   end
 
@@ -296,35 +190,33 @@ module sgn_rpt_ingest
   logic pop_fold;  // the read of the record applies an entry, so the word is written back
 
   always_comb begin
-    recent_match = ctx_valid_q && (ctx_op_q == CTX_WRITE) && (ctx_port_q == pop_port_q) &&
-        (ctx_local_q == pop_record_q.local_index);
+    recent_match = ctx_valid_q && (ctx_op_q == CTX_WRITE) && (ctx_port_q == pop_port) &&
+        (ctx_local_q == pop_record.local_index);
     in_flight_match = 1'b0;
     for (int i = 0; i < ENTRIES; i++) begin
       in_flight_match = in_flight_match || (entry_valid[i] && !entry_record[i].foreign &&
-                                            (entry_port[i] == pop_port_q) &&
-                                            (entry_record[i].local_index == pop_record_q.local_index));
+                                            (entry_port[i] == pop_port) &&
+                                            (entry_record[i].local_index == pop_record.local_index));
     end
     for (int i = 0; i < RECENT_WRITES; i++) begin
-      recent_match = recent_match || (recent_valid_q[i] && (recent_port_q[i] == pop_port_q) &&
-                                      (recent_local_q[i] == pop_record_q.local_index));
+      recent_match = recent_match || (recent_valid_q[i] && (recent_port_q[i] == pop_port) &&
+                                      (recent_local_q[i] == pop_record.local_index));
     end
   end
 
-  assign query_port = pop_port_q;
-  assign query_local = pop_record_q.local_index;
-  assign slot_taken = pop_record_q.report ? query_report_held : query_usage_held;
+  assign query_port = pop_port;
+  assign query_local = pop_record.local_index;
+  assign slot_taken = pop_record.report ? query_report_held : query_usage_held;
 
-  assign put_valid = pop_valid_q && !pop_record_q.foreign && !pop_record_q.flush &&
+  assign put_valid = pop_valid && !pop_record.foreign && !pop_record.flush &&
       !in_flight_match && !recent_match &&
       (query_hit ? (!query_closed && !slot_taken) : query_free);
-  assign put_report = pop_record_q.report;
-  assign put_bytes = pop_record_q.bytes;
-  assign put_idle = pop_record_q.idle_bytes;
-  assign put_frame = pop_record_q.frame;
-  assign put_rate_step = (pop_record_q.idle_bytes != '0) ? BYTES_W'(pop_product[PRODUCT_W-1:16]) :
-      BYTES_W'(pop_granule_q);
+  assign put_report = pop_record.report;
+  assign put_bytes = pop_record.bytes;
+  assign put_idle = pop_record.idle_bytes;
+  assign put_frame = pop_record.frame;
 
-  assign pop_fold = pop_record_q.flush || (query_hit && !pop_record_q.foreign);
+  assign pop_fold = pop_record.flush || (query_hit && !pop_record.foreign);
   assign close_valid = alloc_take && needs_read && query_hit && !query_closed;
 
   always_ff @(posedge gated_clk) begin
@@ -605,8 +497,8 @@ module sgn_rpt_ingest
       ctx_entry_q <= retire_q;
     end else if (alloc_take && needs_read && ctx_loadable) begin
       ctx_op_q    <= CTX_READ;
-      ctx_port_q  <= pop_port_q;
-      ctx_local_q <= pop_record_q.local_index;
+      ctx_port_q  <= pop_port;
+      ctx_local_q <= pop_record.local_index;
       ctx_word_q  <= '0;
       ctx_entry_q <= tail_q;
     end
@@ -694,9 +586,9 @@ module sgn_rpt_ingest
           (entry_parent[i] == retire_q);
 
       if (alloc_take && (tail_q == ENTRY_W'(i))) begin
-        entry_port[i] <= pop_port_q;
-        entry_record[i] <= pop_record_q;
-        entry_data_ready[i] <= pop_record_q.foreign;
+        entry_port[i] <= pop_port;
+        entry_record[i] <= pop_record;
+        entry_data_ready[i] <= pop_record.foreign;
         entry_wait_parent[i] <= parent_found;
         entry_parent[i] <= parent_index;
         entry_has_child[i] <= 1'b0;
@@ -751,16 +643,14 @@ module sgn_rpt_ingest
       for (int i = 0; i < ENTRIES; i++) begin
         in_entries = in_entries || (entry_valid[i] && (entry_port[i] == PORT_W'(p)));
       end
-      ingest.busy[p] = in_entries || (take_valid_q && (take_port_q == PORT_W'(p))) ||
-          (pop_valid_q && (pop_port_q == PORT_W'(p))) ||
+      ingest.busy[p] = in_entries || take_busy[p] ||
           (ctx_valid_q && (ctx_op_q == CTX_WRITE) && (ctx_port_q == PORT_W'(p))) ||
           (bits_valid_q && (bits_port_q == PORT_W'(p)));
     end
   end
 
   // CLOCK GATE
-  assign gate_enable = !rst_n || (|push_any) || (|(head_valid & ~ingest.hold)) ||
-      (|orphan_valid) || take_valid_q || pop_valid_q || (|recent_valid_q) || (|drop_pulse) ||
+  assign gate_enable = !rst_n || take_active || (|recent_valid_q) || (|drop_pulse) ||
       (entry_count_q != '0) || ctx_valid_q || (|tag_valid_q) || c_valid_q || count_valid_q ||
       report_valid_q || rate_busy || bits_valid_q || (err_q != '0);
 

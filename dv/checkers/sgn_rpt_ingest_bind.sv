@@ -3,7 +3,7 @@ bind sgn_rpt_ingest sgn_rpt_ingest_chk u_rpt_ingest_chk (
     .rst_n         (rst_n),
     .hold          (ingest.hold),
     .busy          (ingest.busy),
-    .pop           (pop),
+    .pop           (u_take.pop),
     .entry_valid   (entry_valid),
     .entry_port    (entry_port),
     .entry_record  (entry_record),
@@ -12,8 +12,8 @@ bind sgn_rpt_ingest sgn_rpt_ingest_chk u_rpt_ingest_chk (
     .alloc_take    (alloc_take),
     .parent_found  (parent_found),
     .parent_index  (parent_index),
-    .alloc_port    (pop_port_q),
-    .alloc_local   (pop_record_q.local_index),
+    .alloc_port    (pop_port),
+    .alloc_local   (pop_record.local_index),
     .ctx_valid     (ctx.req_valid),
     .ctx_ready     (ctx.req_ready),
     .ctx_op        (ctx.req_op),
@@ -26,6 +26,6 @@ bind sgn_rpt_ingest sgn_rpt_ingest_chk u_rpt_ingest_chk (
     .bits_valid    (bits.valid),
     .bits_port     (bits.port),
     .err_pulse     (err_q),
-    .push_any      (push_any),
+    .push_any      (u_take.push_any),
     .clock_enable  (gate_enable)
 );

@@ -10,6 +10,7 @@ rtl/if/sgn_ingest_if.sv
 rtl/sgn_clock_gate.sv
 rtl/sgn_rpt_fifo.sv
 rtl/sgn_rpt_rate.sv
+rtl/sgn_rpt_take.sv
 rtl/sgn_rpt_ingest.sv
 rtl/sgn_rpt_held.sv
 rtl/sgn_rpt_bitmap.sv

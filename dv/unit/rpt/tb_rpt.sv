@@ -647,7 +647,7 @@ module tb_rpt;
   // commit.
   always @(posedge clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (rst_n && u_dut.u_ingest.pop[p]) popped[p]++;
+      if (rst_n && u_dut.u_ingest.u_take.pop[p]) popped[p]++;
     end
   end
 

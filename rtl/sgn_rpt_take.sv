@@ -1,0 +1,208 @@
+// Take stage of report ingest: the port FIFOs, the pick of the next record and its rate step.
+module sgn_rpt_take
+  import sgn_pkg::*;
+  import sgn_rpt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic gated_clk, // ingest clock, which runs while active is set
+
+    sgn_cfg_if.user cfg,
+
+    // REPORT STREAMS
+    input  logic [NUM_PORTS-1:0]               rpt_valid,
+    output logic [NUM_PORTS-1:0]               rpt_ready,
+    input  logic [NUM_PORTS-1:0][ ALLOC_W-1:0] rpt_alloc_id,
+    input  logic [NUM_PORTS-1:0][REPORT_W-1:0] rpt_bytes,
+    input  logic [NUM_PORTS-1:0][ FRAME_W-1:0] rpt_frame,
+
+    // USAGE STREAMS
+    input  logic [NUM_PORTS-1:0]              usg_valid,
+    output logic [NUM_PORTS-1:0]              usg_ready,
+    input  logic [NUM_PORTS-1:0][ALLOC_W-1:0] usg_alloc_id,
+    input  logic [NUM_PORTS-1:0][BYTES_W-1:0] usg_used_bytes,
+    input  logic [NUM_PORTS-1:0][BYTES_W-1:0] usg_idle_bytes,
+    input  logic [NUM_PORTS-1:0][FRAME_W-1:0] usg_frame,
+
+    // PORT STATE
+    input  logic [NUM_PORTS-1:0]              hold,
+    input  logic [NUM_PORTS-1:0]              orphan_valid,
+    input  logic [NUM_PORTS-1:0][LOCAL_W-1:0] orphan_local,
+    output logic                              orphan_take,
+    output logic [   PORT_W-1:0]              orphan_port,
+    output logic [NUM_PORTS-1:0]              busy,          // a record of the port is in a stage
+    output logic                              active,        // a record arrives or waits in a stage
+
+    // RECORD TAKEN
+    output logic                         pop_valid,
+    output logic           [ PORT_W-1:0] pop_port,
+    output ingest_record_t               pop_record,
+    output logic           [BYTES_W-1:0] pop_rate_step,
+    input  logic                         pop_done
+);
+
+  logic accepting_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) accepting_q <= 1'b0;
+    else accepting_q <= cfg.init_done;
+  end
+
+  // INPUT FIFOS
+  logic [NUM_PORTS-1:0] head_valid;
+  ingest_record_t [NUM_PORTS-1:0] head;
+  logic [NUM_PORTS-1:0] pop;
+  logic [NUM_PORTS-1:0] push_any;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_fifo
+    sgn_rpt_fifo u_fifo (
+        .gated_clk     (gated_clk),
+        .rst_n         (rst_n),
+        .accepting     (accepting_q),
+        .port          (PORT_W'(port)),
+        .usg_valid     (usg_valid[port]),
+        .usg_ready     (usg_ready[port]),
+        .usg_alloc_id  (usg_alloc_id[port]),
+        .usg_used_bytes(usg_used_bytes[port]),
+        .usg_idle_bytes(usg_idle_bytes[port]),
+        .usg_frame     (usg_frame[port]),
+        .rpt_valid     (rpt_valid[port]),
+        .rpt_ready     (rpt_ready[port]),
+        .rpt_alloc_id  (rpt_alloc_id[port]),
+        .rpt_bytes     (rpt_bytes[port]),
+        .rpt_frame     (rpt_frame[port]),
+        .head_valid    (head_valid[port]),
+        .head          (head[port]),
+        .pop           (pop[port]),
+        .push_any      (push_any[port])
+    );
+  end
+
+  // TAKE
+  // A port's next record is its FIFO head, or a flush of an entry left behind by its last job.
+  logic take_valid_q;
+  logic [PORT_W-1:0] take_port_q;
+  ingest_record_t take_record_q;
+  logic [PORT_W-1:0] take_pointer_q;
+  logic take_advance;
+  logic pick_found;
+  logic [PORT_W-1:0] pick_port;
+  logic pick_orphan;
+  ingest_record_t pick_record;
+  logic pop_valid_q;
+  logic pop_advance;
+
+  assign take_advance = !take_valid_q || pop_advance;
+  assign pop_advance  = !pop_valid_q || pop_done;
+
+  always_comb begin
+    pick_found = 1'b0;
+    pick_port  = take_pointer_q;
+    for (int offset = 0; offset < NUM_PORTS; offset++) begin
+      int unsigned index;
+      index = int'(take_pointer_q) + offset;
+      if (index >= NUM_PORTS) index -= NUM_PORTS;
+      if (!pick_found && (head_valid[index] || orphan_valid[index]) && !hold[index]) begin
+        pick_found = 1'b1;
+        pick_port  = PORT_W'(index);
+      end
+    end
+    pick_orphan = orphan_valid[pick_port];
+
+    pick_record = head[pick_port];
+    if (pick_orphan) begin
+      pick_record = '0;
+      pick_record.flush = 1'b1;
+      pick_record.local_index = orphan_local[pick_port];
+    end
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      pop[p] = take_advance && pick_found && !pick_orphan && (pick_port == PORT_W'(p));
+    end
+  end
+
+  assign orphan_take = take_advance && pick_found && pick_orphan;
+  assign orphan_port = pick_port;
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      take_valid_q   <= 1'b0;
+      take_pointer_q <= '0;
+    end else if (take_advance) begin
+      take_valid_q <= pick_found;
+      if (pick_found) begin
+        take_pointer_q <= (int'(pick_port) == NUM_PORTS - 1) ? '0 : pick_port + PORT_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge gated_clk) begin
+    if (take_advance && pick_found) begin
+      take_port_q   <= pick_port;
+      take_record_q <= pick_record;
+    end
+  end
+
+  // RATE STEP
+  // A usage record that goes into the report buffer carries the rate it sets when it has idle
+  // bytes, or the granule that a full burst grows the rate by, both from the registers of the
+  // cycle it is taken. The reciprocal product is split over this stage and the next.
+  localparam int unsigned LOW_W = 8;
+  localparam int unsigned HIGH_W = RECIP_W - LOW_W;
+  localparam int unsigned PRODUCT_W = BYTES_W + RECIP_W;
+
+  logic [RECIP_W-1:0] take_recip;
+  logic [BYTES_W-1:0] take_used;
+
+  assign take_recip = RECIP[cfg.port_cfg[take_port_q].loop_delay];
+  assign take_used  = take_record_q.bytes[BYTES_W-1:0];
+
+  // POP
+  logic [PORT_W-1:0] pop_port_q;
+  ingest_record_t pop_record_q;
+  logic [BYTES_W+LOW_W-1:0] pop_low_q;
+  logic [BYTES_W+HIGH_W-1:0] pop_high_q;
+  logic [MAX_GRANULE_LOG:0] pop_granule_q;
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) pop_valid_q <= 1'b0;
+    else if (pop_advance) pop_valid_q <= take_valid_q;
+  end
+
+  always_ff @(posedge gated_clk) begin
+    if (pop_advance && take_valid_q) begin
+      pop_port_q <= take_port_q;
+      pop_record_q <= take_record_q;
+      pop_low_q <= (BYTES_W + LOW_W)'(take_used) * (BYTES_W + LOW_W)'(take_recip[LOW_W-1:0]);
+      pop_high_q <= (BYTES_W + HIGH_W)'(take_used) *
+          (BYTES_W + HIGH_W)'(take_recip[RECIP_W-1:LOW_W]);
+      pop_granule_q <= (MAX_GRANULE_LOG + 1)'(1) << cfg.port_cfg[take_port_q].granule_log;
+    end
+  end
+
+  // The low half of the product lies below the 2^16 scale of the reciprocals
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PRODUCT_W-1:0] pop_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pop_product = PRODUCT_W'(pop_low_q) + (PRODUCT_W'(pop_high_q) << LOW_W);
+
+  // RECORD TAKEN
+  assign pop_valid = pop_valid_q;
+  assign pop_port = pop_port_q;
+  assign pop_record = pop_record_q;
+  assign pop_rate_step = (pop_record_q.idle_bytes != '0) ? BYTES_W'(pop_product[PRODUCT_W-1:16]) :
+      BYTES_W'(pop_granule_q);
+
+  // BUSY AND CLOCK ENABLE
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      busy[p] = (take_valid_q && (take_port_q == PORT_W'(p))) ||
+          (pop_valid_q && (pop_port_q == PORT_W'(p)));
+    end
+  end
+
+  assign active = (|push_any) || (|(head_valid & ~hold)) || (|orphan_valid) || take_valid_q ||
+      pop_valid_q;
+
+endmodule
