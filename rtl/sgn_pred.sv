@@ -211,6 +211,13 @@ module sgn_pred
     end
   end
 
+  // The note bus follows every entry of the demand pass, written or not, so its data reaches the
+  // RAM only with a write. The gate also puts a cell between the neighbour's flop and the data pins,
+  // whose 50 ps hold at BC is longer than a flop's clock-to-output.
+  logic [NOTE_W-1:0] note_wdata;
+
+  assign note_wdata = note.entry & {NOTE_W{note_write}};
+
   sgn_ram_sp #(
       .DEPTH(ALLOCS_PER_PORT),
       .WIDTH(NOTE_W)
@@ -219,7 +226,7 @@ module sgn_pred
       .enable(note_write || read_issue),
       .write (note_write),
       .addr  (note_write ? LOCAL_W'(note_count) : LOCAL_W'(read_index)),
-      .wdata (note.entry),
+      .wdata (note_wdata),
       .rdata (read_data)
   );
 
