@@ -307,11 +307,16 @@ whole, so every path between units is timed. A unit is synthesized as the same m
 same kept hierarchy below it, as in a hierarchical synthesis of the whole, which keeps the unit
 boundaries too. A part that has finished is not run again unless its sources change.
 
-The first `make synth` with the split has not completed. Every unit but `sgn_rpt` was synthesized
-at full size, and each was then timed alone with the timing step of `make synth-unit`, so its
-interface ports carry the SDC's unit budget. `sgn_rpt` was still mapping its report buffer
-(`u_held`) after about two hours, having spent 37 minutes on its 56 bitmaps. The run shared a
-machine that was loaded about twice over.
+`make synth` has not completed on the landed design either. `sgn_rpt` had held up the first run
+because its report buffer was written and read through a port and entry index, which synthesis
+turned into selects over all 256 entries of 113 bits. Each entry now decodes its own write enable
+from one-hot masks, and the held flags of an ingest query are read through its hit mask, so the
+buffer maps like the rest of the unit. The second run shared a machine that was loaded about four
+times over, so its wall-clock times are about four times its CPU times. It was stopped once
+`sgn_sur` and `sgn_rpt` were synthesized, because the other parts and the joined timing could not
+finish in the time left. The rows of `sgn_rpt` and `sgn_pred` come from this design, the others
+from the first run, with `sgn_pred` and `sgn_rpt` timed alone by the timing step of
+`make synth-unit` against the SDC's unit budget.
 
 | unit | standard cells | RAM macros | synthesis time | WC setup slack | BC hold slack |
 | --- | ---: | ---: | ---: | ---: | ---: |
@@ -322,7 +327,7 @@ machine that was loaded about twice over.
 | `sgn_gtd` | 72,840 | 0 | 2.4 min | +715.8 ps | +10.7 ps |
 | `sgn_stat` | 35,842 | 112 | 3.7 min | +280.6 ps | +16.2 ps |
 | `sgn_regs` | 28,105 | 16 | 1.9 min | +759.2 ps | +4.8 ps |
-| `sgn_pred` | 17,213 | 4 | 1.5 min | +317.0 ps | -7.9 ps |
+| `sgn_pred` | 17,238 | 4 | 2.3 min (0.7 min CPU) | +317.0 ps | -0.6 ps |
 | `sgn_seq` | 13,694 | 0 | 1.7 min | +463.4 ps | +15.9 ps |
 | `sgn_act` | 5,146 | 0 | 0.6 min | +1,015.8 ps | +30.3 ps |
 | top and joins | 11,976 (with buffers, before timing) | 0 | 0.8 min | not timed alone | not timed alone |
@@ -338,11 +343,15 @@ Both negative figures are on paths between interface ports, whose both ends take
   from the register of the insert join through `u_cal` into the error counters of `u_stat`. Every
   other path of the unit, internal ones included, has at least +0.3 ps. The pulse is now
   registered in `sgn_cal_queue`, and the unit has not been synthesized again since.
-- `sgn_pred` at BC: `note.entry` straight to the write data of `u_note_ram`, with no cell between,
-  against the minimum input delay of the budget.
+- `sgn_pred` at BC: `note.entry` into the write data of `u_note_ram`. The data is now gated with
+  the write, which keeps the demand pass's note bus off the macro pins between writes and took the
+  path from -7.9 ps to -0.6 ps (+5.3 ps before the gate was sized up for its four macro loads).
+  The macros' 50 ps hold at BC is longer than a flop's clock-to-output, so a macro input needs a
+  cell or a hold buffer in front of it. In the full design the path starts at the pending queue of
+  `sgn_gtd_post`, whose read select lies in front of the gate.
 
-Neither has been timed in the full design. These figures were taken with the earlier port delays
-of `syn/constraints.sdc`, timed from the ideal clock, and on the design before the walked-node
+The `sgn_cal` figure has not been timed in the full design. These figures were taken with port
+delays timed from the ideal clock, and `sgn_cal` and `sgn_ctx` on the design before the walked-node
 table grew to 128 entries and the held grants of each word bank to 128.
 
 ### Layout
@@ -438,7 +447,7 @@ of the small netlist of `sgn_stat` alone showed the X before the change (and 0 w
 - The formal proofs are bounded below the depth the requirements set, two turns of the wheel (63 cycles at the small build). The calendar proof reaches depth 40, the burst-builder proofs 22 for no overlap, 40 for one burst per ONU but 14 for capacity, which covers lists of one record, and the SImax service chain is proved link by link to the first job of each harness (`doc/formal.rst`). Only the ledger's accounting is proved by induction. PDR and k-induction did not close the calendar or seal proofs, and lemmas tying the seal's records to the ledger's charges did not take the capacity proof past 14 cycles. `make formal` took about 25 minutes with two tasks at a time, past the 15 minutes set for the stage on four processors. The same properties run at full size as concurrent assertions in every top-level test.
 - The in-flight FIFOs of `sgn_gtd` and `sgn_pred` rely on the context join's bound on accesses in flight and take no backpressure. Their FIFO checkers would catch an overflow.
 - The surplus cost rule keeps the burst overhead of an ONU with several contenders in the ceiling search even when its first contender's share drops, so the search never budgets below what the ledger charges. When every contender of such an ONU drops, the reserved overhead goes to the leftover pass in round-robin order rather than by weight.
-- `sgn_rpt_ingest.sv` has about 630 lines of logic, past the size at which a module is split. The layout size sets of `rtl/sgn_pkg.sv` repeat every size parameter in each set.
+- The layout size sets of `rtl/sgn_pkg.sv` repeat every size parameter in each set.
 - The specification bounds the shadow FIFO of a port by its 16 entries, but not how long after a tick its commits drain it. With eight ports ticking within 280 cycles, staging commands about 600 cycles after a tick were refused for a full FIFO, so `held_grant_walks` stages its modifies later.
 - Continuous integration misses its half-hour aim after two attempts. The last `.ci/run` took 52 minutes of wall time and 312 CPU-minutes with 8 jobs, beside a `make long` run, most of it in the coverage builds of the regression and the mutant stage. It failed on two counts, both fixed after it: Yosys crashed in its parallel `opt_clean` during `make elab` (the check passed in four reruns and now runs Yosys on one thread), and `tb_gtd` still expected reporting fixed Alloc-IDs to be served from their node. The coverage stage, which waits for the test stage, was then run on that regression's data with the two `tb_gtd` runs repeated, and met its goal.
 
