@@ -300,6 +300,28 @@ Each top-level test runs on seed 1, and a few also on seed 2.
        once. Port 3 stops taking beats for five frames, so its jobs are skipped, it walks again with
        due events unserved, and modifies of ABmin, ONU-ID and profile commit while those events are
        due. Every list and word follows the model.
+   * - held_grant_reads
+     - Port 0 serves about 100 node-served Alloc-IDs per list and takes no records for eight
+       frames, so more than 128 Alloc-IDs hold grants in its bank and later holds fall back to a
+       read and a write. Port 1 grants one Alloc-ID 150,000 bytes per list with no usage stream, so
+       its entry passes 3 × 2^18 bytes every six lists and its granted delta reaches the flush
+       point. Context, request and statistics words are read at random times, in the fixed passes
+       of both ports, after the ticks and at the first beats. Context words, and request words that
+       no job writes while records are held, must equal the model, and statistics reads are bounded
+       as in node_service_stats.
+   * - held_grant_commits
+     - Commits staged while node-served grants are held: a modify, a deactivation, a deactivation
+       and activation at one tick, an activation over the active instance, an activation and
+       deactivation at one tick, and the return of a deactivated Alloc-ID. Context and statistics
+       words read through each commit must be the word before it or one it passes through. Usage
+       records of each Alloc-ID follow in the same frame, some rounds also take records before the
+       commit, and colorless grants go to targets. The words after each commit's list follow the
+       model.
+   * - held_grant_reset
+     - A reset during the fixed pass while every entry of port 0's bank holds a grant, with a
+       statistics read from the first cycle after it. Every statistics word must read 0, usage
+       records of inactive Alloc-IDs add only their bytes, and half of the Alloc-IDs are provisioned
+       again with traffic.
 
 Line and branch coverage
 ------------------------
