@@ -42,6 +42,16 @@ virtual class sgn_hold_test extends sgn_node_test;
                     $urandom_range(3, 1));
   endfunction
 
+  // An offset below SImax, so the event fires before its deadline slot and is not urgent, and the fixed
+  // pass finds it in MAP_DUE_FIXED behind the urgent ones.
+  function void early_offset(sgn_alloc_spec spec);
+    int unsigned offset;
+    if (spec.ctx.si_max < 2) return;
+    offset = $urandom_range(spec.ctx.si_max - 1, 1);
+    spec.ctx.offset = SI_W'(offset);
+    spec.ctx.range = RANGE_W'($urandom_range(spec.ctx.si_max - offset - 1));
+  endfunction
+
   task wait_early_usage(int unsigned port, longint unsigned limit);
     longint unsigned give_up;
     give_up = env.now() + limit;
@@ -196,8 +206,9 @@ class sgn_test_held_grant_reads extends sgn_hold_test;
       int unsigned kind;
       kind = i % 10;
       service = (kind < 6) ? SVC_FIXED : (kind == 9) ? SVC_FIXED : service_e'(kind - 5);
-      spec = node_spec(0, i, i / 5, service, $urandom_range(400, 40), (i % 7 == 3) ? 1 : 2,
+      spec = node_spec(0, i, i / 5, service, $urandom_range(400, 40), (i % 7 == 3) ? 1 : (i % 3 == 1) ? 4 : 2,
                        ($urandom_range(3) == 0) ? 0.0 : real'($urandom_range(500, 20)));
+      if (spec.ctx.si_max == 4) early_offset(spec);
       if (kind == 9) begin
         if (i % 20 == 9) spec.ctx.reporting = 1;
         else spec.ctx.predictive = 1;
@@ -327,9 +338,11 @@ class sgn_test_held_grant_commits extends sgn_hold_test;
     case ($urandom_range(4))
       0: spec.ctx.profile = PROFILE_W'(old.ctx.profile + 1'b1);
       1: begin
-        si_max = $urandom_range(3, 2);
+        si_max = $urandom_range(4, 2);
         spec.ctx.si_max = SI_W'(si_max);
         spec.ctx.offset = SI_W'(si_max);
+        spec.ctx.range = '0;
+        if ($urandom_range(1) == 0) early_offset(spec);
       end
       2: begin
         if (fixed_like(old.ctx)) begin
@@ -473,7 +486,8 @@ class sgn_test_held_grant_commits extends sgn_hold_test;
     env.write_port_cfg(0, cfg, 1);
     for (int unsigned i = 0; i < TARGETS; i++) begin
       current[i] = node_spec(0, i, i % 8, (i % 4 == 0) ? SVC_FIXED : service_e'(i % 4), $urandom_range(500, 30),
-                             $urandom_range(2, 1), real'($urandom_range(700, 50)));
+                             $urandom_range(3, 1), real'($urandom_range(700, 50)));
+      if (i % 2 == 1) early_offset(current[i]);
       specs[0].push_back(current[i]);
     end
     for (int unsigned i = TARGETS; i < TARGETS + 8; i++)
@@ -591,7 +605,8 @@ class sgn_test_held_grant_reset extends sgn_hold_test;
     specs[0].delete();
     for (int unsigned i = 0; i < count; i++)
       specs[0].push_back(node_spec(0, i, i / 4, (i % 5 == 4) ? SVC_ASSURED : SVC_FIXED, $urandom_range(400, 40),
-                                   (i % 3 == 0) ? 1 : 2, real'($urandom_range(500, 0))));
+                                   (i % 3 == 0) ? 1 : (i % 3 == 1) ? 2 : 3, real'($urandom_range(500, 0))));
+    foreach (specs[0][i]) if (i % 3 == 2) early_offset(specs[0][i]);
     env.framer[0].onus.delete();
     foreach (env.framer[0].owner[a]) env.framer[0].owner[a] = null;
     attach_specs(0, specs[0]);
