@@ -61,9 +61,12 @@ package sgn_pkg;
   localparam int unsigned STAT_QUEUE_DEPTH = 512;
   localparam int unsigned INGEST_DEPTH = 16;
 `elsif SGN_LAYOUT_CTX
-  // One of the eight banks, with its full pipeline, forwarding and client arbiter.
+  // One of the eight banks, with its full pipeline, forwarding and client arbiter. The bank has
+  // 64 Alloc-IDs and so 64 held grants, because at 512 Alloc-IDs its 128 held grants brought the
+  // unit to 46,807 cells. The held-grant match keeps its compare and adder and loses one level of
+  // its OR tree.
   localparam int unsigned NUM_PORTS = 1;
-  localparam int unsigned ALLOCS_PER_PORT = 512;
+  localparam int unsigned ALLOCS_PER_PORT = 64;
   localparam int unsigned WHEEL_SLOTS = 1024;
   localparam int unsigned MAX_RECORDS = 512;
   localparam int unsigned NUM_ONUS = 1024;
