@@ -56,7 +56,7 @@ export PRE_IO_PLACEMENT_TCL = $(SGN_SYN_DIR)/pins.tcl
 ifneq ($(filter sgn_act,$(DESIGN_NAME)),)
   export CORE_UTILIZATION = 15
 endif
-ifneq ($(filter sgn_pred sgn_seq,$(DESIGN_NAME)),)
+ifneq ($(filter sgn_pred sgn_seq sgn_ctx,$(DESIGN_NAME)),)
   export CORE_UTILIZATION = 30
 endif
 
