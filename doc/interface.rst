@@ -473,7 +473,8 @@ or before *L*. The targets in one FIFO never decrease, so an entry never waits b
 Each entry is applied as follows:
 
 * **Activate.** The context becomes the staged one with ``active`` set. An Alloc-ID that was already
-  active is first deactivated. The request word is cleared except ``activation_frame`` = *L*,
+  active is first deactivated, and an indirect read that meets the commit can return the word
+  before it, the deactivated word or the activated one. The request word is cleared except ``activation_frame`` = *L*,
   ``guard`` = 1 and ``eligible`` = 1, a non-assured or best-effort Alloc-ID has its bit set in the
   eligible map of its own tier only (``MAP_ELIGIBLE_NA`` or ``MAP_ELIGIBLE_BE``), the outstanding
   bytes and the statistics are cleared and the calendar places the first SImax event.
@@ -487,7 +488,8 @@ Each entry is applied as follows:
   an inactive Alloc-ID is dropped and flags ``ERR_COMMIT``.
 * **Deactivate.** ``active`` is cleared and the rest of the context is kept. The request word is
   cleared, the SImax event is unlinked and its booking released, and every bitmap bit of the
-  Alloc-ID is cleared. A deactivation of an inactive Alloc-ID changes nothing.
+  Alloc-ID is cleared. A deactivation of an inactive Alloc-ID changes nothing. The statistics are
+  kept, granted bytes still held in the word bank included, until an activation clears them.
 
 The commit completes before the walk of the same tick begins, so a change that targets *L* is seen
 by the walk of slot *L* and by the job of list *L*. Nothing is granted to an Alloc-ID in its
