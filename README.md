@@ -159,7 +159,7 @@ run, and every stage still runs to its end.
   ledger's, `FORMAL_JOBS` tasks at a time (half of `JOBS` unless given). `doc/formal.rst` states
   each depth.
 - `make long` runs `surplus_random` at its default 2,000 frames on seeds 1 and 2
-  (`dv/tests/regress_long.txt`) on the plain build, about an hour per seed, outside continuous
+  (`dv/tests/regress_long.txt`) on the plain build, over an hour per seed, outside continuous
   integration.
 
 `BUILD` names the build folder and `JOBS` the number of tests run at once, for example
@@ -268,8 +268,8 @@ others from the last complete `make synth`, on an earlier design.
 
 | unit | cells at full size | layout size | cells at layout size | RAM macros | WC setup slack | BC hold slack |
 | --- | ---: | --- | ---: | ---: | ---: | ---: |
-| `sgn_sur` | 210,015 | 8 ports, 4 Alloc-IDs, 64 ONUs, 2 lanes, 2 ceiling candidates | 37,296 | 0 | +834.7 ps | +16.2 ps |
-| `sgn_ctx` | 68,650 | 1 bank | 25,163 | 20 | +421.9 ps | +3.4 ps |
+| `sgn_sur` | 210,015 | 8 ports, 4 Alloc-IDs, 64 ONUs, 2 lanes, 2 ceiling candidates | 37,376 | 0 | +834.7 ps | +16.2 ps |
+| `sgn_ctx` | 68,650 (before the held grants) | 1 bank of 64 Alloc-IDs | 33,464 | 2 | +368.1 ps | +3.4 ps |
 | `sgn_cal` | 66,086 | 2 wheels | 70,091 | 96 | +136.1 ps | +11.4 ps |
 | `sgn_grant` | 76,625 | 1 port | 49,446 | 60 | +829.5 ps | +10.9 ps |
 | `sgn_rpt` | 427,499 | 2 ports of 128 Alloc-IDs | 84,627 | 0 | +565.6 ps | +16.2 ps |
@@ -282,7 +282,9 @@ What each set keeps, and what stands above 30,000 cells:
   contender list are held in flops. The unit is still about 37,000 cells, because the records
   travel as whole Alloc-ID words through its queues.
 - `sgn_ctx` keeps the bank's pipeline, forwarding and client arbiter whole. The response and
-  flush paths that choose between banks have no choice left. At two banks it was 49,191 cells.
+  flush paths that choose between banks have no choice left. The bank holds 64 Alloc-IDs and so 64
+  held grants, because one bank of 512 with its 128 held grants came to 46,807 cells. The held-grant
+  match keeps its compare and adder and loses one level of its OR tree.
 - `sgn_cal` keeps the per-port node and slot-word banks whole, but only about 3,700 of its cells
   are per port. The placement (about 32,000 cells with its two slot words, forwarding caches and
   eight candidate slots), the commit, the walk and the insert queue serve every port, so no set of
@@ -372,79 +374,81 @@ violation. The port delays of `syn/constraints.sdc` are taken from the clock pin
 unit's flops, so that after clock tree synthesis the insertion delays of the unit and of its
 neighbour cancel. Timed from the ideal clock, every input of `sgn_seq` missed hold after clock tree
 synthesis, by up to 168 ps, and hold repair ran out of buffers. The `sgn_pred` figures come from a
-run with these port delays and pin placement, before the RTL changes of this release, which do not
-touch the unit. `sgn_seq` was still in detailed routing at 171 violations after its second repair
-pass, and `sgn_regs`, `sgn_ctx` and `sgn_sur` at their layout sizes have not been laid out.
+run with these port delays and pin placement, before the RTL changes of the last two releases.
+
+No other unit has completed a layout. The last attempts ran on a machine loaded three to six times
+over, where the first iteration of detailed routing took 36 minutes for `sgn_seq` and over 100
+minutes for `sgn_regs`. After global routing, on the design before this release:
+
+| unit | cells | utilisation | WC setup slack | BC hold slack | where it stopped |
+| --- | ---: | ---: | ---: | ---: | --- |
+| `sgn_regs` | 32,299 and 16 RAM macros | 42.6% | +262.5 ps | +0.05 ps | detailed routing, first iteration at 90% with 6,754 violations, after 1 h 48 min at 10.3 GB |
+| `sgn_seq` | 14,727 | 31.6% | +142.9 ps | +14.7 ps | detailed routing, second iteration at 60% with 1,861 violations |
+| `sgn_act` | 5,939 | 16.0% | +665.9 ps | +44.3 ps | detailed routing, first iteration at 80% with 891 violations |
+
+The first iteration of `sgn_seq` left 3,187 violations, 2,400 of them on M2, mostly end-of-line
+spacing at cell pins rather than at its port pins on M4 and M5. `sgn_regs` has 4,723 ports for
+4,744 pin slots on its 40% core, far past the three-quarters rule of `syn/config.mk`, so its next
+attempt needs a larger core. `sgn_sur` and `sgn_ctx` at their layout sizes were synthesized but not
+laid out.
 
 ### Gate-level run
 
 `make gate` synthesizes the small build (`SGN_SMALL`: 2 ports, 4 Alloc-IDs per port, an 8-slot
-wheel) from the same config and simulates the netlist in Icarus with the platform's cell models
-(`*RVT*.v` and `empty.v`), every flop starting at X. Two benches run on it:
+wheel) from the same config and simulates the netlist with the platform's cell models (`*RVT*.v`
+and `empty.v`). Three benches run on it:
 
-- `dv/gate/tb_gate.sv` holds reset for 16 cycles, reads `ID` in the first cycle after it, waits for
-  `INIT_DONE`, and reads reset values and every context, request and statistics word, which the
-  sweep clears. From the second cycle of reset on, the outputs that reset
-  holds low must be 0. From the first cycle after reset on, every control output must hold no X
-  or Z: ready and valid of every stream, `gnt_tlast` and `gnt_tuser` of both ports, the B and R
-  channels and `irq`.
-- `dv/gate/tb_gate_lists.sv` replays `dv/tests/cases/gate_stimulus.hex` and compares every beat of
-  both grant streams with `dv/tests/cases/gate_lists.hex`. Every register read is compared with the
-  reference model too: the error counters, `FRAME`, the context, request and statistics words of
-  all eight Alloc-IDs, `IRQ_STATUS` and `irq`. The handshake outputs must be known in every cycle.
+- `dv/gate/tb_gate.sv` runs in Icarus with every flop starting at X. It holds reset for 16 cycles,
+  reads `ID` in the first cycle after it, waits for `INIT_DONE`, and reads reset values and every
+  context, request and statistics word, which the sweep clears. From the second cycle of reset on,
+  the outputs that reset holds low must be 0. From the first cycle after reset on, every control
+  output must hold no X or Z: ready and valid of every stream, `gnt_tlast` and `gnt_tuser` of both
+  ports, the B and R channels and `irq`.
+- `dv/gate/tb_gate_lists.sv` runs in Icarus from X too. It replays
+  `dv/tests/cases/gate_stimulus.hex` and compares every beat of both grant streams with
+  `dv/tests/cases/gate_lists.hex`, and every register read with the reference model. The
+  handshake outputs must be known in every cycle. The stimulus runs 12 frames of 800 cycles per
+  port with fixed, assured, non-assured, best-effort, predictive and non-reporting Alloc-IDs, a
+  serial-number window, modifies, deactivations, a reactivation and a rejected staging command.
+  `dv/gate/sgn_gate_gen.sv` writes both case files from the reference model alone
+  (`make gate-cases`), and `make gate` fails when the committed files differ.
+- `dv/gate/tb_gate_traffic.sv` is the class-based environment of `dv/tb` (framer, ONU traffic,
+  reference model and scoreboard) with a test of its own for two ports of four Alloc-IDs: every
+  service type, reports and usage records, a modify, a deactivation and a reactivation per port,
+  list frames that wrap through 0, and a read-back of every word at the end. It runs on the netlist
+  in Verilator from random initial state, because its frames are ten times as long as the replay's.
+  The test library of `tb_top` does not elaborate at the small build, hence the separate top.
 
-The stimulus runs 12 frames of 800 cycles per port, port 1 half a frame behind port 0, with list
-frames that wrap through 0. Both ports carry fixed and reporting Alloc-IDs: fixed, assured,
-non-assured and best effort, a predictive pair on one ONU, a non-reporting best-effort Alloc-ID
-whose queue is inferred from full and one-byte-short bursts, and a serial-number window. Reports
-and usage records follow the lists, and in mid-run there are two modifies, two deactivations, a
-reactivation and a staging command rejected for a passed target. The frames are this short because
-Icarus runs the netlist at about 16 cycles a second, so the cutoffs of the two ports are closer
-than `JOB_BUDGET`, and the expected `ERR_SPACING` counts say so.
-
-`dv/gate/sgn_gate_gen.sv` writes both case files from the reference model alone
-(`make gate-cases`). `make gate` runs it again and fails when the committed files differ, so the expected
-lists follow the model. The replay also runs on the RTL in Verilator with the checkers bound, so a
-mismatch on the netlist alone points at synthesis. `make gate` fails when any of the three runs
-fails.
-
-Measured by `make gate` on main with `gnt_tlast` and `gnt_tuser` held at 0 while `gnt_tvalid` is
-low, before the statistics sweep cleared the merge registers:
+The two list benches also run on the RTL in Verilator with the checkers bound, so a mismatch on
+the netlist alone points at synthesis. `make gate` fails when any run fails. Measured by
+`make gate` on the design before this release's changes to `sgn_rpt` and `sgn_pred`, with the
+traffic bench run by hand on the RTL:
 
 | run | result |
 | --- | --- |
-| synthesis of the small build | 422,916 cells, no RAM macro, 15.6 minutes |
-| `tb_gate` on the netlist in Icarus | passes: every control output is known from the first cycle after reset, `gnt_tlast` and `gnt_tuser` included |
-| `tb_gate_lists` on the netlist in Icarus | fails: all 82 beats of the 24 lists match the model, and so does every register access except the 8 reads of `IND_DATA4` of a statistics word (0x160), whose bits [31:28] (`granted` [47:44]) are unknown instead of 0 |
-| `tb_gate_lists` on the RTL in Verilator | passes: 82 beats and 254 register accesses compared in 12,316 cycles |
+| synthesis of the small build | 455,846 cells, no RAM macro |
+| `tb_gate` on the netlist in Icarus | passes: every control output is known from the first cycle after reset, and every read matches |
+| `tb_gate_lists` on the netlist in Icarus | passes: 82 beats of 24 lists and 254 register accesses in 12,316 cycles |
+| `tb_gate_lists` on the RTL in Verilator | passes |
+| `tb_gate_traffic` on the RTL in Verilator | passes on seeds 1 to 10 (seed 1: 160,725 cycles, 18 lists a port with 57 and 69 records, 259 register accesses) |
+| `tb_gate_traffic` on the netlist in Verilator | not measured: Verilator had written no C++ for the flat netlist after 45 minutes at 4.6 GB and was stopped |
 
-The unknown bits came from the statistics merge of `sgn_stat`. The activation of Alloc-ID 0x000 is
-a `STAT_ZERO` event, which neither reads the bank nor forwards a result, so the merge selects
-`s2_word_q`. That register has no reset and no event had loaded it yet. The RTL gives zero for
-`STAT_ZERO` whatever the base word holds, and so does the netlist for every known value, but in the
-netlist the logic of `granted` bit 46 ANDs two branches that both depend on the base bit, one of
-them through its inverse, and four-state simulation makes X of that. The word was written back with
-X in that bit, and every later flush and read of it carried the X, which the bench prints as the
-unknown hex digit of bits [47:44]. The init sweep now
-clears `s2_word_q`, `s4_word_q` and `s5_word_q`, which does not change what the RTL computes. A replay
-of the small netlist of `sgn_stat` alone showed the X before the change (and 0 when a read loads
-`s2_word_q` first) and reads 0 after it. `make gate` has not run again since.
+The earlier failure of `tb_gate_lists` on the netlist (`granted` bits [47:44] unknown) was
+X-pessimism of the statistics merge, fed by a register that no event had loaded. The init sweep
+now clears the merge registers, and the netlist reads every statistics word as the model expects.
 
 ## Known issues
 
 - The SRAM activity target is met in the first mix and missed in the second, after the second design of the access pattern: `activity_fixed8` takes 437.7 accesses per port frame against an allowance of 404.6 and is listed as a known failure. The fixed pass now serves non-reporting Alloc-IDs from their walked SImax node and holds their grants in the word bank, which took the figure from 510.8 to 437.7, but each fixed service still costs its usage record (a demand visit or a read-modify-write of the word, 2), its node read by the walk and its re-insert (2), and shares of the slot words and list buffers. The per-event budget of the plan gives about 400 for this mix, so the organisation has no margin left in it. Grants that wait longer than the 128 entries of a bank can hold, and walked nodes that find the shared table full, fall back to word accesses.
 - `make synth` has not completed. It now synthesizes each unit alone and times the joined netlist, but `sgn_rpt` was still mapping its report buffer after two hours, so the design has no WC setup or BC hold figure as a whole. Timed alone against the unit budget, `sgn_cal` missed WC setup by 77.9 ps on the insert queue's overflow pulse, now registered and not synthesized again, and `sgn_pred` misses BC hold by 7.9 ps where an input runs straight into the write data of its note RAM, which is not fixed. The paths still to time at full size are the word RAM through the held records and held grants into the modify stage of each bank, the 128-entry held-grant match of each bank into its RAM enable, an ingest record's buffer lookup into its FIFO pop, the 128-entry match of the walked-node table, and the 96-way key compares of the ledger front.
-- Layout is complete for `sgn_act` and `sgn_pred` only. `sgn_seq` was still in detailed routing with 171 violations, and `sgn_regs`, and `sgn_ctx` and `sgn_sur` at their layout sizes, have not been laid out. `sgn_ctx` at one bank grew from 25,163 to 37,563 cells with 64 held grants, and more with 128, and `sgn_rpt` (84,627 cells at two ports of 128 Alloc-IDs), `sgn_cal` (70,091 at two wheels) and `sgn_grant` (49,446 at one port) are dominated by logic that serves every port, so no reduced size brings them near the 30,000 cells that route in about an hour.
+- Layout is complete for `sgn_pred` only, and for `sgn_act` before the current pin placement and port delays (`make pnr`). `sgn_seq`, `sgn_regs` and `sgn_act` stopped in detailed routing with violations left (best figures in the layout section), `sgn_ctx` and `sgn_sur` at their layout sizes have not been laid out, and `sgn_rpt` (84,627 cells at two ports of 128 Alloc-IDs), `sgn_cal` (70,091 at two wheels) and `sgn_grant` (49,446 at one port) are dominated by logic that serves every port, so no reduced size brings them near the 30,000 cells that route in about an hour.
 - Power has been read for `sgn_act` alone, from `surplus_saturation` (`make power`).
-- `tb_gate_lists` failed on the netlist of the small build: every statistics read after traffic returned `granted` bits [47:44] unknown, from X-pessimism of the statistics merge in the four-state netlist. The sweep now clears the merge registers, and `make gate` has not run since, so the test stays listed.
-- The gate-level list test is a replay of directed stimulus written by the reference model, not a test of the class-based testbench, and its frames are 800 cycles long, because Icarus runs the 403,283-cell netlist at about 16 cycles a second.
-- `make long` has not run on the landed design. Its last run, on the design before the report buffer, the walked-node table and the larger ledger front, passed both seeds with 0 SImax misses.
-- The report buffer adds about 38,600 flops to `sgn_rpt`, which already synthesized to 427,499 cells around its 28,672 bitmap flops. Entries still held after a seal are written once the port's hold has dropped and its word bank reports no commit or job write of the port offered or in its first stage, so a late write-back is never overwritten by the flush. A record that joins an entry while such a write is on its way would be taken out by it unapplied, and the bound checker of the buffer asserts that this never happens (`put_after_writes`). A record of that port applied at once by a read and a write is not checked the same way.
-- Each word bank holds the granted bytes of up to 128 fixed services (`CTX_HOLD_GRANT`), 3,840 flops a bank and 30,720 for eight, beside the 128-entry walked-node table of `sgn_cal` (about 22,000 flops). A hold falls back to a read-modify-write when its entry already holds 3 × 2^18 bytes, not only when the sum would overflow, so that the decision to read the RAM needs no adder. A whole-word write frees a held grant without adding it again, because every such write carries a word read after the hold. Nothing asserts that rule, and the fixed pass keeps it by handing its holds to the context port before the demand pass reads.
+- The class-based traffic bench of `make gate` has not run on the netlist: Verilator had not compiled the 455,846-cell flat netlist after 45 minutes, so the netlist is checked only by the Icarus replay of directed stimulus, whose frames are 800 cycles long because Icarus runs the netlist at 7 to 16 cycles a second. The test library of `tb_top` does not elaborate at the small build (the window tests fill tables sized by the port count with eight entries), so the traffic bench has a top of its own.
+- `make long` has no result on the landed design. On a machine loaded three to five times over, both seeds of `surplus_random` reached the 7,200 s wall-clock limit of the target after about 35 CPU-minutes, and runs without the limit had not reached frame 1,000 after 50 CPU-minutes, so a seed needs more than 72 CPU-minutes. Its last result, on the design before the report buffer, the walked-node table and the larger ledger front, passed both seeds with 0 SImax misses.
 - A reporting fixed Alloc-ID is served from its word in every fixed pass, because it can keep a `request` from before a modify that the pass must lower.
 - `ERR_BUDGET` is flagged under the admission rule of the specification too: `fixed_guarantee` counts 546 over-budget placements at 90% admitted load with no SImax miss. The guarantee is stated for a port with no such placement, so the guarantee tests run outside it and pass.
 - The ledger front of 96 slots comes from the largest list of one seed of `activity_fixed8` (77 records). A larger list goes back to the ledger RAMs, correctly but at a cost in accesses.
-- The formal proofs are bounded below the depth the requirements set, two turns of the wheel (63 cycles at the small build). The calendar proof reaches depth 40, the burst-builder proofs 22 for no overlap, 40 for one burst per ONU but 14 for capacity, which covers lists of one record, and the SImax service chain is proved link by link to the first job of each harness (`doc/formal.rst`). Only the ledger's accounting is proved by induction. PDR and k-induction did not close the calendar or seal proofs, and lemmas tying the seal's records to the ledger's charges did not take the capacity proof past 14 cycles. `make formal` took about 25 minutes with two tasks at a time, past the 15 minutes set for the stage on four processors. The same properties run at full size as concurrent assertions in every top-level test.
+- The formal proofs are bounded below the depth the requirements set, two turns of the wheel (63 cycles at the small build). The calendar proof reaches depth 40, the burst-builder proofs 22 for no overlap, 40 for one burst per ONU but 14 for capacity, which covers lists of one record, and the SImax service chain is proved link by link to the first job of each harness (`doc/formal.rst`). Only the ledger's accounting is proved by induction. PDR and k-induction did not close the calendar or seal proofs, and lemmas tying the seal's records to the ledger's charges did not take the capacity proof past 14 cycles. A third attempt with other engines (`abc bmc3` with other SAT solvers, `abc pdr`, `btor btormc`, k-induction) and a cut of the seal proofs' cone moved no depth: each step of the calendar proof costs about 1.35 times the one before, and the 15th step of the capacity proof had not ended after 12.6 processor-minutes. Closing them needs invariants over the queues, RAM lists and ledger forwarding that have not been written. `make formal` took 35 minutes of wall time with two tasks at a time on a loaded machine; its tasks use 1,752 s of processor time, about 15 minutes at two tasks at a time on idle processors, which is the stage's whole share of the half hour. The same properties run at full size as concurrent assertions in every top-level test.
 - The in-flight FIFOs of `sgn_gtd` and `sgn_pred` rely on the context join's bound on accesses in flight and take no backpressure. Their FIFO checkers would catch an overflow.
 - The surplus cost rule keeps the burst overhead of an ONU with several contenders in the ceiling search even when its first contender's share drops, so the search never budgets below what the ledger charges. When every contender of such an ONU drops, the reserved overhead goes to the leftover pass in round-robin order rather than by weight.
 - The layout size sets of `rtl/sgn_pkg.sv` repeat every size parameter in each set.
