@@ -312,10 +312,11 @@ up by its report buffer, which was written and read through a port and entry ind
 built selects over all 256 entries of 113 bits. Each entry now decodes its own write enable from
 one-hot masks, and the held flags of an ingest query are read through its hit mask. The second
 run shared a machine loaded about four times over, so its wall-clock times are about four times
-its CPU times. `sgn_sur` finished in 55 min (13.7 min CPU) with 210,445 cells. `sgn_rpt` passed
-the coarse passes in about 45 min, mapped its own logic (90,729 gates into ABC) and its 56
-bitmaps in about an hour, and was then still in ABC with the report buffer (115,272 gates) after
-more than 30 min of CPU time. The other parts and the joined timing were not run. The row of
+its CPU times. `sgn_sur` finished in 55 min (13.7 min CPU) with 210,445 cells. `sgn_rpt` finished in
+2 h 22 min (89 min CPU) with 588,643 cells, 156,914 of them in the report buffer. ABC took 79 of
+the 89 CPU minutes, about 40 of them on the flat report buffer (115,272 gates in) and most of the
+rest on the unit's own logic and its 56 bitmaps. The other parts and the joined timing were not
+run, and `sgn_rpt` had not been timed alone when this was written. The row of
 `sgn_pred` comes from `make synth-unit` on this design, and the others from the first run, all
 timed alone against the SDC's unit budget.
 
@@ -332,7 +333,7 @@ timed alone against the SDC's unit budget.
 | `sgn_seq` | 13,694 | 0 | 1.7 min | +463.4 ps | +15.9 ps |
 | `sgn_act` | 5,146 | 0 | 0.6 min | +1,015.8 ps | +30.3 ps |
 | top and joins | 11,976 (with buffers, before timing) | 0 | 0.8 min | not timed alone | not timed alone |
-| `sgn_rpt` | not finished | | over 2 h, in ABC with `u_held` | | |
+| `sgn_rpt` | 588,643 (before buffering) | 0 | 2 h 22 min (89 min CPU) | not timed | not timed |
 
 The ten units hold 906,442 standard cells and 645 RAM macros. Slacks are after buffering and
 resizing, as `make synth-unit` reports them.
@@ -434,7 +435,7 @@ of the small netlist of `sgn_stat` alone showed the X before the change (and 0 w
 ## Known issues
 
 - The SRAM activity target is met in the first mix and missed in the second, after the second design of the access pattern: `activity_fixed8` takes 437.7 accesses per port frame against an allowance of 404.6 and is listed as a known failure. The fixed pass now serves non-reporting Alloc-IDs from their walked SImax node and holds their grants in the word bank, which took the figure from 510.8 to 437.7, but each fixed service still costs its usage record (a demand visit or a read-modify-write of the word, 2), its node read by the walk and its re-insert (2), and shares of the slot words and list buffers. The per-event budget of the plan gives about 400 for this mix, so the organisation has no margin left in it. Grants that wait longer than the 128 entries of a bank can hold, and walked nodes that find the shared table full, fall back to word accesses.
-- `make synth` has not completed. It synthesizes each unit alone and times the joined netlist, but `sgn_rpt` still took over two hours on a loaded machine and was still in ABC with its flat report buffer (`u_held`, 115,272 gates) after more than 30 min of CPU time, so the design has no WC setup or BC hold figure as a whole. Timed alone against the unit budget, `sgn_cal` missed WC setup by 77.9 ps on the insert queue's overflow pulse, now registered and not synthesized again, and `sgn_pred` misses BC hold by 0.6 ps where an input runs through the write gate into the data of its note RAM, whose 50 ps hold at BC is longer than a flop's clock-to-output. The paths still to time at full size are the word RAM through the held records and held grants into the modify stage of each bank, the 128-entry held-grant match of each bank into its RAM enable, an ingest record's buffer lookup into its FIFO pop, the 128-entry match of the walked-node table, and the 96-way key compares of the ledger front.
+- `make synth` has not completed. It synthesizes each unit alone and times the joined netlist, but `sgn_rpt` still takes 89 min of CPU time (2 h 22 min on a loaded machine), 79 of them in ABC and about 40 on its flat report buffer (`u_held`), and the joined timing has not run, so the design has no WC setup or BC hold figure as a whole. Timed alone against the unit budget, `sgn_cal` missed WC setup by 77.9 ps on the insert queue's overflow pulse, now registered and not synthesized again, and `sgn_pred` misses BC hold by 0.6 ps where an input runs through the write gate into the data of its note RAM, whose 50 ps hold at BC is longer than a flop's clock-to-output. The paths still to time at full size are the word RAM through the held records and held grants into the modify stage of each bank, the 128-entry held-grant match of each bank into its RAM enable, an ingest record's buffer lookup into its FIFO pop, the 128-entry match of the walked-node table, and the 96-way key compares of the ledger front.
 - Layout is complete for `sgn_act` and `sgn_pred` only. `sgn_seq` was still in detailed routing with 171 violations, and `sgn_regs`, and `sgn_ctx` and `sgn_sur` at their layout sizes, have not been laid out. `sgn_ctx` at one bank grew from 25,163 to 37,563 cells with 64 held grants, and more with 128, and `sgn_rpt` (84,627 cells at two ports of 128 Alloc-IDs), `sgn_cal` (70,091 at two wheels) and `sgn_grant` (49,446 at one port) are dominated by logic that serves every port, so no reduced size brings them near the 30,000 cells that route in about an hour.
 - Power has been read for `sgn_act` alone, from `surplus_saturation` (`make power`).
 - `tb_gate_lists` failed on the netlist of the small build: every statistics read after traffic returned `granted` bits [47:44] unknown, from X-pessimism of the statistics merge in the four-state netlist. The sweep now clears the merge registers, and `make gate` has not run since, so the test stays listed.
