@@ -309,52 +309,46 @@ whole, so every path between units is timed. A unit is synthesized as the same m
 same kept hierarchy below it, as in a hierarchical synthesis of the whole, which keeps the unit
 boundaries too. A part that has finished is not run again unless its sources change.
 
-`make synth` has not completed on the landed design either. `sgn_rpt` had held up the first run
-because its report buffer was written and read through a port and entry index, which synthesis
-turned into selects over all 256 entries of 113 bits. Each entry now decodes its own write enable
-from one-hot masks, and the held flags of an ingest query are read through its hit mask, so the
-buffer maps like the rest of the unit. The second run shared a machine that was loaded about four
-times over, so its wall-clock times are about four times its CPU times. It was stopped once
-`sgn_sur` and `sgn_rpt` were synthesized, because the other parts and the joined timing could not
-finish in the time left. The rows of `sgn_rpt` and `sgn_pred` come from this design, the others
-from the first run, with `sgn_pred` and `sgn_rpt` timed alone by the timing step of
-`make synth-unit` against the SDC's unit budget.
+`make synth` has not completed on the landed design. In its first run `sgn_rpt` was held up by
+its report buffer, which was written and read through a port and entry index, so synthesis built
+selects over all 256 entries of 113 bits. Each entry now decodes its own write enable from one-hot
+masks, and the held flags of an ingest query are read through its hit mask. In the second run,
+on a machine loaded about four times over, `sgn_rpt` finished in 89 CPU-minutes with 588,643 cells
+before buffering, 156,914 of them in the report buffer. ABC took 79 of those minutes, about 40 on
+the flat buffer. The other parts and the joined timing were then stopped, so no path between units
+has been timed. Each unit below was timed alone by `make synth-unit UNIT=<unit> SGN_SIZE=full`,
+with the SDC's unit budget on its interface ports, on the design named in the last column.
 
-| unit | standard cells | RAM macros | synthesis time | WC setup slack | BC hold slack |
-| --- | ---: | ---: | ---: | ---: | ---: |
-| `sgn_ctx` | 213,512 | 160 | 11.8 min | +204.9 ps | +3.4 ps |
-| `sgn_sur` | 210,400 | 45 | 13.4 min | +554.0 ps | +16.2 ps |
-| `sgn_cal` | 173,453 | 192 | about 15 min | -77.9 ps | +11.4 ps |
-| `sgn_grant` | 136,237 | 116 | 12.4 min | +647.0 ps | +10.9 ps |
-| `sgn_gtd` | 72,840 | 0 | 2.4 min | +715.8 ps | +10.7 ps |
-| `sgn_stat` | 35,842 | 112 | 3.7 min | +280.6 ps | +16.2 ps |
-| `sgn_regs` | 28,105 | 16 | 1.9 min | +759.2 ps | +4.8 ps |
-| `sgn_pred` | 17,238 | 4 | 2.3 min (0.7 min CPU) | +317.0 ps | -0.6 ps |
-| `sgn_seq` | 13,694 | 0 | 1.7 min | +463.4 ps | +15.9 ps |
-| `sgn_act` | 5,146 | 0 | 0.6 min | +1,015.8 ps | +30.3 ps |
-| top and joins | 11,976 (with buffers, before timing) | 0 | 0.8 min | not timed alone | not timed alone |
-| `sgn_rpt` | not finished | | over 2 h | | |
+| unit | standard cells | RAM macros | WC setup slack | BC hold slack | design |
+| --- | ---: | ---: | ---: | ---: | --- |
+| `sgn_rpt` | 588,643 (before buffering) | 0 | not timed | not timed | this release |
+| `sgn_cal` | 243,965 | 160 | +300.6 ps | +11.4 ps | previous release |
+| `sgn_ctx` | 213,512 | 160 | +204.9 ps | +3.4 ps | before the held grants |
+| `sgn_sur` | 210,445 | 45 | +554.0 ps | +16.2 ps | previous release (slacks from before the held grants) |
+| `sgn_grant` | 136,237 | 116 | +647.0 ps | +10.9 ps | previous release |
+| `sgn_gtd` | 95,634 | 0 | +715.8 ps | +15.9 ps | previous release |
+| `sgn_stat` | 35,842 | 112 | +280.6 ps | +16.2 ps | before the held grants |
+| `sgn_regs` | 28,105 | 16 | +759.2 ps | +4.8 ps | before the held grants |
+| `sgn_pred` | 17,238 | 4 | +317.0 ps | -0.6 ps | this release |
+| `sgn_seq` | 13,694 | 0 | +463.4 ps | +15.9 ps | before the held grants |
+| `sgn_act` | 5,146 | 0 | +1,015.8 ps | +30.3 ps | before the held grants |
+| top and joins | 11,976 (with buffers) | 0 | not timed alone | not timed alone | before the held grants |
 
-The ten units hold 906,442 standard cells and 645 RAM macros. Slacks are after buffering and
-resizing, as `make synth-unit` reports them.
+The RTL of `sgn_cal`, `sgn_sur`, `sgn_grant` and `sgn_gtd` is the same in this release as in the
+previous one. Slacks are after buffering and resizing. The registered overflow pulse of the
+calendar's insert queue took `sgn_cal` from -77.9 ps to +300.6 ps, and none of the five worst
+paths of the unit runs through the 128-entry walked-node table (`u_due`, 100,344 cells) or, in
+`sgn_grant`, through the ledger front. The full `sgn_ctx` with 128 held grants a bank was
+synthesized but its timing step did not end. One bank timed alone (36,539 cells) has +168.2 ps at
+WC, on the word RAM's read data through the held records and held grant into the modify stage,
+with the input budget standing in for the macro's clock-to-output, and the 128-entry held-grant
+match reaches the RAM's read enable with +357 ps.
 
-Both negative figures are on paths between interface ports, whose both ends take the unit budget:
-
-- `sgn_cal` at WC: `insert.port` to `err.pulse` in 4 cells, because the overflow pulse of the insert
-  queue was combinational from `insert.valid` and `insert.port`. In the full design the path runs
-  from the register of the insert join through `u_cal` into the error counters of `u_stat`. Every
-  other path of the unit, internal ones included, has at least +0.3 ps. The pulse is now
-  registered in `sgn_cal_queue`, and the unit has not been synthesized again since.
-- `sgn_pred` at BC: `note.entry` into the write data of `u_note_ram`. The data is now gated with
-  the write, which keeps the demand pass's note bus off the macro pins between writes and took the
-  path from -7.9 ps to -0.6 ps (+5.3 ps before the gate was sized up for its four macro loads).
-  The macros' 50 ps hold at BC is longer than a flop's clock-to-output, so a macro input needs a
-  cell or a hold buffer in front of it. In the full design the path starts at the pending queue of
-  `sgn_gtd_post`, whose read select lies in front of the gate.
-
-The `sgn_cal` figure has not been timed in the full design. These figures were taken with port
-delays timed from the ideal clock, and `sgn_cal` and `sgn_ctx` on the design before the walked-node
-table grew to 128 entries and the held grants of each word bank to 128.
+`sgn_pred` misses BC hold by 0.6 ps from `note.entry` into the write data of its note RAM. The
+data is now gated with the write, which keeps the demand pass's note bus off the macro pins between
+writes and took the path from -7.9 ps. The macros' 50 ps hold at BC is longer than a flop's
+clock-to-output, so a macro data pin needs a cell or a hold buffer in front of it, which the hold
+repair of layout adds.
 
 ### Layout
 
@@ -440,7 +434,7 @@ now clears the merge registers, and the netlist reads every statistics word as t
 ## Known issues
 
 - The SRAM activity target is met in the first mix and missed in the second, after the second design of the access pattern: `activity_fixed8` takes 437.7 accesses per port frame against an allowance of 404.6 and is listed as a known failure. The fixed pass now serves non-reporting Alloc-IDs from their walked SImax node and holds their grants in the word bank, which took the figure from 510.8 to 437.7, but each fixed service still costs its usage record (a demand visit or a read-modify-write of the word, 2), its node read by the walk and its re-insert (2), and shares of the slot words and list buffers. The per-event budget of the plan gives about 400 for this mix, so the organisation has no margin left in it. Grants that wait longer than the 128 entries of a bank can hold, and walked nodes that find the shared table full, fall back to word accesses.
-- `make synth` has not completed. It now synthesizes each unit alone and times the joined netlist, but `sgn_rpt` was still mapping its report buffer after two hours, so the design has no WC setup or BC hold figure as a whole. Timed alone against the unit budget, `sgn_cal` missed WC setup by 77.9 ps on the insert queue's overflow pulse, now registered and not synthesized again, and `sgn_pred` misses BC hold by 7.9 ps where an input runs straight into the write data of its note RAM, which is not fixed. The paths still to time at full size are the word RAM through the held records and held grants into the modify stage of each bank, the 128-entry held-grant match of each bank into its RAM enable, an ingest record's buffer lookup into its FIFO pop, the 128-entry match of the walked-node table, and the 96-way key compares of the ledger front.
+- `make synth` has not completed, so the design has no WC setup or BC hold figure as a whole. It synthesizes each unit alone and times the joined netlist, but `sgn_rpt` takes 89 CPU-minutes (2 h 22 min on a loaded machine), 79 of them in ABC and about 40 on its flat report buffer (`u_held`), and the joined timing has not run. Mapping the buffer as one module per port, as the bitmaps are, is the next step. Timed alone at full size against the unit budget, `sgn_pred` misses BC hold by 0.6 ps at the data pins of its note RAM, whose 50 ps hold at BC is longer than any flop's clock-to-output, so the path needs the hold buffers of layout. `sgn_rpt` and `sgn_ctx` have no full-size timing figure of this design.
 - Layout is complete for `sgn_pred` only, and for `sgn_act` before the current pin placement and port delays (`make pnr`). `sgn_seq`, `sgn_regs` and `sgn_act` stopped in detailed routing with violations left (best figures in the layout section), `sgn_ctx` and `sgn_sur` at their layout sizes have not been laid out, and `sgn_rpt` (84,627 cells at two ports of 128 Alloc-IDs), `sgn_cal` (70,091 at two wheels) and `sgn_grant` (49,446 at one port) are dominated by logic that serves every port, so no reduced size brings them near the 30,000 cells that route in about an hour.
 - Power has been read for `sgn_act` alone, from `surplus_saturation` (`make power`).
 - The class-based traffic bench of `make gate` has not run on the netlist: Verilator had not compiled the 455,846-cell flat netlist after 45 minutes, so the netlist is checked only by the Icarus replay of directed stimulus, whose frames are 800 cycles long because Icarus runs the netlist at 7 to 16 cycles a second. The test library of `tb_top` does not elaborate at the small build (the window tests fill tables sized by the port count with eight entries), so the traffic bench has a top of its own.
