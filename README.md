@@ -446,12 +446,15 @@ now clears the merge registers, and the netlist reads every statistics word as t
 - The in-flight FIFOs of `sgn_gtd` and `sgn_pred` rely on the context join's bound on accesses in flight and take no backpressure. Their FIFO checkers would catch an overflow.
 - The surplus cost rule keeps the burst overhead of an ONU with several contenders in the ceiling search even when its first contender's share drops, so the search never budgets below what the ledger charges. When every contender of such an ONU drops, the reserved overhead goes to the leftover pass in round-robin order rather than by weight.
 - The layout size sets of `rtl/sgn_pkg.sv` repeat every size parameter in each set.
+- Nothing at the ports shows whether a fixed-pass grant was held, fell back to a read-modify-write for a full bank or a crowded entry, or was flushed, so `held_grant_reads`, `held_grant_commits` and `held_grant_reset` reach those cases by their traffic alone, and no cover point counts them. The tests have not been run against a planted fault.
+- The bank checker's `write_read_after_hold` records which clients read a held entry since its last hold, not which copy of the word a write carries, and `close_after_writes` samples the port's pending writes when a record closes its report-buffer entry, not when the access reaches the bank.
+- `sgn_regs` has 4,723 ports for 4,744 pin slots on the 40% core of `syn/config.mk`, and its layout stopped in detailed routing with violations. Its next layout needs a larger core.
 - The specification bounds the shadow FIFO of a port by its 16 entries, but not how long after a tick its commits drain it. With eight ports ticking within 280 cycles, staging commands about 600 cycles after a tick were refused for a full FIFO, so `held_grant_walks` stages its modifies later.
-- Continuous integration misses its half-hour aim after two attempts. The last `.ci/run` took 52 minutes of wall time and 312 CPU-minutes with 8 jobs, beside a `make long` run, most of it in the coverage builds of the regression and the mutant stage. It failed on two counts, both fixed after it: Yosys crashed in its parallel `opt_clean` during `make elab` (the check passed in four reruns and now runs Yosys on one thread), and `tb_gtd` still expected reporting fixed Alloc-IDs to be served from their node. The coverage stage, which waits for the test stage, was then run on that regression's data with the two `tb_gtd` runs repeated, and met its goal.
+- Continuous integration misses its half-hour aim after two attempts. The `.ci/run` of this release ran in a fresh clone with an empty HOME while synthesis, layout, gate-level and long runs loaded the machine three to five times over. Its coverage builds took 47 minutes, and an hour after its start it had passed lint and elaboration, the finished proof tasks and 19 tests with no failure, so it has no final result or time. The run before it took 52 minutes of wall time and 312 CPU-minutes with 8 jobs, most of it in the coverage builds of the regression and the mutant stage.
 
 ## Release
 
 Release 1.0 has not been declared. Between main and the release stand the activity target of the
 second mix, a `make synth` that completes and meets timing at both corners, layout of every unit
-with `make pnr`, a clean `make gate`, `make long` on the landed design, and proofs at the depth the
-requirements set.
+with `make pnr`, the traffic bench of `make gate` on the netlist, `make long` on the landed
+design, and proofs at the depth the requirements set.
