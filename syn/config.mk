@@ -59,6 +59,10 @@ endif
 ifneq ($(filter sgn_pred sgn_seq sgn_ctx,$(DESIGN_NAME)),)
   export CORE_UTILIZATION = 30
 endif
+# sgn_regs has 4,723 ports, which fill 4,744 pin slots at 40%. A 20% core gives about 6,700.
+ifneq ($(filter sgn_regs,$(DESIGN_NAME)),)
+  export CORE_UTILIZATION = 20
+endif
 
 # SIZE LAID OUT
 # SGN_SIZE names the size set of rtl/sgn_pkg.sv that a unit is built with, and the reports print it.
