@@ -1,0 +1,325 @@
+Implementation notes
+====================
+
+We synthesize and lay out Seginus-DBA with the OpenROAD flow scripts on ASAP7, from one flow
+configuration (``syn/config.mk``) and one constraint file (``syn/constraints.sdc``), at a clock
+period of 2,083 ps. Setup is checked at the slow corner (WC) and hold at the fast corner (BC).
+Synthesis reads ``rtl/sgn.f`` through slang and keeps the unit boundaries, so that ABC maps one
+module at a time and the cells of each unit can be counted.
+
+Every RAM wrapper maps its array onto the ASAP7 macro shape that leaves the fewest bits unused, and
+of those the one with the fewest macros. An array of 4,096 bits or fewer is built as flops. The
+one-port macros have no write mask, so a partial-word update is a read and a write.
+
+The targets below need ``FLOW_HOME`` and run outside continuous integration. Each figure names the
+target that measured it and the design it was measured on. A design given as current means that
+the unit's RTL has not changed since the figure was measured, up to commit ``e7948ca``. Otherwise
+the commit is named, with the change to the unit's RTL that the figure predates.
+
+Constraints
+-----------
+
+Every port has a minimum and a maximum delay, and the timing step (``syn/timing.tcl``) fails on a
+port without both. The maximum delays are shares of the period, left to the logic outside the
+port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Ports
+     - Maximum delay
+   * - Inputs and outputs of a unit built alone
+     - 30%
+   * - ``rst_n``
+     - 15%
+   * - AXI4-Lite and ``irq``
+     - 35%
+   * - Ticks, reports, usage and the grant stream outputs
+     - 25%
+   * - ``gnt_tready``
+     - 35%
+
+The minimum delays come from a neighbour flop of the same library. At BC a ``DFFHQNx1`` switches
+32 ps after its clock and needs at most 16 ps of hold, and we allow 15 ps of skew between the two
+clock trees. An input can therefore change 17 ps after the edge, and an output must hold for
+31 ps.
+
+All port delays are taken from the clock pin of one of the block's own flops rather than from the
+ideal clock. The neighbour sits behind a clock tree as deep as ours, so after clock tree synthesis
+the two insertion delays cancel. Timed from the ideal clock, every input of ``sgn_seq`` misses hold
+after clock tree synthesis by up to 168 ps, which is more than hold repair can buffer.
+
+Synthesis
+---------
+
+``make synth`` builds the full design in parts and times the joined netlist:
+
+* Each unit of ``SYN_UNITS`` in ``syn/flow.mk`` is synthesized alone at full size, ``SYN_JOBS``
+  units at a time (2 unless given). It is the same module, with the same kept hierarchy below it,
+  as in a synthesis of the whole, so the unit boundaries stay as they are.
+* ``sgn_top`` with its four joins is synthesized with the units left as black boxes
+  (``syn/unit_blackboxes.tcl``).
+* Each unit netlist is renamed to the module that the top instantiates, and the netlists are
+  joined.
+* ``syn/timing.tcl`` times the joined netlist at WC and BC, so every path between units is timed.
+
+A part that has finished is not run again unless its sources change. We split the run this way
+because one synthesis of the whole maps the units one after another and takes hours.
+
+``make synth-unit UNIT=<unit>`` synthesizes and times one unit from the same configuration and
+constraints. Paths between the unit's own flops and macros are timed as in the full design. Its
+interface ports take the 30% unit budget, so a path that crosses into another unit is only
+estimated, and the hold figures at those ports are not those of the full design. A unit with a
+layout size is built at that size unless ``SGN_SIZE=full`` is given.
+
+``make synth`` has not completed. ``sgn_rpt`` finished with 588,643 cells before buffering,
+156,914 of them in its report buffer (``u_held``), after 89 processor-minutes, of which ABC took
+79 and about 40 went on the flat report buffer. The other parts and the joined timing were then
+stopped, so no path between units has been timed. The per-unit table of the README gives the cells
+of the parts of ``make synth``, each unit timed alone by ``make synth-unit UNIT=<unit>
+SGN_SIZE=full``.
+
+Paths of note in those runs:
+
+* ``sgn_cal`` (current). None of its five worst paths runs through the 128-entry walked-node table
+  (``u_due``, 100,344 cells). The overflow pulse of the insert queue is registered, because
+  without the flop it runs from the insert join into the error counters of ``sgn_stat`` in one
+  cycle and misses setup at WC.
+* ``sgn_grant`` (current). None of its worst paths runs through the ledger front.
+* ``sgn_ctx`` (current). The full unit, with 128 held grants per bank, was synthesized but its
+  timing step did not end. One bank of 512 Alloc-IDs timed alone has +168.2 ps at WC, on the word
+  RAM's read data through the held records and the held grant into the modify stage, with the input
+  budget standing in for the macro's clock-to-output. The held-grant match reaches the RAM's read
+  enable with +357 ps.
+* ``sgn_pred`` (current). It misses BC hold by 0.6 ps from ``note.entry`` into the write data of
+  its note RAM. The write data is gated with the write, which keeps the note bus of the demand pass
+  off the macro pins between writes. The macros need 50 ps of hold at BC, more than a flop's
+  clock-to-output, so a macro data pin needs a cell or a hold buffer in front of it, which the
+  hold repair of layout adds.
+
+Layout
+------
+
+``make pnr`` lays out the units of ``PNR_UNITS`` (``sgn_act sgn_pred sgn_seq sgn_regs`` unless
+given) one after another, each through the stock flow to its final stage and then through
+``syn/timing.tcl`` at WC and BC. The whole block is far past the size that routes in reasonable
+time, so it is not laid out whole. ``syn/layout_report.py`` reads the flow's reports and prints the
+README's layout table. It fails on a missing report, a missing or repeated section, a line it
+cannot parse, an unrouted net, a router DRC violation or a negative slack at either corner.
+``make pnr-report`` prints the table again from the reports on disk.
+
+Cores
+^^^^^
+
+The floorplan has an aspect ratio of 1, a margin of 2 µm, a placement density of 0.60 and a halo
+of 2 µm around macros. A unit whose pins would fill more than about three quarters of the pin
+slots of a 40% core gets a larger core, so that its pins have perimeter to spread over.
+``sgn_regs`` has 4,723 ports, which fill 4,744 pin slots at 40%, and a 20% core gives it about
+6,700.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Unit
+     - Core utilisation
+   * - ``sgn_act``
+     - 15%
+   * - ``sgn_regs``
+     - 20%
+   * - ``sgn_pred``, ``sgn_seq``, ``sgn_ctx``
+     - 30%
+   * - every other unit
+     - 40%
+
+Pins
+^^^^
+
+A unit laid out alone carries whole interface records and the full register bundle, so most of its
+ports have no sink (``sgn_pred`` has 931 connected of 3,041). Placed next to their logic, the
+connected pins are packed at the minimum pitch of two tracks along one or two edges and in front
+of the RAM macros, where the detailed router cannot clear them. ``syn/pins.tcl`` therefore runs
+before pin placement and spreads the connected pins evenly over all four edges, in segments of
+about four pins kept clear of the corners. It takes them in name order, so the bits of a bus land
+in neighbouring segments. The unconnected pins fill the slots that are left, and placement then
+pulls the logic towards its pins.
+
+Sizes
+^^^^^
+
+A unit past 40,000 cells at full size is laid out alone at a reduced size set of
+``rtl/sgn_pkg.sv`` (``SGN_LAYOUT_RPT`` and the like), so that it routes in about an hour.
+``syn/config.mk`` selects the set by ``SGN_SIZE``, and ``make pnr`` and ``make synth-unit`` use it
+unless ``SGN_SIZE=full`` is given. The flow does not track ``SGN_SIZE``, so a unit built at another
+size needs its results in the build folder removed first.
+
+A set cuts the copies of the logic that sets the cell count (ports, lanes, candidates, per-job
+tables) and keeps every field width, pipeline stage and register boundary. A path therefore keeps
+its cells, except that a select tree over the copies loses one level per halving. Note that a RAM
+cut to 4,096 bits or fewer becomes flops.
+
+* ``sgn_sur`` keeps the multiply, ceiling, rounding, minimum-grant and lane-sum stages of every
+  lane. The lane sums go through a tree built for eight lanes, so two lanes keep its three adder
+  stages. The candidate pick is one level deep instead of three, the Alloc-ID and ONU look-ups lose
+  levels, and the visit records and contender list are held in flops. The records travel as whole
+  Alloc-ID words through its queues, which keeps the unit near 37,000 cells.
+* ``sgn_ctx`` keeps the pipeline, forwarding and client arbiter of a bank whole. The response and
+  flush paths that choose between banks have no choice left. The bank holds 64 Alloc-IDs and so 64
+  held grants, because one bank of 512 with its 128 held grants came to 46,807 cells. The
+  held-grant match keeps its compare and adder and loses one level of its OR tree.
+* ``sgn_cal`` keeps the node and slot-word banks of each port whole, but only about 3,700 of its
+  cells are per port. The placement (about 32,000 cells with its two slot words, forwarding caches
+  and eight candidate slots), the commit, the walk and the insert queue serve every port, so no
+  set brings it under 30,000 cells without shortening those paths.
+* ``sgn_grant`` keeps each stream and list buffer whole, and its ledger (about 35,000 cells) serves
+  every port. A set of 64 Alloc-IDs and 128 ONUs turned the ledger tables into flops and came out
+  larger (59,779 cells at one port). The flop front of the ledger is set in ``sgn_grant_pkg``,
+  outside the size sets.
+* ``sgn_rpt`` keeps the 64-bit words of its bitmaps, and the find-first-set its word and summary
+  stages, with two words behind the summary instead of eight. The fourteen bitmaps are then about
+  18,700 cells and the two input FIFOs 12,600, but the ingest pipeline serves every port and is
+  41,943, so the unit stays above 80,000 cells.
+* ``sgn_gtd`` (95,634 cells) has no size set.
+
+Measured by ``make synth-unit UNIT=<unit>`` at the layout size, with cells counted after synthesis
+and before buffering, and slacks after buffering and resizing:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 11 25 10 8 10 10 26
+
+   * - Unit
+     - Size set
+     - Cells
+     - RAM macros
+     - WC setup slack
+     - BC hold slack
+     - Design
+   * - ``sgn_sur``
+     - 8 ports, 4 Alloc-IDs, 64 ONUs, 2 lanes, 2 ceiling candidates
+     - 37,376
+     - 0
+     - +834.7 ps
+     - +16.2 ps
+     - current
+   * - ``sgn_ctx``
+     - 1 bank of 64 Alloc-IDs
+     - 33,464
+     - 2
+     - +368.1 ps
+     - +3.4 ps
+     - current
+   * - ``sgn_cal``
+     - 2 wheels
+     - 70,091
+     - 96
+     - +136.1 ps
+     - +11.4 ps
+     - ``02feb41``, before the walked-node table and node service in its RTL
+   * - ``sgn_grant``
+     - 1 port
+     - 49,446
+     - 60
+     - +829.5 ps
+     - +10.9 ps
+     - ``02feb41``, before the TLAST and TUSER hold of its streams
+   * - ``sgn_rpt``
+     - 2 ports of 128 Alloc-IDs
+     - 84,627
+     - 0
+     - +565.6 ps
+     - +16.2 ps
+     - ``02feb41``, before the report buffer in its RTL
+
+Other layout results
+^^^^^^^^^^^^^^^^^^^^
+
+The README gives the layouts that completed and the best figure of those that stopped. Beyond that
+table:
+
+* ``sgn_act`` was laid out again with the pin spreading and clock-referenced port delays above. It
+  stopped in detailed routing at the first iteration, at 80% with 891 violations, after global
+  routing with 5,939 cells, 16.0% utilisation, +665.9 ps at WC and +44.3 ps at BC.
+* The first iteration of ``sgn_seq`` left 3,187 violations, 2,400 of them on M2, mostly end-of-line
+  spacing at cell pins rather than at its port pins on M4 and M5.
+* ``sgn_regs`` stopped at the first iteration on a 40% core, where its 4,723 ports had 4,744 pin
+  slots. It has not been laid out on its 20% core.
+* ``sgn_sur`` and ``sgn_ctx`` have been synthesized at their layout sizes but not laid out.
+  ``sgn_rpt``, ``sgn_cal`` and ``sgn_grant`` stay above 30,000 cells at their sizes, and
+  ``sgn_gtd`` has none.
+
+Power
+-----
+
+``make power`` builds the top-level testbench with SAIF tracing, runs ``surplus_saturation`` on
+seed 1, and reads its switching activity into the final timing of every unit laid out at full
+size. Verilator writes every package as a top-level instance, which ``read_saif`` refuses, so only
+the testbench's tree is kept. ``syn/unit_activity.py`` then cuts the activity down to each unit's
+instance. A unit laid out at a reduced size keeps the flow's default activity, because the test
+runs only at full size. Power is a figure, not a target. It has been read for ``sgn_act`` alone
+(0.771 mW at WC, in the README's layout table).
+
+Gate level
+----------
+
+``make gate`` synthesizes the small build (``SGN_SMALL``: 2 ports of 4 Alloc-IDs, an 8-slot wheel)
+from the same configuration and simulates the netlist with the platform's cell models (``*RVT*.v``
+and ``empty.v``). It first checks that the committed case files in ``dv/tests/cases/`` equal what
+the generator (``dv/gate/sgn_gate_gen.sv``) writes from the reference model alone, and fails when
+they differ. ``make gate-cases`` writes them again. Three benches run:
+
+* ``tb_gate`` runs on the netlist in Icarus with every flop starting at X. It holds reset for 16
+  cycles, reads ``ID`` in the first cycle after it, waits for ``INIT_DONE``, and reads the reset
+  values and every context, request and statistics word, which the sweep clears. From the second
+  cycle of reset on, the outputs that reset holds low must be 0. From the first cycle after reset
+  on, ready and valid of every stream, ``gnt_tlast`` and ``gnt_tuser`` of both ports, the B and R
+  channels and ``irq`` must hold no X or Z.
+* ``tb_gate_lists`` runs on the netlist in Icarus from X and on the RTL in Verilator with the
+  checkers bound, so a mismatch on the netlist alone points at synthesis. It replays
+  ``gate_stimulus.hex`` and compares every beat of both grant streams with ``gate_lists.hex`` and
+  every register read with the reference model, and the handshake outputs must be known in every
+  cycle. The stimulus runs 12 frames of 800 cycles per port with fixed, assured, non-assured,
+  best-effort, predictive and non-reporting Alloc-IDs, a serial-number window, modifies,
+  deactivations, a reactivation and a rejected staging command. The frames are short because
+  Icarus runs the netlist at 7 to 16 cycles a second.
+* ``tb_gate_traffic`` is the class-based environment of the top-level testbench (framer, ONU
+  traffic, reference model and scoreboard) with a test of its own for two ports of four Alloc-IDs.
+  It covers every service type, reports and usage records, a modify, a deactivation and a
+  reactivation per port, list frames that wrap through 0, and a read-back of every word at the end.
+  It runs in Verilator on the RTL and on the netlist from random initial state, because its frames
+  are ten times as long as those of the replay. The test library of ``tb_top`` does not elaborate
+  at the small build, so the bench has a top of its own.
+
+``make gate`` fails when any run fails. It runs the traffic bench on seed 1, and the other seeds
+below were run from the same RTL build. Measured by ``make gate`` on ``8e593d6``, before the
+report-buffer write decode and take stage of ``sgn_rpt`` and the note-data gating of ``sgn_pred``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Run
+     - Result
+   * - Synthesis of the small build
+     - 455,846 cells, no RAM macro
+   * - ``tb_gate``, netlist, Icarus
+     - passes, every control output known from the first cycle after reset and every read as
+       expected
+   * - ``tb_gate_lists``, netlist, Icarus
+     - passes, 82 beats of 24 lists and 254 register accesses in 12,316 cycles
+   * - ``tb_gate_lists``, RTL, Verilator
+     - passes
+   * - ``tb_gate_traffic``, RTL, Verilator
+     - passes on seeds 1 to 10 (seed 1 runs 160,725 cycles, 18 lists a port with 57 and 69 records,
+       and 259 register accesses)
+   * - ``tb_gate_traffic``, netlist, Verilator
+     - not measured, because Verilator had written no C++ for the flat netlist after 45 minutes
+       at 4.6 GB
+
+Proofs
+------
+
+``make formal`` runs the SymbiYosys harnesses of ``dv/formal/`` at the small build. The harnesses,
+their assumptions with the reasons, the depth of each task and what a trace of that depth covers
+are in the *Formal proofs* note, and the README lists the depths.
