@@ -118,8 +118,9 @@ on the plain build (`make build/tb/Vtb_top`, then `build/tb/Vtb_top +TEST=frame_
 
 ## Measured results
 
-Targets are the requirements' figures. The figures of `make test` were recorded before the
-report-buffer write decode and take stage of `sgn_rpt` and the note-data gating of `sgn_pred`.
+Targets are the requirements' figures. The figures of `make test` and `make coverage` were
+recorded before the report-buffer write decode and take stage of `sgn_rpt` and the note-data gating
+of `sgn_pred`.
 
 | quantity | measured | target | measured by |
 | --- | --- | --- | --- |
@@ -192,7 +193,7 @@ current where the unit's RTL has not changed since the figure was measured, up t
 
 Layout by `make pnr PNR_UNITS=<unit>` at 2,083 ps, WC and BC after routing, and power by
 `make power` from `surplus_saturation`. A layout that stopped gives its figures after global
-routing and the violations where detailed routing stopped.
+routing and the violations where detailed routing stopped. The design column reads as above.
 
 | unit | size | cells | area | utilisation | WC setup slack | BC hold slack | DRC | unrouted nets | power at WC | design |
 | --- | --- | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: | --- |
