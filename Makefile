@@ -14,23 +14,29 @@ TB_F := dv/tb/tb.f
 
 # Simulation builds run from random initial state with assertions on. Verilator writes the C++ and
 # a make of our own compiles it, so that every build shares the job slots of the calling make. The
-# model is compiled at SIM_OPT and its one-time set-up code without optimisation.
+# model is compiled at SIM_OPT and its one-time set-up code without optimisation. The generated files
+# are compiled in eight groups, because every file parses the model's headers, which took half the
+# compile time of the top level when each of its 431 files was compiled alone.
 VFLAGS := --cc --exe --main --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-          -O2 --output-split 20000
+          -O2 --output-split 20000 --output-groups 8
 SIM_OPT ?= -O1
 SIM_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+
+# Stage timer. Prints the wall, user and system seconds of the command that follows, with its start
+# time, as one "time:" line that .ci/run sums per stage.
+stage_time = TIMEFORMAT="time: $(1): %0R s wall, %0U s user, %0S s system, from $$(date +%s)"; time
 
 # Model build: output folder, top module, binary name, sources and flags
 define verilate
 	@mkdir -p $(dir $(1))
-	$(VERILATOR) $(VFLAGS) $(4) --top-module $(2) --Mdir $(1) -o $(3) > $(1).build.log 2>&1 || \
-	  { tail -40 $(1).build.log; exit 1; }
-	+$(MAKE) -s -C $(1) -f V$(2).mk OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 $(SIM_JOBS) >> $(1).build.log 2>&1 || \
-	  { tail -40 $(1).build.log; exit 1; }
+	+@$(call stage_time,build $(1)) { \
+	  $(VERILATOR) $(VFLAGS) $(4) --top-module $(2) --Mdir $(1) -o $(3) > $(1).build.log 2>&1 && \
+	  $(MAKE) -s -C $(1) -f V$(2).mk OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 $(SIM_JOBS) >> $(1).build.log 2>&1 || \
+	  { tail -40 $(1).build.log; false; }; }
 endef
 
-# Mutant copies differ from the coverage builds in a few modules, so the compiler cache hands them
-# every other object file of the testbench.
+# Mutant copies of a unit testbench differ from its coverage build in a few modules, so the compiler
+# cache hands them every other object file.
 CCACHE := $(shell command -v ccache 2>/dev/null)
 ifneq ($(CCACHE),)
   export OBJCACHE := $(CCACHE)
@@ -48,10 +54,11 @@ all: lint test elab
 
 # LINT
 lint:
-	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module sgn_top
-	$(VERILATOR) --lint-only -Wall +define+SGN_SMALL -f $(RTL_F) --top-module sgn_top
-	$(SLANG) -q -f $(RTL_F) --top sgn_top
-	$(SLANG) -q -D SGN_SMALL -f $(RTL_F) --top sgn_top
+	$(call stage_time,lint) { \
+	  $(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module sgn_top && \
+	  $(VERILATOR) --lint-only -Wall +define+SGN_SMALL -f $(RTL_F) --top-module sgn_top && \
+	  $(SLANG) -q -f $(RTL_F) --top sgn_top && \
+	  $(SLANG) -q -D SGN_SMALL -f $(RTL_F) --top sgn_top; }
 
 # SIMULATION
 # Plain builds serve single runs and make long.
@@ -90,14 +97,17 @@ COV_BINARIES := $(BUILD)/cov/tb/Vtb_top $(foreach u,$(UNIT_TBS),$(BUILD)/cov/uni
 # a run is twice the plain one.
 test: $(COV_BINARIES)
 	rm -rf $(BUILD)/cov/data
-	COVERAGE_DIR=$(BUILD)/cov/data LOGS=$(BUILD)/logs TEST_LIMIT=2400 scripts/run_tests.sh $(BUILD)/cov $(JOBS)
+	$(call stage_time,test runs) \
+	  COVERAGE_DIR=$(BUILD)/cov/data LOGS=$(BUILD)/logs TEST_LIMIT=2400 scripts/run_tests.sh $(BUILD)/cov $(JOBS)
 
 coverage: test
-	scripts/coverage.sh $(BUILD)/cov
+	$(call stage_time,coverage) scripts/coverage.sh $(BUILD)/cov
 
 # LONG RUNS
-# The requirements' 2,000-frame random run on two seeds, outside continuous integration because each
-# seed takes about an hour.
+# Runs whose length is itself a target's measurement, on the plain build and outside continuous
+# integration: 2,000 frames of surplus_random on two seeds and of fixed_guarantee and
+# ingest_guarantee, and 1,000 frames of surplus_fairness. The regression runs each of them shorter
+# on the same seeds.
 long: $(BUILD)/tb/Vtb_top
 	REGRESS=dv/tests/regress_long.txt TEST_LIMIT=7200 scripts/run_tests.sh $(BUILD) $(JOBS)
 
@@ -106,18 +116,19 @@ long: $(BUILD)/tb/Vtb_top
 # pointer while every other run passed.
 elab:
 	@mkdir -p $(BUILD)
-	BUILD=$(BUILD) YOSYS_MAX_THREADS=1 $(YOSYS) -q -l $(BUILD)/elab.log -c syn/elab.tcl
+	$(call stage_time,elab) BUILD=$(BUILD) YOSYS_MAX_THREADS=1 $(YOSYS) -q -l $(BUILD)/elab.log -c syn/elab.tcl
 
 # MUTANTS
-# Mutant copies are coverage builds that start from the compiler cache that the regression's builds
-# fill, so those come first. When the regression runs beside this stage under one make, the mutant
-# runs wait for its logs, and the builds and runs take a lower priority so that the long tests keep
-# their processors. The equivalence proofs keep the normal priority, because a proof past its
+# The unit copies are coverage builds that start from the compiler cache that the regression's
+# builds fill, so those come first. When the regression runs beside this stage under one make, the
+# mutant runs wait for its logs, and the builds and runs take a lower priority so that the long tests
+# keep their processors. The equivalence proofs keep the normal priority, because a proof past its
 # wall-clock limit fails.
 mutants: $(COV_BINARIES)
-	scripts/mutants.sh check
-	scripts/mutants.sh equiv $(BUILD) $(JOBS)
-	nice -n 10 scripts/mutants.sh run $(BUILD) $(JOBS) $(if $(filter test coverage,$(MAKECMDGOALS)),beside)
+	$(call stage_time,mutants) { \
+	  scripts/mutants.sh check && \
+	  scripts/mutants.sh equiv $(BUILD) $(JOBS) && \
+	  nice -n 10 scripts/mutants.sh run $(BUILD) $(JOBS) $(if $(filter test coverage,$(MAKECMDGOALS)),beside); }
 
 # FORMAL
 # Proofs at the small build, each task's depth in its .sby file. Half as many tasks run at once as
@@ -129,7 +140,7 @@ FORMAL_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
 formal:
 	@mkdir -p $(BUILD)/formal
-	scripts/formal.sh $(BUILD)/formal $(FORMAL_JOBS) $(FORMAL_PROOFS)
+	$(call stage_time,formal) scripts/formal.sh $(BUILD)/formal $(FORMAL_JOBS) $(FORMAL_PROOFS)
 
 clean:
 	rm -rf $(BUILD)
