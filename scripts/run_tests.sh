@@ -17,8 +17,9 @@ mkdir -p "$logs"
 rm -f "$logs/finished"
 trap 'touch "$logs/finished"' EXIT
 
-# Longest tests, by CPU time
-longest=(ingest_guarantee surplus_random fixed_eight_ports fixed_guarantee surplus_fairness)
+# Longest tests at their lengths in the list, by CPU time
+longest=(fixed_eight_ports fixed_guarantee surplus_random activity_fixed8 activity_sparse ingest_eight_ports
+  ingest_random deadline_first)
 
 # A log appears under its final name only once its run has ended, because the mutant stage can read
 # it while the regression still runs.
