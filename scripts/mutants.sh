@@ -4,7 +4,7 @@ set -u
 table=dv/mutants/mutants.tsv
 units_in_ci=dv/mutants/units_in_ci.txt
 regress=dv/tests/regress.txt
-# Twice the plain limit, because the mutant copies are coverage builds.
+# Twice the plain limit, because the unit copies are coverage builds.
 run_limit=1800
 proof_limit=900
 
@@ -238,11 +238,14 @@ switch() {
 }
 
 # SHARED BUILDS
-# Prints the build target of a testbench binary of the regression list. The copies are coverage
-# builds like the regression's, so the compiler cache serves them every object file that their rows
-# leave alone and the stage compiles no plain build of its own.
+# Prints the build target of a testbench binary of the regression list. The unit copies are coverage
+# builds like the regression's, so the compiler cache serves them every object group that their rows
+# leave alone. The top-level copy is a plain build, because a switched row changes the symbol table
+# header that every one of its objects includes, so the cache serves it nothing, and a plain build
+# compiles and runs faster. Initial values are drawn per signal from its name and the seed, so the
+# plain build runs a test as the regression's coverage build did.
 target_of() {
-  if [ "$1" = tb ]; then echo build/cov/tb/Vtb_top; else echo "build/cov/$1/Vtb"; fi
+  if [ "$1" = tb ]; then echo build/tb/Vtb_top; else echo "build/cov/$1/Vtb"; fi
 }
 export -f target_of
 
@@ -318,8 +321,10 @@ run_row() {
       plain=$root/plain/$test.$seed.log
       mkdir -p "$root/plain"
       if [ ! -f "$plain" ]; then
+        local original=$build/cov/$binary/Vtb
+        [ "$binary" = tb ] && original=$build/cov/tb/Vtb_top
         # shellcheck disable=SC2086
-        timeout "$run_limit" "$build/${target#build/}" +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 \
+        timeout "$run_limit" "$original" +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 \
           +verilator+seed+"$seed" +verilator+coverage+file+/dev/null $args > "$plain.$id" 2>&1
         mv "$plain.$id" "$plain"
       fi
