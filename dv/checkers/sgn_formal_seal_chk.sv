@@ -15,8 +15,8 @@ module sgn_formal_seal_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // One more bit than a byte offset, so that an end past the frame cannot wrap.
-  localparam int unsigned SPAN_W = BYTES_W + 1;
+  // Two more bits than a byte offset, so that a start, a size and a report field cannot wrap.
+  localparam int unsigned SPAN_W = BYTES_W + 2;
 
   logic [BYTES_W-1:0] capacity;
   logic [REPORT_BYTES_W-1:0] report_bytes;

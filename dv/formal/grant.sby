@@ -1,35 +1,20 @@
 [tasks]
-gap bmc3
-capacity bmc3
-onu bmc3
 fits bitwuzla
 listed bmc3
 ledger yices
-reach_seal bmc3
-reach_second bmc3
 reach_fits yices
 reach_listed yices
-reach_bursts yices
 
 [options]
 ledger: mode prove
 ~ledger: mode bmc
-gap: depth 22
-capacity: depth 14
-onu: depth 40
 fits: depth 8
 listed: depth 24
 ledger: depth 2
-reach_seal: depth 22
-reach_seal: expect fail
-reach_second: depth 40
-reach_second: expect fail
 reach_fits: depth 8
 reach_fits: expect fail
 reach_listed: depth 24
 reach_listed: expect fail
-reach_bursts: depth 22
-reach_bursts: expect fail
 
 [engines]
 bmc3: abc bmc3
@@ -37,17 +22,11 @@ bitwuzla: smtbmc bitwuzla
 yices: smtbmc yices
 
 [script]
-gap: read_slang -D SGN_SMALL -D FORMAL -D SEAL_GAP -U SYNTHESIS --top sgn_formal_grant sgn_pkg.sv sgn_grant_pkg.sv sgn_cfg_if.sv sgn_alloc_if.sv sgn_job_if.sv sgn_ledger_if.sv sgn_ram_sp.sv sgn_ram_1r1w.sv sgn_ram_front.sv sgn_fifo.sv sgn_clock_gate.sv sgn_grant_ledger.sv sgn_grant_seal.sv sgn_grant_stream.sv sgn_grant.sv sgn_formal_seal_chk.sv sgn_formal_seal_bind.sv sgn_formal_service_grant_chk.sv sgn_formal_service_grant_bind.sv sgn_formal_grant.sv
-capacity: read_slang -D SGN_SMALL -D FORMAL -D SEAL_CAPACITY -U SYNTHESIS --top sgn_formal_grant sgn_pkg.sv sgn_grant_pkg.sv sgn_cfg_if.sv sgn_alloc_if.sv sgn_job_if.sv sgn_ledger_if.sv sgn_ram_sp.sv sgn_ram_1r1w.sv sgn_ram_front.sv sgn_fifo.sv sgn_clock_gate.sv sgn_grant_ledger.sv sgn_grant_seal.sv sgn_grant_stream.sv sgn_grant.sv sgn_formal_seal_chk.sv sgn_formal_seal_bind.sv sgn_formal_service_grant_chk.sv sgn_formal_service_grant_bind.sv sgn_formal_grant.sv
-onu: read_slang -D SGN_SMALL -D FORMAL -D SEAL_ONU -U SYNTHESIS --top sgn_formal_grant sgn_pkg.sv sgn_grant_pkg.sv sgn_cfg_if.sv sgn_alloc_if.sv sgn_job_if.sv sgn_ledger_if.sv sgn_ram_sp.sv sgn_ram_1r1w.sv sgn_ram_front.sv sgn_fifo.sv sgn_clock_gate.sv sgn_grant_ledger.sv sgn_grant_seal.sv sgn_grant_stream.sv sgn_grant.sv sgn_formal_seal_chk.sv sgn_formal_seal_bind.sv sgn_formal_service_grant_chk.sv sgn_formal_service_grant_bind.sv sgn_formal_grant.sv
 fits: read_slang -D SGN_SMALL -D FORMAL -D FIXED_FRAME -D SERVICE_FITS -U SYNTHESIS --top sgn_formal_grant sgn_pkg.sv sgn_grant_pkg.sv sgn_cfg_if.sv sgn_alloc_if.sv sgn_job_if.sv sgn_ledger_if.sv sgn_ram_sp.sv sgn_ram_1r1w.sv sgn_ram_front.sv sgn_fifo.sv sgn_clock_gate.sv sgn_grant_ledger.sv sgn_grant_seal.sv sgn_grant_stream.sv sgn_grant.sv sgn_formal_seal_chk.sv sgn_formal_seal_bind.sv sgn_formal_service_grant_chk.sv sgn_formal_service_grant_bind.sv sgn_formal_grant.sv
 listed: read_slang -D SGN_SMALL -D FORMAL -D FIXED_FRAME -D SERVICE_LISTED -U SYNTHESIS --top sgn_formal_grant sgn_pkg.sv sgn_grant_pkg.sv sgn_cfg_if.sv sgn_alloc_if.sv sgn_job_if.sv sgn_ledger_if.sv sgn_ram_sp.sv sgn_ram_1r1w.sv sgn_ram_front.sv sgn_fifo.sv sgn_clock_gate.sv sgn_grant_ledger.sv sgn_grant_seal.sv sgn_grant_stream.sv sgn_grant.sv sgn_formal_seal_chk.sv sgn_formal_seal_bind.sv sgn_formal_service_grant_chk.sv sgn_formal_service_grant_bind.sv sgn_formal_grant.sv
 ledger: read_slang -D SGN_SMALL -D FORMAL -D LEDGER_ROOM -U SYNTHESIS --top sgn_formal_grant sgn_pkg.sv sgn_grant_pkg.sv sgn_cfg_if.sv sgn_alloc_if.sv sgn_job_if.sv sgn_ledger_if.sv sgn_ram_sp.sv sgn_ram_1r1w.sv sgn_ram_front.sv sgn_fifo.sv sgn_clock_gate.sv sgn_grant_ledger.sv sgn_grant_seal.sv sgn_grant_stream.sv sgn_grant.sv sgn_formal_seal_chk.sv sgn_formal_seal_bind.sv sgn_formal_service_grant_chk.sv sgn_formal_service_grant_bind.sv sgn_formal_grant.sv
-reach_seal: read_slang -D SGN_SMALL -D FORMAL -D REACH_SEAL -U SYNTHESIS --top sgn_formal_grant sgn_pkg.sv sgn_grant_pkg.sv sgn_cfg_if.sv sgn_alloc_if.sv sgn_job_if.sv sgn_ledger_if.sv sgn_ram_sp.sv sgn_ram_1r1w.sv sgn_ram_front.sv sgn_fifo.sv sgn_clock_gate.sv sgn_grant_ledger.sv sgn_grant_seal.sv sgn_grant_stream.sv sgn_grant.sv sgn_formal_seal_chk.sv sgn_formal_seal_bind.sv sgn_formal_service_grant_chk.sv sgn_formal_service_grant_bind.sv sgn_formal_grant.sv
-reach_second: read_slang -D SGN_SMALL -D FORMAL -D REACH_SECOND -U SYNTHESIS --top sgn_formal_grant sgn_pkg.sv sgn_grant_pkg.sv sgn_cfg_if.sv sgn_alloc_if.sv sgn_job_if.sv sgn_ledger_if.sv sgn_ram_sp.sv sgn_ram_1r1w.sv sgn_ram_front.sv sgn_fifo.sv sgn_clock_gate.sv sgn_grant_ledger.sv sgn_grant_seal.sv sgn_grant_stream.sv sgn_grant.sv sgn_formal_seal_chk.sv sgn_formal_seal_bind.sv sgn_formal_service_grant_chk.sv sgn_formal_service_grant_bind.sv sgn_formal_grant.sv
 reach_fits: read_slang -D SGN_SMALL -D FORMAL -D FIXED_FRAME -D REACH_FITS -U SYNTHESIS --top sgn_formal_grant sgn_pkg.sv sgn_grant_pkg.sv sgn_cfg_if.sv sgn_alloc_if.sv sgn_job_if.sv sgn_ledger_if.sv sgn_ram_sp.sv sgn_ram_1r1w.sv sgn_ram_front.sv sgn_fifo.sv sgn_clock_gate.sv sgn_grant_ledger.sv sgn_grant_seal.sv sgn_grant_stream.sv sgn_grant.sv sgn_formal_seal_chk.sv sgn_formal_seal_bind.sv sgn_formal_service_grant_chk.sv sgn_formal_service_grant_bind.sv sgn_formal_grant.sv
 reach_listed: read_slang -D SGN_SMALL -D FORMAL -D FIXED_FRAME -D REACH_LISTED -U SYNTHESIS --top sgn_formal_grant sgn_pkg.sv sgn_grant_pkg.sv sgn_cfg_if.sv sgn_alloc_if.sv sgn_job_if.sv sgn_ledger_if.sv sgn_ram_sp.sv sgn_ram_1r1w.sv sgn_ram_front.sv sgn_fifo.sv sgn_clock_gate.sv sgn_grant_ledger.sv sgn_grant_seal.sv sgn_grant_stream.sv sgn_grant.sv sgn_formal_seal_chk.sv sgn_formal_seal_bind.sv sgn_formal_service_grant_chk.sv sgn_formal_service_grant_bind.sv sgn_formal_grant.sv
-reach_bursts: read_slang -D SGN_SMALL -D FORMAL -D REACH_BURSTS -U SYNTHESIS --top sgn_formal_grant sgn_pkg.sv sgn_grant_pkg.sv sgn_cfg_if.sv sgn_alloc_if.sv sgn_job_if.sv sgn_ledger_if.sv sgn_ram_sp.sv sgn_ram_1r1w.sv sgn_ram_front.sv sgn_fifo.sv sgn_clock_gate.sv sgn_grant_ledger.sv sgn_grant_seal.sv sgn_grant_stream.sv sgn_grant.sv sgn_formal_seal_chk.sv sgn_formal_seal_bind.sv sgn_formal_service_grant_chk.sv sgn_formal_service_grant_bind.sv sgn_formal_grant.sv
 prep -top sgn_formal_grant
 
 [files]

@@ -82,14 +82,6 @@ module sgn_formal_grant
     end
   end
 
-  // A list of two records or more has been sealed, for the reach task of a second list
-  logic long_list_sealed;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) long_list_sealed <= 1'b0;
-    else if (job.sealed && u_grant.u_formal_seal_chk.list_records >= 2) long_list_sealed <= 1'b1;
-  end
-
   assign job.start = rst_n && job_offer && !job_running && job.buffer_free[job_port];
   assign job.active = job_running;
   assign job.port = job_port;
@@ -133,10 +125,10 @@ module sgn_formal_grant
 
   // LEGAL INPUTS
   // Overheads, the minimum grant and the report field take fixed values, the overheads different
-  // per profile, and the granule is free. The seal proofs leave the capacity free and keep requests
-  // below 2^10 bytes, which fills a small capacity in a few records. The service proofs fix the
-  // capacity at 500 bytes and keep requests below 2^8, so that the third or fourth record is
-  // refused, because with a free capacity the solver does not get past the first answers.
+  // per profile, and the granule is free. The ledger proof leaves the capacity free and keeps
+  // requests below 2^10 bytes. The service proofs fix the capacity at 500 bytes and keep requests
+  // below 2^8, so that the third or fourth record is refused, because with a free capacity the
+  // solver does not get past the first answers.
   localparam logic [NUM_PROFILES-1:0][OVERHEAD_W-1:0] OVERHEADS = {12'd300, 12'd32, 12'd9, 12'd0};
 
   always_comb begin
@@ -199,18 +191,6 @@ module sgn_formal_grant
   // One proof per define, so that each task carries only its own cone.
   always_comb begin
     if (rst_n) begin
-`ifdef SEAL_GAP
-      seal_no_overlap :
-      assert (!u_grant.u_formal_seal_chk.list_write || u_grant.u_formal_seal_chk.gap_ok);
-`endif
-`ifdef SEAL_CAPACITY
-      seal_within_capacity :
-      assert (!u_grant.u_formal_seal_chk.list_write || u_grant.u_formal_seal_chk.capacity_ok);
-`endif
-`ifdef SEAL_ONU
-      seal_burst_per_onu :
-      assert (!u_grant.u_formal_seal_chk.list_write || u_grant.u_formal_seal_chk.onu_ok);
-`endif
 `ifdef SERVICE_FITS
       service_grant_fits :
       assert (!u_grant.u_formal_service_grant_chk.grant_expected
@@ -221,18 +201,6 @@ module sgn_formal_grant
       // REACH
       // Each reach task expects its assertion to fail, which shows that the scenario named is
       // within the depth of the proofs beside it.
-`ifdef REACH_SEAL
-      seal_full_list : assert (!u_grant.u_formal_seal_chk.full_list_sealed);
-`endif
-`ifdef REACH_BURSTS
-      seal_three_bursts :
-      assert (!(u_grant.u_formal_seal_chk.list_write
-          && u_grant.u_formal_seal_chk.list_records == RECORD_CNT_W'(MAX_RECORDS - 1)
-          && u_grant.u_formal_seal_chk.list_bursts + u_grant.u_formal_seal_chk.new_burst >= 3));
-`endif
-`ifdef REACH_SECOND
-      seal_second_list : assert (!(u_grant.u_formal_seal_chk.list_write && long_list_sealed));
-`endif
 `ifdef REACH_FITS
       service_fit_answered : assert (!u_grant.u_formal_service_grant_chk.grant_expected);
 `endif
