@@ -1,12 +1,15 @@
 [tasks]
 prove
+lists
 reach
 
-# Bounded at 40 cycles from reset. Two turns of the 8-slot wheel take at least 63 cycles, and each
-# step past 38 takes minutes with abc bmc3, so the bound stops short of them.
+# Bounded at 40 cycles from reset, and the list invariants at 32. One turn of the 8-slot wheel
+# plus an SI_MAX of 8 takes at least 63 cycles, and each step past 38 takes minutes with abc bmc3,
+# so the bounds stop short of it.
 [options]
 mode bmc
 prove: depth 40
+lists: depth 32
 reach: depth 40
 reach: expect fail
 
@@ -15,6 +18,7 @@ abc bmc3
 
 [script]
 prove: read_slang -D SGN_SMALL -D FORMAL -U SYNTHESIS --top sgn_formal_cal sgn_pkg.sv sgn_cal_pkg.sv sgn_cfg_if.sv sgn_walk_if.sv sgn_insert_if.sv sgn_commit_if.sv sgn_node_if.sv sgn_bitmap_if.sv sgn_stat_if.sv sgn_err_if.sv sgn_ram_sp.sv sgn_ram_1r1w.sv sgn_fifo.sv sgn_ram_fifo.sv sgn_clock_gate.sv sgn_cal_bank.sv sgn_cal_queue.sv sgn_cal_place.sv sgn_cal_walk.sv sgn_cal_due.sv sgn_cal_commit.sv sgn_cal.sv sgn_formal_cal_chk.sv sgn_formal_cal_bind.sv sgn_formal_cal.sv
+lists: read_slang -D SGN_SMALL -D FORMAL -D LISTS -U SYNTHESIS --top sgn_formal_cal sgn_pkg.sv sgn_cal_pkg.sv sgn_cfg_if.sv sgn_walk_if.sv sgn_insert_if.sv sgn_commit_if.sv sgn_node_if.sv sgn_bitmap_if.sv sgn_stat_if.sv sgn_err_if.sv sgn_ram_sp.sv sgn_ram_1r1w.sv sgn_fifo.sv sgn_ram_fifo.sv sgn_clock_gate.sv sgn_cal_bank.sv sgn_cal_queue.sv sgn_cal_place.sv sgn_cal_walk.sv sgn_cal_due.sv sgn_cal_commit.sv sgn_cal.sv sgn_formal_cal_chk.sv sgn_formal_cal_bind.sv sgn_formal_cal.sv
 reach: read_slang -D SGN_SMALL -D FORMAL -D REACH -U SYNTHESIS --top sgn_formal_cal sgn_pkg.sv sgn_cal_pkg.sv sgn_cfg_if.sv sgn_walk_if.sv sgn_insert_if.sv sgn_commit_if.sv sgn_node_if.sv sgn_bitmap_if.sv sgn_stat_if.sv sgn_err_if.sv sgn_ram_sp.sv sgn_ram_1r1w.sv sgn_fifo.sv sgn_ram_fifo.sv sgn_clock_gate.sv sgn_cal_bank.sv sgn_cal_queue.sv sgn_cal_place.sv sgn_cal_walk.sv sgn_cal_due.sv sgn_cal_commit.sv sgn_cal.sv sgn_formal_cal_chk.sv sgn_formal_cal_bind.sv sgn_formal_cal.sv
 prep -top sgn_formal_cal
 

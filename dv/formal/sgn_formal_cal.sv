@@ -243,6 +243,85 @@ module sgn_formal_cal
     for (int unsigned port = 0; port < NUM_PORTS; port++) assume (budget[port] < 16);
   end
 
+`ifdef LISTS
+  // LIST INVARIANTS
+  // Between operations the SImax lists are whole: next and previous links agree, every linked
+  // node is reached from its slot's head, and every event is linked, due or idle in exactly the
+  // place that the checker's model gives it.
+  logic quiet;
+  node_t [NUM_PORTS-1:0][ALLOCS_PER_PORT-1:0] nodes;
+  slot_t [NUM_PORTS-1:0][WHEEL_SLOTS-1:0] slots;
+  logic [NUM_PORTS-1:0][ALLOCS_PER_PORT-1:0] listed;  // reached from the head of its slot
+  logic [NUM_PORTS-1:0][ALLOCS_PER_PORT-1:0] linked;
+  logic [NUM_PORTS-1:0][ALLOCS_PER_PORT-1:0] links_agree;
+  logic [NUM_PORTS-1:0][ALLOCS_PER_PORT-1:0] model_agrees;
+  logic [NUM_PORTS-1:0][WHEEL_SLOTS-1:0] ends_linked;
+
+  assign quiet = init_done && u_cal.mode == 3'(1) && u_cal.queue_count == '0 && !u_cal.place_busy
+      && !walk_open && !commit_open;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_lists
+    assign nodes[port][0] = u_cal.g_bank[port].u_bank.u_node.mem[0];
+    assign nodes[port][1] = u_cal.g_bank[port].u_bank.u_node.mem[1];
+    assign nodes[port][2] = u_cal.g_bank[port].u_bank.u_node.mem[2];
+    assign nodes[port][3] = u_cal.g_bank[port].u_bank.u_node.mem[3];
+    assign slots[port][3:0] = u_cal.g_bank[port].u_bank.g_word[0].u_word.mem[0];
+    assign slots[port][7:4] = u_cal.g_bank[port].u_bank.g_word[1].u_word.mem[0];
+
+    always_comb begin
+      for (int unsigned index = 0; index < ALLOCS_PER_PORT; index++) begin
+        linked[port][index] = node_state(nodes[port][index], u_cal.walked[port]) == NODE_LINKED;
+      end
+
+      listed[port] = '0;
+      for (int unsigned slot = 0; slot < WHEEL_SLOTS; slot++) begin
+        logic [LOCAL_W-1:0] at;
+        logic going;
+        at = slots[port][slot].max_head;
+        going = slots[port][slot].max_valid;
+        for (int unsigned hop = 0; hop < ALLOCS_PER_PORT; hop++) begin
+          if (going) begin
+            if (32'(nodes[port][at].slot) == slot) listed[port][at] = 1'b1;
+            going = at != slots[port][slot].max_tail;
+            at = nodes[port][at].next;
+          end
+        end
+        ends_linked[port][slot] = !slots[port][slot].max_valid
+            || linked[port][slots[port][slot].max_head] && linked[port][slots[port][slot].max_tail]
+            && 32'(nodes[port][slots[port][slot].max_head].slot) == slot
+            && 32'(nodes[port][slots[port][slot].max_tail].slot) == slot;
+      end
+
+      for (int unsigned index = 0; index < ALLOCS_PER_PORT; index++) begin
+        slot_t home;
+        home = slots[port][nodes[port][index].slot];
+        links_agree[port][index] = !linked[port][index]
+            || (LOCAL_W'(index) == home.max_tail
+            || nodes[port][nodes[port][index].next].prev == LOCAL_W'(index)
+            && linked[port][nodes[port][index].next]
+            && nodes[port][nodes[port][index].next].slot == nodes[port][index].slot)
+            && (LOCAL_W'(index) == home.max_head
+            || nodes[port][nodes[port][index].prev].next == LOCAL_W'(index));
+        unique case (u_cal.u_formal_cal_chk.event_state[port][index])
+          2'd1: model_agrees[port][index] = linked[port][index];
+          2'd2: model_agrees[port][index] = nodes[port][index].state != NODE_IDLE
+              && !linked[port][index];
+          default: model_agrees[port][index] = nodes[port][index].state == NODE_IDLE;
+        endcase
+      end
+    end
+
+    always_comb begin
+      if (rst_n && quiet) begin
+        cal_links_agree : assert (&links_agree[port]);
+        cal_linked_listed : assert ((linked[port] & ~listed[port]) == '0);
+        cal_ends_linked : assert (&ends_linked[port]);
+        cal_one_place : assert (&model_agrees[port]);
+      end
+    end
+  end
+`endif
+
   // PROPERTIES
 `ifndef REACH
   always_comb begin
