@@ -1,12 +1,13 @@
 Formal proofs
 =============
 
-``make formal`` proves the calendar, the burst builder and the SImax service chain with SymbiYosys
-at the small build (``SGN_SMALL``: 2 ports, 4 Alloc-IDs per port, an 8-slot wheel). Each unit is
-proved in a harness of its own, which instantiates the unit, drives every channel from free inputs
-and holds those inputs to the rules of ``doc/interface.rst``. The properties are read from checker
-modules bound into the unit, and the same checkers run in Verilator, where each property is also
-written as a concurrent assertion and every top-level test checks it at full size.
+``make formal`` proves the seal, the ledger, the calendar and the links of the SImax service chain
+with SymbiYosys at the small build (``SGN_SMALL``: 2 ports, 4 Alloc-IDs per port, an 8-slot wheel,
+``MAX_RECORDS`` = 4). Each unit is proved in a harness of its own, which instantiates the unit,
+drives every channel from free inputs and holds those inputs to the rules of
+``doc/interface.rst``. The properties are read from checker modules, and the same checkers are
+bound into the design for Verilator, where each property is also written as a concurrent assertion
+that every top-level test checks at full size.
 
 .. list-table::
    :header-rows: 1
@@ -15,21 +16,186 @@ written as a concurrent assertion and every top-level test checks it at full siz
    * - Harness
      - Unit
      - Tasks of its ``.sby`` file
+   * - ``sgn_formal_seal``
+     - ``sgn_grant_seal``
+     - ``seal``: ``prove``, ``reach``
+   * - ``sgn_formal_grant``
+     - ``sgn_grant``
+     - ``grant``: ``ledger``, ``fits``, ``listed``, ``reach_fits``, ``reach_listed``
    * - ``sgn_formal_cal``
      - ``sgn_cal``
      - ``cal``: ``prove``, ``reach``
-   * - ``sgn_formal_grant``
-     - ``sgn_grant``
-     - ``grant``: ``gap``, ``capacity``, ``onu``, ``fits``, ``listed``, ``ledger`` and the reach
-       tasks
    * - ``sgn_formal_service_gtd``
      - ``sgn_gtd``
      - ``service_gtd``: ``links``, ``reach``
 
-The burst builder serves the seal proofs and the two service links that it carries, so its
-harness is shared and each task reads it with a define of its own, which keeps only that task's
-property in the cone. A reach task beside the proofs must fail, which shows that the scenario it
-names happens within the depth.
+A reach task beside a proof must fail, which shows that the scenario it names happens within the
+depth of the proof. ``scripts/formal.sh`` fails the stage on any other outcome, a time-out
+included, and prints the engine, the wall time and the processor time of every task.
+
+Results
+-------
+
+A proof by k-induction holds at every depth. A bounded proof holds for every input sequence up to
+its depth in clock cycles from reset. The times are from one ``make formal`` run with
+``FORMAL_JOBS=2`` on a shared machine of eight processors. The processor time of a task is what its
+processes used, Yosys included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 12 30 12 12
+
+   * - Property (task)
+     - Method
+     - Depth
+     - What a trace of that depth covers
+     - Processor time
+     - Wall time
+   * - ``seal_no_overlap``, ``seal_within_capacity``, ``seal_burst_per_onu`` (``seal`` ``prove``)
+     - k-induction
+     - 3, unbounded
+     - Every list of up to ``MAX_RECORDS`` records, windows first, in any number of bursts. ``seal``
+       ``reach`` seals a list of four records in four bursts at cycle 11.
+     - 10 s
+     - 22 s
+   * - ``ledger_room`` (``grant`` ``ledger``)
+     - k-induction
+     - 2, unbounded
+     - Every job, from its start to the next.
+     - 1 s
+     - 2 s
+   * - ``cal_due_once``, ``cal_due_in_time`` (``cal`` ``prove``)
+     - bounded
+     - 40
+     - Activation, modify and deactivation commits, inserts, and the first walks of each port.
+       ``cal`` ``reach`` finds an activated event placed and walked
+       at cycle 32.
+     - 174 s
+     - 387 s
+   * - List invariants (``cal`` ``lists``)
+     - bounded
+     - 32
+     - The commits, inserts and walks above, to about half of one turn of the wheel plus
+       ``SI_MAX``.
+     - 113 s
+     - 239 s
+   * - ``service_urgent_first``, ``service_urgent_sized``, ``service_urgent_outcome``,
+       ``service_due_settled`` (``service_gtd`` ``links``)
+     - bounded
+     - 22
+     - The fixed pass of the first job. ``service_gtd`` ``reach`` ends a fixed pass with an urgent
+       Alloc-ID granted and its served insert posted at cycle 19.
+     - 126 s
+     - 316 s
+   * - ``service_grant_fits`` (``grant`` ``fits``)
+     - bounded
+     - 8
+     - The answers of cycles 5 to 8, up to four, which is ``MAX_RECORDS``. ``reach_fits`` answers
+       the first fitting request at cycle 5.
+     - 8 s
+     - 18 s
+   * - ``service_grant_listed`` (``grant`` ``listed``)
+     - bounded
+     - 24
+     - ``reach_listed`` streams a list of two granted Alloc-IDs at cycle 20.
+     - 15 s
+     - 32 s
+
+The whole stage used 560 s of processor time, 105 s of it in the reach tasks, and took 10 minutes
+42 s of wall time on a machine whose load average stayed near 30. With two tasks at a time it
+cannot end before ``cal`` ``prove``, its longest task.
+
+The bounded proofs fall short of the depth the project set for them, one turn of the wheel plus
+``SI_MAX`` at a port (16 frames, 63 cycles at the small build). An event placed again after its
+service, and most of what carries over from one job to the next, therefore rest on the bound
+checkers in simulation.
+
+The ``ledger`` task proves that from one job start to the next the ledger's room never exceeds the
+capacity taken at the start and room plus used equals that capacity (``ledger_room``), so the
+ledger never charges more than ``CAPACITY``. It needs four supporting invariants, which the
+harness makes true: the ledger is idle until the first job, only data requests reach it, the
+granule mask is a power of two less one up to 15, and the ledger holds the same capacity as the
+seal checker. Simulation checks the same facts at full size (``used_within_capacity`` and
+``used_beside_room`` in ``sgn_grant_chk``).
+
+Seal alone
+----------
+
+The seal's two properties of the requirements, ``seal_no_overlap`` and ``seal_within_capacity``,
+and ``seal_burst_per_onu`` are proved on ``sgn_grant_seal`` by itself. The harness
+(``dv/formal/sgn_formal_seal.sv``) stands in for the ledger. At each seal start it takes a free set
+of sealed tables: up to two windows, up to ``MAX_RECORDS`` bursts in order of first appearance, the
+records of each burst along its chain with their table references, Alloc-IDs, byte sums and report
+flags, and the capacity, overheads and report field of the job. It answers every order, burst and
+chain read one cycle later from those tables, as the ledger's front flops and RAMs do, and a read
+of an entry the job never wrote returns free data. The tables stand still until the next start,
+because the seal starts only once the ledger has drained and the ledger writes its tables in no
+other phase. The seal's checker (``sgn_formal_seal_chk``) is instantiated in the harness, and the
+same module is bound into ``sgn_grant`` for simulation.
+
+The tables are held to the following rules of the ledger.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Rule
+     - Shown by
+   * - Every running sum of the list's charges (window sizes, each burst's overhead once, byte
+       sums and report fields) in list order is at most the job's capacity, which is at most
+       155,520 bytes.
+     - The charges add up to the ledger's used count, because every charge is also laid
+       (``seal_matches_ledger`` in ``sgn_grant_chk``, checked in every simulation), and used is at
+       most the capacity by ``ledger_room``, proved by k-induction in the ``grant`` ``ledger``
+       task. Every charge is positive or zero, so each running sum is at most the total.
+   * - At most two windows, each of a window kind, and at most ``MAX_RECORDS`` records with the
+       windows. Every burst has at least one record, its ONU is below the number of ONUs and
+       differs from every other burst's ONU, and no two records share a table reference.
+     - The ledger's construction (``record_room``, ``onu_present`` and one front slot or RAM
+       entry per Alloc-ID), checked at full size by ``records_within_limit`` and the list model of
+       ``tb_grant``.
+
+No value is narrowed beyond these rules. The capacity, the four overheads, the report field, the
+byte sums, the ONUs and the order of the bursts are free for every seal, and a seal may start in any
+cycle in which the last one has ended. The running sums fit the capacity at each record as it is
+laid, so the harness checks that rule at each list write. To let k-induction close, the harness
+asserts the seal's invariants as immediate assertions. An idle seal holds no work and its burst
+queue pointers agree with its count. A running seal has fetched, queued and walked exactly the first
+bursts and records in walk order, each pipeline stage holds the record that comes next, the running
+start and byte sum of the seal, of the checker and of an exact ghost sum agree, and the checker's
+burst state (last ONU, closed ONUs) matches the records laid. The sums are kept in the seal's own
+order of addition and in the checker's, so that each step compares sums of the same shape. The proof
+closes at depth 3.
+
+The checker sums a record's end with two bits more than a byte offset, because with one bit a
+start and a size both near 2^18 plus a report field can wrap and pass the capacity check.
+
+Calendar lists
+--------------
+
+The calendar harness (``dv/formal/sgn_formal_cal.sv``) drives ``sgn_cal`` with free walks,
+commits and inserts under the environment rules below, and the checker ``sgn_formal_cal_chk``
+follows the SImax event of every Alloc-ID from the channels alone. ``cal_due_once`` and
+``cal_due_in_time`` are proved by ``abc bmc3`` to depth 40.
+
+We wrote the list invariants over the eight Alloc-IDs as immediate assertions in the harness
+(define ``LISTS``, task ``lists``). Whenever the calendar is idle with its queue empty, they state
+that next and previous links agree along every SImax list, that every linked node is reached from
+its slot's head and lies in that slot, that both ends of a list are linked nodes of its slot, and
+that every event is linked, due or idle in exactly the place the checker's model gives it.
+
+k-induction with them does not close. At depth 6 (``smtbmc yices``) its counterexample starts in
+the initialisation sweep with a placement busy, a walk of ten slots open and inserts queuing
+during the walk, a state that no run from reset reaches. The invariants hold only between
+operations, and an induction step that starts inside a walk, a commit or a drain needs invariants
+over the mode, the walk and commit engines, the insert queue, the placement pipeline, the
+walked-node table and the requests in flight to the RAM banks, which we have not written. The
+``lists`` task therefore checks them to depth 32.
+
+Deeper bounds are out of reach as well. With ``abc bmc3`` the 39th step of ``cal`` ``prove`` alone
+takes 75 s of wall time in the run above, and each step costs 1.1 to 1.4 times the one before, so
+the 63 cycles of one turn of the wheel plus ``SI_MAX`` would take hours. ``abc pdr`` had not closed
+the task after ten minutes.
 
 Environment
 -----------
@@ -68,9 +234,7 @@ Burst builder
 * One job runs at a time, as the sequencer runs them, and its passes end at any cycle after its
   start. Only data requests are sent, and the serial-number and ranging windows are off.
 * The ONU of a request is below the number of ONUs of the build.
-* Reduction: the seal tasks keep requests below 2^10 bytes and leave the capacity free, which a
-  few records fill when it is small. Holding the capacity below 2^10 bytes as well made these
-  tasks slower rather than faster, so they do not.
+* Reduction: the ``ledger`` task keeps requests below 2^10 bytes and leaves the capacity free.
 * Reduction: the service tasks (``FIXED_FRAME``) fix the capacity at 500 bytes and keep requests
   below 2^8, so that the third or fourth record is refused. With a free capacity the solver does not
   get past the first answers.
@@ -97,157 +261,6 @@ Fixed pass
   the bank can hold, because the solver does not reach the end of a fixed pass with more.
 * Reduction: the minimum grant is held below 2^6 bytes, and the base grants and the requests below
   2^8.
-
-Properties
-----------
-
-The calendar and seal properties are stated in the test plan, and the links of the service chain
-below. The ``ledger`` task proves that from one job start to the next the ledger's room never
-exceeds the capacity taken at the start and room plus used equals that capacity (``ledger_room``),
-so the ledger never charges more than ``CAPACITY``. It needs four supporting invariants, which the
-harness makes true: the ledger is idle until the first job, only data requests reach it, the granule
-mask is a power of two less one up to 15, and the ledger holds the same capacity as the seal
-checker. Simulation checks the same facts at full size (``used_within_capacity`` and
-``used_beside_room`` in ``sgn_grant_chk``).
-
-Each harness asserts its own properties as single expressions, because Yosys takes no sequence,
-and reads the signals they need from the bound checker (``sgn_formal_cal_chk``,
-``sgn_formal_seal_chk``, ``sgn_formal_service_grant_chk`` and ``sgn_formal_service_gtd_chk``).
-
-Depths
-------
-
-The ``ledger`` task is a proof by k-induction and holds at every depth. Every other task is
-bounded: it holds for every input sequence up to its depth in clock cycles from reset.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 9 14 9 9 41
-
-   * - Task
-     - Depth
-     - Engine
-     - Processor time
-     - Wall time
-     - What the depth reaches
-   * - ``cal`` ``prove``
-     - 40
-     - ``abc bmc3``
-     - 377 s
-     - 975 s
-     - Activation, modify and deactivation commits, inserts, and the first walks of each port.
-       ``reach`` finds an activated event placed and walked at cycle 32.
-   * - ``grant`` ``gap``
-     - 22
-     - ``abc bmc3``
-     - 373 s
-     - 732 s
-     - Lists of up to four records in two bursts or more. ``reach_seal`` seals such a list at
-       cycle 20, and ``reach_bursts`` lays the last record of a list of four records in three
-       bursts at cycle 18.
-   * - ``grant`` ``onu``
-     - 40
-     - ``abc bmc3``
-     - 267 s
-     - 533 s
-     - A second list after a first list of two records or more. ``reach_second`` writes a record
-       of the second list at cycle 28.
-   * - ``grant`` ``capacity``
-     - 14
-     - ``abc bmc3``
-     - 16 s
-     - 42 s
-     - Lists of one record.
-   * - ``grant`` ``ledger``
-     - unbounded
-     - ``smtbmc yices``
-     - 3 s
-     - 5 s
-     - k-induction at depth 2.
-   * - ``grant`` ``fits``
-     - 8
-     - ``smtbmc bitwuzla``
-     - 19 s
-     - 45 s
-     - The answers of cycles 5 to 8, up to four, which is ``MAX_RECORDS`` at this build.
-       ``reach_fits`` answers the first fitting request at cycle 5.
-   * - ``grant`` ``listed``
-     - 24
-     - ``abc bmc3``
-     - 34 s
-     - 56 s
-     - ``reach_listed`` streams a list of two granted Alloc-IDs at cycle 20.
-   * - ``service_gtd`` ``links``
-     - 22
-     - ``abc bmc3``
-     - 385 s
-     - 1,085 s
-     - The fixed pass of the first job. ``reach`` ends a fixed pass with an urgent Alloc-ID granted
-       and its served insert posted at cycle 19.
-
-The times come from one ``make formal`` run with ``FORMAL_JOBS=2`` on a shared machine of eight
-processors, whose load average stayed between 24 and 52 during the run. The processor time of a
-task is what its processes used, Yosys included, and the wall time is up to three times that. The
-seven reach tasks used 4 to 110 s each, and the whole stage took 35 minutes. All tasks together
-use 1,752 s of processor time, of which the four longest take 1,402 s. At two tasks at a time on
-otherwise idle processors the stage therefore ends after about 15 minutes, at the limit set for it
-in continuous integration, and with four tasks at a time it cannot end before ``service_gtd``
-``links``.
-
-The bounded depths fall short of the depth the project set, two turns of the wheel at a port (63
-cycles at the small build). An event placed again after its service, longer lists within capacity,
-and most of what carries over from one job to the next (queue pointers, list buffers and present
-bits) therefore rest on the bound checkers in simulation. Only the ``onu`` task reaches a second
-list.
-
-We tried the following to close the proofs or to reach 63 cycles. Each was run as the task's
-``.sby`` file with the engine or the defines changed, outside ``make formal``.
-
-* ``abc pdr`` on ``cal`` ``prove`` reached frame 23 in ten minutes without closing. On ``grant``
-  ``capacity`` it stayed at frame 11. The fixed-pass and ledger harnesses did not close within ten
-  minutes either.
-* k-induction of ``cal`` ``prove`` with ``smtbmc yices`` fails at once. Its first counterexample
-  starts from an unused mode code, with a walk of 15 slots recorded by the checker and a done pulse
-  during a commit. Closing it needs invariants over the mode, the walk and commit engines, the
-  insert queue, the placement, the SImax nodes and their lists from the slot words, and the
-  checker's event model, which we have not written.
-* k-induction of ``gap`` with ``smtbmc yices`` does not close. A record's start stays below 2^18
-  only while the seal's sum of spans matches the ledger's used count, and an inductive invariant for
-  that must cover the ledger's byte sums and burst entries, the burst chains and the seal's walk.
-  The ledger's own accounting closes, which is the ``ledger`` task.
-* With ``abc bmc3``, step 33 of ``cal`` ``prove`` takes 16 s and step 40 takes 190 s, about 1.4
-  times the step before, so 63 steps are out of reach at that rate. Taking the parameters of each
-  insert from the Alloc-ID's last commit did not shorten the steps.
-* The capacity proof ends at 14 steps, which covers lists of one record, while a list of three
-  bursts needs 19 (``reach_bursts``). Its 15th step did not end within two minutes with ``smtbmc
-  bitwuzla`` or ``smtbmc yices``, nor within 12 minutes of processor time with ``abc bmc3``, with
-  its default SAT solver or with Glucose. Holding the capacity at 500 bytes, leaving out the
-  report field or asking each Alloc-ID once per job got ``abc bmc3`` through the 15th step, but none
-  of them through the 16th within two and a half minutes. Whole requests only, a granule of
-  one byte and assuming the ledger invariants did not get through the 15th. Nor did lemmas that give
-  each Alloc-ID the bytes its grants added to used and tie each record the seal sizes to that
-  figure, which an smtbmc task assumes at every step it has proved. With every seal lemma assumed
-  rather than proved, each step past 14 still took about twice the one before.
-* The no-overlap proof nearly doubles its time with each step past 20, and the ``fits`` and
-  ``listed`` tasks do not reach a second job within the time allowed.
-* The SAT solver inside ``abc bmc3`` matters little. With Glucose (``-g``) or CaDiCaL (``-c``) in
-  place of its default, ``cal`` ``prove`` and ``gap`` took as long per step or longer, run side by
-  side with the default. ``smtbmc bitwuzla`` reached step 14 of ``links`` in the time that ``abc
-  bmc3`` took to reach step 18.
-* ``btor btormc`` cannot read the ``cal`` model as Yosys writes it, because the one-word slot RAMs
-  of the 8-slot wheel get an address of zero bits. With the memories mapped to flops it reached
-  bound 23 in the time that ``abc bmc3`` took to reach 29.
-* ABC's sequential reductions find little to remove. ``scorr`` took 200 s to cut the latches of
-  ``cal`` ``prove`` by 4 %, and ``dc2`` ahead of ``bmc3`` did not shorten the steps.
-* A job of the seal proofs can be started whatever the buffer flags say, which only adds behaviour
-  and takes the streams and list buffers out of the cone. That cuts the ``onu`` model from 4,389
-  latches to 955 and the ``gap`` model from 4,452 to 1,392, but neither got faster per step. Their
-  cost lies in the ledger's arithmetic rather than in the state, so the harness keeps the flags.
-* ``abc pdr`` on ``onu``, ``listed`` and ``links``, and ABC's ``int`` and ``dprove`` on ``cal``
-  ``prove``, had not closed after several minutes each. k-induction of ``onu`` with ``smtbmc yices``
-  finds a counterexample to induction at every depth up to 11. Closing it needs invariants that tie
-  the seal's burst queue and walk to the ledger's burst order, present bits and burst entries, and
-  those to the forwarding between the ledger's stages.
 
 Service within SImax
 --------------------

@@ -435,11 +435,13 @@ module sgn_formal_seal
       `SEAL_INVARIANT (!running || u_seal.frame_end == laid_sum && EXACT_W'(laid_sum) == laid_exact
           && EXACT_W'(laid_end) == laid_exact && laid_exact <= EXACT_W'(capacity));
       seal_place_span :
-      `SEAL_INVARIANT (!running || !u_seal.place_valid || u_seal.place_lead == item_lead[u_seal.written]
+      `SEAL_INVARIANT (!running || !u_seal.place_valid
+          || u_seal.place_lead == item_lead[u_seal.written]
           && u_seal.place_size == item_bytes[u_seal.written]
           && u_seal.place_flag == item_flag[u_seal.written]);
       seal_place_sum :
-      `SEAL_INVARIANT (!running || !u_seal.place_valid || u_seal.place_span == BYTES_W'(u_seal.place_lead)
+      `SEAL_INVARIANT (!running || !u_seal.place_valid
+          || u_seal.place_span == BYTES_W'(u_seal.place_lead)
           + u_seal.place_size + BYTES_W'(u_seal.place_flag ? u_seal.report_bytes : '0));
       seal_checker_settings :
       `SEAL_INVARIANT (!running || u_chk.capacity == capacity && u_chk.overhead == overhead
@@ -456,7 +458,8 @@ module sgn_formal_seal
           && u_seal.entry_onu == burst_onu[RECORD_IDX_W'(in_queue)]
           && burst_asked_slot == ONU_IDX_W'(burst_onu[RECORD_IDX_W'(in_queue)]));
       seal_remaining :
-      `SEAL_INVARIANT (!running || COUNT_W'(issued) + COUNT_W'(u_seal.remaining) == burst_first[popped]
+      `SEAL_INVARIANT (!running
+          || COUNT_W'(issued) + COUNT_W'(u_seal.remaining) == burst_first[popped]
           && popped <= burst_count
           && (popped == '0 || COUNT_W'(issued) > burst_first[RECORD_IDX_W'(popped - 1'b1)]));
       seal_walk_burst :
