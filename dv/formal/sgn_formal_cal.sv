@@ -248,6 +248,8 @@ module sgn_formal_cal
   // Between operations the SImax lists are whole: next and previous links agree, every linked
   // node is reached from its slot's head, and every event is linked, due or idle in exactly the
   // place that the checker's model gives it.
+  // The mode and event codes below are those of sgn_cal (MODE_IDLE) and of the checker's model
+  // (EVENT_LINKED, EVENT_DUE), whose types are local to those modules.
   logic quiet;
   node_t [NUM_PORTS-1:0][ALLOCS_PER_PORT-1:0] nodes;
   slot_t [NUM_PORTS-1:0][WHEEL_SLOTS-1:0] slots;
