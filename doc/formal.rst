@@ -144,10 +144,11 @@ The tables are held to the following rules of the ledger.
    * - Every running sum of the list's charges (window sizes, each burst's overhead once, byte
        sums and report fields) in list order is at most the job's capacity, which is at most
        155,520 bytes.
-     - The charges add up to the ledger's used count, because every charge is also laid
-       (``seal_matches_ledger`` in ``sgn_grant_chk``, checked in every simulation), and used is at
-       most the capacity by ``ledger_room``, proved by k-induction in the ``grant`` ``ledger``
-       task. Every charge is positive or zero, so each running sum is at most the total.
+     - Used is at most the capacity by ``ledger_room``, proved by k-induction in the ``grant``
+       ``ledger`` task. That the charges add up to used is checked in every simulation
+       (``seal_matches_ledger`` in ``sgn_grant_chk`` compares the seal's total, which this proof
+       ties to the charges, with used). Every charge is positive or zero, so each running sum is at
+       most the total.
    * - At most two windows, each of a window kind, and at most ``MAX_RECORDS`` records with the
        windows. Every burst has at least one record, its ONU is below the number of ONUs and
        differs from every other burst's ONU, and no two records share a table reference.
