@@ -24,12 +24,13 @@ that every top-level test checks at full size.
      - ``grant``: ``ledger``, ``fits``, ``listed``, ``reach_fits``, ``reach_listed``
    * - ``sgn_formal_cal``
      - ``sgn_cal``
-     - ``cal``: ``prove``, ``reach``
+     - ``cal``: ``prove``, ``lists``, ``reach``
    * - ``sgn_formal_service_gtd``
      - ``sgn_gtd``
      - ``service_gtd``: ``links``, ``reach``
 
-A reach task beside a proof must fail, which shows that the scenario it names happens within the
+The calendar and seal properties are stated in the test plan, and the links of the service chain
+below. A reach task beside a proof must fail, which shows that the scenario it names happens within the
 depth of the proof. ``scripts/formal.sh`` fails the stage on any other outcome, a time-out
 included, and prints the engine, the wall time and the processor time of every task.
 
