@@ -52,9 +52,19 @@ synth: syn-setup
 .PHONY: synth-parts $(addprefix synth-part-,$(SYN_UNITS)) synth-part-glue
 synth-parts: $(addprefix synth-part-,$(SYN_UNITS)) synth-part-glue
 
+# Each part reads only the files that its unit elaborates, as slang lists them, so the flow's own
+# rule, which compares the netlist with every file it is given, runs a part again only when one of
+# those files changes. The glue reads the whole design and runs again on any change.
+SYN_UNIT_SOURCES = $(SYN_UNIT_WORK)/$(1).f
+
 $(addprefix synth-part-,$(SYN_UNITS)): synth-part-%:
+	@mkdir -p $(SYN_UNIT_WORK)
+	$(SLANG) -q -D SYNTHESIS --compat=vcs --allow-toplevel-iface-ports --top $* -f $(RTL_F) syn/asap7_bb.v --parse-only \
+	  --depfile-trim --Mmodule $(SYN_UNIT_WORK)/$*.deps
+	grep -Fx -f $(SYN_UNIT_WORK)/$*.deps $(RTL_F) > $(call SYN_UNIT_SOURCES,$*)
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-	  WORK_HOME=$(SYN_UNIT_WORK) NUM_CORES=1 VERILOG_FILES="$(SYN_FILES)" DESIGN_NAME=$* SGN_SIZE=full \
+	  WORK_HOME=$(SYN_UNIT_WORK) NUM_CORES=1 VERILOG_FILES="$$(realpath $$(cat $(call SYN_UNIT_SOURCES,$*)))" \
+	  DESIGN_NAME=$* SGN_SIZE=full \
 	  $(call SYN_UNIT_NETLIST,$*) > $(SYN_UNIT_WORK)/$*.log 2>&1 || { tail -30 $(SYN_UNIT_WORK)/$*.log; exit 1; }
 
 synth-part-glue:
