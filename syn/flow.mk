@@ -61,9 +61,9 @@ $(addprefix synth-part-,$(SYN_UNITS)): synth-part-%:
 	@mkdir -p $(SYN_UNIT_WORK)
 	$(SLANG) -q -D SYNTHESIS --compat=vcs --allow-toplevel-iface-ports --top $* -f $(RTL_F) syn/asap7_bb.v --parse-only \
 	  --depfile-trim --Mmodule $(SYN_UNIT_WORK)/$*.deps
-	grep -Fx -f $(SYN_UNIT_WORK)/$*.deps $(RTL_F) > $(call SYN_UNIT_SOURCES,$*)
+	grep -Fx -f $(SYN_UNIT_WORK)/$*.deps $(RTL_F) | sed 's|^|$(CURDIR)/|' | paste -sd ' ' > $(call SYN_UNIT_SOURCES,$*)
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-	  WORK_HOME=$(SYN_UNIT_WORK) NUM_CORES=1 VERILOG_FILES="$$(realpath $$(cat $(call SYN_UNIT_SOURCES,$*)))" \
+	  WORK_HOME=$(SYN_UNIT_WORK) NUM_CORES=1 VERILOG_FILES="$$(cat $(call SYN_UNIT_SOURCES,$*))" \
 	  DESIGN_NAME=$* SGN_SIZE=full \
 	  $(call SYN_UNIT_NETLIST,$*) > $(SYN_UNIT_WORK)/$*.log 2>&1 || { tail -30 $(SYN_UNIT_WORK)/$*.log; exit 1; }
 
