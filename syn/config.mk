@@ -68,9 +68,11 @@ endif
 # SGN_SIZE names the size set of rtl/sgn_pkg.sv that a unit is built with, and the reports print it.
 # A unit past 40,000 cells at full size takes its own reduced set unless SGN_SIZE is given, so that
 # it routes in about an hour. Each set and the reason it keeps the unit's paths are in the package.
+# A partition of a unit (below) takes the size of its unit, SGN_UNIT.
+export SGN_UNIT ?= $(DESIGN_NAME)
 SGN_REDUCED_UNITS = sgn_rpt sgn_sur sgn_grant sgn_ctx sgn_cal
-ifneq ($(filter $(DESIGN_NAME),$(SGN_REDUCED_UNITS)),)
-  SGN_SIZE ?= $(DESIGN_NAME:sgn_%=%)
+ifneq ($(filter $(SGN_UNIT),$(SGN_REDUCED_UNITS)),)
+  SGN_SIZE ?= $(SGN_UNIT:sgn_%=%)
 endif
 export SGN_SIZE ?= full
 
@@ -86,3 +88,11 @@ ifneq ($(SGN_SIZE),full)
   endif
   export VERILOG_DEFINES ?= -D $(SGN_SIZE_DEFINE.$(SGN_SIZE))
 endif
+
+# PARTITIONS
+# syn/flow.mk lays out each of these instances alone, and the rest of the unit with them cut out, at
+# the unit's layout size. Each partition should stay near or below 30,000 cells.
+SGN_PARTITIONS.sgn_rpt = u_ingest u_held
+SGN_PARTITIONS.sgn_cal = u_place u_due
+SGN_PARTITIONS.sgn_grant = u_ledger
+SGN_PARTITIONS.sgn_gtd = u_post

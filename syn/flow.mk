@@ -4,13 +4,13 @@ SYN_WORK ?= $(abspath $(or $(BUILD),build)/syn)
 SYN_CORES ?= 3
 SYN_FILES = $(abspath $(shell cat rtl/sgn.f))
 
-SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES) \
-  VERILOG_FILES="$(SYN_FILES)"
+SYN_FLOW_HOME = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES)
+SYN_FLOW = $(SYN_FLOW_HOME) VERILOG_FILES="$(SYN_FILES)"
 
 SYN_TIMING = SGN_STAGE=$(1) RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=sgn_timing run
 
-.PHONY: synth synth-unit pnr pnr-report power gate gate-cases syn-setup
+.PHONY: synth synth-unit pnr partitions pnr-report power gate gate-cases syn-setup
 
 syn-setup:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
@@ -55,13 +55,17 @@ synth-parts: $(addprefix synth-part-,$(SYN_UNITS)) synth-part-glue
 # Each part reads only the files that its unit elaborates, as slang lists them, so the flow's own
 # rule, which compares the netlist with every file it is given, runs a part again only when one of
 # those files changes. The glue reads the whole design and runs again on any change.
+define unit_sources
+	@mkdir -p $(dir $(2))
+	$(SLANG) -q -D SYNTHESIS --compat=vcs --allow-toplevel-iface-ports --top $(1) -f $(RTL_F) syn/asap7_bb.v \
+	  --parse-only --depfile-trim --Mmodule $(2).deps
+	grep -Fx -f $(2).deps $(RTL_F) | sed 's|^|$(CURDIR)/|' | paste -sd ' ' > $(2)
+endef
+
 SYN_UNIT_SOURCES = $(SYN_UNIT_WORK)/$(1).f
 
 $(addprefix synth-part-,$(SYN_UNITS)): synth-part-%:
-	@mkdir -p $(SYN_UNIT_WORK)
-	$(SLANG) -q -D SYNTHESIS --compat=vcs --allow-toplevel-iface-ports --top $* -f $(RTL_F) syn/asap7_bb.v --parse-only \
-	  --depfile-trim --Mmodule $(SYN_UNIT_WORK)/$*.deps
-	grep -Fx -f $(SYN_UNIT_WORK)/$*.deps $(RTL_F) | sed 's|^|$(CURDIR)/|' | paste -sd ' ' > $(call SYN_UNIT_SOURCES,$*)
+	$(call unit_sources,$*,$(call SYN_UNIT_SOURCES,$*))
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	  WORK_HOME=$(SYN_UNIT_WORK) NUM_CORES=1 VERILOG_FILES="$$(cat $(call SYN_UNIT_SOURCES,$*))" \
 	  DESIGN_NAME=$* SGN_SIZE=full \
@@ -93,19 +97,64 @@ synth-unit: syn-setup
 # each unit. The report fails on an unrouted net, a DRC violation or a negative slack.
 PNR_UNITS ?= sgn_act sgn_pred sgn_seq sgn_regs
 
+# PARTITIONS
+# A unit with a partition list in syn/config.mk (SGN_PARTITIONS.sgn_rpt) stays far above the cells that
+# route in an hour at every size set. It is synthesized at its layout size, and then each listed instance
+# is laid out alone (sgn_rpt_held for u_held), as is the rest of the unit with those instances cut out
+# and their pins made ports (sgn_rpt_rest). Every cell of the unit is thus in one partition, and every
+# partition takes the unit budget of the SDC on its ports. PNR_UNITS may name a unit or a partition.
+SGN_PARTITIONED := $(shell sed -n 's/^SGN_PARTITIONS\.\(sgn_[a-z]*\) *=.*/\1/p' syn/config.mk)
+sgn_instances = $(shell sed -n 's/^SGN_PARTITIONS\.$(1) *= *//p' syn/config.mk)
+sgn_partitions = $(foreach instance,$(call sgn_instances,$(1)) rest,$(1)_$(instance:u_%=%))
+$(foreach unit,$(SGN_PARTITIONED),$(foreach instance,$(call sgn_instances,$(unit)) rest,\
+  $(eval PART_UNIT.$(unit)_$(instance:u_%=%) := $(unit))$(eval PART_INSTANCE.$(unit)_$(instance:u_%=%) := $(instance))))
+
+PNR_DESIGNS = $(foreach unit,$(PNR_UNITS),$(if $(filter $(unit),$(SGN_PARTITIONED)),$(call sgn_partitions,$(unit)),$(unit)))
+PART_WORK = $(SYN_WORK)/partitions
+PART_NETLIST = $(PART_WORK)/$(1).v
+UNIT_NETLIST = $(SYN_WORK)/results/asap7/$(1)/base/1_2_yosys.v
+
+pnr_flow = $(if $(PART_UNIT.$(1)),$(SYN_FLOW_HOME) VERILOG_FILES=$(call PART_NETLIST,$(1)) SYNTH_NETLIST_FILES=$(call PART_NETLIST,$(1)) SGN_UNIT=$(PART_UNIT.$(1)),\
+  $(SYN_FLOW)) DESIGN_NAME=$(1)
+
+# The unit is synthesized from its own sources as in make synth, and the flow leaves its netlist alone
+# while those are older. The
+# partition netlist is written again only when the unit netlist or the script is newer, so that a
+# partition already laid out is not laid out again.
+define partition_netlist
+	$(call unit_sources,$(PART_UNIT.$(1)),$(PART_WORK)/$(PART_UNIT.$(1)).f)
+	$(SYN_FLOW_HOME) VERILOG_FILES="$$(cat $(PART_WORK)/$(PART_UNIT.$(1)).f)" DESIGN_NAME=$(PART_UNIT.$(1)) \
+	  $(call UNIT_NETLIST,$(PART_UNIT.$(1))) > $(PART_WORK)/$(PART_UNIT.$(1))_synth.log 2>&1 || { tail -30 $(PART_WORK)/$(PART_UNIT.$(1))_synth.log; exit 1; }
+	@if [ ! $(call PART_NETLIST,$(1)) -nt $(call UNIT_NETLIST,$(PART_UNIT.$(1))) ] || \
+	    [ syn/partition.tcl -nt $(call PART_NETLIST,$(1)) ]; then \
+	  echo "partition: $(1)"; \
+	  SGN_UNIT=$(PART_UNIT.$(1)) SGN_PARTITION=$(PART_INSTANCE.$(1)) SGN_PARTITION_NAME=$(1) \
+	    SGN_INSTANCES="$(call sgn_instances,$(PART_UNIT.$(1)))" SGN_UNIT_NETLIST=$(call UNIT_NETLIST,$(PART_UNIT.$(1))) \
+	    SGN_PARTITION_NETLIST=$(call PART_NETLIST,$(1)) $(YOSYS) -q -l $(PART_WORK)/$(1).log -c syn/partition.tcl || exit 1; \
+	fi
+
+endef
+
+define pnr_design
+	@echo "pnr: $(1)"
+	$(if $(PART_UNIT.$(1)),$(call partition_netlist,$(1)))
+	$(call pnr_flow,$(1)) finish > $(SYN_WORK)/$(1)_pnr.log 2>&1 || { tail -30 $(SYN_WORK)/$(1)_pnr.log; exit 1; }
+	$(call pnr_flow,$(1)) $(call SYN_TIMING,final) > $(SYN_WORK)/$(1)_timing.log 2>&1 || \
+	  { tail -30 $(SYN_WORK)/$(1)_timing.log; exit 1; }
+
+endef
+
 pnr: syn-setup
-	@rm -f $(foreach unit,$(PNR_UNITS),$(SYN_WORK)/$(unit)_final.txt)
-	@for unit in $(PNR_UNITS); do \
-	  echo "pnr: $$unit"; \
-	  $(SYN_FLOW) DESIGN_NAME=$$unit finish > $(SYN_WORK)/$${unit}_pnr.log 2>&1 || \
-	    { tail -30 $(SYN_WORK)/$${unit}_pnr.log; exit 1; }; \
-	  $(SYN_FLOW) DESIGN_NAME=$$unit $(call SYN_TIMING,final) > $(SYN_WORK)/$${unit}_timing.log 2>&1 || \
-	    { tail -30 $(SYN_WORK)/$${unit}_timing.log; exit 1; }; \
-	done
-	syn/layout_report.py $(SYN_WORK) $(PNR_UNITS)
+	@rm -f $(foreach design,$(PNR_DESIGNS),$(SYN_WORK)/$(design)_final.txt)
+	$(foreach design,$(PNR_DESIGNS),$(call pnr_design,$(design)))
+	syn/layout_report.py $(SYN_WORK) $(PNR_DESIGNS)
+
+# Partition netlists alone, to size the partitions before a layout.
+partitions: syn-setup
+	$(foreach design,$(filter-out $(PNR_UNITS),$(PNR_DESIGNS)),$(call partition_netlist,$(design)))
 
 pnr-report:
-	syn/layout_report.py $(SYN_WORK) $(PNR_UNITS)
+	syn/layout_report.py $(SYN_WORK) $(PNR_DESIGNS)
 
 # POWER
 # Switching activity of the top-level test surplus_saturation, dumped as SAIF from a build of its
