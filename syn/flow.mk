@@ -100,14 +100,16 @@ PNR_UNITS ?= sgn_act sgn_pred sgn_seq sgn_regs
 # PARTITIONS
 # A unit with a partition list in syn/config.mk (SGN_PARTITIONS.sgn_rpt) stays far above the cells that
 # route in an hour at every size set. It is synthesized at its layout size, and then each listed instance
-# is laid out alone (sgn_rpt_held for u_held), as is the rest of the unit with those instances cut out
-# and their pins made ports (sgn_rpt_rest). Every cell of the unit is thus in one partition, and every
+# is laid out alone (sgn_rpt_ingest_take for u_ingest/u_take), as is the rest of the unit (sgn_rpt_rest).
+# Each partition has the partitions below it cut out and their pins made ports. Every cell of the unit is thus in one partition, and every
 # partition takes the unit budget of the SDC on its ports. PNR_UNITS may name a unit or a partition.
 SGN_PARTITIONED := $(shell sed -n 's/^SGN_PARTITIONS\.\(sgn_[a-z]*\) *=.*/\1/p' syn/config.mk)
 sgn_instances = $(shell sed -n 's/^SGN_PARTITIONS\.$(1) *= *//p' syn/config.mk)
-sgn_partitions = $(foreach instance,$(call sgn_instances,$(1)) rest,$(1)_$(instance:u_%=%))
+part_name = $(1)_$(subst /u_,_,$(2:u_%=%))
+sgn_partitions = $(foreach instance,$(call sgn_instances,$(1)) rest,$(call part_name,$(1),$(instance)))
 $(foreach unit,$(SGN_PARTITIONED),$(foreach instance,$(call sgn_instances,$(unit)) rest,\
-  $(eval PART_UNIT.$(unit)_$(instance:u_%=%) := $(unit))$(eval PART_INSTANCE.$(unit)_$(instance:u_%=%) := $(instance))))
+  $(eval PART_UNIT.$(call part_name,$(unit),$(instance)) := $(unit))\
+  $(eval PART_INSTANCE.$(call part_name,$(unit),$(instance)) := $(instance))))
 
 PNR_DESIGNS = $(foreach unit,$(PNR_UNITS),$(if $(filter $(unit),$(SGN_PARTITIONED)),$(call sgn_partitions,$(unit)),$(unit)))
 PART_WORK = $(SYN_WORK)/partitions

@@ -78,7 +78,7 @@ def unit_summary(work, unit):
         setup, hold = field(rf"{corner}\s+(-?[\d.]+)\s+(-?[\d.]+)")
         slack[corner] = (float(setup), float(hold))
     (size,) = field(r"size (\S+)")
-    (cells,) = field(r"standard cells (\d+), .*")
+    cells, macros = field(r"standard cells (\d+), macros (\d+), .*")
     (unrouted,) = field(r"unrouted nets (\d+)")
     power, activity = field(r"power WC ([\d.e+-]+) W, activity (\S+)")
 
@@ -96,7 +96,7 @@ def unit_summary(work, unit):
         if setup < 0 or hold < 0:
             problems.append(f"negative slack at {corner} (setup {setup}, hold {hold})")
 
-    row = (f"{unit:<9} {size:<7} {int(cells):>7} {area:>10.1f} {100 * utilisation:>5.1f} "
+    row = (f"{unit:<18} {size:<5} {int(cells):>7} {int(macros):>6} {area:>10.1f} {100 * utilisation:>5.1f} "
            f"{slack['WC'][0]:>9.1f} {slack['BC'][1]:>8.1f} {int(drc):>4} {int(unrouted):>8} "
            f"{1000 * float(power):>9.3f}  {Path(activity).name}")
     return row, problems
@@ -104,9 +104,9 @@ def unit_summary(work, unit):
 
 def main():
     if len(sys.argv) < 3:
-        fail("usage: layout_report.py WORK_FOLDER UNIT...")
+        fail("usage: layout_report.py WORK_FOLDER UNIT_OR_PARTITION...")
     work = Path(sys.argv[1])
-    print("unit      size      cells  area (um2) util%  WC setup  BC hold  DRC unrouted  power mW  activity")
+    print("unit or partition  size    cells macros area (um2) util%  WC setup  BC hold  DRC unrouted  power mW  activity")
     problems = []
     for unit in sys.argv[2:]:
         row, unit_problems = unit_summary(work, unit)

@@ -2,37 +2,69 @@ yosys -import
 
 set unit $::env(SGN_UNIT)
 set name $::env(SGN_PARTITION_NAME)
-set instance $::env(SGN_PARTITION)
+set partition $::env(SGN_PARTITION)
+set instances $::env(SGN_INSTANCES)
 
 # UNIT NETLIST
 # Library cells stay unknown modules, because only the unit's own modules are cut here.
 read_verilog $::env(SGN_UNIT_NETLIST)
 hierarchy -top $unit
 
-proc instance_module {unit instance} {
-  set modules [tee -q -s result.string select -list-mod $unit/c:$instance %M]
+proc instance_module {module instance} {
+  set modules [tee -q -s result.string select -list-mod $module/c:$instance %M]
   if {[llength $modules] != 1} {
-    error "partition: $unit has no instance $instance"
+    error "partition: $module has no instance $instance"
   }
   return [lindex $modules 0]
 }
 
-# ONE INSTANCE
-if {$instance ne "rest"} {
-  set module [instance_module $unit $instance]
-  hierarchy -top $module
-  yosys rename $module $name
-  write_verilog -noattr $::env(SGN_PARTITION_NETLIST)
-  return
+# An instance path (u_ingest/u_take) names one instance in each module below the unit.
+proc path_module {unit path} {
+  set module $unit
+  foreach instance [split $path /] {
+    set module [instance_module $module $instance]
+  }
+  return $module
 }
 
-# REST OF THE UNIT
-# Every connection to a partition instance becomes a port named after its pin (u_held.clk), and the
-# instance is removed, so the rest holds every cell of the unit that no partition holds.
-foreach other $::env(SGN_INSTANCES) {
-  instance_module $unit $other
-  expose -evert $unit/c:$other
+# PARTITION AND ITS CUTS
+# The rest of the unit has the empty path. A partition loses the partitions nearest below it, each of
+# which must be an instance of its own module.
+if {$partition eq "rest"} {
+  set path ""
+} else {
+  set path $partition
 }
-hierarchy -top $unit
-yosys rename $unit $name
+set module [path_module $unit $path]
+set cuts {}
+foreach instance $instances {
+  set below [expr {$path eq "" ? $instance : [string range $instance [string length $path/] end]}]
+  if {$path ne "" && ![string match $path/* $instance]} {
+    continue
+  }
+  set nearest 1
+  foreach other $instances {
+    if {$other ne $instance && [string match $other/* $instance] &&
+        ($path eq "" || [string match $path/* $other])} {
+      set nearest 0
+    }
+  }
+  if {!$nearest} {
+    continue
+  }
+  if {[string first / $below] >= 0} {
+    error "partition: $instance is not an instance of $unit or of a partition above it"
+  }
+  lappend cuts $below
+}
+
+# Every connection to a cut instance becomes a port named after its pin (u_held.clk), and the
+# instance is removed, so each cell of the unit stays in exactly one partition.
+foreach instance $cuts {
+  instance_module $module $instance
+  expose -evert $module/c:$instance
+}
+
+hierarchy -top $module
+yosys rename $module $name
 write_verilog -noattr $::env(SGN_PARTITION_NETLIST)
