@@ -58,11 +58,14 @@ foreach instance $instances {
   lappend cuts $below
 }
 
-# Every connection to a cut instance becomes a port named after its pin (u_held.clk), and the
-# instance is removed, so each cell of the unit stays in exactly one partition.
+# Every connection to a cut instance becomes a port named after its pin (u_held.req_valid), and the
+# instance is removed, so each cell of the unit stays in exactly one partition. The clock pin is left
+# unconnected instead, because the partition takes its clock on a port of its own, and an output
+# carrying the clock would be timed as data against the output delay of the SDC.
 foreach instance $cuts {
   instance_module $module $instance
   expose -evert $module/c:$instance
+  delete -port $module/w:$instance.clk
 }
 
 hierarchy -top $module
