@@ -21,6 +21,13 @@ export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE =
 
+# sgn_rpt is mapped with the flow's area script. The speed script repeats its resynthesis five times
+# on every module, which took 79 CPU-minutes on the unit at full size, most of it on the flat report
+# buffer, and the unit had over 500 ps of setup slack at its layout size.
+ifneq ($(filter sgn_rpt,$(DESIGN_NAME)),)
+  export ABC_AREA = 1
+endif
+
 # MACROS
 # Every shape that the RAM wrappers can choose, whether or not the current sizes use it.
 SGN_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 fakeram7_128x64 fakeram7_256x32 \
