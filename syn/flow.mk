@@ -120,20 +120,24 @@ pnr_flow = $(if $(PART_UNIT.$(1)),$(SYN_FLOW_HOME) VERILOG_FILES=$(call PART_NET
   $(SYN_FLOW)) DESIGN_NAME=$(1)
 
 # The unit is synthesized from its own sources as in make synth, and the flow leaves its netlist alone
-# while those are older. The
-# partition netlist is written again only when the unit netlist or the script is newer, so that a
-# partition already laid out is not laid out again.
+# while those are older. The partition netlist is written again only when the unit netlist or the
+# script is newer or the unit's partition list has changed. The flow writes no canonical RTLIL for a given netlist, so it would copy the netlist
+# and lay the partition out again on every call. An empty file dated as the netlist stands in for it.
 define partition_netlist
 	$(call unit_sources,$(PART_UNIT.$(1)),$(PART_WORK)/$(PART_UNIT.$(1)).f)
 	$(SYN_FLOW_HOME) VERILOG_FILES="$$(cat $(PART_WORK)/$(PART_UNIT.$(1)).f)" DESIGN_NAME=$(PART_UNIT.$(1)) \
 	  $(call UNIT_NETLIST,$(PART_UNIT.$(1))) > $(PART_WORK)/$(PART_UNIT.$(1))_synth.log 2>&1 || { tail -30 $(PART_WORK)/$(PART_UNIT.$(1))_synth.log; exit 1; }
 	@if [ ! $(call PART_NETLIST,$(1)) -nt $(call UNIT_NETLIST,$(PART_UNIT.$(1))) ] || \
-	    [ syn/partition.tcl -nt $(call PART_NETLIST,$(1)) ]; then \
+	    [ syn/partition.tcl -nt $(call PART_NETLIST,$(1)) ] || \
+	    [ "$$(cat $(PART_WORK)/$(1).list 2>/dev/null)" != "$(call sgn_instances,$(PART_UNIT.$(1)))" ]; then \
 	  echo "partition: $(1)"; \
 	  SGN_UNIT=$(PART_UNIT.$(1)) SGN_PARTITION=$(PART_INSTANCE.$(1)) SGN_PARTITION_NAME=$(1) \
 	    SGN_INSTANCES="$(call sgn_instances,$(PART_UNIT.$(1)))" SGN_UNIT_NETLIST=$(call UNIT_NETLIST,$(PART_UNIT.$(1))) \
 	    SGN_PARTITION_NETLIST=$(call PART_NETLIST,$(1)) $(YOSYS) -q -l $(PART_WORK)/$(1).log -c syn/partition.tcl || exit 1; \
+	  echo "$(call sgn_instances,$(PART_UNIT.$(1)))" > $(PART_WORK)/$(1).list; \
 	fi
+	@mkdir -p $(SYN_WORK)/results/asap7/$(1)/base
+	@touch -r $(call PART_NETLIST,$(1)) $(SYN_WORK)/results/asap7/$(1)/base/1_1_yosys_canonicalize.rtlil
 
 endef
 

@@ -16,21 +16,76 @@ foreach bterm [$block getBTerms] {
 }
 set connected [lsort -dictionary $connected]
 
-# SEGMENTS
-# The perimeter is cut into segments of about four connected pins each, kept clear of the corners.
-set pins_per_segment 4
+# MACRO SHADOWS
+# The pin placer finds no slot in front of a macro placed near the edge, so a segment there cannot
+# take its pins. Such stretches, with the macro halo, are left out of the segments.
+set reach 10.0
+set halo 2.0
+set shadows [dict create left {} top {} right {} bottom {}]
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] getType] ne "BLOCK" || ![$inst isPlaced]} {
+    continue
+  }
+  set box [$inst getBBox]
+  set x_low [expr {double([$box xMin]) / $dbu - $halo}]
+  set y_low [expr {double([$box yMin]) / $dbu - $halo}]
+  set x_high [expr {double([$box xMax]) / $dbu + $halo}]
+  set y_high [expr {double([$box yMax]) / $dbu + $halo}]
+  if {$x_low < $reach} {
+    dict lappend shadows left [list $y_low $y_high]
+  }
+  if {$width - $x_high < $reach} {
+    dict lappend shadows right [list $y_low $y_high]
+  }
+  if {$y_low < $reach} {
+    dict lappend shadows bottom [list $x_low $x_high]
+  }
+  if {$height - $y_high < $reach} {
+    dict lappend shadows top [list $x_low $x_high]
+  }
+}
+
+# FREE STRETCHES
+# Each edge is kept clear of the corners and of the macro shadows.
 set corner 2.0
-set count [llength $connected]
-set wanted [expr {max(4, ($count + $pins_per_segment - 1) / $pins_per_segment)}]
-set perimeter [expr {2 * ($width + $height)}]
-set segments {}
+set stretches {}
+set free 0.0
 foreach edge {left top right bottom} {
   set length [expr {($edge in {left right}) ? $height : $width}]
-  set parts [expr {max(1, int(round($wanted * $length / $perimeter)))}]
-  set step [expr {($length - 2 * $corner) / $parts}]
+  set low $corner
+  foreach shadow [lsort -real -index 0 [dict get $shadows $edge]] {
+    lassign $shadow start end
+    if {$start > $low} {
+      lappend stretches [list $edge $low [expr {min($start, $length - $corner)}]]
+    }
+    set low [expr {max($low, $end)}]
+  }
+  if {$low < $length - $corner} {
+    lappend stretches [list $edge $low [expr {$length - $corner}]]
+  }
+}
+set kept {}
+foreach stretch $stretches {
+  lassign $stretch edge low high
+  if {$high - $low >= 1.0} {
+    lappend kept $stretch
+    set free [expr {$free + $high - $low}]
+  }
+}
+
+# SEGMENTS
+# The free stretches are cut into segments of about four connected pins each.
+set pins_per_segment 4
+set count [llength $connected]
+set wanted [expr {max(4, ($count + $pins_per_segment - 1) / $pins_per_segment)}]
+set segments {}
+foreach stretch $kept {
+  lassign $stretch edge low high
+  set parts [expr {max(1, int(round($wanted * ($high - $low) / $free)))}]
+  set step [expr {($high - $low) / $parts}]
   for {set part 0} {$part < $parts} {incr part} {
-    set low [expr {$corner + $part * $step}]
-    lappend segments [list $edge $low [expr {$low + $step}]]
+    set start [expr {$low + $part * $step}]
+    lappend segments [list $edge $start [expr {$start + $step}]]
   }
 }
 
@@ -46,4 +101,4 @@ for {set segment 0} {$segment < $total} {incr segment} {
   set_io_pin_constraint -pin_names [lrange $connected $first $last] \
     -region $edge:[format %.2f $low]-[format %.2f $high]
 }
-puts "pins: $count connected pins spread over $total segments"
+puts "pins: $count connected pins spread over $total segments, [format %.1f $free] um of edge free of macros"
