@@ -1,6 +1,7 @@
 # CONNECTED PINS
 # Only the pins with a sink need routing, so they alone are spread. The unconnected ones fill the
-# slots that are left.
+# slots that are left. So do the pins of a net with another port, which a partition can have,
+# because the pin placer fails to place them inside a region (PPL-0107) even when both share one.
 set block [ord::get_db_block]
 set die [$block getDieArea]
 set dbu [$block getDbUnitsPerMicron]
@@ -10,7 +11,7 @@ set height [expr {double([$die dy]) / $dbu}]
 set connected {}
 foreach bterm [$block getBTerms] {
   set net [$bterm getNet]
-  if {$net ne "NULL" && [llength [$net getITerms]] > 0} {
+  if {$net ne "NULL" && [llength [$net getITerms]] > 0 && [llength [$net getBTerms]] == 1} {
     lappend connected [$bterm getName]
   }
 }
