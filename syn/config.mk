@@ -101,6 +101,6 @@ endif
 # syn/flow.mk lays out each of these instances alone, and the rest of the unit with them cut out, at
 # the unit's layout size. Each partition should stay near or below 30,000 cells.
 SGN_PARTITIONS.sgn_rpt = u_ingest u_ingest/u_take u_held
-SGN_PARTITIONS.sgn_cal = u_due u_queue u_place
+SGN_PARTITIONS.sgn_cal = u_due u_queue.u_fifo u_place
 SGN_PARTITIONS.sgn_grant = u_ledger
 SGN_PARTITIONS.sgn_gtd = u_post

@@ -105,7 +105,7 @@ PNR_UNITS ?= sgn_act sgn_pred sgn_seq sgn_regs
 # partition takes the unit budget of the SDC on its ports. PNR_UNITS may name a unit or a partition.
 SGN_PARTITIONED := $(shell sed -n 's/^SGN_PARTITIONS\.\(sgn_[a-z]*\) *=.*/\1/p' syn/config.mk)
 sgn_instances = $(shell sed -n 's/^SGN_PARTITIONS\.$(1) *= *//p' syn/config.mk)
-part_name = $(1)_$(subst /u_,_,$(2:u_%=%))
+part_name = $(1)_$(subst .u_,_,$(subst /u_,_,$(2:u_%=%)))
 sgn_partitions = $(foreach instance,$(call sgn_instances,$(1)) rest,$(call part_name,$(1),$(instance)))
 $(foreach unit,$(SGN_PARTITIONED),$(foreach instance,$(call sgn_instances,$(unit)) rest,\
   $(eval PART_UNIT.$(call part_name,$(unit),$(instance)) := $(unit))\

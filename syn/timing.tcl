@@ -97,19 +97,6 @@ proc path_line {path_end} {
     [get_full_name [get_property $path_end startpoint]] [get_full_name [get_property $path_end endpoint]]]
 }
 
-# ELECTRICAL REPAIR
-# Synthesis sizes each module for a nominal load and leaves high-fanout nets unbuffered, such as a
-# record bus that feeds eight streams or write data to 64 macro pins. Before placement the nets are
-# buffered and the drivers resized against the library's slew, load and fanout limits, with no wire
-# load, so nets that cross the die come out optimistic. The slack before that step is reported too.
-set raw_slack {}
-if {$stage eq "synth"} {
-  foreach corner $::env(CORNERS) {
-    dict set raw_slack $corner [list [worst_slack -max -corner $corner] [worst_slack -min -corner $corner]]
-  }
-  repair_design -pre_placement
-}
-
 set report [open $::env(WORK_HOME)/${design}_${stage}.txt w]
 puts $report "design $design, stage $stage, clock period [format %.0f [get_property [get_clocks clk] period]] ps"
 puts $report "standard cells $cells, macros $macros, [llength $ports] ports with minimum and maximum delays"
@@ -120,18 +107,34 @@ foreach unit [lsort [dict keys $units]] {
   puts $report [format "%-14s %7d  %6d" $unit \
     [dict get $units $unit cells] [dict get $units $unit macros]]
 }
+
+# ELECTRICAL REPAIR
+# Synthesis sizes each module for a nominal load and leaves high-fanout nets unbuffered, such as a
+# record bus that feeds eight streams or write data to 64 macro pins. Before placement the nets are
+# buffered and the drivers resized against the library's slew, load and fanout limits, with no wire
+# load, so nets that cross the die come out optimistic. The slack before that step is written first,
+# because the repair of the joined netlist takes longest.
+# The reset net is left out of the repair. It reaches every flop unbuffered, its paths are not timed
+# here, and the repair recomputes delays after each buffer that it adds to one net, which on the
+# reset net of a large unit did not end.
+if {$stage eq "synth"} {
+  puts $report "\nbefore buffering and resizing"
+  foreach corner $::env(CORNERS) {
+    puts $report [format "%-6s  %16.1f  %15.1f" $corner \
+      [worst_slack -max -corner $corner] [worst_slack -min -corner $corner]]
+  }
+  flush $report
+  set_dont_touch [get_nets -quiet -of_objects [get_ports rst_n]]
+  repair_design -pre_placement
+}
+
 puts $report ""
 puts $report "corner  setup slack (ps)  hold slack (ps)"
 foreach corner $::env(CORNERS) {
   puts $report [format "%-6s  %16.1f  %15.1f" $corner \
     [worst_slack -max -corner $corner] [worst_slack -min -corner $corner]]
 }
-if {[dict size $raw_slack] > 0} {
-  puts $report "\nbefore buffering and resizing"
-  foreach corner $::env(CORNERS) {
-    puts $report [format "%-6s  %16.1f  %15.1f" $corner {*}[dict get $raw_slack $corner]]
-  }
-}
+flush $report
 
 # LAYOUT
 # A signal net with two or more pins and no wire was left unrouted. The power figure takes the
