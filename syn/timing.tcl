@@ -114,9 +114,8 @@ foreach unit [lsort [dict keys $units]] {
 # buffered and the drivers resized against the library's slew, load and fanout limits, with no wire
 # load, so nets that cross the die come out optimistic. The slack before that step is written first,
 # because the repair of the joined netlist takes longest.
-# The reset net is left out of the repair. It reaches every flop unbuffered, its paths are not timed
-# here, and the repair recomputes delays after each buffer that it adds to one net, which on the
-# reset net of a large unit did not end.
+# The reset net is left out of the repair, because its paths are not timed here and buffering its
+# fanout, every flop of the design, only adds to the longest step of the joined netlist.
 if {$stage eq "synth"} {
   puts $report "\nbefore buffering and resizing"
   foreach corner $::env(CORNERS) {
@@ -124,7 +123,7 @@ if {$stage eq "synth"} {
       [worst_slack -max -corner $corner] [worst_slack -min -corner $corner]]
   }
   flush $report
-  set_dont_touch [get_nets -quiet -of_objects [get_ports rst_n]]
+  set_dont_touch [get_nets -quiet rst_n]
   repair_design -pre_placement
 }
 
