@@ -92,17 +92,19 @@ synth-unit: syn-setup
 	@cat $(SYN_WORK)/$(UNIT)_synth.txt
 
 # LAYOUT
-# The full design is past the size that routes in reasonable time, so every unit is laid out on its own
-# from the same config and SDC, one after the other. syn/config.mk gives the size set and floorplan of
-# each unit. The report fails on an unrouted net, a DRC violation or a negative slack.
+# The full design is past the size that routes in reasonable time, so every unit, or every partition
+# of the largest units, is laid out on its own from the same config and SDC, one after the other.
+# syn/config.mk gives the size set and floorplan of each. The report fails on an unrouted net, a DRC
+# violation or a negative slack.
 PNR_UNITS ?= sgn_act sgn_pred sgn_seq sgn_regs
 
 # PARTITIONS
-# A unit with a partition list in syn/config.mk (SGN_PARTITIONS.sgn_rpt) stays far above the cells that
-# route in an hour at every size set. It is synthesized at its layout size, and then each listed instance
-# is laid out alone (sgn_rpt_ingest_take for u_ingest/u_take), as is the rest of the unit (sgn_rpt_rest).
-# Each partition has the partitions below it cut out and their pins made ports. Every cell of the unit is thus in one partition, and every
-# partition takes the unit budget of the SDC on its ports. PNR_UNITS may name a unit or a partition.
+# A unit with a partition list in syn/config.mk (SGN_PARTITIONS.sgn_rpt) stays far above the cells
+# that route in an hour at every size set. It is synthesized at its layout size, and then each listed
+# instance is laid out alone (sgn_rpt_ingest_take for u_ingest/u_take), as is the rest of the unit
+# (sgn_rpt_rest). Each partition has the partitions below it cut out and their pins made ports, so
+# every cell of the unit is in one partition, and every partition takes the unit budget of the SDC on
+# its ports. PNR_UNITS may name a unit or a partition.
 SGN_PARTITIONED := $(shell sed -n 's/^SGN_PARTITIONS\.\(sgn_[a-z]*\) *=.*/\1/p' syn/config.mk)
 sgn_instances = $(shell sed -n 's/^SGN_PARTITIONS\.$(1) *= *//p' syn/config.mk)
 part_name = $(1)_$(subst .u_,_,$(subst /u_,_,$(2:u_%=%)))
@@ -116,24 +118,27 @@ PART_WORK = $(SYN_WORK)/partitions
 PART_NETLIST = $(PART_WORK)/$(1).v
 UNIT_NETLIST = $(SYN_WORK)/results/asap7/$(1)/base/1_2_yosys.v
 
-pnr_flow = $(if $(PART_UNIT.$(1)),$(SYN_FLOW_HOME) VERILOG_FILES=$(call PART_NETLIST,$(1)) SYNTH_NETLIST_FILES=$(call PART_NETLIST,$(1)) SGN_UNIT=$(PART_UNIT.$(1)),\
-  $(SYN_FLOW)) DESIGN_NAME=$(1)
+pnr_flow = $(if $(PART_UNIT.$(1)),$(SYN_FLOW_HOME) VERILOG_FILES=$(call PART_NETLIST,$(1)) \
+  SYNTH_NETLIST_FILES=$(call PART_NETLIST,$(1)) SGN_UNIT=$(PART_UNIT.$(1)),$(SYN_FLOW)) DESIGN_NAME=$(1)
 
-# The unit is synthesized from its own sources as in make synth, and the flow leaves its netlist alone
-# while those are older. The partition netlist is written again only when the unit netlist or the
-# script is newer or the unit's partition list has changed. The flow writes no canonical RTLIL for a given netlist, so it would copy the netlist
-# and lay the partition out again on every call. An empty file dated as the netlist stands in for it.
+# The unit is synthesized from its own sources as in make synth, and the flow leaves its netlist
+# alone while those are older. The partition netlist is written again only when the unit netlist or
+# the script is newer or the unit's partition list has changed. The flow writes no canonical RTLIL
+# for a given netlist, so it would copy the netlist and lay the partition out again on every call. An
+# empty file dated as the netlist stands in for it.
 define partition_netlist
 	$(call unit_sources,$(PART_UNIT.$(1)),$(PART_WORK)/$(PART_UNIT.$(1)).f)
 	$(SYN_FLOW_HOME) VERILOG_FILES="$$(cat $(PART_WORK)/$(PART_UNIT.$(1)).f)" DESIGN_NAME=$(PART_UNIT.$(1)) \
-	  $(call UNIT_NETLIST,$(PART_UNIT.$(1))) > $(PART_WORK)/$(PART_UNIT.$(1))_synth.log 2>&1 || { tail -30 $(PART_WORK)/$(PART_UNIT.$(1))_synth.log; exit 1; }
+	  $(call UNIT_NETLIST,$(PART_UNIT.$(1))) > $(PART_WORK)/$(PART_UNIT.$(1))_synth.log 2>&1 || \
+	  { tail -30 $(PART_WORK)/$(PART_UNIT.$(1))_synth.log; exit 1; }
 	@if [ ! $(call PART_NETLIST,$(1)) -nt $(call UNIT_NETLIST,$(PART_UNIT.$(1))) ] || \
 	    [ syn/partition.tcl -nt $(call PART_NETLIST,$(1)) ] || \
 	    [ "$$(cat $(PART_WORK)/$(1).list 2>/dev/null)" != "$(call sgn_instances,$(PART_UNIT.$(1)))" ]; then \
 	  echo "partition: $(1)"; \
 	  SGN_UNIT=$(PART_UNIT.$(1)) SGN_PARTITION=$(PART_INSTANCE.$(1)) SGN_PARTITION_NAME=$(1) \
-	    SGN_INSTANCES="$(call sgn_instances,$(PART_UNIT.$(1)))" SGN_UNIT_NETLIST=$(call UNIT_NETLIST,$(PART_UNIT.$(1))) \
-	    SGN_PARTITION_NETLIST=$(call PART_NETLIST,$(1)) $(YOSYS) -q -l $(PART_WORK)/$(1).log -c syn/partition.tcl || exit 1; \
+	    SGN_INSTANCES="$(call sgn_instances,$(PART_UNIT.$(1)))" \
+	    SGN_UNIT_NETLIST=$(call UNIT_NETLIST,$(PART_UNIT.$(1))) SGN_PARTITION_NETLIST=$(call PART_NETLIST,$(1)) \
+	    $(YOSYS) -q -l $(PART_WORK)/$(1).log -c syn/partition.tcl || exit 1; \
 	  echo "$(call sgn_instances,$(PART_UNIT.$(1)))" > $(PART_WORK)/$(1).list; \
 	fi
 	@mkdir -p $(SYN_WORK)/results/asap7/$(1)/base
