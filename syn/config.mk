@@ -103,4 +103,4 @@ endif
 SGN_PARTITIONS.sgn_rpt = u_ingest u_ingest/u_take u_held
 SGN_PARTITIONS.sgn_cal = u_due u_queue.u_fifo u_place
 SGN_PARTITIONS.sgn_grant = u_ledger
-SGN_PARTITIONS.sgn_gtd = u_flight_fifo u_word_fifo u_post
+SGN_PARTITIONS.sgn_gtd = u_post.u_post_low u_post.u_post_high u_post.u_pending_low u_post.u_pending_high u_word_fifo
