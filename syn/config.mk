@@ -71,6 +71,11 @@ endif
 ifneq ($(filter sgn_regs sgn_grant_rest,$(DESIGN_NAME)),)
   export CORE_UTILIZATION = 20
 endif
+# The rest of sgn_gtd passes 6,463 ports between its FIFOs and the unit's neighbours, with only about
+# 3,500 um2 of cells, so its core is sized by the pins.
+ifneq ($(filter sgn_gtd_rest,$(DESIGN_NAME)),)
+  export CORE_UTILIZATION = 8
+endif
 
 # SIZE LAID OUT
 # SGN_SIZE names the size set of rtl/sgn_pkg.sv that a unit is built with, and the reports print it.
