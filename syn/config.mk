@@ -71,8 +71,8 @@ endif
 ifneq ($(filter sgn_regs sgn_grant_rest,$(DESIGN_NAME)),)
   export CORE_UTILIZATION = 20
 endif
-# The rest of sgn_gtd passes 6,463 ports between its FIFOs and the unit's neighbours, with only about
-# 3,500 um2 of cells, so its core is sized by the pins.
+# The rest of sgn_gtd has 6,463 ports, between its FIFOs and the unit's neighbours, for 13,711 cells,
+# so its core is sized by the pins.
 ifneq ($(filter sgn_gtd_rest,$(DESIGN_NAME)),)
   export CORE_UTILIZATION = 8
 endif
