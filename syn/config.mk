@@ -21,6 +21,13 @@ export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE =
 
+# sgn_rpt is mapped with the flow's area script. The speed script repeats its resynthesis five times
+# on every module, which took 79 CPU-minutes on the unit at full size, most of it on the flat report
+# buffer, and the unit had over 500 ps of setup slack at its layout size.
+ifneq ($(filter sgn_rpt,$(DESIGN_NAME)),)
+  export ABC_AREA = 1
+endif
+
 # MACROS
 # Every shape that the RAM wrappers can choose, whether or not the current sizes use it.
 SGN_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 fakeram7_128x64 fakeram7_256x32 \
@@ -60,17 +67,25 @@ ifneq ($(filter sgn_pred sgn_seq sgn_ctx,$(DESIGN_NAME)),)
   export CORE_UTILIZATION = 30
 endif
 # sgn_regs has 4,723 ports, which fill 4,744 pin slots at 40%. A 20% core gives about 6,700.
-ifneq ($(filter sgn_regs,$(DESIGN_NAME)),)
+# sgn_grant_rest has 3,919 ports for 4,340 slots at 40%, and about 6,100 at 20%.
+ifneq ($(filter sgn_regs sgn_grant_rest,$(DESIGN_NAME)),)
   export CORE_UTILIZATION = 20
+endif
+# The rest of sgn_gtd has 6,463 ports, between its FIFOs and the unit's neighbours, for 13,711 cells,
+# so its core is sized by the pins.
+ifneq ($(filter sgn_gtd_rest,$(DESIGN_NAME)),)
+  export CORE_UTILIZATION = 8
 endif
 
 # SIZE LAID OUT
 # SGN_SIZE names the size set of rtl/sgn_pkg.sv that a unit is built with, and the reports print it.
 # A unit past 40,000 cells at full size takes its own reduced set unless SGN_SIZE is given, so that
 # it routes in about an hour. Each set and the reason it keeps the unit's paths are in the package.
+# A partition of a unit (below) takes the size of its unit, SGN_UNIT.
+export SGN_UNIT ?= $(DESIGN_NAME)
 SGN_REDUCED_UNITS = sgn_rpt sgn_sur sgn_grant sgn_ctx sgn_cal
-ifneq ($(filter $(DESIGN_NAME),$(SGN_REDUCED_UNITS)),)
-  SGN_SIZE ?= $(DESIGN_NAME:sgn_%=%)
+ifneq ($(filter $(SGN_UNIT),$(SGN_REDUCED_UNITS)),)
+  SGN_SIZE ?= $(SGN_UNIT:sgn_%=%)
 endif
 export SGN_SIZE ?= full
 
@@ -86,3 +101,11 @@ ifneq ($(SGN_SIZE),full)
   endif
   export VERILOG_DEFINES ?= -D $(SGN_SIZE_DEFINE.$(SGN_SIZE))
 endif
+
+# PARTITIONS
+# syn/flow.mk lays out each of these instances alone, and the rest of the unit with them cut out, at
+# the unit's layout size. Each partition should stay near or below 30,000 cells.
+SGN_PARTITIONS.sgn_rpt = u_ingest u_ingest/u_take u_held
+SGN_PARTITIONS.sgn_cal = u_due u_queue.u_fifo u_place
+SGN_PARTITIONS.sgn_grant = u_ledger
+SGN_PARTITIONS.sgn_gtd = u_post.u_post_low u_post.u_post_high u_post.u_pending_low u_post.u_pending_high u_word_fifo
