@@ -1112,6 +1112,119 @@ class sgn_test_ingest_reset extends sgn_ingest_test;
   endtask
 endclass
 
+// ALLOC-ID WORD ACCESSES BY CAUSE
+// Filled by the cause probes of sgn_tb_probes.sv. An op of a job pass is classified where the pass
+// issues it and queued per bank, and the bank probe counts its RAM cycles when the op reaches them.
+class sgn_word_causes;
+  typedef enum int unsigned {
+    CAUSE_NONE,
+    CAUSE_VISIT_READ,
+    CAUSE_VISIT_WRITE,
+    CAUSE_VISIT_MERGE,
+    CAUSE_LEFTOVER_WRITE,
+    CAUSE_FORCED_READ,
+    CAUSE_FORCED_WRITE,
+    CAUSE_FIXED_READ,
+    CAUSE_FIXED_WRITE,
+    CAUSE_MISS_READ,
+    CAUSE_MISS_WRITE,
+    CAUSE_HOLD,
+    CAUSE_HOLD_FULL,
+    CAUSE_HOLD_CROWDED,
+    CAUSE_AT_ONCE,
+    CAUSE_COLORLESS,
+    CAUSE_COMMIT,
+    CAUSE_INDIRECT,
+    CAUSE_UNMATCHED,
+    CAUSE_COUNT
+  } cause_e;
+
+  typedef struct {
+    cause_e cause;
+    ctx_op_e op;
+  } engine_op_t;
+
+  static longint unsigned accesses[CAUSE_COUNT];
+  static engine_op_t engine_ops[NUM_PORTS][$];
+  static int unsigned job_serial;
+  static int unsigned written[int unsigned];  // job serial + 1 of the last write-back
+  static int unsigned forced[int unsigned];  // job serial + 1 of a visit forced by held records
+  static bit missed[int unsigned];  // fixed-pass reads of a node not in the table
+
+  static longint unsigned holds_kept;
+  static longint unsigned flushes;
+  static longint unsigned fills;
+  static longint unsigned refused_fills;
+  static longint unsigned dropped_unused;
+  static int unsigned table_peak;
+  static int unsigned table_peak_ports;
+  static int unsigned table_depth;
+
+  static function int unsigned key(int unsigned port, int unsigned local_index);
+    return port * ALLOCS_PER_PORT + local_index;
+  endfunction
+
+  static function void clear();
+    foreach (accesses[i]) accesses[i] = 0;
+    holds_kept = 0;
+    flushes = 0;
+    fills = 0;
+    refused_fills = 0;
+    dropped_unused = 0;
+    table_peak = 0;
+    table_peak_ports = 0;
+  endfunction
+
+  static function void add(cause_e cause);
+    if (sgn_activity_counter::counting) accesses[cause]++;
+  endfunction
+
+  static function string label(cause_e cause);
+    case (cause)
+      CAUSE_VISIT_READ: return "visit read, due or requesting";
+      CAUSE_VISIT_WRITE: return "visit write-back";
+      CAUSE_VISIT_MERGE: return "visit write-back merged with a colorless grant";
+      CAUSE_LEFTOVER_WRITE: return "second write of a leftover recipient";
+      CAUSE_FORCED_READ: return "visit forced by a held record, read";
+      CAUSE_FORCED_WRITE: return "visit forced by a held record, write-back";
+      CAUSE_FIXED_READ: return "fixed-pass word read, Alloc-ID served from its word";
+      CAUSE_FIXED_WRITE: return "fixed-pass word write";
+      CAUSE_MISS_READ: return "fallback, walked node not in the table, word read";
+      CAUSE_MISS_WRITE: return "fallback, walked node not in the table, word write";
+      CAUSE_HOLD: return "held grant, unclassified";
+      CAUSE_HOLD_FULL: return "fallback, held grant finds its bank full";
+      CAUSE_HOLD_CROWDED: return "fallback, held grant finds its entry near the top";
+      CAUSE_AT_ONCE: return "record applied at once, or held records written after the seal";
+      CAUSE_COLORLESS: return "colorless pass, companion read and tally";
+      CAUSE_COMMIT: return "commit";
+      CAUSE_INDIRECT: return "indirect read";
+      CAUSE_UNMATCHED: return "unmatched engine op";
+      default: return "none";
+    endcase
+  endfunction
+
+  // Prints the table and returns the word accesses it accounts for
+  static function longint unsigned report(string name, int unsigned frames);
+    longint unsigned total;
+    real per;
+    total = 0;
+    for (int cause = CAUSE_VISIT_READ; cause < CAUSE_COUNT; cause++) total += accesses[cause];
+    for (int cause = CAUSE_VISIT_READ; cause < CAUSE_COUNT; cause++) begin
+      if (accesses[cause] == 0 && cause inside {CAUSE_HOLD, CAUSE_UNMATCHED}) continue;
+      per = real'(accesses[cause]) / real'((frames == 0) ? 1 : frames);
+      $display("CAUSE: %s word accesses, %s: %0d, %0.2f per port frame", name, label(cause_e'(cause)),
+               accesses[cause], per);
+    end
+    $display("CAUSE: %s word accesses, all causes: %0d, %0.2f per port frame", name, total,
+             real'(total) / real'((frames == 0) ? 1 : frames));
+    $display("CAUSE: %s held grants kept without an access %0d, delta flushes %0d (statistics accesses)", name,
+             holds_kept, flushes);
+    $display("CAUSE: %s walked-node table of %0d entries: highest occupancy %0d (%0d ports), fills %0d, refused fills %0d, entries dropped untaken %0d",
+             name, table_depth, table_peak, table_peak_ports, fills, refused_fills, dropped_unused);
+    return total;
+  endfunction
+endclass
+
 // ACTIVITY_SPARSE
 // Every port full of provisioned Alloc-IDs with their SImax events running and 5% of them reporting. SRAM
 // accesses are compared in total with 4 per due or reporting Alloc-ID plus 64 per port and frame, and the
@@ -1220,12 +1333,25 @@ class sgn_test_activity_sparse extends sgn_ingest_test;
     longint unsigned per_unit[string];
     longint unsigned per_ram[string];
     string ram;
+    int unsigned loop_delay;
+    int unsigned cutoff;
+    int unsigned deadline;
+    longint unsigned word_accesses;
+    longint unsigned caused;
+
+    // Loop delay and cutoff of the specification's mix unless given
+    if (!$value$plusargs("LOOP_DELAY=%d", loop_delay)) loop_delay = 4;
+    if (!$value$plusargs("CUTOFF=%d", cutoff)) cutoff = 12_000;
+    deadline = (cutoff + 8_000 > 20_000) ? cutoff + 8_000 : 20_000;
+    if (loop_delay < 2 || loop_delay > 8) fail($sformatf("LOOP_DELAY %0d outside 2 to 8", loop_delay));
+    if (deadline >= period) fail($sformatf("CUTOFF %0d leaves no deadline within the frame", cutoff));
+    $display("INFO: %s at LOOP_DELAY %0d, CUTOFF %0d, DEADLINE %0d", name, loop_delay, cutoff, deadline);
 
     env.start();
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       port_cfg_t cfg;
-      cfg = plain_cfg(12_000, 20_000);
-      cfg.loop_delay = 4;
+      cfg = plain_cfg(cutoff, deadline);
+      cfg.loop_delay = LOOP_DELAY_W'(loop_delay);
       env.write_port_cfg(p, cfg, 1);
       for (int unsigned i = 0; i < allocs_per_port; i++) begin
         sgn_alloc_spec spec;
@@ -1252,6 +1378,7 @@ class sgn_test_activity_sparse extends sgn_ingest_test;
     wait_ticks(0, 1);
     window_start = env.framer[0].last_tick_cycle;
     sgn_activity_counter::clear();
+    sgn_word_causes::clear();
     sgn_activity_counter::counting = 1;
     wait_ticks(0, measured_frames);
     sgn_activity_counter::counting = 0;
@@ -1283,6 +1410,7 @@ class sgn_test_activity_sparse extends sgn_ingest_test;
 
     // Accesses per RAM instance, per kind of RAM and per unit
     accesses = 0;
+    word_accesses = 0;
     foreach (sgn_activity_counter::rams[i]) begin
       string path;
       string unit;
@@ -1290,6 +1418,7 @@ class sgn_test_activity_sparse extends sgn_ingest_test;
       counter = sgn_activity_counter::rams[i];
       accesses += counter.count;
       path = counter.path;
+      if (ram_kind(path) == "tb_top.u_dut.u_ctx.g_bank.u_word_ram.u_activity_probe") word_accesses += counter.count;
       unit = path.substr(0, path.len() - 1);
       for (int c = 13; c < path.len(); c++) begin
         if (path[c] == ".") begin
@@ -1313,6 +1442,9 @@ class sgn_test_activity_sparse extends sgn_ingest_test;
     foreach (per_unit[unit])
       $display("INFO: RAM accesses in %s %0d, %0.1f per port frame", unit, per_unit[unit],
                per_frame(per_unit[unit], frames_counted));
+    caused = sgn_word_causes::report(name, frames_counted);
+    $display("CAUSE: %s word RAM accesses seen by the RAM probes %0d, %0d not accounted for by a cause", name,
+             word_accesses, longint'(word_accesses) - longint'(caused));
     $display("INFO: total over %0d port frames: %s", frames_counted, frame_text(sum));
     $display("INFO: per port frame: %s", frame_average(sum, frames_counted));
     $display("INFO: job size: Alloc-IDs granted worst %0d mean %0.1f, bursts worst %0d mean %0.1f", most_allocs,
@@ -1325,6 +1457,9 @@ class sgn_test_activity_sparse extends sgn_ingest_test;
     if (frames_counted < NUM_PORTS * (measured_frames - 1))
       fail($sformatf("%0d port frames in the window, expected about %0d", frames_counted, NUM_PORTS * measured_frames));
     if (sum.reports == 0 || sum.due == 0) fail("the window holds no accepted report or no due Alloc-ID");
+    if (word_accesses == 0) fail("no access of the Alloc-ID word RAMs seen");
+    if (sgn_word_causes::accesses[sgn_word_causes::CAUSE_UNMATCHED] != 0)
+      fail("an engine op reached its bank out of the order the cause probes saw");
     if (accesses >= allowance)
       fail($sformatf("SRAM accesses %0d, not under the allowance %0d", accesses, allowance));
 

@@ -44,6 +44,237 @@ module sgn_tb_gate_probe (
   always @(posedge clk) if (sgn_activity_counter::counting && counter != null && enable === 1'b1) counter.count++;
 endmodule
 
+// WORD ACCESS CAUSES OF THE GUARANTEED PASSES
+// Ops are seen as the context join takes them, on the free clock like the join. The node answers
+// are mirrored on the cycles the pass clock runs, so the fixed-pass read of each answer knows
+// whether its node was in the walked-node table.
+module sgn_tb_gtd_cause_probe
+  import sgn_pkg::*;
+(
+    input logic                clk,
+    input logic                gate_enable,
+    input logic                job_accept,
+    input logic                demand_pass,
+    input logic                req_valid,
+    input logic                req_ready,
+    input ctx_op_e             req_op,
+    input logic [ PORT_W-1:0]  req_port,
+    input logic [LOCAL_W-1:0]  req_local,
+    input map_mask_t           hit_maps,
+    input logic                answer_arrives,
+    input logic                answer_hit,
+    input logic                answer_pop
+);
+  import sgn_tb_pkg::*;
+
+  bit answer_missed[$];
+
+  always @(posedge clk) begin
+    bit head_missed;
+    int unsigned key;
+    sgn_word_causes::engine_op_t entry;
+
+    head_missed = 0;
+    if (gate_enable === 1'b1) begin
+      if (job_accept === 1'b1) sgn_word_causes::job_serial++;
+      if (answer_arrives === 1'b1) answer_missed.push_back(answer_hit !== 1'b1);
+      if (answer_pop === 1'b1 && answer_missed.size() != 0) head_missed = answer_missed.pop_front();
+    end
+
+    if (req_valid === 1'b1 && req_ready === 1'b1) begin
+      key = sgn_word_causes::key(req_port, req_local);
+      entry.op = req_op;
+      if (req_op == CTX_HOLD_GRANT) begin
+        entry.cause = sgn_word_causes::CAUSE_HOLD;
+      end else if (req_op == CTX_WRITE) begin
+        if (sgn_word_causes::missed.exists(key)) begin
+          entry.cause = sgn_word_causes::CAUSE_MISS_WRITE;
+          sgn_word_causes::missed.delete(key);
+        end else begin
+          entry.cause = sgn_word_causes::CAUSE_FIXED_WRITE;
+        end
+      end else if (demand_pass) begin
+        if (hit_maps[MAP_DUE_OTHER] || (hit_maps[MAP_NONZERO_NA] && hit_maps[MAP_ELIGIBLE_NA]) ||
+            (hit_maps[MAP_NONZERO_BE] && hit_maps[MAP_ELIGIBLE_BE])) begin
+          entry.cause = sgn_word_causes::CAUSE_VISIT_READ;
+        end else begin
+          entry.cause = sgn_word_causes::CAUSE_FORCED_READ;
+          sgn_word_causes::forced[key] = sgn_word_causes::job_serial + 1;
+        end
+      end else if (head_missed) begin
+        entry.cause = sgn_word_causes::CAUSE_MISS_READ;
+        sgn_word_causes::missed[key] = 1;
+      end else begin
+        entry.cause = sgn_word_causes::CAUSE_FIXED_READ;
+      end
+      sgn_word_causes::engine_ops[req_port].push_back(entry);
+    end
+  end
+endmodule
+
+// WORD ACCESS CAUSES OF THE COLORLESS AND SURPLUS PASSES
+module sgn_tb_pass_cause_probe
+  import sgn_pkg::*;
+#(
+    parameter bit SURPLUS = 0
+) (
+    input logic               clk,
+    input logic               req_valid,
+    input logic               req_ready,
+    input ctx_op_e            req_op,
+    input logic [ PORT_W-1:0] req_port,
+    input logic [LOCAL_W-1:0] req_local
+);
+  import sgn_tb_pkg::*;
+
+  always @(posedge clk) begin
+    int unsigned key;
+    int unsigned stamp;
+    sgn_word_causes::engine_op_t entry;
+
+    if (req_valid === 1'b1 && req_ready === 1'b1) begin
+      key = sgn_word_causes::key(req_port, req_local);
+      stamp = sgn_word_causes::job_serial + 1;
+      entry.op = req_op;
+      if (!SURPLUS) begin
+        entry.cause = sgn_word_causes::CAUSE_COLORLESS;
+      end else if (sgn_word_causes::written.exists(key) && sgn_word_causes::written[key] == stamp) begin
+        entry.cause = sgn_word_causes::CAUSE_LEFTOVER_WRITE;
+      end else if (sgn_word_causes::forced.exists(key) && sgn_word_causes::forced[key] == stamp) begin
+        entry.cause = sgn_word_causes::CAUSE_FORCED_WRITE;
+      end else if (req_op == CTX_MERGE) begin
+        entry.cause = sgn_word_causes::CAUSE_VISIT_MERGE;
+      end else begin
+        entry.cause = sgn_word_causes::CAUSE_VISIT_WRITE;
+      end
+      if (SURPLUS) sgn_word_causes::written[key] = stamp;
+      sgn_word_causes::engine_ops[req_port].push_back(entry);
+    end
+  end
+endmodule
+
+// WORD ACCESS CAUSES AT THE BANK
+// Follows each op through the four stages and counts its read in stage 1 and its write in stage 4,
+// the cycles in which the word RAM is enabled for it.
+module sgn_tb_bank_cause_probe
+  import sgn_pkg::*;
+#(
+    parameter int unsigned NUM_CLIENTS = 4
+) (
+    input logic                   clk,
+    input logic                   op_valid,
+    input logic [NUM_CLIENTS-1:0] op_client,
+    input ctx_op_e                op_code,
+    input logic                   s1_hold,
+    input logic                   hold_fallback,
+    input logic                   grant_hit,
+    input logic                   ram_read,
+    input logic                   ram_write,
+    input logic                   event_valid,
+    input stat_kind_e             event_kind
+);
+  import sgn_tb_pkg::*;
+
+  // Client order of sgn_ctx
+  localparam int unsigned CLIENT_COMMIT = 0;
+  localparam int unsigned CLIENT_ENGINE = 1;
+  localparam int unsigned CLIENT_INGEST = 2;
+
+  int bank;
+  sgn_word_causes::cause_e stage_cause[4];
+
+  initial begin
+    string path;
+    path = $sformatf("%m");
+    bank = -1;
+    for (int c = 0; c + 7 < path.len(); c++) begin
+      if (path.substr(c, c + 6) == "g_bank[") begin
+        bank = path.substr(c + 7, c + 7).atoi();
+        break;
+      end
+    end
+    if (bank < 0) $fatal(1, "bank cause probe: no bank index in %s", path);
+    foreach (stage_cause[i]) stage_cause[i] = sgn_word_causes::CAUSE_NONE;
+  end
+
+  always @(posedge clk) begin
+    sgn_word_causes::cause_e taken;
+
+    if (s1_hold === 1'b1) begin
+      if (hold_fallback === 1'b1) begin
+        stage_cause[0] = (grant_hit === 1'b1) ? sgn_word_causes::CAUSE_HOLD_CROWDED :
+            sgn_word_causes::CAUSE_HOLD_FULL;
+      end else if (sgn_activity_counter::counting) begin
+        sgn_word_causes::holds_kept++;
+      end
+    end
+    if (ram_read === 1'b1) sgn_word_causes::add(stage_cause[0]);
+    if (ram_write === 1'b1) sgn_word_causes::add(stage_cause[3]);
+    if (event_valid === 1'b1 && event_kind == STAT_FLUSH && sgn_activity_counter::counting)
+      sgn_word_causes::flushes++;
+
+    taken = sgn_word_causes::CAUSE_NONE;
+    if (op_valid === 1'b1) begin
+      if (op_client[CLIENT_COMMIT]) begin
+        taken = sgn_word_causes::CAUSE_COMMIT;
+      end else if (op_client[CLIENT_INGEST]) begin
+        taken = sgn_word_causes::CAUSE_AT_ONCE;
+      end else if (!op_client[CLIENT_ENGINE]) begin
+        taken = sgn_word_causes::CAUSE_INDIRECT;
+      end else if (sgn_word_causes::engine_ops[bank].size() == 0) begin
+        taken = sgn_word_causes::CAUSE_UNMATCHED;
+      end else begin
+        sgn_word_causes::engine_op_t entry;
+        entry = sgn_word_causes::engine_ops[bank].pop_front();
+        taken = (entry.op == op_code) ? entry.cause : sgn_word_causes::CAUSE_UNMATCHED;
+      end
+    end
+    stage_cause[3] = stage_cause[2];
+    stage_cause[2] = stage_cause[1];
+    stage_cause[1] = stage_cause[0];
+    stage_cause[0] = taken;
+  end
+endmodule
+
+// WALKED-NODE TABLE
+module sgn_tb_due_probe
+  import sgn_pkg::*;
+#(
+    parameter int unsigned DEPTH = 128
+) (
+    input logic                           clk,
+    input logic                           fill,
+    input logic [ PORT_W-1:0]             fill_port,
+    input logic [  DEPTH-1:0]             valid,
+    input logic [  DEPTH-1:0][PORT_W-1:0] port,
+    input logic [  DEPTH-1:0]             free_one,
+    input logic                           drop_port,
+    input logic [  DEPTH-1:0]             drop_match
+);
+  import sgn_tb_pkg::*;
+
+  initial sgn_word_causes::table_depth = DEPTH;
+
+  always @(posedge clk) begin
+    if (sgn_activity_counter::counting) begin
+      if (drop_port === 1'b1) sgn_word_causes::dropped_unused += $countones(drop_match);
+      if (fill === 1'b1) begin
+        sgn_word_causes::fills++;
+        if (free_one == '0) begin
+          sgn_word_causes::refused_fills++;
+        end else if ($countones(valid) + 1 > sgn_word_causes::table_peak) begin
+          bit [NUM_PORTS-1:0] holding;
+          holding = '0;
+          holding[fill_port] = 1'b1;
+          for (int entry = 0; entry < DEPTH; entry++) if (valid[entry]) holding[port[entry]] = 1'b1;
+          sgn_word_causes::table_peak = $countones(valid) + 1;
+          sgn_word_causes::table_peak_ports = $countones(holding);
+        end
+      end
+    end
+  end
+endmodule
+
 bind sgn_ram_sp sgn_tb_ram_probe u_activity_probe (
     .clk(clk),
     .first_enable(enable),
@@ -59,6 +290,72 @@ bind sgn_ram_1r1w sgn_tb_ram_probe u_activity_probe (
 bind sgn_clock_gate sgn_tb_gate_probe u_enable_probe (
     .clk(clk),
     .enable(enable)
+);
+bind sgn_gtd sgn_tb_gtd_cause_probe u_cause_probe (
+    .clk(clk),
+    .gate_enable(gate_enable),
+    .job_accept(job_accept),
+    .demand_pass(demand_pass),
+    .req_valid(ctx.req_valid),
+    .req_ready(ctx.req_ready),
+    .req_op(ctx.req_op),
+    .req_port(ctx.req_port),
+    .req_local(ctx.req_local),
+    .hit_maps(hit_head.maps),
+    .answer_arrives(lookup_valid[NODE_RSP_LATENCY-1]),
+    .answer_hit(node.rsp_hit),
+    .answer_pop(answer_pop)
+);
+
+bind sgn_pred sgn_tb_pass_cause_probe #(
+    .SURPLUS(0)
+) u_cause_probe (
+    .clk(clk),
+    .req_valid(ctx.req_valid),
+    .req_ready(ctx.req_ready),
+    .req_op(ctx.req_op),
+    .req_port(ctx.req_port),
+    .req_local(ctx.req_local)
+);
+
+bind sgn_sur sgn_tb_pass_cause_probe #(
+    .SURPLUS(1)
+) u_cause_probe (
+    .clk(clk),
+    .req_valid(ctx.req_valid),
+    .req_ready(ctx.req_ready),
+    .req_op(ctx.req_op),
+    .req_port(ctx.req_port),
+    .req_local(ctx.req_local)
+);
+
+bind sgn_ctx_bank sgn_tb_bank_cause_probe #(
+    .NUM_CLIENTS(NUM_CLIENTS)
+) u_cause_probe (
+    .clk(clk),
+    .op_valid(op_valid),
+    .op_client(op_client),
+    .op_code(op_code),
+    .s1_hold(s1_hold),
+    .hold_fallback(hold_fallback),
+    .grant_hit(grant_hit),
+    .ram_read(ram_read),
+    .ram_write(ram_write),
+    .event_valid(event_valid),
+    .event_kind(event_kind)
+);
+
+bind sgn_cal_due sgn_tb_due_probe #(
+    .DEPTH(DEPTH)
+) u_due_probe (
+    .clk(engine_clk),
+    .fill(fill),
+    .fill_port(fill_port),
+    .valid(valid),
+    .port(port),
+    .free_one(free_one),
+    .drop_port(drop_port),
+    .drop_match(drop_match)
 );
 // verilator lint_on BLKSEQ
 // verilator lint_on WIDTHEXPAND
