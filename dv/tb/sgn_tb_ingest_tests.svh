@@ -1128,6 +1128,8 @@ class sgn_word_causes;
     CAUSE_FIXED_WRITE,
     CAUSE_MISS_READ,
     CAUSE_MISS_WRITE,
+    CAUSE_ABSENT_READ,
+    CAUSE_ABSENT_WRITE,
     CAUSE_HOLD,
     CAUSE_HOLD_FULL,
     CAUSE_HOLD_CROWDED,
@@ -1144,12 +1146,22 @@ class sgn_word_causes;
     ctx_op_e op;
   } engine_op_t;
 
+  // What the walked-node table held for a fixed-pass lookup
+  typedef enum int unsigned {
+    LOOK_SERVED,
+    LOOK_NOT_SERVED,
+    LOOK_REFUSED,
+    LOOK_ABSENT
+  } look_e;
+
   static longint unsigned accesses[CAUSE_COUNT];
   static engine_op_t engine_ops[NUM_PORTS][$];
   static int unsigned job_serial;
   static int unsigned written[int unsigned];  // job serial + 1 of the last write-back
   static int unsigned forced[int unsigned];  // job serial + 1 of a visit forced by held records
-  static bit missed[int unsigned];  // fixed-pass reads of a node not in the table
+  static cause_e missed[int unsigned];  // write cause of a fixed-pass read that fell back
+  static look_e lookups[$];  // in lookup order
+  static bit refused[int unsigned];  // served kind of a node whose fill was refused
 
   static longint unsigned holds_kept;
   static longint unsigned flushes;
@@ -1187,10 +1199,12 @@ class sgn_word_causes;
       CAUSE_LEFTOVER_WRITE: return "second write of a leftover recipient";
       CAUSE_FORCED_READ: return "visit forced by a held record, read";
       CAUSE_FORCED_WRITE: return "visit forced by a held record, write-back";
-      CAUSE_FIXED_READ: return "fixed-pass word read, Alloc-ID served from its word";
-      CAUSE_FIXED_WRITE: return "fixed-pass word write";
-      CAUSE_MISS_READ: return "fallback, walked node not in the table, word read";
-      CAUSE_MISS_WRITE: return "fallback, walked node not in the table, word write";
+      CAUSE_FIXED_READ: return "fixed-pass word read, Alloc-ID not served from its node";
+      CAUSE_FIXED_WRITE: return "fixed-pass word write, Alloc-ID not served from its node";
+      CAUSE_MISS_READ: return "fallback, node refused by a full walked-node table, word read";
+      CAUSE_MISS_WRITE: return "fallback, node refused by a full walked-node table, word write";
+      CAUSE_ABSENT_READ: return "fallback, node not in the walked-node table otherwise, word read";
+      CAUSE_ABSENT_WRITE: return "fallback, node not in the walked-node table otherwise, word write";
       CAUSE_HOLD: return "held grant, unclassified";
       CAUSE_HOLD_FULL: return "fallback, held grant finds its bank full";
       CAUSE_HOLD_CROWDED: return "fallback, held grant finds its entry near the top";

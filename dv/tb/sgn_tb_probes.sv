@@ -62,23 +62,23 @@ module sgn_tb_gtd_cause_probe
     input logic [LOCAL_W-1:0]  req_local,
     input map_mask_t           hit_maps,
     input logic                answer_arrives,
-    input logic                answer_hit,
     input logic                answer_pop
 );
   import sgn_tb_pkg::*;
 
-  bit answer_missed[$];
+  sgn_word_causes::look_e answers[$];
 
   always @(posedge clk) begin
-    bit head_missed;
+    sgn_word_causes::look_e head;
     int unsigned key;
     sgn_word_causes::engine_op_t entry;
 
-    head_missed = 0;
+    head = sgn_word_causes::LOOK_NOT_SERVED;
     if (gate_enable === 1'b1) begin
       if (job_accept === 1'b1) sgn_word_causes::job_serial++;
-      if (answer_arrives === 1'b1) answer_missed.push_back(answer_hit !== 1'b1);
-      if (answer_pop === 1'b1 && answer_missed.size() != 0) head_missed = answer_missed.pop_front();
+      if (answer_arrives === 1'b1 && sgn_word_causes::lookups.size() != 0)
+        answers.push_back(sgn_word_causes::lookups.pop_front());
+      if (answer_pop === 1'b1 && answers.size() != 0) head = answers.pop_front();
     end
 
     if (req_valid === 1'b1 && req_ready === 1'b1) begin
@@ -88,7 +88,7 @@ module sgn_tb_gtd_cause_probe
         entry.cause = sgn_word_causes::CAUSE_HOLD;
       end else if (req_op == CTX_WRITE) begin
         if (sgn_word_causes::missed.exists(key)) begin
-          entry.cause = sgn_word_causes::CAUSE_MISS_WRITE;
+          entry.cause = sgn_word_causes::missed[key];
           sgn_word_causes::missed.delete(key);
         end else begin
           entry.cause = sgn_word_causes::CAUSE_FIXED_WRITE;
@@ -101,9 +101,12 @@ module sgn_tb_gtd_cause_probe
           entry.cause = sgn_word_causes::CAUSE_FORCED_READ;
           sgn_word_causes::forced[key] = sgn_word_causes::job_serial + 1;
         end
-      end else if (head_missed) begin
+      end else if (head == sgn_word_causes::LOOK_REFUSED) begin
         entry.cause = sgn_word_causes::CAUSE_MISS_READ;
-        sgn_word_causes::missed[key] = 1;
+        sgn_word_causes::missed[key] = sgn_word_causes::CAUSE_MISS_WRITE;
+      end else if (head == sgn_word_causes::LOOK_ABSENT) begin
+        entry.cause = sgn_word_causes::CAUSE_ABSENT_READ;
+        sgn_word_causes::missed[key] = sgn_word_causes::CAUSE_ABSENT_WRITE;
       end else begin
         entry.cause = sgn_word_causes::CAUSE_FIXED_READ;
       end
@@ -237,23 +240,60 @@ module sgn_tb_bank_cause_probe
 endmodule
 
 // WALKED-NODE TABLE
+// Lookups are classified on the free clock, where the table matches them, and fills on the
+// engine clock.
 module sgn_tb_due_probe
   import sgn_pkg::*;
+  import sgn_cal_pkg::*;
 #(
     parameter int unsigned DEPTH = 128
 ) (
-    input logic                           clk,
-    input logic                           fill,
-    input logic [ PORT_W-1:0]             fill_port,
-    input logic [  DEPTH-1:0]             valid,
-    input logic [  DEPTH-1:0][PORT_W-1:0] port,
-    input logic [  DEPTH-1:0]             free_one,
-    input logic                           drop_port,
-    input logic [  DEPTH-1:0]             drop_match
+    input logic                            clk,
+    input logic                            free_clk,
+    input logic                            fill,
+    input logic  [ PORT_W-1:0]             fill_port,
+    input logic  [LOCAL_W-1:0]             fill_local,
+    input node_t                           fill_node,
+    input logic  [  DEPTH-1:0]             valid,
+    input logic  [  DEPTH-1:0][ PORT_W-1:0] port,
+    input logic  [  DEPTH-1:0][LOCAL_W-1:0] local_index,
+    input node_t [  DEPTH-1:0]             node,
+    input logic  [  DEPTH-1:0]             free_one,
+    input logic                            drop_port,
+    input logic  [  DEPTH-1:0]             drop_match,
+    input logic                            lookup_valid,
+    input logic  [ PORT_W-1:0]             lookup_port,
+    input logic  [LOCAL_W-1:0]             lookup_local
 );
   import sgn_tb_pkg::*;
 
   initial sgn_word_causes::table_depth = DEPTH;
+
+  always @(posedge free_clk) begin
+    if (lookup_valid === 1'b1) begin
+      int unsigned key;
+      sgn_word_causes::look_e kind;
+      key = sgn_word_causes::key(lookup_port, lookup_local);
+      kind = sgn_word_causes::LOOK_ABSENT;
+      if (sgn_word_causes::refused.exists(key))
+        kind = sgn_word_causes::refused[key] ? sgn_word_causes::LOOK_REFUSED : sgn_word_causes::LOOK_NOT_SERVED;
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (valid[entry] && port[entry] == lookup_port && local_index[entry] == lookup_local)
+          kind = node[entry].fixed_service.served ? sgn_word_causes::LOOK_SERVED : sgn_word_causes::LOOK_NOT_SERVED;
+      end
+      sgn_word_causes::lookups.push_back(kind);
+    end
+  end
+
+  // The served kind of a refused node tells a fallback from an Alloc-ID that reads its word anyway
+  always @(posedge clk) begin
+    if (fill === 1'b1) begin
+      int unsigned key;
+      key = sgn_word_causes::key(fill_port, fill_local);
+      if (free_one == '0) sgn_word_causes::refused[key] = fill_node.fixed_service.served;
+      else sgn_word_causes::refused.delete(key);
+    end
+  end
 
   always @(posedge clk) begin
     if (sgn_activity_counter::counting) begin
@@ -303,7 +343,6 @@ bind sgn_gtd sgn_tb_gtd_cause_probe u_cause_probe (
     .req_local(ctx.req_local),
     .hit_maps(hit_head.maps),
     .answer_arrives(lookup_valid[NODE_RSP_LATENCY-1]),
-    .answer_hit(node.rsp_hit),
     .answer_pop(answer_pop)
 );
 
@@ -349,13 +388,21 @@ bind sgn_cal_due sgn_tb_due_probe #(
     .DEPTH(DEPTH)
 ) u_due_probe (
     .clk(engine_clk),
+    .free_clk(clk),
     .fill(fill),
     .fill_port(fill_port),
+    .fill_local(fill_local),
+    .fill_node(fill_node),
     .valid(valid),
     .port(port),
+    .local_index(local_index),
+    .node(node),
     .free_one(free_one),
     .drop_port(drop_port),
-    .drop_match(drop_match)
+    .drop_match(drop_match),
+    .lookup_valid(lookup_valid),
+    .lookup_port(lookup_port),
+    .lookup_local(lookup_local)
 );
 // verilator lint_on BLKSEQ
 // verilator lint_on WIDTHEXPAND
