@@ -359,13 +359,18 @@ through these steps once per frame:
 1. The tick is taken. ``FRAME`` shows *L* and ``TICKED`` is set.
 2. Once the port's previous job has sealed and the port has no entries left in the calendar
    insert queue, the shadow FIFO commits every entry due at *L* (see `Staging and commit`_).
-3. The calendar then walks wheel slot *L* mod ``WHEEL_SLOTS``. Its SImax events set due bits and
+3. The calendar walks wheel slot *L* mod ``WHEEL_SLOTS``, starting ``WALK_LEAD`` cycles before
+   the cutoff, or right after the commit when that comes later. Its SImax events set due bits and
    its SImin events set eligible bits.
 4. Reports and usage records are applied as they arrive, and until the cutoff they all count for
    list *L*.
 5. At the cutoff, ``CUTOFF`` cycles after the tick, the port's job is queued.
 6. The job builds and seals list *L* into a free list buffer, and the list streams out.
 7. At the deadline, ``DEADLINE`` cycles after the tick, a job that has not sealed is late.
+
+``WALK_LEAD`` is 1,875 cycles, half of ``JOB_BUDGET``. The walk comes late in the frame because the
+calendar keeps the SImax nodes it reads until the job's re-inserts take them, and a walk at the tick
+would hold them through the whole wait for the cutoff (see `Walked-node table`_).
 
 Jobs run one at a time. A queued job starts when it is the oldest in the queue, no job is running
 and its own walk has ended. Jobs queue in cutoff order, and cutoffs in the same cycle queue in
@@ -402,12 +407,52 @@ walk is still pending also flags ``ERR_OVERRUN``. When that commit has not start
 into one commit at the newer *L* and one walk that ends at it, capped at ``WHEEL_SLOTS`` slots.
 Otherwise the new tick's commit and walk follow once the earlier walk has ended.
 
+**Walk timing.** A walk that waits for its lead starts at once when the port's job of *L* has been
+queued, when the cutoff has been dropped or when a later tick of the port has been taken, so a
+waiting walk never holds up a job or a commit. Nothing changes the port's wheel between the commit
+and the walk, because the port's previous job has linked its inserts and its next job waits for
+the walk. A tick that finds the walk of the last list still waiting has found its cutoff not yet
+come, so it flags ``ERR_SKIP`` as below and no ``ERR_OVERRUN``, and that walk runs before the new
+tick's commit. Skipped frames of a tick error are walked right after the tick, ahead of the commit
+as described above, and only the walk of *L* waits for its lead.
+
 **Skip.** At the cutoff the job is skipped when the port's previous job has not sealed or when
 neither list buffer of the port is free. A skipped job flags ``ERR_SKIP`` and touches nothing, so
 its due bits stay set for the next job, which serves them. Every tick restarts the port's cutoff
 and deadline counts. A cutoff that has not come when the next tick is taken is dropped and counted
 as a skip, and a list that has not sealed by the next tick of its port is late. A skipped job leaves
 ``JOB_CYCLES`` unchanged.
+
+Walked-node table
+~~~~~~~~~~~~~~~~~
+
+The calendar keeps each SImax node that a walk reads in a table of 128 entries shared by the
+ports, so that the fixed pass can serve from it and the re-insert can write the node without
+reading it. An entry is taken by the node's re-insert, forgotten by a commit of its Alloc-ID, and
+dropped when its port starts its next walk. A port therefore holds nodes from the start of its
+walk, ``WALK_LEAD`` cycles before its cutoff, until its job's inserts have been linked. The table
+is invisible at the ports. A node that finds the table full is read again by its insert, and the
+fixed pass then reads the Alloc-ID word instead, which costs accesses but changes no outcome.
+
+We size the table by this rule. When the cutoffs are spaced at least ``JOB_BUDGET`` apart and
+every job's inserts are linked within 2 × ``JOB_BUDGET`` - ``WALK_LEAD`` = 5,625 cycles of its
+cutoff, a port starts its walk only after the port two cutoffs before it has released its nodes.
+The table then holds the nodes of at most two ports, the one whose job runs or drains its inserts
+and the next in cutoff order, whatever ``CUTOFF``, the tick stagger, ``LOOP_DELAY`` or the number
+of Alloc-IDs provisioned. A job that meets the headroom target seals within ``JOB_BUDGET`` of its
+cutoff and leaves 1,875 cycles for its last inserts. The table must hold the SImax events walked
+for two lists.
+
+The second activity mix walks at most 73 SImax events for one list (``activity_fixed8``, ``make
+test``), so the rule needs 146 entries for it, and 160 entries would cover it at the closest cutoff
+spacing. The table has 128 entries. In ``activity_fixed8`` the cutoffs are 7,500 cycles apart and
+each port releases its nodes before the next one walks, so the highest occupancy is 73 entries of
+one port and no fill is refused, at every ``LOOP_DELAY`` and ``CUTOFF`` of the regression.
+
+Outside the rule the table can fill. That happens after a skipped job, whose nodes stay until the
+port walks again, after a catch-up walk, whose nodes stay until the walk of *L*, and when a late
+job keeps its nodes past the next walks. Those fills are refused and counted by the activity
+tests.
 
 Service types and parameters
 ----------------------------

@@ -23,6 +23,10 @@ module sgn_seq
   localparam logic [CATCHUP_W:0] CATCHUP_LIMIT = (CATCHUP_W + 1)'(WHEEL_SLOTS);
   localparam logic [CYCLE_W-1:0] CYCLE_MAX = '1;
 
+  // The walk of a list frame starts this many cycles ahead of the cutoff, so that its nodes stay in
+  // the walked-node table for about one job rather than from the tick.
+  localparam int unsigned WALK_LEAD = JOB_BUDGET / 2;
+
   typedef enum logic [2:0] {
     SERVE_IDLE,
     SERVE_PREPARE,
@@ -51,6 +55,10 @@ module sgn_seq
   // TICK WORK NOT STARTED
   logic [NUM_PORTS-1:0] work_pending_q;
   logic [NUM_PORTS-1:0][CATCHUP_W-1:0] work_count_q;  // slots ending at list_frame_q
+
+  // WALK AFTER THE COMMIT
+  logic [NUM_PORTS-1:0] walk_waiting_q;
+  logic [NUM_PORTS-1:0][FRAME_W-1:0] walk_frame_q;
 
   // JOB OF EACH PORT
   logic [NUM_PORTS-1:0] job_outstanding_q;  // queued or running
@@ -106,6 +114,12 @@ module sgn_seq
   logic [NUM_PORTS-1:0]                job_covered;
   logic [NUM_PORTS-1:0]                spacing_violation;
   logic [NUM_PORTS-1:0]                serve_eligible;
+  logic [NUM_PORTS-1:0]                commit_eligible;
+  logic [NUM_PORTS-1:0]                walk_eligible;
+  logic [NUM_PORTS-1:0]                lead_reached;
+  logic [NUM_PORTS-1:0]                walk_due;
+  logic [NUM_PORTS-1:0]                walk_parked;  // the commit ended ahead of the lead
+  logic [NUM_PORTS-1:0]                walk_picked;
   logic [NUM_PORTS-1:0]                remaining_valid;
   logic [NUM_PORTS-1:0][CATCHUP_W-1:0] remaining_count;
   logic [NUM_PORTS-1:0][CATCHUP_W-1:0] merged_count;
@@ -131,25 +145,39 @@ module sgn_seq
   // COMMIT AND WALK SERVICE
   logic                         pick_found;
   logic         [   PORT_W-1:0] pick_port;
+  logic                         pick_walk;
   logic                         commit_finished;
   logic                         walk_finished;
   logic                         catchup_finished;
   logic                         serve_finished;
   logic                         take_partial;
+  logic                         walk_now;
   logic         [CATCHUP_W-1:0] take_count;
   logic         [  FRAME_W-1:0] take_first;
   logic         [  FRAME_W-1:0] take_last;
   logic                         taken_q;  // the service took its share of the work last cycle
   serve_state_e                 serve_state_d;
 
+  // A waiting walk goes at its lead, or at once when its port's job or a newer tick waits for it.
+  // Commits go ahead of waiting walks, so that a commit waits at most for one walk in progress.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      serve_eligible[p] = work_pending_q[p] && !walk.inserts_pending[p] &&
+      logic [CYCLE_W:0] lead_age;
+
+      lead_age = {1'b0, tick_age_q[p]} + (CYCLE_W + 1)'(WALK_LEAD);
+      lead_reached[p] = !cutoff_armed_q[p] || (lead_age >= {1'b0, cutoff_q[p]}) ||
+          work_pending_q[p] || job_outstanding_q[p];
+      walk_due[p] = walk_waiting_q[p] && lead_reached[p];
+      walk_parked[p] = commit_finished && (serve_count_q != '0) && !walk_now &&
+          (serve_port_q == PORT_W'(p));
+      commit_eligible[p] = !walk.inserts_pending[p] && work_pending_q[p] && !walk_waiting_q[p] &&
           (!job_outstanding_q[p] || !job_walked_q[p]);
+      walk_eligible[p] = !walk.inserts_pending[p] && walk_due[p];
     end
+    serve_eligible = (commit_eligible != '0) ? commit_eligible : walk_eligible;
 
     pick_found = 1'b0;
-    pick_port  = serve_pointer_q;
+    pick_port = serve_pointer_q;
     for (int offset = 0; offset < NUM_PORTS; offset++) begin
       int unsigned index;
       index = int'(serve_pointer_q) + offset;
@@ -158,6 +186,11 @@ module sgn_seq
         pick_found = 1'b1;
         pick_port  = PORT_W'(index);
       end
+    end
+    pick_walk = commit_eligible == '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      walk_picked[p] = (serve_state_q == SERVE_IDLE) && pick_found && pick_walk &&
+          (pick_port == PORT_W'(p));
     end
   end
 
@@ -197,11 +230,12 @@ module sgn_seq
   assign catchup_finished = ((serve_state_q == SERVE_CATCHUP) && walk.ready && walk.done) ||
       ((serve_state_q == SERVE_CATCHUP_WAIT) && walk.done);
   assign serve_finished = walk_finished || (commit_finished && (serve_count_q == '0));
+  assign walk_now = lead_reached[serve_port_q];
 
   always_comb begin
     serve_state_d = serve_state_q;
     unique case (serve_state_q)
-      SERVE_IDLE: if (pick_found) serve_state_d = SERVE_PREPARE;
+      SERVE_IDLE: if (pick_found) serve_state_d = pick_walk ? SERVE_WALK : SERVE_PREPARE;
       // Skipped frames are walked ahead of the commit, so nothing it places fires early
       SERVE_PREPARE: serve_state_d = (take_count > CATCHUP_W'(1)) ? SERVE_CATCHUP : SERVE_COMMIT;
       SERVE_CATCHUP, SERVE_CATCHUP_WAIT: begin
@@ -209,7 +243,8 @@ module sgn_seq
         else if (walk.ready) serve_state_d = SERVE_CATCHUP_WAIT;
       end
       SERVE_COMMIT, SERVE_COMMIT_WAIT: begin
-        if (commit_finished) serve_state_d = (serve_count_q == '0) ? SERVE_IDLE : SERVE_WALK;
+        if (commit_finished)
+          serve_state_d = ((serve_count_q == '0) || !walk_now) ? SERVE_IDLE : SERVE_WALK;
         else if (commit_go && tick.commit_ready) serve_state_d = SERVE_COMMIT_WAIT;
       end
       SERVE_WALK, SERVE_WALK_WAIT: begin
@@ -235,6 +270,10 @@ module sgn_seq
       if ((serve_state_q == SERVE_IDLE) && pick_found) begin
         serve_port_q    <= pick_port;
         serve_pointer_q <= (int'(pick_port) == NUM_PORTS - 1) ? '0 : pick_port + PORT_W'(1);
+        if (pick_walk) begin
+          serve_last_q  <= walk_frame_q[pick_port];
+          serve_count_q <= CATCHUP_W'(1);
+        end
       end
       if (serve_state_q == SERVE_PREPARE) begin
         serve_first_q <= take_first;
@@ -313,7 +352,7 @@ module sgn_seq
 
       // With no work left the walk has passed the job, even after a tick number restart.
       finished_here = serve_finished && (serve_port_q == PORT_W'(p));
-      walked_now[p] = (!work_pending_q[p] &&
+      walked_now[p] = (!work_pending_q[p] && !walk_waiting_q[p] &&
                        !((serve_state_q != SERVE_IDLE) && (serve_port_q == PORT_W'(p)))) ||
           (finished_here &&
            (!work_pending_q[p] || frame_at_or_before(list_frame_q[p], serve_last_q)));
@@ -364,6 +403,8 @@ module sgn_seq
       list_overdue_q    <= '0;
       work_pending_q    <= '0;
       work_count_q      <= '0;
+      walk_waiting_q    <= '0;
+      walk_frame_q      <= '0;
       job_outstanding_q <= '0;
       job_walked_q      <= '0;
       job_overdue_q     <= '0;
@@ -398,6 +439,14 @@ module sgn_seq
           end
           work_pending_q[p] <= remaining_valid[p];
           work_count_q[p]   <= remaining_count[p];
+        end
+
+        // Walk left for the lead
+        if (walk_parked[p]) begin
+          walk_waiting_q[p] <= 1'b1;
+          walk_frame_q[p]   <= serve_last_q;
+        end else if (walk_picked[p]) begin
+          walk_waiting_q[p] <= 1'b0;
         end
 
         // Job

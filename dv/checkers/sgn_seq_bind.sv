@@ -22,6 +22,7 @@ bind sgn_seq sgn_seq_chk #(
     .serve_busy       (serve_state_q != SERVE_IDLE),
     .serve_port       (serve_port_q),
     .work_pending     (work_pending_q),
+    .walk_waiting     (walk_waiting_q),
     .queue_count      (queue_count_q),
     .queue_push       (queue_now),
     .queue_pop        (launch),

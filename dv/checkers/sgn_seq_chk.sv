@@ -29,6 +29,7 @@ module sgn_seq_chk
     input logic                 serve_busy,
     input logic [   PORT_W-1:0] serve_port,
     input logic [NUM_PORTS-1:0] work_pending,
+    input logic [NUM_PORTS-1:0] walk_waiting,
 
     // JOB QUEUE
     input logic [QUEUE_COUNT_W-1:0] queue_count,
@@ -110,7 +111,20 @@ module sgn_seq_chk
     unwalked_job_has_work :
     assert property (@(posedge clk) disable iff (!rst_n)
       job_outstanding[port] && !job_walked[port] |->
-        work_pending[port] || (serve_busy && (serve_port == PORT_W'(port))));
+        work_pending[port] || walk_waiting[port] || (serve_busy && (serve_port == PORT_W'(port))));
+
+    // The walk left after a commit goes before the port's next commit and job
+    commit_after_walk :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && (commit_port == PORT_W'(port)) |-> !walk_waiting[port]);
+
+    launch_after_walk :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      queue_pop && (launch_port == PORT_W'(port)) |-> !walk_waiting[port]);
+
+    walk_not_waiting_while_served :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      walk_valid && (walk_port == PORT_W'(port)) |-> !walk_waiting[port]);
 
     push_only_when_free :
     assert property (@(posedge clk) disable iff (!rst_n)

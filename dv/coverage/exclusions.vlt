@@ -30,7 +30,7 @@ coverage_off -file "rtl/sgn_regs_shadow.sv" -lines 244
 coverage_off -file "rtl/sgn_rpt.sv" -lines 396
 
 // serve_state_q of sgn_seq is reset synchronously and only ever loaded with named states
-coverage_off -file "rtl/sgn_seq.sv" -lines 219
+coverage_off -file "rtl/sgn_seq.sv" -lines 254
 
 // phase of sgn_sur is reset synchronously and only ever loaded with named states
 coverage_off -file "rtl/sgn_sur.sv" -lines 308
