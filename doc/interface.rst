@@ -409,12 +409,14 @@ Otherwise the new tick's commit and walk follow once the earlier walk has ended.
 
 **Walk timing.** A walk that waits for its lead starts at once when the port's job of *L* has been
 queued, when the cutoff has been dropped or when a later tick of the port has been taken, so a
-waiting walk never holds up a job or a commit. Nothing changes the port's wheel between the commit
-and the walk, because the port's previous job has linked its inserts and its next job waits for
-the walk. A tick that finds the walk of the last list still waiting has found its cutoff not yet
-come, so it flags ``ERR_SKIP`` as below and no ``ERR_OVERRUN``, and that walk runs before the new
-tick's commit. Skipped frames of a tick error are walked right after the tick, ahead of the commit
-as described above, and only the walk of *L* waits for its lead.
+waiting walk never holds up a job or a commit of its own port. Commits go ahead of walks that wait
+to start, so a commit waits behind other commits and at most one walk already in progress, which
+takes up to about 1,150 cycles. Nothing changes the port's wheel between the commit and the walk,
+because the port's previous job has linked its inserts and its next job waits for the walk. A
+tick that finds the walk of the last list still waiting has found its cutoff not yet come, so it
+flags ``ERR_SKIP`` as below and no ``ERR_OVERRUN``, and that walk runs before the new tick's
+commit. Skipped frames of a tick error are walked right after the tick, ahead of the commit as
+described above, and only the walk of *L* waits for its lead.
 
 **Skip.** At the cutoff the job is skipped when the port's previous job has not sealed or when
 neither list buffer of the port is free. A skipped job flags ``ERR_SKIP`` and touches nothing, so
