@@ -561,11 +561,13 @@ own booked amount from its slot, floored at 0.
 booked above ``GTD_BUDGET``. That is the case for a ``RANGE`` of 0 or a move whose one candidate is
 booked above ``GTD_BUDGET`` - *k*, for a window whose every frame is, and for any placement whose
 *k* alone exceeds ``GTD_BUDGET``. Only the placements that book can go over budget: an activation,
-a served event and the move of a modify. A carried event and an SImin event book nothing, and a
-modify that leaves its event in place or finds it due places nothing. Each placement that goes over
-budget flags ``ERR_BUDGET`` once on its port when the calendar makes it, which is during the commit
-for an activation or a move and before the port's next commit for a served event. ``GTD_BUDGET`` is
-taken when the placement is made.
+a served event, and the move or re-booking of a modify. A carried event and an SImin event book
+nothing, and a modify that finds its event due, or leaves it in place with its booked amount
+unchanged, places nothing. A re-booking has one candidate, the event's own frame, so it goes over
+budget when the frame's booked amount after it is above ``GTD_BUDGET``. Each placement that goes
+over budget flags ``ERR_BUDGET`` once on its port when the calendar makes it, which is during the
+commit for an activation, a move or a re-booking and before the port's next commit for a served
+event. ``GTD_BUDGET`` is taken when the placement is made.
 
 While no placement of a port has gone over budget, no slot of the port is booked above
 ``GTD_BUDGET``. When in addition ``GTD_BUDGET`` plus both window sizes fits ``CAPACITY`` and the
@@ -588,8 +590,15 @@ admission fault.
   max(previous service + new ``OFFSET``, *L*), books the new *k* there and sets the deadline to the
   previous service + new ``SI_MAX``. When that deadline is before *L* and the missed flag is clear,
   one miss is counted and the missed flag is set. A due event only takes the new deadline. When
-  both are unchanged the event stays where it is. Every modify also rewrites the node's copy of
-  the fields that the fixed pass serves from (see `Fixed pass`_), wherever the event is.
+  both are unchanged the event stays in its frame *f*. If it is linked, is not carried and its
+  booked amount differs from the *k* of the modify, it is re-booked there: the booked amount of
+  *f* becomes max(booked - old booked amount, 0) + *k*, the event's booked amount becomes *k*,
+  and ``ERR_BUDGET`` is flagged when the new booked amount of *f* is above ``GTD_BUDGET``. The
+  *k* of the modify is computed from the new context and the port's registers at the commit, so
+  a modify that changes ``AB_MIN``, ``PROFILE`` or ``REPORTING``, or follows a change of
+  ``MIN_GRANT``, the profile overheads or ``REPORT_BYTES``, re-books. Every modify also rewrites
+  the node's copy of the fields that the fixed pass serves from (see `Fixed pass`_), wherever the
+  event is.
 * A deactivation unlinks the event and releases its booking.
 
 A counted miss increments the statistics ``misses`` and flags ``ERR_MISS`` on the Alloc-ID's port.

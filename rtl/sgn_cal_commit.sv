@@ -85,6 +85,7 @@ module sgn_cal_commit
 
   logic linked;
   logic changed;
+  logic rebook;  // a modify that keeps the frame of its event and changes its booked amount
   logic remove;
   logic place;
   logic clear;
@@ -98,14 +99,19 @@ module sgn_cal_commit
   logic overdue;
   logic [FRAME_W-1:0] deadline;
   logic [FRAME_W-1:0] move_frame;
+  logic [FRAME_W-1:0] own_frame;
   logic [WORD_W-1:0] node_word;
   logic [LANE_W-1:0] node_lane;
 
   // DECISIONS
   assign linked = node.state == NODE_LINKED;
   assign changed = (si_max != node.si_max) || (offset != node.offset);
-  assign remove = linked && ((op != COMMIT_MODIFY) || changed);
-  assign place = (op == COMMIT_ACTIVATE) || ((op == COMMIT_MODIFY) && linked && changed);
+  // A re-booking is a move with one candidate, the frame the event already has.
+  assign rebook = (op == COMMIT_MODIFY) && linked && !changed && !node.carry
+      && (booking != node.booked);
+  assign remove = linked && ((op != COMMIT_MODIFY) || changed || rebook);
+  assign place = (op == COMMIT_ACTIVATE)
+      || ((op == COMMIT_MODIFY) && linked && (changed || rebook));
   assign clear = (op == COMMIT_DEACTIVATE)
       || ((op == COMMIT_ACTIVATE) && (node.state != NODE_IDLE));
   assign deadline = frame_add(node.prev_service, si_max);
@@ -114,6 +120,7 @@ module sgn_cal_commit
   assign retier = (op == COMMIT_MODIFY) && min_pending && (min_node.service != service);
   assign moves = (op == COMMIT_MODIFY) && (node.state != NODE_IDLE);
   assign move_frame = frame_max(frame_add(node.prev_service, offset), list_frame);
+  assign own_frame = list_frame - FRAME_W'(1) + FRAME_W'(node.stamp - walked[port]);
   assign node_word = word_of(node.slot);
   assign node_lane = lane_of(node.slot);
 
@@ -225,7 +232,7 @@ module sgn_cal_commit
       place_op.node.prev_service = list_frame - FRAME_W'(offset);
       place_op.node.deadline = list_frame - FRAME_W'(offset) + FRAME_W'(si_max);
     end else begin
-      place_op.base = move_frame;
+      place_op.base = rebook ? own_frame : move_frame;
       place_op.window = '0;
       place_op.node.missed = node.missed || missing;
       place_op.node.deadline = deadline;

@@ -280,6 +280,13 @@ class sgn_cal_model;
       allocs[port][index].frame = place(port, wanted, 0, amount);
       link(port, index);
       allocs[port][index].booked = amount;
+    end else if ((allocs[port][index].state == EVENT_LINKED) && !allocs[port][index].carry &&
+                 (amount != allocs[port][index].booked)) begin
+      // Re-booked in its own frame, as a placement with one candidate
+      release_booking(port, index);
+      allocs[port][index].frame = place(port, allocs[port][index].frame, 0, amount);
+      link(port, index);
+      allocs[port][index].booked = amount;
     end
 
     // The node is rewritten wherever the event is
