@@ -448,8 +448,8 @@ for two lists.
 The second activity mix walks at most 73 SImax events for one list (``activity_fixed8``, ``make
 test``), so the rule needs 146 entries for it, and 160 entries would cover it at the closest cutoff
 spacing. The table has 128 entries. In ``activity_fixed8`` the cutoffs are 7,500 cycles apart and
-each port releases its nodes before the next one walks, so the highest occupancy is 73 entries of
-one port and no fill is refused, at every ``LOOP_DELAY`` and ``CUTOFF`` of the regression.
+each port releases its nodes before the next one walks, so at every ``LOOP_DELAY`` and ``CUTOFF``
+of the regression the table holds at most 73 entries, all of one port, and refuses no fill.
 
 Outside the rule the table can fill. That happens after a skipped job, whose nodes stay until the
 port walks again, after a catch-up walk, whose nodes stay until the walk of *L*, and when a late
