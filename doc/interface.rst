@@ -446,8 +446,8 @@ cutoff and leaves 1,875 cycles for its last inserts. The table must hold the SIm
 for two lists.
 
 The second activity mix walks at most 73 SImax events for one list (``activity_fixed8``, ``make
-test``), so the rule needs 146 entries for it, and 160 entries would cover it at the closest cutoff
-spacing. The table has 128 entries. In ``activity_fixed8`` the cutoffs are 7,500 cycles apart and
+test``), so at the closest cutoff spacing the rule needs 146 entries for it, more than the 128 of
+the table. In ``activity_fixed8`` the cutoffs are 7,500 cycles apart and
 each port releases its nodes before the next one walks, so at every ``LOOP_DELAY`` and ``CUTOFF``
 of the regression the table holds at most 73 entries, all of one port, and refuses no fill.
 
