@@ -11,6 +11,7 @@ module sgn_cal
     sgn_insert_if.sink   insert,
     sgn_commit_if.sink   commit,
     sgn_node_if.server   node,
+    sgn_bytes_if.calendar bytes,
     sgn_bitmap_if.source bits,
     sgn_stat_if.source   stat,
     sgn_err_if.source    err,
@@ -26,7 +27,8 @@ module sgn_cal
     MODE_IDLE,
     MODE_WALK,
     MODE_COMMIT,
-    MODE_DRAIN
+    MODE_DRAIN,
+    MODE_READ
   } mode_e;
 
   mode_e mode;
@@ -35,12 +37,17 @@ module sgn_cal
 
   logic walk_eligible;
   logic commit_eligible;
+  logic read_eligible;
   logic walk_start;
   logic commit_start;
+  logic read_start;
+  logic read_waiting;
   logic preempt;
   logic preempt_q;
   logic drain_stop;
   logic drain_issue;
+  logic keep_wait;
+  logic [NODE_BYTES_W-1:0] keep_bytes;
 
   logic clock_enable;
   logic engine_clk;
@@ -93,8 +100,13 @@ module sgn_cal
   logic due_fill;
   logic [LOCAL_W-1:0] due_fill_local;
   logic due_take;
+  logic due_present;
   logic due_hit;
   node_t due_node;
+  logic [PORT_W-1:0] due_port;
+  logic [LOCAL_W-1:0] due_local;
+  logic [PORT_W-1:0] read_port;
+  logic [LOCAL_W-1:0] read_local;
 
   logic [NUM_PORTS-1:0][BYTES_W-1:0] budget;
   logic [NUM_PORTS-1:0][STAMP_W-1:0] walked;  // slots walked per port
@@ -122,12 +134,14 @@ module sgn_cal
   assign commit_eligible = commit.valid && !pending[commit.port];
   assign commit_start = rst_n && (mode == MODE_IDLE) && commit_eligible;
   assign walk_start = rst_n && (mode == MODE_IDLE) && walk_eligible && !commit_eligible;
-  // The drain stops for a waiting walk or commit a cycle after the request arrives, which keeps
-  // the channel inputs off the RAM enables.
-  assign preempt = commit_eligible || walk_eligible;
+  assign read_start = rst_n && (mode == MODE_IDLE) && read_eligible && !commit_eligible
+      && !walk_eligible;
+  // The drain stops for a waiting walk, commit or statistics read a cycle after the request
+  // arrives, which keeps the channel inputs off the RAM enables.
+  assign preempt = commit_eligible || walk_eligible || read_eligible;
   assign drain_stop = preempt_q || (queue_count == '0);
   assign drain_issue = (mode == MODE_DRAIN) && !drain_stop && queue_head_valid && place_ready
-      && drain_room;
+      && drain_room && !keep_wait;
 
   assign walk.ready = walk_start;
   assign commit.ready = commit_start;
@@ -152,10 +166,12 @@ module sgn_cal
         MODE_IDLE: begin
           if (commit_start) mode <= MODE_COMMIT;
           else if (walk_start) mode <= MODE_WALK;
+          else if (read_start) mode <= MODE_READ;
           else if (queue_count != '0) mode <= MODE_DRAIN;
         end
         MODE_WALK: if (walk_done) mode <= MODE_IDLE;
         MODE_COMMIT: if (commit_done) mode <= MODE_IDLE;
+        MODE_READ: if (bytes.read_release) mode <= MODE_IDLE;
         default: if (drain_stop && !place_busy) mode <= MODE_IDLE;
       endcase
     end
@@ -164,11 +180,11 @@ module sgn_cal
   // CLOCK GATE
   // The engines see a clock while they hold work and in the cycle one of them is started.
   assign clock_enable = !rst_n || (mode == MODE_WALK) || (mode == MODE_COMMIT)
-      || (mode == MODE_DRAIN) || place_busy;
+      || (mode == MODE_DRAIN) || (mode == MODE_READ) || place_busy;
 
   sgn_clock_gate u_clock_gate (
       .clk      (clk),
-      .enable   (clock_enable || commit_start || walk_start),
+      .enable   (clock_enable || commit_start || walk_start || read_start),
       .gated_clk(engine_clk)
   );
 
@@ -221,6 +237,10 @@ module sgn_cal
     drain_op.node.range = queue_head.range;
     drain_op.node.service = queue_head.service;
     drain_op.node.fixed_service = queue_head.fixed_service;
+    drain_op.node.fixed_service.keep_granted = 1'b0;
+    if (queue_head.fixed_service.keep_granted) begin
+      drain_op.node.fixed_service.granted = due_present ? due_node.fixed_service.granted : keep_bytes;
+    end
     case (queue_head.kind)
       INSERT_SERVED: begin
         drain_op.kind   = PLACE_SERVED;
@@ -236,6 +256,44 @@ module sgn_cal
         drain_op.base = frame_add(queue_head.list_frame, queue_head.si_min);
       end
     endcase
+  end
+
+  // NODE BYTES KEPT BY AN INSERT
+  // A served insert whose node the fixed pass did not find held leaves the node's own bytes in
+  // place. When the table does not hold the node either, the drain reads them from the node RAM
+  // first, in a cycle that the placement leaves the node RAM free. Nothing else of the port
+  // touches the node while its insert is pending, so the bytes stay good until the issue.
+  typedef enum logic [1:0] {
+    KEEP_IDLE,
+    KEEP_WAIT,
+    KEEP_TAKE,
+    KEEP_READY
+  } keep_state_e;
+
+  keep_state_e keep_state;
+  logic keep_needed;
+  logic keep_issue;
+
+  assign keep_needed = (mode == MODE_DRAIN) && queue_head_valid
+      && (queue_head.kind == INSERT_SERVED) && queue_head.fixed_service.keep_granted && !due_present;
+  assign keep_wait = keep_needed && (keep_state != KEEP_READY);
+  assign keep_issue = keep_needed && (keep_state == KEEP_IDLE) && !place_req.node.enable;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      keep_state <= KEEP_IDLE;
+    end else begin
+      case (keep_state)
+        KEEP_IDLE: if (keep_issue) keep_state <= KEEP_WAIT;
+        KEEP_WAIT: keep_state <= KEEP_TAKE;
+        KEEP_TAKE: keep_state <= KEEP_READY;
+        default: if (drain_issue) keep_state <= KEEP_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (keep_state == KEEP_TAKE) keep_bytes <= rsp.node.fixed_service.granted;
   end
 
   assign place_valid = drain_issue || ((mode == MODE_COMMIT) && commit_place_valid);
@@ -307,12 +365,99 @@ module sgn_cal
       .forget_port    (commit.port),
       .forget_local   (commit.local_index),
       .take           (due_take),
-      .take_port      (place_op.port),
-      .take_local     (place_op.local_index),
+      .take_port      (due_port),
+      .take_local     (due_local),
+      .present        (due_present),
       .hit            (due_hit),
       .hit_node       (due_node),
       .lookup         (node)
   );
+
+  // The placement takes the entry of the op it issues. A statistics read only looks.
+  always_comb begin
+    case (mode)
+      MODE_COMMIT: begin
+        due_port  = commit_place_op.port;
+        due_local = commit_place_op.local_index;
+      end
+      MODE_READ: begin
+        due_port  = read_port;
+        due_local = read_local;
+      end
+      default: begin
+        due_port  = queue_head.port;
+        due_local = queue_head.local_index;
+      end
+    endcase
+  end
+
+  // STATISTICS READS
+  // A read of node bytes waits until its port has no insert pending, no fixed-pass write on its
+  // way and no commit running, and meanwhile the fixed pass moves no node bytes into a word. The
+  // calendar then stays in this mode until the bank has taken the read, so nothing of the port
+  // changes between the two halves of the answer.
+  typedef enum logic [1:0] {
+    READ_LOOK,
+    READ_WAIT,
+    READ_TAKE,
+    READ_HELD
+  } read_phase_e;
+
+  read_phase_e read_phase;
+  ram_req_t read_req;
+  logic read_answer;
+  logic [NODE_BYTES_W-1:0] read_bytes;
+
+  assign read_eligible = bytes.read_valid && read_waiting && !pending[bytes.read_port]
+      && !node.words_open && !bytes.committing[bytes.read_port];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_waiting <= 1'b0;
+      read_phase <= READ_LOOK;
+      read_answer <= 1'b0;
+    end else begin
+      read_waiting <= bytes.read_valid && !read_start;
+      read_answer <= 1'b0;
+      if (read_start) begin
+        read_phase <= READ_LOOK;
+      end else if (mode == MODE_READ) begin
+        case (read_phase)
+          READ_LOOK: begin
+            read_phase  <= due_present ? READ_HELD : READ_WAIT;
+            read_answer <= due_present;
+          end
+          READ_WAIT: read_phase <= READ_TAKE;
+          READ_TAKE: begin
+            read_phase  <= READ_HELD;
+            read_answer <= 1'b1;
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_start) begin
+      read_port  <= bytes.read_port;
+      read_local <= bytes.read_local;
+    end
+    if (read_phase == READ_LOOK) read_bytes <= due_node.fixed_service.granted;
+    else if (read_phase == READ_TAKE) read_bytes <= rsp.node.fixed_service.granted;
+  end
+
+  always_comb begin
+    read_req = '0;
+    read_req.node.enable = (mode == MODE_READ) && (read_phase == READ_LOOK) && !due_present;
+    read_req.node.port = read_port;
+    read_req.node.addr = read_local;
+  end
+
+  assign node.hold_moves = read_waiting || (mode == MODE_READ);
+  assign bytes.lock = mode == MODE_READ;
+  assign bytes.read_answer = read_answer;
+  assign bytes.read_bytes = read_bytes;
 
   // COMMITS
   sgn_cal_commit u_commit (
@@ -331,6 +476,9 @@ module sgn_cal
       .start_booking      (commit.booking),
       .start_fixed_service(commit.fixed_service),
       .done               (commit_done),
+      .merge_valid        (bytes.merge_valid),
+      .merge_ready        (bytes.merge_ready),
+      .merge_bytes        (bytes.merge_bytes),
       .req                (commit_req),
       .rsp                (rsp),
       .walked             (walked),
@@ -356,11 +504,21 @@ module sgn_cal
     end
   end
 
+  assign bytes.merge_port  = commit_port;
+  assign bytes.merge_local = commit_local;
+
   // RAM BANKS
   always_comb begin
     if (mode == MODE_WALK) req = walk_req;
     else if ((mode == MODE_COMMIT) && !place_busy) req = commit_req;
+    else if (mode == MODE_READ) req = read_req;
     else req = place_req;
+    if (keep_issue) begin
+      req.node.enable = 1'b1;
+      req.node.write  = 1'b0;
+      req.node.port   = queue_head.port;
+      req.node.addr   = queue_head.local_index;
+    end
   end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_bank

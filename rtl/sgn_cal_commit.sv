@@ -21,6 +21,11 @@ module sgn_cal_commit
     input  node_service_t               start_fixed_service,
     output logic                        done,
 
+    // NODE BYTES OF A MODIFY, MOVED INTO THE WORD
+    output logic                        merge_valid,
+    input  logic                        merge_ready,
+    output logic     [NODE_BYTES_W-1:0] merge_bytes,
+
     // RAMS
     output ram_req_t                              req,
     input  ram_rsp_t                              rsp,
@@ -47,6 +52,7 @@ module sgn_cal_commit
     COMMIT_READ,
     COMMIT_READ_WAIT,
     COMMIT_LOOK,
+    COMMIT_MERGE,
     COMMIT_FETCH,
     COMMIT_FETCH_WAIT,
     COMMIT_TAKE,
@@ -126,7 +132,8 @@ module sgn_cal_commit
         COMMIT_IDLE: if (start) state <= COMMIT_READ;
         COMMIT_READ: state <= COMMIT_READ_WAIT;
         COMMIT_READ_WAIT: state <= COMMIT_LOOK;
-        COMMIT_LOOK: state <= COMMIT_FETCH;
+        COMMIT_LOOK: state <= COMMIT_MERGE;
+        COMMIT_MERGE: if (!merge_valid || merge_ready) state <= COMMIT_FETCH;
         COMMIT_FETCH: state <= remove ? COMMIT_FETCH_WAIT : COMMIT_APPLY;
         COMMIT_FETCH_WAIT: state <= COMMIT_TAKE;
         COMMIT_TAKE: state <= COMMIT_UNLINK;
@@ -152,6 +159,14 @@ module sgn_cal_commit
   end
 
   assign done = state == COMMIT_DONE;
+
+  // A modify can end service from the node, so it hands the node's bytes to the word before it
+  // rewrites the node with none. A deactivation leaves them in the idle node, where statistics
+  // reads still count them, because the calendar cannot tell it from the release step of a
+  // reactivation, whose word already belongs to the new instance. The activation clears them.
+  assign merge_valid = (state == COMMIT_MERGE) && (op == COMMIT_MODIFY)
+      && (node.state != NODE_IDLE) && (node.fixed_service.granted != '0);
+  assign merge_bytes = node.fixed_service.granted;
   assign place_valid = state == COMMIT_PLACE;
   // A clearing commit clears every map of the Alloc-ID, then an activation sets the eligible bit
   // of its own tier. A modify moves the surplus bits to the tier of the new context. An Alloc-ID
@@ -338,7 +353,10 @@ module sgn_cal_commit
       req.node.enable = !place && (node.state != NODE_IDLE);
       req.node.write = 1'b1;
       req.node.data = stored;
-      if (op == COMMIT_DEACTIVATE) req.node.data = '0;
+      if (op == COMMIT_DEACTIVATE) begin
+        req.node.data = '0;
+        req.node.data.fixed_service.granted = node.fixed_service.granted;
+      end
     end
   end
 

@@ -20,10 +20,11 @@ module sgn_cal_due
     input logic [ PORT_W-1:0] forget_port,
     input logic [LOCAL_W-1:0] forget_local,
 
-    // LOOKUP BY AN INSERT, WHICH TAKES THE ENTRY
+    // LOOKUP BY AN INSERT, WHICH TAKES THE ENTRY, OR BY A STATISTICS READ
     input  logic                take,
     input  logic  [ PORT_W-1:0] take_port,
     input  logic  [LOCAL_W-1:0] take_local,
+    output logic                present,
     output logic                hit,
     output node_t               hit_node,
 
@@ -69,7 +70,8 @@ module sgn_cal_due
     end
   end
 
-  assign hit = take && (take_match != '0);
+  assign present = take_match != '0;
+  assign hit = take && present;
 
   // FREE ENTRY
   // The lowest free entry as a one-hot mask, found by a prefix OR so that the search is
@@ -144,8 +146,8 @@ module sgn_cal_due
   always_comb begin
     lookup_answer = '0;
     for (int unsigned entry = 0; entry < DEPTH; entry++) begin
-      lookup_match[entry] = valid[entry] && node[entry].fixed_service.served
-          && (port[entry] == lookup_port) && (local_index[entry] == lookup_local);
+      lookup_match[entry] = valid[entry] && (port[entry] == lookup_port)
+          && (local_index[entry] == lookup_local);
       if (lookup_match[entry]) begin
         lookup_answer = lookup_answer | answer_t'({
           node[entry].fixed_service,

@@ -11,6 +11,7 @@ module sgn_ctx
     sgn_ctx_if.server indirect_port,
 
     sgn_held_if.bank   held,
+    sgn_bytes_if.bank  bytes,
     sgn_stat_if.source stat,
 
     output logic init_done
@@ -46,14 +47,36 @@ module sgn_ctx
   logic        [NUM_CLIENTS-1:0]              rsp_valid;
   alloc_word_t [NUM_CLIENTS-1:0]              rsp_word;
 
-  assign req_valid[CLIENT_COMMIT] = commit_port.req_valid;
-  assign req_op[CLIENT_COMMIT] = commit_port.req_op;
-  assign req_port[CLIENT_COMMIT] = commit_port.req_port;
-  assign req_local[CLIENT_COMMIT] = commit_port.req_local;
-  assign req_wdata[CLIENT_COMMIT] = commit_port.req_wdata;
-  assign req_mask[CLIENT_COMMIT] = commit_port.req_mask;
-  assign req_tally[CLIENT_COMMIT] = commit_port.req_tally;
-  assign commit_port.req_ready = req_ready[CLIENT_COMMIT];
+  // The node bytes of a modify go in through the commit client while the shadow FIFO waits for
+  // the calendar, so they are ordered with the commit's own accesses. A statistics read that holds
+  // the calendar keeps new commit accesses out until its bank has taken it. An access offered
+  // before stays offered, and it belongs to another port, because the read waits for the commits
+  // of its own.
+  logic shadow_valid;
+  logic shadow_waiting;
+  alloc_word_t merge_wdata;
+
+  assign shadow_valid = commit_port.req_valid && (!bytes.lock || shadow_waiting);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) shadow_waiting <= 1'b0;
+    else shadow_waiting <= shadow_valid && !req_ready[CLIENT_COMMIT];
+  end
+
+  always_comb begin
+    merge_wdata = '0;
+    merge_wdata.delta.granted = DELTA_W'(bytes.merge_bytes);
+  end
+
+  assign req_valid[CLIENT_COMMIT] = shadow_valid || bytes.merge_valid;
+  assign req_op[CLIENT_COMMIT] = shadow_valid ? commit_port.req_op : CTX_NODE_BYTES;
+  assign req_port[CLIENT_COMMIT] = shadow_valid ? commit_port.req_port : bytes.merge_port;
+  assign req_local[CLIENT_COMMIT] = shadow_valid ? commit_port.req_local : bytes.merge_local;
+  assign req_wdata[CLIENT_COMMIT] = shadow_valid ? commit_port.req_wdata : merge_wdata;
+  assign req_mask[CLIENT_COMMIT] = shadow_valid ? commit_port.req_mask : '0;
+  assign req_tally[CLIENT_COMMIT] = shadow_valid ? commit_port.req_tally : '0;
+  assign commit_port.req_ready = req_ready[CLIENT_COMMIT] && shadow_valid;
+  assign bytes.merge_ready = req_ready[CLIENT_COMMIT] && !shadow_valid;
   assign commit_port.rsp_valid = rsp_valid[CLIENT_COMMIT];
   assign commit_port.rsp_word = rsp_word[CLIENT_COMMIT];
 
@@ -79,11 +102,54 @@ module sgn_ctx
   assign ingest_port.rsp_valid = rsp_valid[CLIENT_INGEST];
   assign ingest_port.rsp_word = rsp_word[CLIENT_INGEST];
 
-  assign req_valid[CLIENT_INDIRECT] = indirect_port.req_valid;
+  // STATISTICS READS
+  // A statistics read first asks the calendar for the bytes its SImax node owns, and goes to the
+  // bank with them once the calendar holds them still.
+  typedef enum logic [1:0] {
+    STAT_IDLE,
+    STAT_ASK,
+    STAT_TAKE
+  } stat_state_e;
+
+  stat_state_e stat_state;
+  logic stat_read;
+  logic [NODE_BYTES_W-1:0] node_bytes;
+  alloc_word_t stat_wdata;
+
+  assign stat_read = indirect_port.req_valid && (indirect_port.req_op == CTX_READ_STAT);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stat_state <= STAT_IDLE;
+    end else begin
+      case (stat_state)
+        STAT_IDLE: if (stat_read) stat_state <= STAT_ASK;
+        STAT_ASK: if (bytes.read_answer) stat_state <= STAT_TAKE;
+        default: if (req_ready[CLIENT_INDIRECT]) stat_state <= STAT_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bytes.read_answer) node_bytes <= bytes.read_bytes;
+  end
+
+  always_comb begin
+    stat_wdata = '0;
+    stat_wdata.delta.granted = DELTA_W'(node_bytes);
+  end
+
+  assign bytes.read_valid = stat_state == STAT_ASK;
+  assign bytes.read_port = indirect_port.req_port;
+  assign bytes.read_local = indirect_port.req_local;
+  assign bytes.read_release = (stat_state == STAT_TAKE) && req_ready[CLIENT_INDIRECT];
+
+  assign req_valid[CLIENT_INDIRECT] = indirect_port.req_valid &&
+      (!stat_read || (stat_state == STAT_TAKE));
   assign req_op[CLIENT_INDIRECT] = indirect_port.req_op;
   assign req_port[CLIENT_INDIRECT] = indirect_port.req_port;
   assign req_local[CLIENT_INDIRECT] = indirect_port.req_local;
-  assign req_wdata[CLIENT_INDIRECT] = indirect_port.req_wdata;
+  assign req_wdata[CLIENT_INDIRECT] = stat_read ? stat_wdata : indirect_port.req_wdata;
   assign req_mask[CLIENT_INDIRECT] = indirect_port.req_mask;
   assign req_tally[CLIENT_INDIRECT] = indirect_port.req_tally;
   assign indirect_port.req_ready = req_ready[CLIENT_INDIRECT];
@@ -128,8 +194,7 @@ module sgn_ctx
   // BANK ARBITRATION
   // The bank takes its highest-ranked client or nobody. A winner held back by a pending write
   // keeps the bank idle rather than letting a lower client pass, so no client starves behind
-  // write-only traffic. A hold is held back like a read, because its entry may be full and send
-  // it to the RAM. Ready is combinational from the request fields through a few gate levels,
+  // write-only traffic. Ready is combinational from the request fields through a few gate levels,
   // and every other input of the decision is a flop, so clients must drive requests from flops.
   //
   // Ingest ranks below commits and jobs, which have a frame deadline, while a record can wait in
@@ -150,8 +215,9 @@ module sgn_ctx
       assign hit[client] = req_valid[client] && (req_port[client] == PORT_W'(bank));
     end
 
+    // A statistics read that holds the calendar goes first.
     always_comb begin
-      if (hit[CLIENT_INDIRECT] && indirect_urgent) begin
+      if (hit[CLIENT_INDIRECT] && (indirect_urgent || (stat_state == STAT_TAKE))) begin
         choice = CLIENT_INDIRECT;
       end else if (hit[CLIENT_COMMIT]) begin
         choice = CLIENT_COMMIT;
@@ -187,7 +253,6 @@ module sgn_ctx
   logic [NUM_PORTS-1:0] bank_busy;
   logic [NUM_PORTS-1:0] event_waiting;
 
-  // Reset is clocked so that a short reset of an idle block still clears the held grants.
   assign clock_enable = !rst_n || sweeping || (|req_valid) || (|bank_busy) || (|event_waiting) ||
       stat.rsp_valid;
 
@@ -274,7 +339,7 @@ module sgn_ctx
       (NUM_CLIENTS'(1) << CLIENT_ENGINE);
 
   function automatic logic op_may_write(input ctx_op_e op);
-    return op inside {CTX_WRITE, CTX_ACTIVATE, CTX_MERGE, CTX_SUB_REQUEST, CTX_HOLD_GRANT};
+    return op inside {CTX_WRITE, CTX_ACTIVATE, CTX_MERGE, CTX_SUB_REQUEST, CTX_NODE_BYTES};
   endfunction
 
   logic [NUM_PORTS-1:0] writing;

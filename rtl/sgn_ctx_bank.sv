@@ -50,29 +50,18 @@ module sgn_ctx_bank
     output delta_t                   event_delta
 );
 
-  // HELD GRANTS
-  // An entry at or above 3 x 2^18 bytes takes no further grant, so with a grant below 2^18 an
-  // entry never leaves its 20 bits. Testing the two top bits keeps the adder off the path that
-  // decides whether a hold reads the RAM.
-  localparam int unsigned GRANT_ENTRIES = (ALLOCS_PER_PORT < 128) ? ALLOCS_PER_PORT : 128;
-  localparam int unsigned GRANT_BYTES_W = 20;
-
-  typedef logic [GRANT_ENTRIES-1:0] grant_mask_t;
-  typedef logic [GRANT_BYTES_W-1:0] grant_bytes_t;
-
   typedef struct packed {
     logic [NUM_CLIENTS-1:0] client;
     ctx_op_e op;
     logic [LOCAL_W-1:0] local_index;
   } tag_t;
 
-  // A hold reads and writes the word only when its entry cannot take it.
   function automatic logic op_reads(input ctx_op_e op);
-    return !(op inside {CTX_WRITE, CTX_HOLD_GRANT});
+    return op != CTX_WRITE;
   endfunction
 
   function automatic logic op_writes(input ctx_op_e op);
-    return op inside {CTX_WRITE, CTX_ACTIVATE, CTX_MERGE, CTX_SUB_REQUEST};
+    return op inside {CTX_WRITE, CTX_ACTIVATE, CTX_MERGE, CTX_SUB_REQUEST, CTX_NODE_BYTES};
   endfunction
 
   // STAGE VALIDS
@@ -98,7 +87,7 @@ module sgn_ctx_bank
 
   assign busy = s1_valid || s2_valid || s3_valid || s4_valid;
 
-  // Whether each stage reads or writes the word, settled in stage 1 for a hold
+  // Whether each stage reads or writes the word
   logic s1_reads;
   logic s1_writes;
   logic s2_writes;
@@ -140,7 +129,6 @@ module sgn_ctx_bank
   logic s2_far;  // the op two ahead writes this word
   logic s2_hit;  // records of this Alloc-ID are held in the report buffer
   held_t s2_held;
-  grant_bytes_t s2_grant;  // held grant applied by the read
   logic s3_near;
   logic s3_report_dropped;
   logic s3_usage_dropped;
@@ -154,18 +142,6 @@ module sgn_ctx_bank
 
   logic near_hit;
   logic far_hit;
-  grant_mask_t grant_valid;  // held grant entries
-  logic [GRANT_ENTRIES-1:0][LOCAL_W-1:0] grant_local;
-  grant_bytes_t [GRANT_ENTRIES-1:0] grant_bytes;
-
-  grant_mask_t grant_match;
-  grant_mask_t grant_free;
-  logic grant_hit;
-  logic grant_crowded;
-  grant_bytes_t grant_found;
-  logic s1_hold;
-  logic hold_fallback;
-  logic hold_kept;
 
   alloc_word_t new_word;
   alloc_word_t rsp_word_next;
@@ -190,7 +166,6 @@ module sgn_ctx_bank
       s2_far   <= far_hit;
       s2_hit   <= held_hit && s1_reads;
       s2_held  <= held;
-      s2_grant <= s1_reads ? grant_found : '0;
     end
 
     if (s2_valid) begin
@@ -219,26 +194,13 @@ module sgn_ctx_bank
   // out of the RAM, so every op works on the word as if they had been applied when taken. The
   // ops ahead that write the word have already taken the entry out of the buffer, so a forwarded
   // word never meets a held entry.
-  //
-  // A held grant is applied after the held records. The records never see it, and its outstanding
-  // bytes come from one adder on the word, with the usage bytes taken off the grant beforehand.
   alloc_word_t records_word;
-  logic usage_counted;
-  logic [OUTSTANDING_W-1:0] grant_less_usage;
 
   assign stored_word = s2_far ? s4_new : ram_rdata;
-  assign usage_counted = s2_hit && s2_held.has_usage && (!stored_word.context_word.active ||
-      !early_record(stored_word.request_word.guard, stored_word.request_word.activation_frame,
-                    s2_held.usage_frame));
-  assign grant_less_usage = OUTSTANDING_W'(s2_grant) - OUTSTANDING_W'(s2_held.used) -
-      OUTSTANDING_W'(s2_held.idle);
 
   always_comb begin
     records_word = held_apply(stored_word, s2_held, folded_report_dropped, folded_usage_dropped);
-    folded_word = s2_hit ? records_word : stored_word;
-    folded_word.outstanding = stored_word.outstanding +
-        (usage_counted ? grant_less_usage : OUTSTANDING_W'(s2_grant));
-    folded_word.delta.granted = stored_word.delta.granted + DELTA_W'(s2_grant);
+    folded_word  = s2_hit ? records_word : stored_word;
   end
 
   assign look_valid = s1_valid;
@@ -249,56 +211,8 @@ module sgn_ctx_bank
   assign fold_report_dropped = s3_valid && s3_report_dropped;
   assign fold_usage_dropped = s3_valid && s3_usage_dropped;
 
-  // HELD GRANTS
-  // Entries are looked up by the op in stage 1 and changed at the end of its cycle, so the next op
-  // already sees them. A kept hold neither reads nor writes the word. An op that reads the word
-  // applies the entry, and an op that writes it frees the entry, so an entry never meets a word
-  // forwarded from a write that followed it.
-  always_comb begin
-    grant_found = '0;
-    grant_crowded = 1'b0;
-    for (int entry = 0; entry < int'(GRANT_ENTRIES); entry++) begin
-      grant_match[entry] = grant_valid[entry] && (grant_local[entry] == s1_tag.local_index);
-      if (grant_match[entry]) begin
-        grant_found = grant_found | grant_bytes[entry];
-        grant_crowded = grant_crowded | (&grant_bytes[entry][GRANT_BYTES_W-1-:2]);
-      end
-    end
-    grant_hit = grant_match != '0;
-  end
-
-  // Lowest free entry
-  always_comb begin
-    grant_mask_t below;
-    below = ~grant_valid << 1;
-    for (int step = 1; step < int'(GRANT_ENTRIES); step = step * 2) below = below | (below << step);
-    grant_free = ~grant_valid & ~below;
-  end
-
-  assign s1_hold = s1_valid && (s1_tag.op == CTX_HOLD_GRANT);
-  assign hold_fallback = s1_hold && (grant_hit ? grant_crowded : (grant_free == '0));
-  assign hold_kept = s1_hold && !hold_fallback;
-  assign s1_reads = s1_valid && (op_reads(s1_tag.op) || hold_fallback);
-  assign s1_writes = s1_valid && (op_writes(s1_tag.op) || hold_fallback);
-
-  always_ff @(posedge gated_clk) begin
-    if (!rst_n) begin
-      grant_valid <= '0;
-    end else if (s1_writes) begin
-      grant_valid <= grant_valid & ~grant_match;
-    end else if (hold_kept && !grant_hit) begin
-      grant_valid <= grant_valid | grant_free;
-    end
-  end
-
-  always_ff @(posedge gated_clk) begin
-    for (int entry = 0; entry < int'(GRANT_ENTRIES); entry++) begin
-      if (hold_kept && (grant_hit ? grant_match[entry] : grant_free[entry])) begin
-        grant_local[entry] <= s1_tag.local_index;
-        grant_bytes[entry] <= grant_found + GRANT_BYTES_W'(s1_tally.granted);
-      end
-    end
-  end
+  assign s1_reads  = s1_valid && op_reads(s1_tag.op);
+  assign s1_writes = s1_valid && op_writes(s1_tag.op);
 
   // FORWARDING
   // Writes land four cycles after the accept, so the two ops ahead of a read may still hold
@@ -313,7 +227,8 @@ module sgn_ctx_bank
   alloc_word_t lowered;
   alloc_word_t updated;
   logic [REPORT_W:0] difference;
-  tally_t hold_tally;
+  alloc_word_t node_added;
+  delta_t read_delta;
 
   always_comb begin
     old_word = s3_near ? s4_new : s3_old;
@@ -324,14 +239,19 @@ module sgn_ctx_bank
     lowered = old_word;
     lowered.request_word.request = difference[REPORT_W] ? '0 : difference[REPORT_W-1:0];
 
-    hold_tally = '0;
-    hold_tally.granted = s3_tally.granted;
+    // Node bytes arrive in the granted delta of the write data, because they can exceed a tally.
+    node_added = old_word;
+    node_added.outstanding = old_word.outstanding + OUTSTANDING_W'(s3_wdata.delta.granted);
+    node_added.delta.granted = old_word.delta.granted + s3_wdata.delta.granted;
+
+    read_delta = old_word.delta;
+    read_delta.granted = old_word.delta.granted + s3_wdata.delta.granted;
 
     case (s3_tag.op)
       CTX_WRITE: updated = add_tally(s3_wdata, s3_tally);
       CTX_MERGE: updated = add_tally(merged, s3_tally);
       CTX_SUB_REQUEST: updated = add_tally(lowered, s3_tally);
-      CTX_HOLD_GRANT: updated = add_tally(old_word, hold_tally);
+      CTX_NODE_BYTES: updated = node_added;
       default: updated = old_word;
     endcase
 
@@ -349,6 +269,7 @@ module sgn_ctx_bank
       event_kind_next = STAT_ZERO;
     end else if (s3_tag.op == CTX_READ_STAT) begin
       event_next = 1'b1;
+      event_delta_next = read_delta;
     end else if (s3_writes && flush_due(updated.delta)) begin
       new_word.delta = '0;
       event_next = 1'b1;
@@ -370,7 +291,7 @@ module sgn_ctx_bank
   assign read_blocked = s3_valid && s3_writes;
 
   // RESPONSE
-  assign rsp_client = (s4_valid && !(s4_tag.op inside {CTX_WRITE, CTX_HOLD_GRANT})) ?
+  assign rsp_client = (s4_valid && !(s4_tag.op inside {CTX_WRITE, CTX_NODE_BYTES})) ?
       s4_tag.client : '0;
   assign rsp_word = s4_rsp;
 

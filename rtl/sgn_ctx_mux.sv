@@ -62,13 +62,14 @@ module sgn_ctx_mux
   };
 
   // JOIN
-  // Every op but a plain write or a hold is answered, and answers return in request order.
+  // Every op but a plain write or a node-byte merge is answered, and answers return in request
+  // order.
   logic [NUM_CLIENTS-1:0] client_answered;
   alloc_word_t response;
 
-  assign client_answered[CLIENT_GUARANTEED] = !(guaranteed.req_op inside {CTX_WRITE, CTX_HOLD_GRANT});
-  assign client_answered[CLIENT_COLORLESS] = !(colorless.req_op inside {CTX_WRITE, CTX_HOLD_GRANT});
-  assign client_answered[CLIENT_SURPLUS] = !(surplus.req_op inside {CTX_WRITE, CTX_HOLD_GRANT});
+  assign client_answered[CLIENT_GUARANTEED] = !(guaranteed.req_op inside {CTX_WRITE, CTX_NODE_BYTES});
+  assign client_answered[CLIENT_COLORLESS] = !(colorless.req_op inside {CTX_WRITE, CTX_NODE_BYTES});
+  assign client_answered[CLIENT_SURPLUS] = !(surplus.req_op inside {CTX_WRITE, CTX_NODE_BYTES});
 
   sgn_req_mux #(
       .NUM_CLIENTS (NUM_CLIENTS),

@@ -300,11 +300,14 @@ module sgn_gtd
     end
   end
 
-  // A hit whose node is not marked served is read from the word like a miss.
+  // A hit whose node is not marked served is read from the word like a miss, and so is a node
+  // whose bytes are near the top of their field, which moves them into the word.
   assign answer_push_entry = '{
           local_index: lookup_hit[NODE_RSP_LATENCY-1].local_index,
           maps: lookup_hit[NODE_RSP_LATENCY-1].maps,
-          served: node.rsp_hit && node.rsp_fixed_service.served,
+          held: node.rsp_hit,
+          served: node.rsp_hit && node.rsp_fixed_service.served &&
+              !node_bytes_full(node.rsp_fixed_service.granted),
           node: '{
               fixed_service: node.rsp_fixed_service,
               service: node.rsp_service,
@@ -342,10 +345,8 @@ module sgn_gtd
 
   // CONTEXT ACCESS
   // A miss of the fixed pass and every demand hit read the whole word in one access, and a node
-  // hit goes on without one. A write-back goes ahead of the next read. A held grant lets a read go
-  // first unless the updates have filled their queue, because held grants stream at one a cycle
-  // and a waiting miss holds up every node hit behind it. A request left waiting by the bank is
-  // offered again unchanged.
+  // hit goes on without one. A write-back goes ahead of the next read. A request left waiting by
+  // the bank is offered again unchanged.
   logic [READ_COUNT_W-1:0] reads_open;
   logic read_room;
   logic read_valid;
@@ -362,14 +363,13 @@ module sgn_gtd
       answer_valid && !answer_head.served);
   assign read_local = demand_pass ? hit_head.local_index : answer_head.local_index;
   assign node_pass = !demand_pass && answer_valid && answer_head.served && post_room;
-  assign choose_lower = ctx_waiting ? waiting_lower : lower_valid &&
-      (!read_valid || !lower_head.hold || lower_count == LOWER_COUNT_W'(LOWER_DEPTH));
+  assign choose_lower = ctx_waiting ? waiting_lower : lower_valid;
 
   assign ctx.req_valid = choose_lower || read_valid;
-  assign ctx.req_op = !choose_lower ? CTX_READ : lower_head.hold ? CTX_HOLD_GRANT : CTX_WRITE;
+  assign ctx.req_op = choose_lower ? CTX_WRITE : CTX_READ;
   assign ctx.req_port = job_port;
   assign ctx.req_local = choose_lower ? lower_head.local_index : read_local;
-  assign ctx.req_wdata = (choose_lower && !lower_head.hold) ? lower_head.word : '0;
+  assign ctx.req_wdata = choose_lower ? lower_head.word : '0;
   assign ctx.req_mask = '0;
   assign ctx.req_tally = choose_lower ? lower_tally : '0;
   assign read_issue = read_valid && !choose_lower && ctx.req_ready;
@@ -475,6 +475,8 @@ module sgn_gtd
   logic [REPORT_W-1:0] requested;
   hit_t response_hit;
   logic response_node;
+  logic response_held;
+  logic [NODE_BYTES_W-1:0] response_bytes;
 
   always_ff @(posedge gated_clk) begin
     if (!rst_n) response_valid <= 1'b0;
@@ -485,8 +487,10 @@ module sgn_gtd
     if (node_take) response_word <= node_word(flight_head.node);
     else if (word_valid) response_word <= alloc_word_t'(word_data);
     else response_word <= ctx.rsp_word;
-    response_hit  <= '{local_index: flight_head.local_index, maps: flight_head.maps};
-    response_node <= node_take;
+    response_hit   <= '{local_index: flight_head.local_index, maps: flight_head.maps};
+    response_node  <= node_take;
+    response_held  <= flight_head.held;
+    response_bytes <= flight_head.held ? flight_head.node.fixed_service.granted : '0;
   end
 
   assign response_context = response_word.context_word;
@@ -543,6 +547,8 @@ module sgn_gtd
           pred_cap: response_context.pred_cap,
           fixed_service: node_service_of(response_context),
           from_node: response_node,
+          node_held: response_held,
+          node_bytes: response_bytes,
           word: response_word
       };
 
@@ -731,6 +737,7 @@ module sgn_gtd
 
   // POST QUEUE AND OUTPUTS
   logic post_pop;
+  logic moving;
   logic [PENDING_COUNT_W-1:0] pending_count;
 
   sgn_gtd_post #(
@@ -745,6 +752,8 @@ module sgn_gtd
       .push_entry   (surplus_entry),
       .pop          (post_pop),
       .pending_count(pending_count),
+      .hold_moves   (node.hold_moves),
+      .moving       (moving),
       .lower_valid  (lower_push_valid),
       .lower_ready  (lower_push_ready),
       .lower_entry  (lower_push_entry),
@@ -763,10 +772,21 @@ module sgn_gtd
     end
   end
 
+  // A statistics read waits for the fixed-pass writes still on their way to the bank. Registered,
+  // because a move offered in the cycle before a read starts is already counted here.
+  logic words_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) words_open <= 1'b0;
+    else words_open <= (lower_count != '0) || moving;
+  end
+
+  assign node.words_open = words_open;
+
   // Every visit is counted in reserved_count from its read or node answer until it leaves the
   // post queue, so together with the lookups, the answers and the pending queue this covers
-  // everything from the hit to the last output. A fixed-pass write-back or held grant taken by
-  // the join is seen by every later read of the bank, so the demand pass waits only until the
+  // everything from the hit to the last output. A fixed-pass write-back taken by the join is
+  // seen by every later read of the bank, so the demand pass waits only until the
   // last one is taken.
   assign drained = (hit_count == '0) && (reserved_count == '0) && (pending_count == '0) &&
       !clear_valid && (lower_count == '0) && (lookup_valid == '0) && (answer_count == '0) &&

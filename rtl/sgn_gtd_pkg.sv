@@ -21,6 +21,8 @@ package sgn_gtd_pkg;
     logic [BYTES_W-1:0] pred_cap;
     node_service_t fixed_service;
     logic from_node;  // served from the walked SImax node, word not read
+    logic node_held;  // the node was held, so its bytes are known
+    logic [NODE_BYTES_W-1:0] node_bytes;  // bytes the node owns, when held
     alloc_word_t word;  // as read, request field not yet lowered
   } visited_t;
 
@@ -46,12 +48,11 @@ package sgn_gtd_pkg;
 
   localparam int unsigned POST_ENTRY_W = $bits(post_entry_t);
 
-  // Fixed-pass grant, written back with the word as read and the request lowered for a reporting
-  // Alloc-ID, or held in the bank when the word was not read
+  // Fixed-pass grant, written back with the word as read, the request lowered for a reporting
+  // Alloc-ID and the bytes of a held node moved in
   typedef struct packed {
     logic [LOCAL_W-1:0] local_index;
     logic [BYTES_W-1:0] bytes;
-    logic hold;
     alloc_word_t word;
   } lower_t;
 
@@ -70,7 +71,8 @@ package sgn_gtd_pkg;
   typedef struct packed {
     logic [LOCAL_W-1:0] local_index;
     map_mask_t maps;
-    logic served;  // the node was held and serves the visit
+    logic held;  // the node was held, so its fields and bytes are known
+    logic served;  // the node serves the visit
     node_fields_t node;
   } looked_t;
 

@@ -20,6 +20,8 @@ module sgn_gtd_post
     input post_entry_t push_entry,
     output logic pop,  // leaves the post queue, frees its slot
     output logic [PENDING_COUNT_W-1:0] pending_count,
+    input logic hold_moves,  // a statistics read waits, so node bytes stay where they are
+    output logic moving,  // node bytes have left the node and not yet reached the write queue
 
     // FIXED-PASS GRANTS
     output logic   lower_valid,
@@ -182,14 +184,30 @@ module sgn_gtd_post
   );
 
   // OUTCOME
+  logic want_insert;
+  logic want_visit;
+  logic want_note;
+  logic want_lower;
+  logic insert_sent;
+  logic visit_sent;
+  logic note_sent;
+  logic lower_sent;
   logic resolved;
+  logic answered;
+  logic insert_offered;  // offered in the cycle before and not taken
+  logic moves;
   logic granted;
   standing_t outcome;
   logic [REPORT_W-1:0] left;
   alloc_word_t written;
 
-  assign resolved = pending_valid && (!head.due || answer_valid);
+  // A grant that moves node bytes into the word waits while a statistics read holds the bytes,
+  // unless its insert is already offered, which then stays offered until taken.
+  assign answered = pending_valid && (!head.due || answer_valid);
   assign granted = head.due && answer_granted;
+  assign moves = want_lower && head.visited.node_held && (head.visited.node_bytes != '0);
+  assign resolved = answered && !(moves && hold_moves && !insert_sent && !insert_offered);
+  assign moving = answered && moves && !lower_sent && (insert_sent || insert.valid);
   assign outcome = granted ? head.granted : head.refused;
   assign left = granted ? head.left_granted : head.visited.word.request_word.request;
 
@@ -201,14 +219,6 @@ module sgn_gtd_post
   // FORK
   // Each output takes the visit in its own cycle. A flag marks the outputs already taken, and
   // the visit leaves once every output it needs has taken it.
-  logic want_insert;
-  logic want_visit;
-  logic want_note;
-  logic want_lower;
-  logic insert_sent;
-  logic visit_sent;
-  logic note_sent;
-  logic lower_sent;
   logic insert_done;
   logic visit_done;
   logic note_done;
@@ -217,17 +227,20 @@ module sgn_gtd_post
   assign want_insert = head.due;
   assign want_visit = head.demand_pass;
   assign want_note = head.visited.predictive && head.visited.reporting && granted;
-  assign want_lower = !head.demand_pass && granted && (head.bytes != '0);
+  assign want_lower = !head.demand_pass && !head.visited.from_node && granted &&
+      (head.bytes != '0);
 
   assign insert.valid = resolved && want_insert && !insert_sent;
   assign visit.valid = resolved && want_visit && !visit_sent;
   assign note.valid = resolved && want_note && !note_sent;
-  assign lower_valid = resolved && want_lower && !lower_sent;
+  // The write-back goes out with the insert or after it, so a write whose insert the calendar has
+  // not taken yet is always counted as pending there.
+  assign lower_valid = resolved && want_lower && !lower_sent && (insert_sent || insert.ready);
 
   assign insert_done = !want_insert || insert_sent || insert.ready;
   assign visit_done = !want_visit || visit_sent || visit.ready;
   assign note_done = !want_note || note_sent || note.ready;
-  assign lower_done = !want_lower || lower_sent || lower_ready;
+  assign lower_done = !want_lower || lower_sent || (lower_valid && lower_ready);
   assign finish = resolved && insert_done && visit_done && note_done && lower_done;
 
   always_ff @(posedge clk) begin
@@ -244,20 +257,45 @@ module sgn_gtd_post
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) insert_offered <= 1'b0;
+    else insert_offered <= insert.valid && !insert.ready;
+  end
+
   // FIXED-PASS GRANT
+  // The bytes of a held node go into the word with the grant. The word's deltas are below 2^23
+  // as stored, so with node bytes below 2^20 and a grant below 2^18 no delta wraps.
   alloc_word_t fixed_word;
 
   always_comb begin
     fixed_word = head.visited.word;
     if (head.lower) fixed_word.request_word.request = head.left_granted;
+    fixed_word.outstanding = head.visited.word.outstanding + OUTSTANDING_W'(head.visited.node_bytes);
+    fixed_word.delta.granted = head.visited.word.delta.granted + DELTA_W'(head.visited.node_bytes);
   end
 
-  assign lower_entry = '{
-          local_index: head.visited.local_index,
-          bytes: head.bytes,
-          hold: head.visited.from_node,
-          word: fixed_word
-      };
+  assign lower_entry = '{local_index: head.visited.local_index, bytes: head.bytes, word: fixed_word};
+
+  // Bytes the re-inserted node owns. A node-served grant adds to the node's bytes, a write-back
+  // of a held node takes them into the word, and the node of a word read that the table did not
+  // hold keeps whatever it owns, which the calendar reads back. A carried event keeps its node
+  // whole, so its insert carries no bytes.
+  node_service_t insert_service;
+
+  always_comb begin
+    insert_service = head.visited.fixed_service;
+    insert_service.granted = '0;
+    insert_service.keep_granted = 1'b0;
+    if (!head.demand_pass && granted) begin
+      if (head.visited.from_node) begin
+        insert_service.granted = head.visited.node_bytes + NODE_BYTES_W'(head.bytes);
+      end else if (!head.visited.node_held) begin
+        insert_service.keep_granted = 1'b1;
+      end else if (!want_lower) begin
+        insert_service.granted = head.visited.node_bytes;
+      end
+    end
+  end
 
   // CALENDAR INSERT
   assign insert.kind = granted ? INSERT_SERVED : INSERT_CARRY;
@@ -270,7 +308,7 @@ module sgn_gtd_post
   assign insert.offset = head.visited.offset;
   assign insert.range = head.visited.range;
   assign insert.booking = head.booking;
-  assign insert.fixed_service = head.visited.fixed_service;
+  assign insert.fixed_service = insert_service;
 
   // VISIT
   assign visit.entry = '{

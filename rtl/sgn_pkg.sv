@@ -218,7 +218,7 @@ package sgn_pkg;
     CTX_MERGE = 3'd3,  // bits set in the mask written, tally added, old word returned
     CTX_SUB_REQUEST = 3'd4,  // request minus operand floored at zero, tally added, new word returned
     CTX_READ_STAT = 3'd5,  // read, old word returned, statistics plus deltas answered in flush order
-    CTX_HOLD_GRANT = 3'd6  // granted bytes of the tally held in the bank until the next write
+    CTX_NODE_BYTES = 3'd6  // node bytes in the granted delta of the write data added, nothing returned
   } ctx_op_e;
 
   localparam int unsigned CTX_RSP_LATENCY = 4;  // cycles from accepted request to response
@@ -245,12 +245,21 @@ package sgn_pkg;
   // and service. A predictive Alloc-ID is noted for the colorless pass with fields of its request
   // word, and a reporting fixed Alloc-ID can keep a request from before a modify that the pass
   // must lower, so both are always served from the word.
+  //
+  // The node also owns the bytes that the fixed pass granted from it and that have not yet moved
+  // into the word. A node at or above NODE_BYTES_FULL is read from the word instead, which moves
+  // the bytes there, so with a grant below 2^18 the field never wraps.
+  localparam int unsigned NODE_BYTES_W = 20;
+  localparam logic [NODE_BYTES_W-1:0] NODE_BYTES_FULL = NODE_BYTES_W'(3 << 18);
+
   typedef struct packed {
     logic served;
     logic reporting;
     logic [ONU_W-1:0] onu_id;
     logic [PROFILE_W-1:0] profile;
     logic [BYTES_W-1:0] ab_min;
+    logic [NODE_BYTES_W-1:0] granted;  // granted bytes owned by the node
+    logic keep_granted;  // an insert that leaves the node's own bytes in place
   } node_service_t;
 
   // Both take the whole context and use some of its fields.
@@ -266,7 +275,14 @@ package sgn_pkg;
     result.onu_id = context_word.onu_id;
     result.profile = context_word.profile;
     result.ab_min = context_word.ab_min;
+    result.granted = '0;
+    result.keep_granted = 1'b0;
     return result;
+  endfunction
+
+  // The two top bits decide, so no adder sits in front of the choice.
+  function automatic logic node_bytes_full(input logic [NODE_BYTES_W-1:0] granted);
+    return &granted[NODE_BYTES_W-1-:2];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -72,6 +72,7 @@ module sgn_top
   sgn_insert_if gtd_insert ();
   sgn_insert_if sur_insert ();
   sgn_node_if node ();
+  sgn_bytes_if node_bytes ();
   sgn_bitmap_if cal_bits ();
   sgn_bitmap_if engine_bits ();
   sgn_bitmap_if gtd_bits ();
@@ -145,9 +146,27 @@ module sgn_top
       .ingest_port  (ctx_ingest.server),
       .indirect_port(ctx_indirect.server),
       .held         (held.bank),
+      .bytes        (node_bytes.bank),
       .stat         (ctx_stat.source),
       .init_done    (ctx_init_done)
   );
+
+  // COMMITS RUNNING
+  // A statistics read waits while its port commits, because an activation clears the counters
+  // in the word bank before the calendar clears the node bytes of the old instance.
+  logic [NUM_PORTS-1:0] committing;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      committing <= '0;
+    end else if (tick.commit_valid && tick.commit_ready) begin
+      committing <= committing | (NUM_PORTS'(1) << tick.commit_port);
+    end else if (tick.commit_done) begin
+      committing <= '0;
+    end
+  end
+
+  assign node_bytes.committing = committing;
 
   // SEQUENCER
   sgn_seq u_seq (
@@ -172,6 +191,7 @@ module sgn_top
       .insert      (insert.sink),
       .commit      (commit.sink),
       .node        (node.server),
+      .bytes       (node_bytes.calendar),
       .bits        (cal_bits.source),
       .stat        (cal_stat.source),
       .err         (cal_err.source),

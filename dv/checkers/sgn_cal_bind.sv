@@ -3,7 +3,7 @@ bind sgn_cal sgn_cal_chk u_cal_chk (
     .rst_n(rst_n),
     .init_done(init_done),
     .sweep(sweep),
-    .clock_enable(clock_enable || commit_start || walk_start),
+    .clock_enable(clock_enable || commit_start || walk_start || read_start),
     .walking(mode == MODE_WALK),
     .committing(mode == MODE_COMMIT),
     .draining(mode == MODE_DRAIN),
@@ -80,6 +80,14 @@ bind sgn_cal sgn_cal_chk u_cal_chk (
     .lookup_rsp_fields({
       node.rsp_fixed_service, node.rsp_service, node.rsp_si_max, node.rsp_offset, node.rsp_range
     }),
+    .read_start(read_start),
+    .read_port(bytes.read_port),
+    .reading(mode == MODE_READ),
+    .read_release(bytes.read_release),
+    .words_open(node.words_open),
+    .ports_committing(bytes.committing),
+    .merge_valid(bytes.merge_valid),
+    .merge_ready(bytes.merge_ready),
     .relink_write(u_walk.relink_write),
     .relink_slot({u_walk.relink_word, u_walk.relink_lane}),
     .req(req)

@@ -88,6 +88,14 @@ module sgn_cal_chk
     input logic                           lookup_rsp_valid,
     input logic                           lookup_rsp_hit,
     input logic     [LOOKUP_FIELDS_W-1:0] lookup_rsp_fields,
+    input logic                           read_start,
+    input logic     [         PORT_W-1:0] read_port,
+    input logic                           reading,
+    input logic                           read_release,
+    input logic                           words_open,
+    input logic     [      NUM_PORTS-1:0] ports_committing,
+    input logic                           merge_valid,
+    input logic                           merge_ready,
     input logic                           relink_write,
     input logic     [         SLOT_W-1:0] relink_slot,
     input ram_req_t                       req
@@ -169,7 +177,7 @@ module sgn_cal_chk
       else if (commit_done) commit_open <= 1'b0;
       walk_cycles <= walk_open ? walk_cycles + 1'b1 : '0;
       if (!commit_open) commit_cycles <= '0;
-      else if (!stat_stalled) commit_cycles <= commit_cycles + 1'b1;
+      else if (!stat_stalled && !(merge_valid && !merge_ready)) commit_cycles <= commit_cycles + 1'b1;
     end
   end
 
@@ -389,7 +397,7 @@ module sgn_cal_chk
   always_ff @(posedge clk) begin
     lookup_port <= lookup_req_port;
     lookup_local <= lookup_req_local;
-    lookup_hit <= held[lookup_port][lookup_local] && lookup_walked.fixed_service.served;
+    lookup_hit <= held[lookup_port][lookup_local];
     lookup_fields <= '{
         fixed_service: lookup_walked.fixed_service,
         service: lookup_walked.service,
@@ -515,5 +523,26 @@ module sgn_cal_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     draining && req.min_node.enable && req.min_node.write
       |-> req.min_node.data.linked && req.min_node.data.live);
+
+  // NODE BYTES
+  // A statistics read starts only on a quiet port and holds the calendar until it is released.
+  read_on_quiet_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_start |-> !inserts_pending[read_port] && !words_open && !ports_committing[read_port]);
+
+  read_holds_calendar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reading && !read_release |=> reading);
+
+  read_changes_no_ram :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reading |-> !req.node.write && !req.min_node.write && !req.word[0].write && !req.word[1].write);
+
+  merge_in_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_valid |-> committing);
+
+  merge_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merge_valid && !merge_ready |=> merge_valid);
 
 endmodule

@@ -1,33 +1,22 @@
-bind sgn_ctx_bank sgn_ctx_bank_chk #(
-    .ENTRIES      (GRANT_ENTRIES),
-    .GRANT_BYTES_W(GRANT_BYTES_W),
-    .CLIENTS      (NUM_CLIENTS)
-) u_ctx_bank_chk (
+bind sgn_ctx_bank sgn_ctx_bank_chk u_ctx_bank_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .s1_valid         (s1_valid),
     .s1_op            (s1_tag.op),
-    .s1_local         (s1_tag.local_index),
-    .s1_client        (s1_tag.client),
     .s1_reads         (s1_reads),
     .s1_writes        (s1_writes),
     .s2_valid         (s2_valid),
     .s2_hit           (s2_hit),
     .s2_near          (s2_near),
     .s2_far           (s2_far),
-    .s2_grant         (s2_grant),
     .s3_valid         (s3_valid),
+    .s3_op            (s3_tag.op),
+    .s3_node_bytes    (s3_wdata.delta.granted),
     .s3_report_dropped(s3_report_dropped),
     .s3_usage_dropped (s3_usage_dropped),
-    .s4_valid         (s4_valid),
-    .s4_op            (s4_tag.op),
+    .old_granted      (old_word.delta.granted),
+    .updated_granted  (updated.delta.granted),
+    .event_granted    (event_delta_next.granted),
     .look_valid       (look_valid),
-    .held_hit         (held_hit),
-    .ram_read         (ram_read),
-    .ram_write        (ram_write),
-    .grant_valid      (grant_valid),
-    .grant_local      (grant_local),
-    .grant_match      (grant_match),
-    .grant_free       (grant_free),
-    .hold_fallback    (hold_fallback)
+    .held_hit         (held_hit)
 );

@@ -56,7 +56,7 @@ module sgn_ctx_chk
       req_tally[client]
     };
     assign accepted = req_valid[client] && req_ready[client];
-    assign answered = accepted && !(req_op[client] inside {CTX_WRITE, CTX_HOLD_GRANT});
+    assign answered = accepted && !(req_op[client] inside {CTX_WRITE, CTX_NODE_BYTES});
 
     // Under Verilator 5.052, $stable of this concatenation reads stale values, so the previous
     // request is kept in a flop of our own.
@@ -80,11 +80,11 @@ module sgn_ctx_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       req_valid[client] |-> req_op[client] inside {
         CTX_READ, CTX_WRITE, CTX_ACTIVATE, CTX_MERGE, CTX_SUB_REQUEST, CTX_READ_STAT,
-        CTX_HOLD_GRANT});
+        CTX_NODE_BYTES});
 
-    hold_has_bytes :
+    node_bytes_not_empty :
     assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid[client] && (req_op[client] == CTX_HOLD_GRANT) |-> req_tally[client].granted != '0);
+      req_valid[client] && (req_op[client] == CTX_NODE_BYTES) |-> req_wdata[client].delta.granted != '0);
 
     accept_after_init :
     assert property (@(posedge clk) accepted |-> rst_n && init_done);

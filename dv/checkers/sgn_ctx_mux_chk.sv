@@ -17,9 +17,9 @@ module sgn_ctx_mux_chk
   assert property (@(posedge clk) disable iff (!rst_n) stat_valid == '0);
 
   for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_client
-    answered_unless_write_or_hold :
+    answered_unless_write :
     assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid[client] |-> answered[client] == !(req_op[client] inside {CTX_WRITE, CTX_HOLD_GRANT}));
+      req_valid[client] |-> answered[client] == !(req_op[client] inside {CTX_WRITE, CTX_NODE_BYTES}));
   end
 
 endmodule

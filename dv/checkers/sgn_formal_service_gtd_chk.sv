@@ -90,7 +90,7 @@ module sgn_formal_service_gtd_chk
   end
 
   // CONTEXT RESPONSES
-  // Every access but CTX_WRITE and CTX_HOLD_GRANT is answered, in order and after a varying delay, so the Alloc-ID
+  // Every access but CTX_WRITE and CTX_NODE_BYTES is answered, in order and after a varying delay, so the Alloc-ID
   // of each answer is kept in a queue of the accesses in flight. The queue is deeper than the
   // join and the bank can hold, which the overflow check below confirms.
   localparam int unsigned ACCESS_DEPTH = 16;
@@ -108,7 +108,7 @@ module sgn_formal_service_gtd_chk
   context_t known_context[ALLOCS_PER_PORT];
   logic access_ok;  // no answer without an access, and no overflow
 
-  assign access_taken = ctx_valid && ctx_ready && ctx_op != CTX_WRITE && ctx_op != CTX_HOLD_GRANT;
+  assign access_taken = ctx_valid && ctx_ready && ctx_op != CTX_WRITE && ctx_op != CTX_NODE_BYTES;
   assign access_ok = (!ctx_rsp_valid || access_count != '0) && 32'(access_count) <= ACCESS_DEPTH;
 
   always_ff @(posedge clk) begin

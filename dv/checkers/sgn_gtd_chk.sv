@@ -133,7 +133,7 @@ module sgn_gtd_chk
       end
       if (fixed_done) fixed_seen <= 1'b1;
       if (windows_done) windows_seen <= 1'b1;
-      read_due <= read_due + 8'(ctx_issue && !(ctx_req_op inside {CTX_WRITE, CTX_HOLD_GRANT})) -
+      read_due <= read_due + 8'(ctx_issue && (ctx_req_op != CTX_WRITE)) -
           8'(ctx_rsp_valid);
     end
   end
@@ -219,18 +219,16 @@ module sgn_gtd_chk
       (bits_maps & ~(demand_pass ? DEMAND_MAPS : FIXED_PASS_MAPS)) == '0);
 
   // CONTEXT
-  // Write-backs and held grants belong to the fixed pass, so the demand pass reads every word
-  // updated.
+  // Write-backs belong to the fixed pass, so the demand pass reads every word updated.
   ctx_op_of_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctx_req_valid |-> ctx_req_op == CTX_READ ||
-      (ctx_req_op inside {CTX_WRITE, CTX_HOLD_GRANT}) && !demand_pass);
+    ctx_req_valid |-> ctx_req_op == CTX_READ || (ctx_req_op == CTX_WRITE) && !demand_pass);
 
-  hold_grant_bytes_only :
+  write_back_grant_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctx_req_valid && ctx_req_op == CTX_HOLD_GRANT |->
+    ctx_req_valid && ctx_req_op == CTX_WRITE |->
       ctx_req_tally.granted != '0 && ctx_req_tally.used == '0 && ctx_req_tally.idle == '0 &&
-      ctx_req_wdata_zero);
+      !ctx_req_wdata_zero);
 
   // NODE LOOKUP
   // Lookups belong to the fixed pass and are answered exactly NODE_RSP_LATENCY cycles later.
@@ -270,16 +268,11 @@ module sgn_gtd_chk
         else $error("sgn_gtd: fixed-pass read of %0d without a miss ahead", ctx_req_local);
         if (misses.size() > 0) void'(misses.pop_front());
       end
-      // A refused visit sends nothing, so the held grants follow the served visits with gaps.
-      if (ctx_issue && ctx_req_op == CTX_HOLD_GRANT) begin
-        while (node_visits.size() > 0 && node_visits[0] != ctx_req_local) begin
-          void'(node_visits.pop_front());
-        end
-        hold_of_node_visit :
-        assert (node_visits.size() > 0)
-        else
-          $error("sgn_gtd: held grant of %0d, which was not served from its node", ctx_req_local);
-        if (node_visits.size() > 0) void'(node_visits.pop_front());
+      // A grant from the node leaves its bytes in the node, so its visit writes no word.
+      if (ctx_issue && ctx_req_op == CTX_WRITE) begin
+        write_of_read_visit :
+        assert (!(ctx_req_local inside {node_visits}))
+        else $error("sgn_gtd: write-back of %0d, which was served from its node", ctx_req_local);
       end
       if (response_valid) begin
         visit_in_scan_order :

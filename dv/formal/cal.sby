@@ -14,8 +14,8 @@ reach: expect fail
 abc bmc3
 
 [script]
-prove: read_slang -D SGN_SMALL -D FORMAL -U SYNTHESIS --top sgn_formal_cal sgn_pkg.sv sgn_cal_pkg.sv sgn_cfg_if.sv sgn_walk_if.sv sgn_insert_if.sv sgn_commit_if.sv sgn_node_if.sv sgn_bitmap_if.sv sgn_stat_if.sv sgn_err_if.sv sgn_ram_sp.sv sgn_ram_1r1w.sv sgn_fifo.sv sgn_ram_fifo.sv sgn_clock_gate.sv sgn_cal_bank.sv sgn_cal_queue.sv sgn_cal_place.sv sgn_cal_walk.sv sgn_cal_due.sv sgn_cal_commit.sv sgn_cal.sv sgn_formal_cal_chk.sv sgn_formal_cal_bind.sv sgn_formal_cal.sv
-reach: read_slang -D SGN_SMALL -D FORMAL -D REACH -U SYNTHESIS --top sgn_formal_cal sgn_pkg.sv sgn_cal_pkg.sv sgn_cfg_if.sv sgn_walk_if.sv sgn_insert_if.sv sgn_commit_if.sv sgn_node_if.sv sgn_bitmap_if.sv sgn_stat_if.sv sgn_err_if.sv sgn_ram_sp.sv sgn_ram_1r1w.sv sgn_fifo.sv sgn_ram_fifo.sv sgn_clock_gate.sv sgn_cal_bank.sv sgn_cal_queue.sv sgn_cal_place.sv sgn_cal_walk.sv sgn_cal_due.sv sgn_cal_commit.sv sgn_cal.sv sgn_formal_cal_chk.sv sgn_formal_cal_bind.sv sgn_formal_cal.sv
+prove: read_slang -D SGN_SMALL -D FORMAL -U SYNTHESIS --top sgn_formal_cal sgn_pkg.sv sgn_cal_pkg.sv sgn_cfg_if.sv sgn_walk_if.sv sgn_insert_if.sv sgn_commit_if.sv sgn_node_if.sv sgn_bytes_if.sv sgn_bitmap_if.sv sgn_stat_if.sv sgn_err_if.sv sgn_ram_sp.sv sgn_ram_1r1w.sv sgn_fifo.sv sgn_ram_fifo.sv sgn_clock_gate.sv sgn_cal_bank.sv sgn_cal_queue.sv sgn_cal_place.sv sgn_cal_walk.sv sgn_cal_due.sv sgn_cal_commit.sv sgn_cal.sv sgn_formal_cal_chk.sv sgn_formal_cal_bind.sv sgn_formal_cal.sv
+reach: read_slang -D SGN_SMALL -D FORMAL -D REACH -U SYNTHESIS --top sgn_formal_cal sgn_pkg.sv sgn_cal_pkg.sv sgn_cfg_if.sv sgn_walk_if.sv sgn_insert_if.sv sgn_commit_if.sv sgn_node_if.sv sgn_bytes_if.sv sgn_bitmap_if.sv sgn_stat_if.sv sgn_err_if.sv sgn_ram_sp.sv sgn_ram_1r1w.sv sgn_fifo.sv sgn_ram_fifo.sv sgn_clock_gate.sv sgn_cal_bank.sv sgn_cal_queue.sv sgn_cal_place.sv sgn_cal_walk.sv sgn_cal_due.sv sgn_cal_commit.sv sgn_cal.sv sgn_formal_cal_chk.sv sgn_formal_cal_bind.sv sgn_formal_cal.sv
 prep -top sgn_formal_cal
 
 [files]
@@ -26,6 +26,7 @@ prep -top sgn_formal_cal
 ../../rtl/if/sgn_insert_if.sv
 ../../rtl/if/sgn_commit_if.sv
 ../../rtl/if/sgn_node_if.sv
+../../rtl/if/sgn_bytes_if.sv
 ../../rtl/if/sgn_bitmap_if.sv
 ../../rtl/if/sgn_stat_if.sv
 ../../rtl/if/sgn_err_if.sv

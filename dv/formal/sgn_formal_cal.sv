@@ -41,6 +41,7 @@ module sgn_formal_cal
   sgn_insert_if insert ();
   sgn_commit_if commit ();
   sgn_node_if node ();
+  sgn_bytes_if node_bytes ();
   sgn_bitmap_if bits ();
   sgn_stat_if stat ();
   sgn_err_if err ();
@@ -54,6 +55,7 @@ module sgn_formal_cal
       .insert      (insert),
       .commit      (commit),
       .node        (node),
+      .bytes       (node_bytes),
       .bits        (bits),
       .stat        (stat),
       .err         (err),
@@ -78,6 +80,13 @@ module sgn_formal_cal
   assign node.req_valid = 1'b0;
   assign node.req_port  = '0;
   assign node.req_local = '0;
+  assign node.words_open = 1'b0;
+  assign node_bytes.read_valid = 1'b0;
+  assign node_bytes.read_port = '0;
+  assign node_bytes.read_local = '0;
+  assign node_bytes.read_release = 1'b0;
+  assign node_bytes.merge_ready = 1'b1;
+  assign node_bytes.committing = '0;
   assign cfg.sn_restart = '0;
   assign cfg.ranging_restart = '0;
   assign stat.ready = stat_ready;

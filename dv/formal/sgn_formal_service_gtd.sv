@@ -189,7 +189,7 @@ module sgn_formal_service_gtd
   end
 
   assign bank_take = ctx.req_valid && ctx.req_ready && ctx.req_op != CTX_WRITE &&
-      ctx.req_op != CTX_HOLD_GRANT;
+      ctx.req_op != CTX_NODE_BYTES;
   assign bank_push = bank_line[BANK_STAGES-1];
   assign bank_pop = ctx.rsp_valid;
   assign bank_slot = bank_count - 3'(bank_pop);
@@ -253,6 +253,7 @@ module sgn_formal_service_gtd
   assign node.rsp_si_max = node_context.si_max;
   assign node.rsp_offset = node_context.offset;
   assign node.rsp_range = node_context.range;
+  assign node.hold_moves = 1'b0;
 
   // LEDGER
   // Answers in request order at any later cycle, with at most four requests open.

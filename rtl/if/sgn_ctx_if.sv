@@ -9,10 +9,10 @@ interface sgn_ctx_if;
   logic [LOCAL_W-1:0] req_local;
   alloc_word_t req_wdata;  // write data, or the request operand of CTX_SUB_REQUEST
   alloc_word_t req_mask;  // CTX_MERGE only
-  tally_t req_tally;  // CTX_MERGE, CTX_SUB_REQUEST, and the granted bytes of CTX_HOLD_GRANT
+  tally_t req_tally;  // CTX_WRITE, CTX_MERGE and CTX_SUB_REQUEST
 
   // Response CTX_RSP_LATENCY cycles after the accepted request, for every op but CTX_WRITE and
-  // CTX_HOLD_GRANT.
+  // CTX_NODE_BYTES.
   logic rsp_valid;
   alloc_word_t rsp_word;
 

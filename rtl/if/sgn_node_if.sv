@@ -9,22 +9,30 @@ interface sgn_node_if;
 
   logic rsp_valid;
   logic rsp_hit;  // the node is held and its fields are the Alloc-ID's current context
-  node_service_t rsp_fixed_service;
+  node_service_t rsp_fixed_service;  // with the bytes the node owns
   service_e rsp_service;
   logic [SI_W-1:0] rsp_si_max;
   logic [SI_W-1:0] rsp_offset;
   logic [RANGE_W-1:0] rsp_range;
 
+  // A statistics read waits until the fixed pass has no word write on its way, and meanwhile the
+  // pass starts no write that moves node bytes into a word.
+  logic words_open;
+  logic hold_moves;
+
   modport client(
-      output req_valid, req_port, req_local,
-      input rsp_valid, rsp_hit, rsp_fixed_service, rsp_service, rsp_si_max, rsp_offset, rsp_range
+      output req_valid, req_port, req_local, words_open,
+      input rsp_valid, rsp_hit, rsp_fixed_service, rsp_service, rsp_si_max, rsp_offset, rsp_range,
+      input hold_moves
   );
   modport server(
-      input req_valid, req_port, req_local,
-      output rsp_valid, rsp_hit, rsp_fixed_service, rsp_service, rsp_si_max, rsp_offset, rsp_range
+      input req_valid, req_port, req_local, words_open,
+      output rsp_valid, rsp_hit, rsp_fixed_service, rsp_service, rsp_si_max, rsp_offset, rsp_range,
+      output hold_moves
   );
   modport monitor(
-      input req_valid, req_port, req_local,
-      input rsp_valid, rsp_hit, rsp_fixed_service, rsp_service, rsp_si_max, rsp_offset, rsp_range
+      input req_valid, req_port, req_local, words_open,
+      input rsp_valid, rsp_hit, rsp_fixed_service, rsp_service, rsp_si_max, rsp_offset, rsp_range,
+      input hold_moves
   );
 endinterface

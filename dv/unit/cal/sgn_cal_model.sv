@@ -55,6 +55,8 @@ class sgn_cal_model;
   int held_unsure;  // nodes the table may hold
   int on_way[NUM_PORTS];  // inserts of held nodes posted and perhaps not yet drained
   int table_full;  // walked nodes that found the table full
+  int merges[$];  // node bytes a modify hands to the word, in commit order
+  int kept_bytes;  // served inserts that left the node's own bytes in place
 
   function new();
     reset();
@@ -78,6 +80,7 @@ class sgn_cal_model;
       end
       on_way[port] = 0;
       misses[port].delete();
+      merges.delete();
       over_budget[port] = 0;
     end
     held_sure = 0;
@@ -208,7 +211,6 @@ class sgn_cal_model;
 
   // Answer expected of a lookup: 1 for a hit, 0 for a miss, -1 when either may come.
   function int lookup(int port, int index);
-    if (!allocs[port][index].fixed_service.served) return 0;
     case (allocs[port][index].held)
       HELD_YES: return 1;
       HELD_MAYBE: return -1;
@@ -251,6 +253,8 @@ class sgn_cal_model;
     allocs[port][index].deadline = wrap(allocs[port][index].prev_service + si_max);
     allocs[port][index].service = service;
     allocs[port][index].fixed_service = fixed_service;
+    allocs[port][index].fixed_service.granted = '0;
+    allocs[port][index].fixed_service.keep_granted = 1'b0;
     allocs[port][index].frame = place(port, list_frame, range, amount);
     link(port, index);
     allocs[port][index].booked = amount;
@@ -282,9 +286,13 @@ class sgn_cal_model;
       allocs[port][index].booked = amount;
     end
 
-    // The node is rewritten wherever the event is
+    // The node is rewritten wherever the event is, and its bytes go to the word first.
+    if (allocs[port][index].fixed_service.granted != 0)
+      merges.push_back(int'(allocs[port][index].fixed_service.granted));
     allocs[port][index].service = service;
     allocs[port][index].fixed_service = fixed_service;
+    allocs[port][index].fixed_service.granted = '0;
+    allocs[port][index].fixed_service.keep_granted = 1'b0;
     allocs[port][index].fixed_like = fixed_like;
     allocs[port][index].si_max = si_max;
     allocs[port][index].offset = offset;
@@ -319,6 +327,11 @@ class sgn_cal_model;
     allocs[port][index].offset = offset;
     allocs[port][index].range = range;
     allocs[port][index].service = service;
+    if (fixed_service.keep_granted) begin
+      fixed_service.granted = allocs[port][index].fixed_service.granted;
+      kept_bytes++;
+    end
+    fixed_service.keep_granted = 1'b0;
     allocs[port][index].fixed_service = fixed_service;
     allocs[port][index].frame = place(port, wrap(list_frame + offset), range, amount);
     link(port, index);

@@ -5,6 +5,7 @@ rtl/if/sgn_walk_if.sv
 rtl/if/sgn_insert_if.sv
 rtl/if/sgn_commit_if.sv
 rtl/if/sgn_node_if.sv
+rtl/if/sgn_bytes_if.sv
 rtl/if/sgn_bitmap_if.sv
 rtl/if/sgn_stat_if.sv
 rtl/if/sgn_err_if.sv

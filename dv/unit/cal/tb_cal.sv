@@ -45,6 +45,8 @@ package tb_cal_pkg;
     fixed_service.onu_id = ONU_W'($urandom());
     fixed_service.profile = PROFILE_W'($urandom());
     fixed_service.ab_min = BYTES_W'($urandom());
+    fixed_service.granted = '0;
+    fixed_service.keep_granted = 1'b0;
     return fixed_service;
   endfunction
 
@@ -116,6 +118,7 @@ module tb_cal;
   sgn_insert_if insert ();
   sgn_commit_if commit ();
   sgn_node_if node ();
+  sgn_bytes_if bytes ();
   sgn_bitmap_if bits ();
   sgn_stat_if stat ();
   sgn_err_if err ();
@@ -155,6 +158,7 @@ module tb_cal;
       .insert      (insert.sink),
       .commit      (commit.sink),
       .node        (node.server),
+      .bytes       (bytes.calendar),
       .bits        (bits.source),
       .stat        (stat.source),
       .err         (err.source),
@@ -479,6 +483,102 @@ module tb_cal;
     model.drained(port);
   endtask
 
+  // NODE BYTES
+  // The word bank takes a modify's node bytes after a few cycles, and each must be the bytes the
+  // model gave the node. A statistics read is answered with the node's bytes once the port is
+  // quiet, and the calendar stays locked until the read is released.
+  int merge_ready_percent;
+  int merges_checked;
+  int reads_checked;
+  int reads_held;  // reads kept waiting by a fixed-pass write or a commit
+
+  initial begin
+    bytes.read_valid = 1'b0;
+    bytes.read_port = '0;
+    bytes.read_local = '0;
+    bytes.read_release = 1'b0;
+    bytes.merge_ready = 1'b0;
+    bytes.committing = '0;
+    node.words_open = 1'b0;
+    merge_ready_percent = 50;
+    merges_checked = 0;
+    reads_checked = 0;
+    reads_held = 0;
+  end
+
+  always @(posedge clk) begin
+    #(DRIVE_DELAY);
+    bytes.merge_ready = $urandom_range(99, 0) < merge_ready_percent;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && bytes.merge_valid && bytes.merge_ready) begin
+      if (model.merges.size() == 0) begin
+        fail($sformatf("node bytes %0d of port %0d Alloc-ID %0d handed over by no modify",
+                       bytes.merge_bytes, bytes.merge_port, bytes.merge_local));
+      end else if (int'(bytes.merge_bytes) != model.merges[0]) begin
+        fail($sformatf("modify handed over %0d node bytes, expected %0d", bytes.merge_bytes,
+                       model.merges[0]));
+      end
+      if (model.merges.size() != 0) void'(model.merges.pop_front());
+      merges_checked++;
+    end
+  end
+
+  task automatic read_bytes(int port, int index, bit hold_back);
+    int waited;
+    settle();
+    bytes.read_valid = 1'b1;
+    bytes.read_port = PORT_W'(port);
+    bytes.read_local = LOCAL_W'(index);
+    if (hold_back) begin
+      // A write of the fixed pass or a commit of the port keeps the read waiting.
+      if ($urandom_range(1, 0) == 0) node.words_open = 1'b1;
+      else bytes.committing[port] = 1'b1;
+      repeat ($urandom_range(8, 2)) begin
+        settle();
+        if (bytes.read_answer) fail("statistics read answered while the port was busy");
+        if (!node.hold_moves) fail("fixed-pass moves not held for a waiting statistics read");
+      end
+      node.words_open = 1'b0;
+      bytes.committing = '0;
+      reads_held++;
+    end
+    waited = 0;
+    while (bytes.read_answer !== 1'b1) begin
+      settle();
+      waited++;
+      if (waited > OP_TIMEOUT) fail("statistics read of node bytes never answered");
+    end
+    bytes.read_valid = 1'b0;
+    if (int'(bytes.read_bytes) != int'(model.allocs[port][index].fixed_service.granted)) begin
+      fail($sformatf("node bytes of port %0d Alloc-ID %0d read as %0d, expected %0d", port, index,
+                     bytes.read_bytes, model.allocs[port][index].fixed_service.granted));
+    end
+    repeat ($urandom_range(3, 0)) begin
+      settle();
+      if (!bytes.lock) fail("calendar unlocked before the statistics read was released");
+    end
+    bytes.read_release = 1'b1;
+    settle();
+    bytes.read_release = 1'b0;
+    reads_checked++;
+  endtask
+
+  // Reads of Alloc-IDs with and without bytes, once the port's inserts are linked
+  task automatic read_port_bytes(int port, int count);
+    wait_quiet();
+    repeat (count) begin
+      int index;
+      index = $urandom_range(ALLOCS_PER_PORT - 1, 0);
+      for (int tries = 0; tries < 8; tries++) begin
+        if (model.allocs[port][index].fixed_service.granted != 0) break;
+        index = $urandom_range(ALLOCS_PER_PORT - 1, 0);
+      end
+      read_bytes(port, index, $urandom_range(2, 0) == 0);
+    end
+  endtask
+
   task automatic wait_quiet();
     int waited;
     waited = 0;
@@ -772,6 +872,12 @@ module tb_cal;
     item.local_index = index;
     item.list_frame = list_frame;
     item.params = params[port][index];
+    // A served insert carries the bytes its node is to own, or leaves the node's own in place.
+    if (kind == INSERT_SERVED) begin
+      item.params.fixed_service.keep_granted = $urandom_range(3, 0) == 0;
+      item.params.fixed_service.granted = ($urandom_range(2, 0) == 0) ? '0 :
+          NODE_BYTES_W'($urandom_range((1 << NODE_BYTES_W) - 1, 1));
+    end
     insert_items.push_back(item);
     inserts_posted++;
     case (kind)
@@ -1425,12 +1531,19 @@ module tb_cal;
     node_lookups(0, 1);
     random_traffic(3000, 3);
     wait_quiet();
+    for (int port = 0; port < NUM_PORTS; port++) read_port_bytes(port, 10);
     for (int round = 0; round < 3; round++) begin
       reset_in_traffic((5 + 3 * round) % NUM_PORTS);
       random_traffic(1500, 3);
       wait_quiet();
     end
 
+    for (int port = 0; port < NUM_PORTS; port++) read_port_bytes(port, 5);
+    if (model.merges.size() != 0) fail($sformatf("%0d node-byte merges never handed over", model.merges.size()));
+    $display("tb_cal: %0d node-byte merges, %0d statistics reads (%0d held back), %0d inserts kept their node's bytes",
+             merges_checked, reads_checked, reads_held, model.kept_bytes);
+    if ((merges_checked < 20) || (reads_checked < 100) || (reads_held < 20) || (model.kept_bytes < 100))
+      fail("too few node-byte merges, statistics reads or kept bytes");
     for (int port = 0; port < NUM_PORTS; port++) budget_total += budget_errors[port];
     if (budget_total < 100) fail($sformatf("only %0d placements went over budget", budget_total));
     if (catchup_walks < 20) fail("too few catch-up walks");

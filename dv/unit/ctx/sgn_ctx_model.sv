@@ -1,31 +1,9 @@
 class sgn_ctx_model;
-  // Held grants per bank, and the entry size past which a hold goes to the word
-  localparam int GRANT_ENTRIES = (ALLOCS_PER_PORT < 128) ? ALLOCS_PER_PORT : 128;
-  localparam longint GRANT_CROWDED = 3 << 18;
-
   alloc_word_t words[NUM_PORTS][int];
-  longint grants[NUM_PORTS][int];
-
-  // What the last op found and did with the held grant of its Alloc-ID
-  longint last_grant;
-  bit last_fallback;
-  bit last_table_full;
 
   // Words never written since the sweep read as zero.
   function void clear();
-    for (int bank = 0; bank < NUM_PORTS; bank++) begin
-      words[bank].delete();
-      grants[bank].delete();
-    end
-  endfunction
-
-  function longint held_grant(int bank, int local_index);
-    if (grants[bank].exists(local_index)) return grants[bank][local_index];
-    return 0;
-  endfunction
-
-  function int held_count(int bank);
-    return grants[bank].num();
+    for (int bank = 0; bank < NUM_PORTS; bank++) words[bank].delete();
   endfunction
 
   function alloc_word_t peek(int bank, int local_index);
@@ -75,40 +53,18 @@ class sgn_ctx_model;
   endfunction
 
   // Applies one accepted op and returns whether it answers, with the answer in response and the
-  // statistics event it sends, if any.
+  // statistics event it sends, if any. A statistics read adds the node bytes that the calendar
+  // gave it, and a node-byte merge carries its bytes in the granted delta of its write data.
   function bit apply(ctx_op_e op, int bank, int local_index, alloc_word_t wdata, alloc_word_t mask,
-                     tally_t tally, output alloc_word_t response, output bit emits,
-                     output stat_kind_e kind, output delta_t delta);
+                     tally_t tally, longint node_bytes, output alloc_word_t response,
+                     output bit emits, output stat_kind_e kind, output delta_t delta);
     alloc_word_t current;
     alloc_word_t next;
-    tally_t grant_tally;
     current  = peek(bank, local_index);
     response = '0;
     emits = 1'b0;
     kind = STAT_READ;
     delta = current.delta;
-
-    // The word already carries its held grant, applied when it was held, so an op that writes the
-    // word only frees the entry.
-    last_grant = held_grant(bank, local_index);
-    last_table_full = held_count(bank) == GRANT_ENTRIES;
-    last_fallback = 1'b0;
-    if (op == CTX_HOLD_GRANT) begin
-      grant_tally = '0;
-      grant_tally.granted = tally.granted;
-      if (grants[bank].exists(local_index) ? (last_grant >= GRANT_CROWDED) : last_table_full) begin
-        last_fallback = 1'b1;
-        grants[bank].delete(local_index);
-        poke(bank, local_index, flushed(tallied(current, grant_tally), emits, kind, delta));
-      end else begin
-        grants[bank][local_index] = last_grant + longint'(tally.granted);
-        poke(bank, local_index, tallied(current, grant_tally));
-      end
-      return 1'b0;
-    end
-    if (op inside {CTX_WRITE, CTX_ACTIVATE, CTX_MERGE, CTX_SUB_REQUEST}) begin
-      grants[bank].delete(local_index);
-    end
 
     case (op)
       CTX_READ: begin
@@ -118,7 +74,16 @@ class sgn_ctx_model;
       CTX_READ_STAT: begin
         response = current;
         emits = 1'b1;
+        delta.granted = DELTA_W'(longint'(current.delta.granted) + node_bytes);
         return 1'b1;
+      end
+      CTX_NODE_BYTES: begin
+        next = current;
+        next.outstanding = OUTSTANDING_W'((longint'(current.outstanding) +
+                                          longint'(wdata.delta.granted)) & 64'hFFFF_FFFF);
+        next.delta.granted = DELTA_W'(longint'(current.delta.granted) + longint'(wdata.delta.granted));
+        poke(bank, local_index, flushed(next, emits, kind, delta));
+        return 1'b0;
       end
       CTX_WRITE: begin
         poke(bank, local_index, flushed(tallied(wdata, tally), emits, kind, delta));

@@ -4,6 +4,7 @@ rtl/sgn_rpt_pkg.sv
 rtl/if/sgn_ctx_if.sv
 rtl/if/sgn_stat_if.sv
 rtl/if/sgn_held_if.sv
+rtl/if/sgn_bytes_if.sv
 rtl/sgn_ram_sp.sv
 rtl/sgn_clock_gate.sv
 rtl/sgn_fifo.sv

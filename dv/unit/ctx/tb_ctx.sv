@@ -55,10 +55,10 @@ package tb_ctx_pkg;
     return tally;
   endfunction
 
-  // Held grants are mostly one fixed service, now and then as large as a grant can be.
-  function automatic logic [BYTES_W-1:0] random_grant();
-    if ($urandom_range(7, 0) == 0) return BYTES_W'($urandom_range((1 << BYTES_W) - 1, 1));
-    return BYTES_W'($urandom_range(3000, 1));
+  // Node bytes are mostly a few fixed services, now and then as many as a node can own.
+  function automatic logic [NODE_BYTES_W-1:0] random_node_bytes();
+    if ($urandom_range(7, 0) == 0) return NODE_BYTES_W'($urandom_range((1 << NODE_BYTES_W) - 1, 1));
+    return NODE_BYTES_W'($urandom_range(30_000, 1));
   endfunction
 
   function automatic logic [REPORT_W-1:0] random_bytes();
@@ -78,7 +78,7 @@ package tb_ctx_pkg;
   endfunction
 
   function automatic bit op_writes(ctx_op_e op);
-    return op inside {CTX_WRITE, CTX_ACTIVATE, CTX_MERGE, CTX_SUB_REQUEST};
+    return op inside {CTX_WRITE, CTX_ACTIVATE, CTX_MERGE, CTX_SUB_REQUEST, CTX_NODE_BYTES};
   endfunction
 
   function automatic ctx_word_t random_mask();
@@ -164,7 +164,7 @@ package tb_ctx_pkg;
     return result;
   endfunction
 
-  // Held grant bytes added to the word, or taken off it when negative
+  // Bytes added to the granted delta and the outstanding bytes
   function automatic ctx_word_t grant_added(ctx_word_t word, longint bytes);
     ctx_word_t result;
     result = word;
@@ -287,6 +287,8 @@ package tb_ctx_pkg;
       return $urandom_range(99, 0) < load_percent;
     endfunction
 
+    // Only the indirect client reads statistics, and node bytes come in through the commit
+    // client only, as the calendar sends them.
     function ctx_op_e random_op();
       int pick;
       pick = $urandom_range(24, 0);
@@ -295,8 +297,8 @@ package tb_ctx_pkg;
         6, 7, 8: return CTX_WRITE;
         9, 10: return CTX_ACTIVATE;
         11, 12, 13, 14: return CTX_MERGE;
-        15, 16: return CTX_READ_STAT;
-        17, 18, 19: return CTX_HOLD_GRANT;
+        15, 16: return (client == CLIENT_INDIRECT) ? CTX_READ_STAT : CTX_READ;
+        17, 18, 19: return (client == CLIENT_COMMIT) ? CTX_NODE_BYTES : CTX_MERGE;
         default: return CTX_SUB_REQUEST;
       endcase
     endfunction
@@ -322,7 +324,12 @@ package tb_ctx_pkg;
       end else begin
         item.wdata = with_request(item.wdata, random_bytes());
       end
-      if (item.op == CTX_HOLD_GRANT) item.tally.granted = random_grant();
+      if (item.op == CTX_NODE_BYTES) begin
+        item.wdata = '0;
+        item.wdata.delta.granted = DELTA_W'(random_node_bytes());
+        item.mask = '0;
+        item.tally = '0;
+      end
     endfunction
 
     function ctx_item next();
@@ -438,7 +445,6 @@ package tb_ctx_pkg;
     bit valid;
     bit writes;
     bit emits;
-    bit kept;  // a hold that took an entry
     int client;
     ctx_op_e op;
     int local_index;
@@ -461,9 +467,18 @@ package tb_ctx_pkg;
     ctx_expect expected[NUM_CLIENTS][$];
     bit accepted[NUM_CLIENTS];
 
-    // Clients that read each Alloc-ID since its last kept hold. A whole-word write frees the held
-    // grant without adding it, so the clients of the bank only write a word whose grant they read.
-    bit read_since_hold[NUM_CLIENTS][NUM_PORTS][ALLOCS_PER_PORT];
+    // Calendar side of the node bytes, as the testbench drives it. A statistics read goes to its
+    // bank from the cycle after the answer, and the lock keeps new commit accesses out.
+    bit lock;
+    bit read_answer;
+    longint read_bytes;
+    bit stat_take;
+    longint stat_bytes;
+    bit commit_waiting;
+    bit merge_valid;
+    bit merge_ready;
+    ctx_item merge_item;
+    bit merge_accepted;
 
     // Statistics channel as the testbench sink sees it, and the counters behind it
     event_record_t expected_events[NUM_PORTS][$];
@@ -526,24 +541,13 @@ package tb_ctx_pkg;
     int first_cycle_requests;
     int responses_checked;
 
-    // Held grants
-    int holds_kept;
-    int holds_added;  // to an entry already held
-    int fallbacks_full;
-    int fallbacks_crowded;
-    int grant_reads;  // reads that applied a held grant
-    int grant_forwarded;  // of these, on a word forwarded from a write two ops ahead
-    int grant_discards;  // activations
-    int grant_takes;  // other writes that took a grant along
-    int grant_flushes;  // writes whose flush carried a held grant
-    int grant_writes;  // whole-word writes that freed a grant their client had read
-    int writes_turned;  // whole-word writes sent as reads to keep the grant rule
-    int holds_turned;  // holds sent as reads beside a waiting whole-word write
-    int hold_then_read;
-    int write_then_hold;
-    int hold_then_hold;
-    int hold_then_stat;
-    int stat_then_hold;
+    // Node bytes
+    int node_merges;  // taken through the commit client
+    int node_merge_flushes;
+    int stat_reads_with_bytes;
+    int masked_commits;  // commit accesses held back by a statistics read
+    int merge_then_read;
+    int merge_then_stat;
 
     // Commit and job writes on their way to each bank, as the bank reports them to the report
     // buffer
@@ -590,23 +594,12 @@ package tb_ctx_pkg;
       held_folds = 0;
       held_releases = 0;
       held_drops = 0;
-      holds_kept = 0;
-      holds_added = 0;
-      fallbacks_full = 0;
-      fallbacks_crowded = 0;
-      grant_reads = 0;
-      grant_forwarded = 0;
-      grant_discards = 0;
-      grant_takes = 0;
-      grant_writes = 0;
-      writes_turned = 0;
-      holds_turned = 0;
-      grant_flushes = 0;
-      hold_then_read = 0;
-      write_then_hold = 0;
-      hold_then_hold = 0;
-      hold_then_stat = 0;
-      stat_then_hold = 0;
+      node_merges = 0;
+      node_merge_flushes = 0;
+      stat_reads_with_bytes = 0;
+      masked_commits = 0;
+      merge_then_read = 0;
+      merge_then_stat = 0;
       writing_offered = 0;
       writing_looked_up = 0;
       foreach (offered_before[bank]) offered_before[bank] = 1'b0;
@@ -623,7 +616,6 @@ package tb_ctx_pkg;
     // makes one only while no write of the word is in flight.
     function bit hold_records(int bank, int local_index);
       ctx_word_t word;
-      longint grant;
       held_t held;
       bit report_dropped;
       bit usage_dropped;
@@ -631,13 +623,10 @@ package tb_ctx_pkg;
       for (int age = 0; age < HISTORY; age++) begin
         if (history[bank][age].valid && history[bank][age].local_index == local_index) return 1'b0;
       end
-      // The records are judged by the word without its held grant, which the bank applies after
-      // them.
-      grant = model.held_grant(bank, local_index);
-      word = grant_added(model.peek(bank, local_index), -grant);
+      word = model.peek(bank, local_index);
       held = random_held(word);
       word = held_applied(word, held, report_dropped, usage_dropped);
-      model.poke(bank, local_index, grant_added(word, grant));
+      model.poke(bank, local_index, word);
       held_valid[bank][local_index] = 1'b1;
       held_records[bank][local_index] = held;
       held_report_dropped[bank][local_index] = report_dropped;
@@ -719,54 +708,24 @@ package tb_ctx_pkg;
       return total;
     endfunction
 
-    // Cases of the held grant of an accepted op, from what the model found, and the op taken in
-    // the cycle before on the same bank
-    function void count_grant(ctx_item request, bit flushes);
+    // Ops on an Alloc-ID right behind a node-byte merge of it
+    function void count_merge(ctx_item request);
       accept_record_t previous;
-      bit same;
       previous = history[request.bank][1];
-      same = previous.valid && (previous.local_index == request.local_index);
-      if (request.op == CTX_HOLD_GRANT) begin
-        if (model.last_fallback && (model.last_grant != 0)) fallbacks_crowded++;
-        else if (model.last_fallback) fallbacks_full++;
-        else begin
-          holds_kept++;
-          if (model.last_grant != 0) holds_added++;
-        end
-        if (same && previous.writes) write_then_hold++;
-        if (same && (previous.op == CTX_HOLD_GRANT)) hold_then_hold++;
-        if (same && (previous.op == CTX_READ_STAT)) stat_then_hold++;
+      if (!(previous.valid && (previous.op == CTX_NODE_BYTES) &&
+            (previous.local_index == request.local_index)))
         return;
-      end
-      if (model.last_grant == 0) return;
-      if (request.op == CTX_WRITE) grant_writes++;
-      if (request.op != CTX_WRITE) begin
-        grant_reads++;
-        if (history[request.bank][2].valid && history[request.bank][2].writes &&
-            (history[request.bank][2].local_index == request.local_index))
-          grant_forwarded++;
-      end
-      if (request.op == CTX_ACTIVATE) grant_discards++;
-      else if (request.op inside {CTX_MERGE, CTX_SUB_REQUEST}) begin
-        grant_takes++;
-        if (flushes) grant_flushes++;
-      end
-      if (same && previous.kept) begin
-        if (request.op == CTX_READ_STAT) hold_then_stat++;
-        else hold_then_read++;
-      end
-    endfunction
-
-    // A whole-word write keeps the grant rule when its Alloc-ID has no held grant or its client
-    // has read the word since the grant was held.
-    function bit write_allowed(int client, ctx_item item);
-      return !model.grants[item.bank].exists(item.local_index) ||
-          read_since_hold[client][item.bank][item.local_index];
+      if (request.op == CTX_READ_STAT) merge_then_stat++;
+      else if (request.op != CTX_WRITE) merge_then_read++;
     endfunction
 
     // Called in the middle of every cycle, when the handshake signals have settled.
     function void step(longint cycle, bit rst_n, bit init_done);
       bit expect_accept  [NUM_CLIENTS];
+      bit eff_valid[NUM_CLIENTS];
+      ctx_item eff_request[NUM_CLIENTS];
+      bit shadow_offered;
+      bit merging;
       bit any_valid;
       int accepted_banks;
 
@@ -790,6 +749,10 @@ package tb_ctx_pkg;
         model.clear();
         clear_history();
         clear_events();
+        stat_take = 1'b0;
+        commit_waiting = 1'b0;
+        merge_accepted = 1'b0;
+        if (merge_ready) fail("node-byte merge taken in reset");
         indirect_wait = 0;
         indirect_stall = 0;
         cycles_since_reset = 0;
@@ -829,24 +792,47 @@ package tb_ctx_pkg;
         end
       end
 
+      // EFFECTIVE REQUESTS
+      // A statistics read reaches its bank once the calendar has answered it, and a commit access
+      // not offered before waits while the calendar holds a read's bytes. A node-byte merge takes
+      // the commit client when the shadow FIFO offers nothing.
+      eff_valid = '{default: 0};
+      for (int client = 0; client < NUM_CLIENTS; client++) begin
+        eff_valid[client] = monitors[client].valid;
+        eff_request[client] = monitors[client].request;
+      end
+      if (eff_valid[CLIENT_INDIRECT] && (eff_request[CLIENT_INDIRECT].op == CTX_READ_STAT) &&
+          !stat_take)
+        eff_valid[CLIENT_INDIRECT] = 1'b0;
+      if (eff_valid[CLIENT_COMMIT] && lock && !commit_waiting) begin
+        eff_valid[CLIENT_COMMIT] = 1'b0;
+        masked_commits++;
+      end
+      shadow_offered = eff_valid[CLIENT_COMMIT];
+      merging = merge_valid && !shadow_offered;
+      if (merging) begin
+        eff_valid[CLIENT_COMMIT] = 1'b1;
+        eff_request[CLIENT_COMMIT] = merge_item;
+      end
+
       // ARBITRATION
       for (int client = 0; client < NUM_CLIENTS; client++) expect_accept[client] = 1'b0;
       for (int bank = 0; bank < NUM_PORTS; bank++) begin
         int winner;
         bit reads;
         winner = -1;
-        if (monitors[CLIENT_INDIRECT].valid && (monitors[CLIENT_INDIRECT].request.bank == bank)
-          && (indirect_wait == INDIRECT_WAIT_LIMIT)) begin
+        if (eff_valid[CLIENT_INDIRECT] && (eff_request[CLIENT_INDIRECT].bank == bank)
+          && ((indirect_wait == INDIRECT_WAIT_LIMIT) || stat_take)) begin
           winner = CLIENT_INDIRECT;
         end else begin
           for (int client = NUM_CLIENTS - 1; client >= 0; client--) begin
-            if (monitors[client].valid && (monitors[client].request.bank == bank)) winner = client;
+            if (eff_valid[client] && (eff_request[client].bank == bank)) winner = client;
           end
         end
         if (winner >= 0) begin
           ctx_item request;
           int in_flight;
-          request = monitors[winner].request;
+          request = eff_request[winner];
           reads = request.op != CTX_WRITE;
           in_flight = 0;
           for (int age = 0; age < 4; age++) in_flight += history[bank][age].valid;
@@ -863,12 +849,18 @@ package tb_ctx_pkg;
       end
 
       for (int client = 0; client < NUM_CLIENTS; client++) begin
-        if (monitors[client].valid && (monitors[client].ready != expect_accept[client])) begin
+        bit expected_ready;
+        expected_ready = expect_accept[client] && !((client == CLIENT_COMMIT) && merging);
+        if (monitors[client].valid && (monitors[client].ready != expected_ready)) begin
           string request;
           request = monitors[client].request.describe();
           fail_client(client, $sformatf(
                       "ready %0b in cycle %0d for %s", monitors[client].ready, cycle, request));
         end
+      end
+      if (merge_ready != (merging && expect_accept[CLIENT_COMMIT])) begin
+        fail($sformatf("node-byte merge ready %0b in cycle %0d, expected %0b", merge_ready, cycle,
+                       merging && expect_accept[CLIENT_COMMIT]));
       end
 
       // WRITES ON THEIR WAY
@@ -879,8 +871,8 @@ package tb_ctx_pkg;
         bit looked_up;
         offered = 1'b0;
         for (int client = CLIENT_COMMIT; client <= CLIENT_ENGINE; client++) begin
-          offered |= monitors[client].valid && (monitors[client].request.bank == bank) &&
-              (op_writes(monitors[client].request.op) || (monitors[client].request.op == CTX_HOLD_GRANT));
+          offered |= eff_valid[client] && (eff_request[client].bank == bank) &&
+              op_writes(eff_request[client].op);
         end
         looked_up = history[bank][1].valid && history[bank][1].writes &&
             (history[bank][1].client inside {CLIENT_COMMIT, CLIENT_ENGINE});
@@ -911,6 +903,7 @@ package tb_ctx_pkg;
       end
 
       accepted_banks = 0;
+      merge_accepted = merging && merge_ready;
       for (int client = 0; client < NUM_CLIENTS; client++) begin
         ctx_item    request;
         ctx_word_t  answer;
@@ -918,16 +911,17 @@ package tb_ctx_pkg;
         bit         emits;
         stat_kind_e event_kind;
         delta_t     event_delta;
+        longint     node_bytes;
         accepted[client] = monitors[client].valid && monitors[client].ready;
-        if (!accepted[client]) continue;
-        request = monitors[client].request;
+        if (!(accepted[client] || ((client == CLIENT_COMMIT) && merge_accepted))) continue;
+        request = eff_request[client];
         accepted_banks++;
 
         if (history[request.bank][0].valid) begin
           fail($sformatf("bank %0d took two ops in cycle %0d", request.bank, cycle));
         end
 
-        if (!(request.op inside {CTX_WRITE, CTX_HOLD_GRANT})) begin
+        if (request.op != CTX_WRITE) begin
           for (int age = 1; age < HISTORY; age++) begin
             accept_record_t earlier;
             earlier = history[request.bank][age];
@@ -958,6 +952,14 @@ package tb_ctx_pkg;
           else if ((operand.request != 0) && (operand.request < current.request)) plain_subtracts++;
         end
 
+        node_bytes = 0;
+        if ((client == CLIENT_INDIRECT) && (request.op == CTX_READ_STAT)) begin
+          node_bytes = stat_bytes;
+          stat_take = 1'b0;
+          if (node_bytes != 0) stat_reads_with_bytes++;
+        end
+        count_merge(request);
+
         responds = model.apply(
             request.op,
             request.bank,
@@ -965,6 +967,7 @@ package tb_ctx_pkg;
             request.wdata,
             request.mask,
             request.tally,
+            node_bytes,
             answer,
             emits,
             event_kind,
@@ -982,20 +985,14 @@ package tb_ctx_pkg;
           entry.what = $sformatf("%s accepted in cycle %0d", request.describe(), cycle);
           expected[client].push_back(entry);
         end
-
-        count_grant(request, emits && (event_kind == STAT_FLUSH));
-
-        if ((request.op == CTX_HOLD_GRANT) && !model.last_fallback) begin
-          for (int other = 0; other < NUM_CLIENTS; other++)
-            read_since_hold[other][request.bank][request.local_index] = 1'b0;
-        end else if (request.op != CTX_WRITE) begin
-          read_since_hold[client][request.bank][request.local_index] = 1'b1;
+        if (request.op == CTX_NODE_BYTES) begin
+          node_merges++;
+          if (emits) node_merge_flushes++;
         end
 
         history[request.bank][0].valid = 1'b1;
-        history[request.bank][0].writes = op_writes(request.op) || model.last_fallback;
+        history[request.bank][0].writes = op_writes(request.op);
         history[request.bank][0].emits = emits;
-        history[request.bank][0].kept = (request.op == CTX_HOLD_GRANT) && !model.last_fallback;
         history[request.bank][0].op = request.op;
         history[request.bank][0].client = client;
         history[request.bank][0].local_index = request.local_index;
@@ -1012,8 +1009,15 @@ package tb_ctx_pkg;
         last_any_accept = cycle;
       end
 
+      // CALENDAR HANDSHAKES
+      commit_waiting = shadow_offered && !(monitors[CLIENT_COMMIT].valid && monitors[CLIENT_COMMIT].ready);
+      if (read_answer) begin
+        stat_take  = 1'b1;
+        stat_bytes = read_bytes;
+      end
+
       // INDIRECT WAIT
-      if (monitors[CLIENT_INDIRECT].valid && !monitors[CLIENT_INDIRECT].ready) begin
+      if (eff_valid[CLIENT_INDIRECT] && !monitors[CLIENT_INDIRECT].ready) begin
         if (indirect_wait < INDIRECT_WAIT_LIMIT) indirect_wait++;
         if (init_done) indirect_stall++;
         if (indirect_stall > max_indirect_stall) max_indirect_stall = indirect_stall;
@@ -1049,6 +1053,7 @@ module tb_ctx;
   sgn_ctx_if channel[NUM_CLIENTS] ();
   sgn_stat_if stat ();
   sgn_held_if held ();
+  sgn_bytes_if bytes ();
 
   sgn_ctx u_dut (
       .clk          (clk),
@@ -1058,6 +1063,7 @@ module tb_ctx;
       .ingest_port  (channel[CLIENT_INGEST]),
       .indirect_port(channel[CLIENT_INDIRECT]),
       .held         (held),
+      .bytes        (bytes),
       .stat         (stat),
       .init_done    (init_done)
   );
@@ -1083,37 +1089,15 @@ module tb_ctx;
   ctx_item presented[NUM_CLIENTS];
   event requests_chosen;
 
-  // A new whole-word write whose client has not read the held grant, and a new write or hold of
-  // an Alloc-ID on which another client's hold or write waits, go out as reads instead, because
-  // the bank could otherwise take the hold between the write and the read whose word it carries.
-  function automatic void keep_grant_rule(int client, ctx_item item);
-    bit crossed;
-    crossed = 1'b0;
-    for (int other = 0; other < NUM_CLIENTS; other++) begin
-      if ((other != client) && (drivers[other].pending != null) &&
-          (drivers[other].pending.bank == item.bank) &&
-          (drivers[other].pending.local_index == item.local_index)) begin
-        if ((item.op == CTX_WRITE) && (drivers[other].pending.op == CTX_HOLD_GRANT)) crossed = 1'b1;
-        if ((item.op == CTX_HOLD_GRANT) && (drivers[other].pending.op == CTX_WRITE)) crossed = 1'b1;
-      end
-    end
-    if ((item.op == CTX_WRITE) && (crossed || !scoreboard.write_allowed(client, item))) begin
-      item.op = CTX_READ;
-      scoreboard.writes_turned++;
-    end else if ((item.op == CTX_HOLD_GRANT) && crossed) begin
-      item.op = CTX_READ;
-      scoreboard.holds_turned++;
-    end
-  endfunction
-
   initial begin
     forever begin
       @(posedge clk);
       #(DRIVE_DELAY);
       if (scoreboard != null) begin
+        calendar_edge();
         for (int client = 0; client < NUM_CLIENTS; client++) begin
           presented[client] = drivers[client].present(scoreboard.accepted[client]);
-          if (drivers[client].fresh()) keep_grant_rule(client, presented[client]);
+          if ((client == CLIENT_COMMIT) && bytes.merge_valid) presented[client] = null;
           drivers[client].shown = presented[client];
         end
         ->requests_chosen;
@@ -1144,6 +1128,89 @@ module tb_ctx;
             int'(channel[client].req_port), int'(channel[client].req_local),
             channel[client].req_wdata, channel[client].req_mask, channel[client].req_tally,
             channel[client].rsp_valid, channel[client].rsp_word);
+      end
+    end
+  end
+
+  // CALENDAR
+  // A statistics read is answered after a few cycles with the bytes of its node, mostly none.
+  // The lock rises with the answer and falls after the bank has taken the read. Node-byte
+  // merges are offered while the shadow FIFO sends nothing, as the calendar offers them while
+  // the commit that makes them waits, and each stays offered until it is taken.
+  int answer_wait;
+  int merge_percent;
+  bit merge_release;
+  bit read_released;
+
+  initial begin
+    bytes.read_answer = 1'b0;
+    bytes.read_bytes = '0;
+    bytes.lock = 1'b0;
+    bytes.merge_valid = 1'b0;
+    bytes.merge_port = '0;
+    bytes.merge_local = '0;
+    bytes.merge_bytes = '0;
+    bytes.committing = '0;
+    answer_wait = -1;
+    merge_percent = 0;
+  end
+
+  // Called in the request loop, before the commit request is chosen. A merge is started only
+  // with no commit request pending, and the commit request waits while a merge is offered.
+  function automatic void calendar_edge();
+    bytes.read_answer = 1'b0;
+    if (!rst_n) begin
+      bytes.lock = 1'b0;
+      bytes.merge_valid = 1'b0;
+      answer_wait = -1;
+      return;
+    end
+    if (bytes.lock && read_released) bytes.lock = 1'b0;
+    if (merge_release) bytes.merge_valid = 1'b0;
+    if (!bytes.lock && !bytes.merge_valid && (bytes.read_valid === 1'b1)) begin
+      if (answer_wait < 0) answer_wait = $urandom_range(5, 0);
+      if (answer_wait == 0) begin
+        bytes.read_answer = 1'b1;
+        bytes.read_bytes = ($urandom_range(1, 0) == 0) ? '0 : random_node_bytes();
+        bytes.lock = 1'b1;
+      end
+      answer_wait--;
+    end else if (bytes.read_valid !== 1'b1) begin
+      answer_wait = -1;
+    end
+    if (!bytes.merge_valid && !bytes.lock && (drivers[CLIENT_COMMIT].pending == null) &&
+        ($urandom_range(99, 0) < merge_percent)) begin
+      bytes.merge_valid = 1'b1;
+      bytes.merge_port = PORT_W'($urandom_range(NUM_PORTS - 1, 0));
+      bytes.merge_local = LOCAL_W'($urandom_range(ALLOCS_PER_PORT - 1, 0));
+      if ((generators[CLIENT_COMMIT].mode == TRAFFIC_HOT) && ($urandom_range(1, 0) == 0)) begin
+        bytes.merge_port  = PORT_W'(generators[CLIENT_COMMIT].hot_bank);
+        bytes.merge_local = LOCAL_W'(generators[CLIENT_COMMIT].hot_local);
+      end
+      bytes.merge_bytes = random_node_bytes();
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    merge_release = bytes.merge_valid && bytes.merge_ready;
+    read_released = bytes.read_release;
+    if (scoreboard != null) begin
+      scoreboard.lock = bytes.lock;
+      scoreboard.read_answer = bytes.read_answer;
+      scoreboard.read_bytes = longint'(bytes.read_bytes);
+      scoreboard.merge_valid = bytes.merge_valid;
+      scoreboard.merge_ready = bytes.merge_ready;
+      if (bytes.merge_valid) begin
+        ctx_item item;
+        item = new();
+        item.op = CTX_NODE_BYTES;
+        item.bank = int'(bytes.merge_port);
+        item.local_index = int'(bytes.merge_local);
+        item.wdata = '0;
+        item.wdata.delta.granted = DELTA_W'(bytes.merge_bytes);
+        item.mask = '0;
+        item.tally = '0;
+        scoreboard.merge_item = item;
       end
     end
   end
@@ -1325,17 +1392,6 @@ module tb_ctx;
     bank = $urandom_range(NUM_PORTS - 1, 0);
     drain();
 
-    // Grants left by earlier traffic are taken along first, so that no write of the stream has
-    // to go out as a read.
-    if (op == CTX_WRITE) begin
-      ctx_item items[$];
-      longint held_grants[int];
-      held_grants = scoreboard.model.grants[bank];
-      foreach (held_grants[local_index]) items.push_back(item_of(CTX_MERGE, bank, local_index));
-      if (items.size() > 0) run_script(items);
-      drain();
-    end
-
     scoreboard.restart_measurement();
     generators[CLIENT_ENGINE].set_stream(bank, op, STREAM_LENGTH);
     run_until_done();
@@ -1504,7 +1560,7 @@ module tb_ctx;
     drain();
   endtask
 
-  // HELD GRANT CASES
+  // SCRIPTED ITEMS
   function automatic ctx_item item_of(ctx_op_e op, int bank, int local_index);
     ctx_item item;
     item = new();
@@ -1515,7 +1571,10 @@ module tb_ctx;
     item.mask = '0;
     item.tally = '0;
     case (op)
-      CTX_HOLD_GRANT: item.tally.granted = random_grant();
+      CTX_NODE_BYTES: begin
+        item.wdata = '0;
+        item.wdata.delta.granted = DELTA_W'(random_node_bytes());
+      end
       CTX_WRITE: item.tally.granted = BYTES_W'($urandom_range(3000, 0));
       CTX_SUB_REQUEST: item.wdata = with_request(item.wdata, REPORT_W'($urandom_range(600, 0)));
       CTX_MERGE: begin
@@ -1535,131 +1594,15 @@ module tb_ctx;
     wait_cycles(CTX_RSP_LATENCY + 2);
   endtask
 
-  // Each case runs back to back on one Alloc-ID from one client, so the ops meet in adjacent
-  // cycles wherever the bank does not hold a read behind a write.
-  task automatic held_grant_cases(int rounds);
-    drain();
-    repeat (rounds) begin
-      for (int which = 0; which < 10; which++) begin
-        int bank;
-        int local_index;
-        int room;
-        ctx_item items[$];
-        ctx_item item;
-        bank = $urandom_range(NUM_PORTS - 1, 0);
-        local_index = $urandom_range(ALLOCS_PER_PORT - 1, 0);
-        items.delete();
-        case (which)
-          0: items = '{item_of(CTX_HOLD_GRANT, bank, local_index), item_of(CTX_READ, bank, local_index)};
-          1:
-          items = '{
-              item_of(CTX_HOLD_GRANT, bank, local_index),
-              item_of(CTX_READ, bank, local_index),
-              item_of(CTX_WRITE, bank, local_index)
-          };
-          2:
-          items = '{
-              item_of(CTX_WRITE, bank, local_index),
-              item_of(CTX_HOLD_GRANT, bank, local_index),
-              item_of(CTX_READ, bank, local_index)
-          };
-          3:
-          items = '{
-              item_of(CTX_HOLD_GRANT, bank, local_index),
-              item_of(CTX_HOLD_GRANT, bank, local_index),
-              item_of(CTX_READ, bank, local_index)
-          };
-          4:
-          items = '{
-              item_of(CTX_HOLD_GRANT, bank, local_index),
-              item_of(CTX_READ_STAT, bank, local_index),
-              item_of(CTX_HOLD_GRANT, bank, local_index),
-              item_of(CTX_READ_STAT, bank, local_index)
-          };
-          5: begin
-            // The granted delta stands just below the flush threshold, and the held grant
-            // carries it over at the next write.
-            room = $urandom_range(100, 1);
-            item = item_of(CTX_WRITE, bank, local_index);
-            item.wdata.delta = '0;
-            item.wdata.delta.granted = DELTA_W'((1 << (DELTA_W - 1)) - room);
-            item.tally = '0;
-            items.push_back(item);
-            item = item_of(CTX_HOLD_GRANT, bank, local_index);
-            item.tally.granted = BYTES_W'(room + $urandom_range(2000, 0));
-            items.push_back(item);
-            items.push_back(item_of(CTX_READ_STAT, bank, local_index));
-            items.push_back(item_of(($urandom_range(1, 0) == 0) ? CTX_MERGE : CTX_SUB_REQUEST, bank,
-                                    local_index));
-            items.push_back(item_of(CTX_READ_STAT, bank, local_index));
-          end
-          6:
-          items = '{
-              item_of(CTX_HOLD_GRANT, bank, local_index),
-              item_of(CTX_ACTIVATE, bank, local_index),
-              item_of(CTX_READ, bank, local_index)
-          };
-          7: begin
-            // A deactivation clears the active bit and the request state in one merge.
-            items.push_back(item_of(CTX_HOLD_GRANT, bank, local_index));
-            item = item_of(CTX_MERGE, bank, local_index);
-            item.wdata = '0;
-            item.mask = '0;
-            item.mask.context_word.active = 1'b1;
-            item.mask.request_word = '1;
-            item.tally = '0;
-            items.push_back(item);
-            items.push_back(item_of(CTX_READ_STAT, bank, local_index));
-          end
-          8: begin
-            // Four grants of the largest size crowd the entry, and the fifth goes to the word.
-            repeat (5) begin
-              item = item_of(CTX_HOLD_GRANT, bank, local_index);
-              item.tally.granted = '1;
-              items.push_back(item);
-            end
-            items.push_back(item_of(CTX_READ, bank, local_index));
-            items.push_back(item_of(CTX_MERGE, bank, local_index));
-          end
-          default: begin
-            items = '{item_of(CTX_HOLD_GRANT, bank, local_index), item_of(CTX_SUB_REQUEST, bank, local_index)};
-          end
-        endcase
-        run_script(items);
-      end
-    end
+  // NODE BYTES
+  // Node-byte merges and statistics reads meet the other clients on the hot Alloc-IDs.
+  task automatic node_traffic(int cycles);
+    merge_percent = 30;
+    random_traffic(cycles, 1'b1);
+    merge_percent = 0;
     drain();
   endtask
 
-  // Holds fill every entry of a bank, the next Alloc-ID goes to the word, and merges then free the
-  // entries that the holds took.
-  task automatic full_grant_table(int bank);
-    ctx_item items[$];
-    int chosen[$];
-    int extra;
-    drain();
-    while (scoreboard.model.held_count(bank) + chosen.size() < sgn_ctx_model::GRANT_ENTRIES) begin
-      int local_index;
-      local_index = $urandom_range(ALLOCS_PER_PORT - 1, 0);
-      if ((scoreboard.model.held_grant(bank, local_index) != 0) || (local_index inside {chosen})) continue;
-      chosen.push_back(local_index);
-      items.push_back(item_of(CTX_HOLD_GRANT, bank, local_index));
-    end
-    do extra = $urandom_range(ALLOCS_PER_PORT - 1, 0);
-    while ((scoreboard.model.held_grant(bank, extra) != 0) || (extra inside {chosen}));
-    items.push_back(item_of(CTX_HOLD_GRANT, bank, extra));
-    items.push_back(item_of(CTX_READ_STAT, bank, extra));
-    items.push_back(item_of(CTX_HOLD_GRANT, bank, chosen[0]));
-    foreach (chosen[index]) items.push_back(item_of(CTX_MERGE, bank, chosen[index]));
-    run_script(items);
-    foreach (chosen[index]) begin
-      if (scoreboard.model.held_grant(bank, chosen[index]) != 0) fail("grant still held after its merge");
-    end
-    drain();
-  endtask
-
-  // Writes are not answered and the init sweep takes no traffic, so the reset waits for a cycle
-  // with several answers in flight, because one of them can land before the reset does.
   task automatic reset_in_traffic(int delay, int length);
     random_traffic(delay, $urandom_range(1, 0) == 1);
     for (int wait_left = 2000; wait_left > 0 && scoreboard.pending_responses() < 3; wait_left--) begin
@@ -1680,7 +1623,10 @@ module tb_ctx;
              scoreboard.floor_subtracts, scoreboard.plain_subtracts,
              scoreboard.first_cycle_requests);
     for (int client = 0; client < NUM_CLIENTS; client++) begin
+      // Statistics reads come from the indirect client only, node bytes from the commit client.
       for (int op = 0; op < NUM_OPS; op++) begin
+        if ((op == int'(CTX_READ_STAT)) && (client != CLIENT_INDIRECT)) continue;
+        if ((op == int'(CTX_NODE_BYTES)) && (client != CLIENT_COMMIT)) continue;
         if (scoreboard.op_count[client][op] < 20) begin
           fail_client(client, $sformatf(
                       "only %0d ops of kind %0d", scoreboard.op_count[client][op], op));
@@ -1718,34 +1664,19 @@ module tb_ctx;
     if (scoreboard.credit_stalls < 20) fail("too few ops held back by a full event FIFO");
   endtask
 
-  task automatic check_grant_coverage();
-    $display("tb_ctx: %0d grants held, %0d added to an entry, %0d fell back on a full bank, %0d on a crowded entry",
-             scoreboard.holds_kept, scoreboard.holds_added, scoreboard.fallbacks_full,
-             scoreboard.fallbacks_crowded);
-    $display("tb_ctx: held grants applied by %0d reads (%0d on a forwarded word), %0d discarded, %0d taken along, %0d flushed",
-             scoreboard.grant_reads, scoreboard.grant_forwarded, scoreboard.grant_discards,
-             scoreboard.grant_takes, scoreboard.grant_flushes);
-    $display("tb_ctx: hold then read %0d, then hold %0d, then statistics read %0d; write then hold %0d, statistics read then hold %0d",
-             scoreboard.hold_then_read, scoreboard.hold_then_hold,
-             scoreboard.hold_then_stat, scoreboard.write_then_hold, scoreboard.stat_then_hold);
-    if ((scoreboard.holds_kept < 200) || (scoreboard.holds_added < 20) ||
-        (scoreboard.fallbacks_full < 2) || (scoreboard.fallbacks_crowded < 10))
-      fail("too few held grants or fallbacks");
-    if ((scoreboard.grant_reads < 100) || (scoreboard.grant_forwarded < 10) ||
-        (scoreboard.grant_discards < 20) || (scoreboard.grant_takes < 100) ||
-        (scoreboard.grant_flushes < 10))
-      fail("too few held grants read, forwarded, discarded, taken along or flushed");
+  task automatic check_node_coverage();
+    $display("tb_ctx: %0d node-byte merges (%0d flushed), %0d statistics reads with node bytes, %0d commit accesses held by a read",
+             scoreboard.node_merges, scoreboard.node_merge_flushes,
+             scoreboard.stat_reads_with_bytes, scoreboard.masked_commits);
+    $display("tb_ctx: merge then read %0d, then statistics read %0d",
+             scoreboard.merge_then_read, scoreboard.merge_then_stat);
+    if ((scoreboard.node_merges < 100) || (scoreboard.stat_reads_with_bytes < 20) ||
+        (scoreboard.masked_commits < 10) || (scoreboard.merge_then_read < 5))
+      fail("too few node-byte merges, statistics reads with bytes or commits held by a read");
     $display("tb_ctx: commit or job writes reported to the report buffer in %0d cycles while offered, %0d more in the first stage",
              scoreboard.writing_offered, scoreboard.writing_looked_up);
     if ((scoreboard.writing_offered < 100) || (scoreboard.writing_looked_up < 100))
       fail("too few writes reported on their way to a bank");
-    if ((scoreboard.hold_then_read < 20) ||
-        (scoreboard.hold_then_hold < 20) || (scoreboard.hold_then_stat < 20) ||
-        (scoreboard.write_then_hold < 20) || (scoreboard.stat_then_hold < 10))
-      fail("too few held grants met by an op in the next cycle");
-    $display("tb_ctx: %0d whole-word writes freed a grant read by their client, %0d writes and %0d holds sent as reads to keep the rule",
-             scoreboard.grant_writes, scoreboard.writes_turned, scoreboard.holds_turned);
-    if (scoreboard.grant_writes < 10) fail("too few whole-word writes freeing a held grant");
   endtask
 
   // TEST SEQUENCE
@@ -1790,9 +1721,7 @@ module tb_ctx;
     measure_stream("write stream", CTX_WRITE, STREAM_LENGTH);
     adjacent_updates(40);
     held_adjacent(40);
-    held_grant_cases(20);
-    full_grant_table($urandom_range(NUM_PORTS - 1, 0));
-    full_grant_table($urandom_range(NUM_PORTS - 1, 0));
+    node_traffic(4000);
     held_traffic(4000);
     drain();
     measure_indirect_wait(CTX_READ);
@@ -1816,7 +1745,7 @@ module tb_ctx;
              scoreboard.held_made, scoreboard.held_folds, scoreboard.held_releases, scoreboard.held_drops);
     if (scoreboard.held_made < 100 || scoreboard.held_releases < 50 || scoreboard.held_drops < 20)
       fail("too few held entries, releases or dropped records");
-    check_grant_coverage();
+    check_node_coverage();
     $display("tb_ctx: %0d responses checked, %0d resets under traffic",
              scoreboard.responses_checked, scoreboard.traffic_resets);
     $display("TEST PASSED: tb_ctx");

@@ -60,6 +60,8 @@ module tb_gtd;
   // The word bank of every port, the walked nodes of the running job and the due maps.
   alloc_word_t bank[NUM_PORTS][ALLOCS_PER_PORT];
   bit node_held[ALLOCS_PER_PORT];
+  logic [NODE_BYTES_W-1:0] node_bytes[ALLOCS_PER_PORT];
+  localparam int unsigned NODE_FULL = 3 << 18;
   bit in_carry[ALLOCS_PER_PORT];
   bit in_fixed[ALLOCS_PER_PORT];
 
@@ -101,6 +103,8 @@ module tb_gtd;
   typedef struct packed {
     logic [LOCAL_W-1:0] local_index;
     logic from_node;
+    logic held;  // the lookup found the node, so its bytes are known
+    logic [NODE_BYTES_W-1:0] node_bytes;
     logic [BYTES_W-1:0] bytes;
     logic [BYTES_W-1:0] booking;
     logic lower;
@@ -115,6 +119,7 @@ module tb_gtd;
   note_t expected_notes[$];
   posted_t expected_inserts[$];
   logic expected_insert_from_node[$];
+  logic expected_insert_moves[$];
   alloc_word_t expected_final[ALLOCS_PER_PORT];
   bit visited[ALLOCS_PER_PORT];
 
@@ -130,7 +135,9 @@ module tb_gtd;
   // Results
   longint jobs_run;
   longint word_visits;
-  longint holds_seen;
+  longint node_grants;  // grants served from the node, with no word access
+  longint moves_seen;  // write-backs that took node bytes into the word
+  longint moves_held;  // cycles a move waited for a statistics read
   longint writes_seen;
   longint refusals;
   longint words_kept;  // answers of the bank that arrived behind a node visit
@@ -158,6 +165,8 @@ module tb_gtd;
     copy.onu_id = context_word.onu_id;
     copy.profile = context_word.profile;
     copy.ab_min = context_word.ab_min;
+    copy.granted = '0;
+    copy.keep_granted = 1'b0;
     return copy;
   endfunction
 
@@ -181,7 +190,10 @@ module tb_gtd;
         (context_word.service == SVC_ASSURED || context_word.service == SVC_NON_ASSURED);
     plan = '0;
     plan.local_index = LOCAL_W'(local_index);
-    plan.from_node = node_held[local_index];
+    plan.held = node_held[local_index];
+    plan.node_bytes = node_held[local_index] ? node_bytes[local_index] : '0;
+    plan.from_node = node_held[local_index] && service_copy(context_word).served &&
+        (int'(node_bytes[local_index]) < NODE_FULL);
     plan.word = word;
     if (!sized) begin
       plan.bytes = BYTES_W'(base);
@@ -257,8 +269,17 @@ module tb_gtd;
       if (carry) in_carry[local_index] = 1;
       else in_fixed[local_index] = 1;
       bank[job_port][local_index] = random_word(!carry);
-      node_held[local_index] = service_copy(bank[job_port][local_index].context_word).served &&
-          $urandom_range(99) < hit_percent;
+      // Only a node served from owns bytes. A few stand near the top of their field.
+      node_held[local_index] = $urandom_range(99) < hit_percent;
+      node_bytes[local_index] = '0;
+      if (service_copy(bank[job_port][local_index].context_word).served) begin
+        case ($urandom_range(7))
+          0, 1: node_bytes[local_index] = '0;
+          2: node_bytes[local_index] = NODE_BYTES_W'($urandom_range((1 << NODE_BYTES_W) - 1, NODE_FULL));
+          3: node_bytes[local_index] = NODE_BYTES_W'($urandom_range(NODE_FULL - 1, NODE_FULL - 300));
+          default: node_bytes[local_index] = NODE_BYTES_W'($urandom_range(100_000, 1));
+        endcase
+      end
     end
 
     // The visits in scan order, carry map first
@@ -277,9 +298,9 @@ module tb_gtd;
         expected_clears.push_back(
             '{local_index: LOCAL_W'(local_index),
             maps: map_mask_t'(1) << ((pass == 0) ? MAP_DUE_CARRY : MAP_DUE_FIXED)});
-        if (!node_held[local_index]) expected_reads.push_back(LOCAL_W'(local_index));
-        if (!word.context_word.active) continue;
         plan = plan_visit(local_index, word);
+        if (!plan.from_node) expected_reads.push_back(LOCAL_W'(local_index));
+        if (!word.context_word.active) continue;
         planned.push_back(plan);
         expected_asks.push_back('{local_index: LOCAL_W'(local_index),
                                 onu_id: word.context_word.onu_id,
@@ -290,18 +311,30 @@ module tb_gtd;
   endfunction
 
   // What one ledger answer leads to
+  // The node keeps its bytes on a carry. A grant from the node adds to them, a write-back of a
+  // held node takes them into the word, and a word read of a node not held leaves them in place.
   function automatic void answer_visit(bit granted);
     plan_t plan;
     context_t context_word;
+    node_service_t posted_service;
+    bit moves;
     plan = planned.pop_front();
     context_word = plan.word.context_word;
+    posted_service = service_copy(context_word);
+    moves = granted && !plan.from_node && plan.held && (plan.bytes != 0) && (plan.node_bytes != 0);
+    if (granted) begin
+      if (plan.from_node) posted_service.granted = plan.node_bytes + NODE_BYTES_W'(plan.bytes);
+      else if (!plan.held) posted_service.keep_granted = 1'b1;
+      else if (plan.bytes == 0) posted_service.granted = plan.node_bytes;
+    end
     expected_inserts.push_back('{kind: granted ? INSERT_SERVED : INSERT_CARRY,
                                local_index: plan.local_index, service: context_word.service,
                                si_max: context_word.si_max,
                                si_min: plan.from_node ? SI_W'(0) : context_word.si_min,
                                offset: context_word.offset, range: context_word.range,
-                               booking: plan.booking, fixed_service: service_copy(context_word)});
+                               booking: plan.booking, fixed_service: posted_service});
     expected_insert_from_node.push_back(plan.from_node);
+    expected_insert_moves.push_back(moves);
     if (!granted) begin
       refusals++;
       return;
@@ -310,7 +343,9 @@ module tb_gtd;
       expected_notes.push_back('{local_index: plan.local_index, companion: context_word.companion,
                                onu_id: context_word.onu_id, pred_cap: context_word.pred_cap,
                                last_report_frame: plan.word.request_word.last_report_frame});
-    if (plan.bytes != 0) begin
+    if (plan.from_node) begin
+      node_grants++;
+    end else if (plan.bytes != 0) begin
       alloc_word_t written;
       written = plan.word;
       if (plan.lower) begin
@@ -318,12 +353,14 @@ module tb_gtd;
         request = int'(plan.word.request_word.request) - int'(plan.bytes);
         written.request_word.request = REPORT_W'((request < 0) ? 0 : request);
       end
-      expected_updates.push_back('{op: plan.from_node ? CTX_HOLD_GRANT : CTX_WRITE,
-                                 local_index: plan.local_index, bytes: plan.bytes,
-                                 word: plan.from_node ? '0 : written});
+      written.outstanding += OUTSTANDING_W'(plan.node_bytes);
+      written.delta.granted += DELTA_W'(plan.node_bytes);
+      expected_updates.push_back('{op: CTX_WRITE, local_index: plan.local_index,
+                                 bytes: plan.bytes, word: written});
       expected_final[plan.local_index] = written;
       expected_final[plan.local_index].outstanding += OUTSTANDING_W'(plan.bytes);
       expected_final[plan.local_index].delta.granted += DELTA_W'(plan.bytes);
+      if (moves) moves_seen++;
     end
   endfunction
 
@@ -381,13 +418,24 @@ module tb_gtd;
   logic [LOCAL_W:0] lookup_pipe[NODE_RSP_LATENCY-1];
   longint lookups;
 
+  // A statistics read holds the node bytes now and then, for up to 30 cycles.
+  int unsigned hold_percent;
+  int unsigned hold_left;
+  bit insert_offered;  // in the cycle before, and not taken
+
   task automatic node_edge();
     logic [LOCAL_W:0] answer;
     if (rst_n !== 1'b1) begin
       foreach (lookup_pipe[stage]) lookup_pipe[stage] = '0;
       node.rsp_valid <= 1'b0;
+      node.hold_moves <= 1'b0;
+      hold_left = 0;
       return;
     end
+    if ((node.hold_moves === 1'b1) && u_dut.u_post.answered && u_dut.u_post.moves) moves_held++;
+    if (hold_left != 0) hold_left--;
+    else if ($urandom_range(999) < hold_percent) hold_left = $urandom_range(30, 1);
+    node.hold_moves <= hold_left != 0;
     answer = lookup_pipe[NODE_RSP_LATENCY-2];
     for (int stage = NODE_RSP_LATENCY - 2; stage > 0; stage--)
       lookup_pipe[stage] = lookup_pipe[stage-1];
@@ -403,6 +451,7 @@ module tb_gtd;
       context_word = bank[job_port][answer[LOCAL_W-1:0]].context_word;
       node.rsp_hit <= 1'b1;
       node.rsp_fixed_service <= service_copy(context_word);
+      node.rsp_fixed_service.granted <= node_bytes[answer[LOCAL_W-1:0]];
       node.rsp_service <= context_word.service;
       node.rsp_si_max <= context_word.si_max;
       node.rsp_offset <= context_word.offset;
@@ -455,7 +504,7 @@ module tb_gtd;
           answer_times.push_back(due);
           word_visits++;
         end
-        CTX_WRITE, CTX_HOLD_GRANT: begin
+        CTX_WRITE: begin
           update_t update;
           if (expected_updates.size() == 0)
             fail($sformatf("op %0d of %0d with no grant to write", ctx.req_op, ctx.req_local));
@@ -472,15 +521,10 @@ module tb_gtd;
                  update.local_index,
                  update.bytes
                  ));
-          if (ctx.req_op == CTX_WRITE) begin
-            if (ctx.req_wdata != update.word)
-              fail($sformatf("write-back of %0d differs from the word read", ctx.req_local));
-            bank[job_port][local_index] = add_tally(ctx.req_wdata, ctx.req_tally);
-            writes_seen++;
-          end else begin
-            bank[job_port][local_index] = add_tally(bank[job_port][local_index], ctx.req_tally);
-            holds_seen++;
-          end
+          if (ctx.req_wdata != update.word)
+            fail($sformatf("write-back of %0d differs from the word read", ctx.req_local));
+          bank[job_port][local_index] = add_tally(ctx.req_wdata, ctx.req_tally);
+          writes_seen++;
         end
         default: fail($sformatf("op %0d from the guaranteed phase", ctx.req_op));
       endcase
@@ -575,6 +619,10 @@ module tb_gtd;
       if (expected_inserts.size() == 0)
         fail($sformatf("insert of %0d not due", insert.local_index));
       from_node = expected_insert_from_node.pop_front();
+      // A move starts only while no statistics read waits, and an insert once offered stays.
+      if (expected_insert_moves.pop_front() && (node.hold_moves === 1'b1) && !insert_offered)
+        fail($sformatf("insert of %0d moves node bytes while a statistics read waits",
+                       insert.local_index));
       posted = '{
           kind: insert.kind,
           local_index: insert.local_index,
@@ -596,6 +644,7 @@ module tb_gtd;
              ));
       void'(expected_inserts.pop_front());
     end
+    insert_offered = (insert.valid === 1'b1) && (insert.ready !== 1'b1);
     if (note.valid === 1'b1 && note.ready === 1'b1) begin
       if (expected_notes.size() == 0 || note.entry != expected_notes[0])
         fail($sformatf("note of %0d not expected", note.entry.local_index));
@@ -736,6 +785,7 @@ module tb_gtd;
         set_rates($urandom_range(100, 30), $urandom_range(3) * 10);
         hit_percent   = $urandom_range(100);
         grant_percent = $urandom_range(100, 50);
+        hold_percent  = $urandom_range(40);
       end
       run_job($urandom_range(120), 0, pass_cycles);
     end
@@ -751,13 +801,16 @@ module tb_gtd;
     longint accesses;
     set_rates(100, 0);
     grant_percent = 100;
+    hold_percent = 0;
     for (int unsigned round = 0; round < 4; round++) begin
       hit_percent = (round == 0) ? 0 : (round == 1) ? 100 : 50;
-      accesses = word_visits + holds_seen + writes_seen;
+      accesses = word_visits + writes_seen;
       run_job(4 * ALLOCS_PER_PORT, 1, pass_cycles);
-      accesses = word_visits + holds_seen + writes_seen - accesses;
+      accesses = word_visits + writes_seen - accesses;
       due = 0;
       foreach (in_fixed[local_index]) due += in_fixed[local_index];
+      // A node hit costs no access but still a cycle of the pass.
+      if (accesses < due) accesses = due;
       if (1000 * pass_cycles / due > worst_rate_milli) worst_rate_milli = 1000 * pass_cycles / due;
       $display(
           "tb_gtd: %0d due Alloc-IDs, %0d%% node hits, %0d context accesses, fixed pass in %0d cycles",
@@ -796,6 +849,7 @@ module tb_gtd;
       expected_notes.delete();
       expected_inserts.delete();
       expected_insert_from_node.delete();
+      expected_insert_moves.delete();
       rst_n = 1'b1;
       resets_done++;
       job_waiting = 1;
@@ -808,7 +862,9 @@ module tb_gtd;
     void'(seed_random());
     jobs_run = 0;
     word_visits = 0;
-    holds_seen = 0;
+    node_grants = 0;
+    moves_seen = 0;
+    moves_held = 0;
     writes_seen = 0;
     refusals = 0;
     words_kept = 0;
@@ -820,6 +876,8 @@ module tb_gtd;
     last_answer = 0;
     set_rates(100, 0);
     hit_percent   = 50;
+    hold_percent  = 0;
+    hold_left     = 0;
     grant_percent = 80;
     foreach (port_cfg[port]) begin
       port_cfg[port] = make_cfg(
@@ -871,18 +929,21 @@ module tb_gtd;
     phase_random(400);
     phase_reset(20);
 
-    if (holds_seen == 0 || writes_seen == 0 || refusals == 0 || words_kept == 0 || resets_done == 0)
+    if (node_grants == 0 || writes_seen == 0 || moves_seen == 0 || moves_held == 0 ||
+        refusals == 0 || words_kept == 0 || resets_done == 0)
       fail($sformatf(
-           "coverage: %0d held grants, %0d write-backs, %0d refusals, %0d words kept",
-           holds_seen,
+           "coverage: %0d node grants, %0d write-backs, %0d moves, %0d held, %0d refusals, %0d words kept",
+           node_grants,
            writes_seen,
+           moves_seen,
+           moves_held,
            refusals,
            words_kept
            ));
     $display(
-        "tb_gtd: %0d jobs, %0d lookups, %0d reads, %0d held grants, %0d write-backs, %0d refusals, %0d words kept, %0d resets, worst %0d.%03d cycles per due Alloc-ID",
-        jobs_run, lookups, word_visits, holds_seen, writes_seen, refusals, words_kept, resets_done,
-        worst_rate_milli / 1000, worst_rate_milli % 1000);
+        "tb_gtd: %0d jobs, %0d lookups, %0d reads, %0d node grants, %0d write-backs, %0d moves (%0d cycles held), %0d refusals, %0d words kept, %0d resets, worst %0d.%03d cycles per due Alloc-ID",
+        jobs_run, lookups, word_visits, node_grants, writes_seen, moves_seen, moves_held, refusals,
+        words_kept, resets_done, worst_rate_milli / 1000, worst_rate_milli % 1000);
     $display("TEST PASSED: tb_gtd");
     $finish;
   end
