@@ -489,7 +489,7 @@ Each entry is applied as follows:
 * **Deactivate.** ``active`` is cleared and the rest of the context is kept. The request word is
   cleared, the SImax event is unlinked and its booking released, and every bitmap bit of the
   Alloc-ID is cleared. A deactivation of an inactive Alloc-ID changes nothing. The statistics are
-  kept, granted bytes still held in the word bank included, until an activation clears them.
+  kept, granted bytes still owned by the SImax node included, until an activation clears them.
 
 The commit completes before the walk of the same tick begins, so a change that targets *L* is seen
 by the walk of slot *L* and by the job of list *L*. Nothing is granted to an Alloc-ID in its
@@ -633,7 +633,8 @@ guaranteed request *x*, whole, sized by the rules of the demand pass below. A gr
 event and a refusal posts a carry event. When the guaranteed request of a reporting Alloc-ID is
 granted with *g0* > 0 bytes, its ``request`` is lowered by *g0*, floored at 0, before the demand
 pass reads it. Every grant of *g0* > 0 bytes in this pass adds *g0* to the outstanding bytes and
-the granted delta of the word. The fixed pass writes no other field of the request word and leaves
+the granted delta of the word, or to the bytes of the SImax node when the visit is served from the
+node. The fixed pass writes no other field of the request word and leaves
 the nonzero bits alone, because the write-back of the next demand visit sets them from
 ``request``.
 
@@ -645,10 +646,11 @@ placement and rewritten by every commit of the Alloc-ID, and the calendar keeps 
 walk has read. When the node is still held, the pass takes the fields from it. Otherwise it reads
 the word. A walk first drops every held node of its port, and a commit drops the node of its
 Alloc-ID, so a held node always has the fields of the Alloc-ID's last commit. Commits and walks of a
-port never overlap its job, so both give the same request. The granted bytes of a pass that did not
-read the word are held in the word bank, see `Held grants`_. Visits served from the node and visits
-that read the word keep the scan order between them, so the ledger requests, the list and the
-inserts come out exactly as if every word had been read.
+port never overlap its job, so both give the same request. A held node whose granted bytes have
+reached ``NODE_BYTES_FULL`` counts as not held, and its word is read. The granted bytes of a visit
+served from the node stay in the node, see `Granted bytes in the SImax node`_. Visits served from
+the node and visits that read the word keep the scan order between them, so the ledger requests,
+the list and the inserts come out exactly as if every word had been read.
 
 The guaranteed request never exceeds the base grant, the base grant never falls below
 ``MIN_GRANT``, and booking reserves it with its overhead and report field, so admitted guaranteed
@@ -894,44 +896,47 @@ active context (accepted, then cleared by the deactivation), and a report held b
 judged by the old ``SERVICE`` and ``REPORTING``. Records taken after the commit are judged by the
 new context.
 
-Held grants
-~~~~~~~~~~~
+Granted bytes in the SImax node
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each word bank holds the granted bytes that the fixed pass made without reading the word, in 128
-entries of one Alloc-ID and up to 2^20 − 1 bytes each. The pass sends them as ``CTX_HOLD_GRANT``
-with the bytes *g* > 0 in ``tally.granted``, and the op is not answered. The grant is added to the
-entry of its Alloc-ID, or put in a free entry when the Alloc-ID has none, and the RAM is not
-accessed. An op accepted in the next cycle already sees the entry. A grant usually waits about two
-frames, for its usage record and then for the visit or read-modify-write that applies the record,
-so 128 entries hold the fixed-pass grants of two frames of the second activity mix (about 60 a
-frame).
+A grant that the fixed pass serves from the node is not written to the word. Its bytes are owned
+by the Alloc-ID's SImax node, in a 20-bit field that the re-insert writes with the rest of the
+node, so a node-served grant costs no word access. Every byte granted to an Alloc-ID is therefore
+in exactly one place: the statistics word, the deltas of its word, or its node.
 
-Every op that reads the word applies the entry before it uses the word, adding *g* to the
-outstanding bytes and to the granted delta. This holds for ``CTX_READ``, ``CTX_READ_STAT`` and the
-read of every read-modify-write, so indirect reads, commits, usage records applied at once and the
-reads of a job all see held grants applied. The grant is applied after the held records of the
-report buffer, which therefore never see it. The order only matters for a report, which a
-fixed-like Alloc-ID never accepts.
+The bytes move as follows:
 
-The first op that writes the word frees the entry:
+* A grant served from the node adds *g* to the node's bytes.
+* A fixed-pass visit that reads the word of a held node adds the node's bytes to the outstanding
+  bytes and the granted delta of the word, together with its own grant, and the re-insert writes
+  the node with no bytes. A held node whose bytes have reached ``NODE_BYTES_FULL`` = 3 × 2^18 is
+  read this way instead of being served from the node.
+* A fixed-pass visit that reads the word of a node the table does not hold adds only its own grant
+  to the word, and the node keeps what it owns. The calendar reads the node back before it links
+  the event.
+* A carried event keeps its node, bytes included.
+* A modify adds the node's bytes to the outstanding bytes and the granted delta of the word in an
+  access of the commit, after the commit's own word accesses, and the node is rewritten with none.
+  The commit is not done until the word bank has taken that access.
+* A deactivation leaves the bytes in the idle node, where statistics reads still count them, and
+  an activation clears them without adding them anywhere, together with the statistics and the
+  outstanding bytes.
 
-* ``CTX_MERGE`` and ``CTX_SUB_REQUEST`` write the word with the grant applied, and the flush rule of
-  the deltas applies to the result.
-* ``CTX_ACTIVATE`` discards the grant, because it clears the outstanding bytes and the statistics.
-* ``CTX_WRITE`` frees the entry without adding the grant again. A whole-word write carries a word
-  that its client read after the grant was held, so the grant is already in it. The fixed pass
-  therefore hands its holds to the context port before the demand pass reads the word.
+Nothing else writes node bytes into a word, because a job's visit holds a whole copy of the word
+from its read to its write-back and would overwrite a change made in between. The fixed pass and
+the commit are the only accesses that serialise with the job of the Alloc-ID's port.
 
-A hold falls back to a read and a write of the word when the Alloc-ID has no entry and every entry
-is in use, or when its entry already holds 3 × 2^18 bytes or more. It then acts exactly as
-``CTX_MERGE`` with an empty mask and a tally of *g* granted bytes, so it also takes the entry along.
-The second rule keeps an entry within its 20 bits, because *g* is below 2^18, and it keeps every
-delta below 2^24 as well.
+A grant is below 2^18 bytes and a node at ``NODE_BYTES_FULL`` or above takes no further grant, so
+node bytes stay below 2^20. A stored delta is below 2^23, so adding node bytes and a grant to it
+stays below 2^24 and no delta wraps.
 
-A statistics read takes the granted delta with the held grant applied, at its place in bank order,
-so a held grant is counted exactly once, whether the write that takes it along comes before or
-after the read. Like the report buffer, held grants are invisible at the ports, and a reset loses
-them with the rest of the bank's state.
+While node-served, a non-reporting Alloc-ID's outstanding bytes in its word lag its grants by the
+node's bytes. A non-reporting Alloc-ID takes no reports, every modify moves the bytes into the
+word and an activation clears them, so no report ever sees the lag.
+
+Node bytes are invisible at the ports, except that a statistics read counts them. The
+initialisation sweep clears every node, so after a reset the statistics start from the sweep's
+zeros like every other counter.
 
 Statistics, errors and the interrupt
 ------------------------------------
@@ -945,16 +950,25 @@ of its statistics word in ``sgn_stat`` and three deltas held in its Alloc-ID wor
   grant is added to the companion's word in the same job.
 * A usage record adds its used and idle bytes to the deltas when it is applied.
 * A write that leaves any delta at 2^23 or above sends all three to the statistics word and
-  stores them zero. A delta is 24 bits wide and an addition is below 2^18, so no delta wraps.
-* The activation clears the statistics word and the deltas together.
+  stores them zero. A delta is 24 bits wide and an addition is below 2^20, so no delta wraps.
+* The granted bytes of a fixed grant served from the SImax node are kept in the node until a
+  fixed-pass visit or a modify moves them into the word, see `Granted bytes in the SImax node`_.
+* The activation clears the statistics word, the deltas and the node bytes together.
 
 Misses are counted in the statistics word when the calendar counts them.
 
-An indirect statistics read passes through the word bank of its port like any other access, and
-every flush and activation of that bank reaches ``sgn_stat`` in bank order on one channel. The read
-takes the deltas at its place in that order and sends them on the same channel, and ``sgn_stat``
-answers the statistics word plus those deltas. A delta is therefore counted exactly once, whether
-its flush comes just before or just after the read. The read changes neither the word nor the
+An indirect statistics read first takes the node bytes of its Alloc-ID from the calendar. It
+waits until the port has no calendar insert pending, no fixed-pass write on its way to the word
+bank and no commit running, and meanwhile the fixed pass starts no visit that moves node bytes
+into a word. The bytes are taken from the walked-node table when it holds the node, otherwise from
+the node RAM. Until the read has passed the word bank, the calendar links, walks and commits
+nothing and no commit access reaches a word. The read then passes through the word bank of its
+port like any other access, and every flush and activation of that bank reaches ``sgn_stat`` in
+bank order on one channel. The read takes the deltas at its place in that order, adds the node
+bytes to the granted delta and sends them on the same channel, and ``sgn_stat`` answers the
+statistics word plus those deltas. A delta is therefore counted exactly once, whether its flush
+comes just before or just after the read, and node bytes are counted once, whether their move
+into the word comes before or after the read. The read changes neither the word, the node nor the
 statistics, so it never disturbs a job that holds a copy of the word. A read during a port's job,
 from its cutoff to the first beat of its list, may include any part of that list's grants.
 
@@ -1029,8 +1043,16 @@ outcome. Where the order is free, the outcome holds in every order.
      - The held records are applied first in the same access and leave the buffer with it.
    * - A held usage record and the colorless pass reading its Alloc-ID as a companion
      - ``rate`` is read with the held usage record applied.
-   * - A held grant and any access of its Alloc-ID
-     - The grant is applied first, and the first write of the word takes it along.
+   * - A statistics read and a fixed-pass visit that moves node bytes into the word
+     - The read waits for the move's insert and write-back to finish, and a move not yet started
+       waits for the read, so the bytes are counted once.
+   * - A statistics read and a grant served from the node
+     - Order free. The grant belongs to the list being built and may or may not be included.
+   * - A statistics read and a commit of the same port
+     - The read waits for a running commit, and a commit that starts meanwhile waits for the read.
+       The answer is the statistics before or after the commit, never between.
+   * - A node-byte move of a modify and a report or usage record of the Alloc-ID
+     - Bank order. Both add to the word in one access each.
    * - An indirect read and a held record of its Alloc-ID
      - The word is returned with the held records applied. A record taken in the cycles around
        the read may or may not be included, as for a record applied at once.
@@ -1038,7 +1060,7 @@ outcome. Where the order is free, the outcome holds in every order.
      - Order free. The word returned is whole, as it stood before or after each update.
    * - A statistics read and a flush, usage record or activation of the same Alloc-ID
      - Bank order. The read answers the statistics word plus the deltas held in the Alloc-ID word
-       at its place in that order, so every delta is counted once.
+       at its place in that order and the node bytes, so every delta is counted once.
    * - A statistics read and a miss of the same Alloc-ID
      - Queue order in ``sgn_stat``.
    * - Cutoffs of two ports
@@ -1126,12 +1148,14 @@ the answer:
   mix posts about 60.
 * The calendar keeps the SImax nodes that a walk reads, up to 128 of them for all ports, until
   their re-insert. The fixed pass serves a fixed-like Alloc-ID from its held node, and its granted
-  bytes wait in the word bank for the next access that writes the word, which is usually the usage
-  record of that grant. A fixed service therefore costs its node read by the walk, its re-insert
-  and a share of the slot words, besides its usage record. The insert takes its node from the
-  table and writes the whole node, so it reads no node. A node that found no room, or whose port
-  walks again before its insert (after a skipped job or a walk split by a tick jump), is read by
-  its insert, and the fixed pass then reads the word.
+  bytes stay in the node, which the re-insert writes anyway. A fixed service therefore costs its
+  node read by the walk, its re-insert and a share of the slot words, besides its usage record.
+  The insert takes its node from the table and writes the whole node, so it reads no node. A node
+  that found no room, or whose port walks again before its insert (after a skipped job or a walk
+  split by a tick jump), is read by its insert, and the fixed pass then reads and writes the word.
+  A node whose bytes reach ``NODE_BYTES_FULL`` costs one word read and write, about once every
+  786,432 bytes granted. A modify of a node with bytes costs one more read and write of the word, and a
+  statistics read reads the node only when the table does not hold it.
 * A placement reads no slot word that the placement before it left in the calendar's word cache,
   so a run of inserts into one word reads and writes the word once. The held node of a run is
   written once with both links, and the old tail of a slot once per run.
