@@ -793,7 +793,7 @@ module tb_gtd;
 
   // Throughput: about 500 due fixed-like Alloc-IDs, all granted, no backpressure, with hits and
   // misses mixed. The context channel takes one access per cycle, so a miss costs its read and
-  // its write-back there and a hit its held grant. The pass must stay within an eighth of the
+  // its write-back there, and a hit costs a cycle of its own. The pass must stay within an eighth of the
   // channel's time, which a write-back that goes ahead of a read costs in a mix.
   task automatic phase_rate();
     int unsigned pass_cycles;
@@ -804,13 +804,13 @@ module tb_gtd;
     hold_percent = 0;
     for (int unsigned round = 0; round < 4; round++) begin
       hit_percent = (round == 0) ? 0 : (round == 1) ? 100 : 50;
-      accesses = word_visits + writes_seen;
+      // A visit served from the node costs no access, but it still takes its cycle of the pass,
+      // as it did when its grant was an access of its own.
+      accesses = word_visits + writes_seen + node_grants;
       run_job(4 * ALLOCS_PER_PORT, 1, pass_cycles);
-      accesses = word_visits + writes_seen - accesses;
+      accesses = word_visits + writes_seen + node_grants - accesses;
       due = 0;
       foreach (in_fixed[local_index]) due += in_fixed[local_index];
-      // A node hit costs no access but still a cycle of the pass.
-      if (accesses < due) accesses = due;
       if (1000 * pass_cycles / due > worst_rate_milli) worst_rate_milli = 1000 * pass_cycles / due;
       $display(
           "tb_gtd: %0d due Alloc-IDs, %0d%% node hits, %0d context accesses, fixed pass in %0d cycles",
