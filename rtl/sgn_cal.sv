@@ -6,15 +6,15 @@ module sgn_cal
     input logic clk,
     input logic rst_n,
 
-    sgn_cfg_if.user      cfg,
-    sgn_walk_if.sink     walk,
-    sgn_insert_if.sink   insert,
-    sgn_commit_if.sink   commit,
-    sgn_node_if.server   node,
+    sgn_cfg_if.user       cfg,
+    sgn_walk_if.sink      walk,
+    sgn_insert_if.sink    insert,
+    sgn_commit_if.sink    commit,
+    sgn_node_if.server    node,
     sgn_bytes_if.calendar bytes,
-    sgn_bitmap_if.source bits,
-    sgn_stat_if.source   stat,
-    sgn_err_if.source    err,
+    sgn_bitmap_if.source  bits,
+    sgn_stat_if.source    stat,
+    sgn_err_if.source     err,
 
     input  logic [NUM_PORTS-1:0] inserts_held,  // inserts of the port still in the join
     output logic                 init_done
@@ -287,7 +287,7 @@ module sgn_cal
         KEEP_IDLE: if (keep_issue) keep_state <= KEEP_WAIT;
         KEEP_WAIT: keep_state <= KEEP_TAKE;
         KEEP_TAKE: keep_state <= KEEP_READY;
-        default: if (drain_issue) keep_state <= KEEP_IDLE;
+        default:   if (drain_issue) keep_state <= KEEP_IDLE;
       endcase
     end
   end
@@ -414,11 +414,11 @@ module sgn_cal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_waiting <= 1'b0;
-      read_phase <= READ_LOOK;
-      read_answer <= 1'b0;
+      read_phase   <= READ_LOOK;
+      read_answer  <= 1'b0;
     end else begin
       read_waiting <= bytes.read_valid && !read_start;
-      read_answer <= 1'b0;
+      read_answer  <= 1'b0;
       if (read_start) begin
         read_phase <= READ_LOOK;
       end else if (mode == MODE_READ) begin
@@ -432,7 +432,7 @@ module sgn_cal
             read_phase  <= READ_HELD;
             read_answer <= 1'b1;
           end
-          default: ;
+          default:   ;
         endcase
       end
     end

@@ -22,9 +22,9 @@ module sgn_cal_commit
     output logic                        done,
 
     // NODE BYTES OF A MODIFY, MOVED INTO THE WORD
-    output logic                        merge_valid,
-    input  logic                        merge_ready,
-    output logic     [NODE_BYTES_W-1:0] merge_bytes,
+    output logic                    merge_valid,
+    input  logic                    merge_ready,
+    output logic [NODE_BYTES_W-1:0] merge_bytes,
 
     // RAMS
     output ram_req_t                              req,

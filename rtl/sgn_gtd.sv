@@ -302,12 +302,17 @@ module sgn_gtd
 
   // A hit whose node is not marked served is read from the word like a miss, and so is a node
   // whose bytes are near the top of their field, which moves them into the word.
+  logic node_serves;
+
+  assign node_serves = node.rsp_hit && node.rsp_fixed_service.served && !node_bytes_full(
+      node.rsp_fixed_service.granted
+  );
+
   assign answer_push_entry = '{
           local_index: lookup_hit[NODE_RSP_LATENCY-1].local_index,
           maps: lookup_hit[NODE_RSP_LATENCY-1].maps,
           held: node.rsp_hit,
-          served: node.rsp_hit && node.rsp_fixed_service.served &&
-              !node_bytes_full(node.rsp_fixed_service.granted),
+          served: node_serves,
           node: '{
               fixed_service: node.rsp_fixed_service,
               service: node.rsp_service,

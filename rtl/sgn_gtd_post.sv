@@ -227,8 +227,7 @@ module sgn_gtd_post
   assign want_insert = head.due;
   assign want_visit = head.demand_pass;
   assign want_note = head.visited.predictive && head.visited.reporting && granted;
-  assign want_lower = !head.demand_pass && !head.visited.from_node && granted &&
-      (head.bytes != '0);
+  assign want_lower = !head.demand_pass && !head.visited.from_node && granted && (head.bytes != '0);
 
   assign insert.valid = resolved && want_insert && !insert_sent;
   assign visit.valid = resolved && want_visit && !visit_sent;
@@ -274,7 +273,11 @@ module sgn_gtd_post
     fixed_word.delta.granted = head.visited.word.delta.granted + DELTA_W'(head.visited.node_bytes);
   end
 
-  assign lower_entry = '{local_index: head.visited.local_index, bytes: head.bytes, word: fixed_word};
+  assign lower_entry = '{
+          local_index: head.visited.local_index,
+          bytes: head.bytes,
+          word: fixed_word
+      };
 
   // Bytes the re-inserted node owns. A node-served grant adds to the node's bytes, a write-back
   // of a held node takes them into the word, and the node of a word read that the table did not
