@@ -428,7 +428,7 @@ as a skip, and a list that has not sealed by the next tick of its port is late. 
 Walked-node table
 ~~~~~~~~~~~~~~~~~
 
-The calendar keeps each SImax node that a walk reads in a table of 128 entries shared by the
+The calendar keeps each SImax node that a walk reads in a table of 160 entries shared by the
 ports, so that the fixed pass can serve from it and the re-insert can write the node without
 reading it. An entry is taken by the node's re-insert, forgotten by a commit of its Alloc-ID, and
 dropped when its port starts its next walk. A port therefore holds nodes from the start of its
@@ -446,8 +446,8 @@ cutoff and leaves 1,875 cycles for its last inserts. The table must hold the SIm
 for two lists.
 
 The second activity mix walks at most 73 SImax events for one list (``activity_fixed8``, ``make
-test``), so at the closest cutoff spacing the rule needs 146 entries for it, more than the 128 of
-the table. In ``activity_fixed8`` the cutoffs are 7,500 cycles apart and
+test``), so at the closest cutoff spacing the rule needs 146 entries for it, which the 160 of the
+table hold. In ``activity_fixed8`` the cutoffs are 7,500 cycles apart and
 each port releases its nodes before the next one walks, so at every ``LOOP_DELAY`` and ``CUTOFF``
 of the regression the table holds at most 73 entries, all of one port, and refuses no fill.
 
@@ -1202,7 +1202,7 @@ the answer:
   one every three cycles and stops while a walk or commit holds the calendar. A job that posts at
   most 64 inserts into an empty queue therefore never reaches the queue RAM. A job of the second
   mix posts about 60.
-* The calendar keeps the SImax nodes that a walk reads, up to 128 of them for all ports, until
+* The calendar keeps the SImax nodes that a walk reads, up to 160 of them for all ports, until
   their re-insert. The fixed pass serves a fixed-like Alloc-ID from its held node, and its granted
   bytes stay in the node, which the re-insert writes anyway. A fixed service therefore costs its
   node read by the walk, its re-insert and a share of the slot words, besides its usage record.

@@ -35,9 +35,9 @@ package sgn_cal_pkg;
   // build keeps a head of eight.
   localparam int unsigned QUEUE_HEAD_DEPTH = (INSERT_QUEUE_DEPTH > 128) ? 64 : 8;
   localparam int unsigned QUEUE_ADDR_W = $clog2(INSERT_QUEUE_DEPTH);
-  // Walked SImax nodes held for their re-insert and the fixed pass. The 60 fixed services of one
-  // port frame fit with room for the events that a skipped job of another port leaves behind.
-  localparam int unsigned DUE_DEPTH = (ALLOCS_PER_PORT >= 64) ? 128 : 2;
+  // Walked SImax nodes held for their re-insert and the fixed pass. At most two ports hold nodes
+  // at once, and the second activity mix walks up to 73 events for one list.
+  localparam int unsigned DUE_DEPTH = (ALLOCS_PER_PORT >= 64) ? 160 : 2;
   localparam int unsigned QUEUE_COUNT_W = QUEUE_ADDR_W + 1;
   localparam int unsigned MISS_DEPTH = 3;
 

@@ -1130,9 +1130,6 @@ class sgn_word_causes;
     CAUSE_MISS_WRITE,
     CAUSE_ABSENT_READ,
     CAUSE_ABSENT_WRITE,
-    CAUSE_HOLD,
-    CAUSE_HOLD_FULL,
-    CAUSE_HOLD_CROWDED,
     CAUSE_AT_ONCE,
     CAUSE_COLORLESS,
     CAUSE_COMMIT,
@@ -1163,7 +1160,6 @@ class sgn_word_causes;
   static look_e lookups[$];  // in lookup order
   static bit refused[int unsigned];  // served kind of a node whose fill was refused
 
-  static longint unsigned holds_kept;
   static longint unsigned flushes;
   static longint unsigned fills;
   static longint unsigned refused_fills;
@@ -1178,7 +1174,6 @@ class sgn_word_causes;
 
   static function void clear();
     foreach (accesses[i]) accesses[i] = 0;
-    holds_kept = 0;
     flushes = 0;
     fills = 0;
     refused_fills = 0;
@@ -1205,12 +1200,9 @@ class sgn_word_causes;
       CAUSE_MISS_WRITE: return "fallback, node refused by a full walked-node table, word write";
       CAUSE_ABSENT_READ: return "fallback, node not in the walked-node table otherwise, word read";
       CAUSE_ABSENT_WRITE: return "fallback, node not in the walked-node table otherwise, word write";
-      CAUSE_HOLD: return "held grant, unclassified";
-      CAUSE_HOLD_FULL: return "fallback, held grant finds its bank full";
-      CAUSE_HOLD_CROWDED: return "fallback, held grant finds its entry near the top";
       CAUSE_AT_ONCE: return "record applied at once, or held records written after the seal";
       CAUSE_COLORLESS: return "colorless pass, companion read and tally";
-      CAUSE_COMMIT: return "commit";
+      CAUSE_COMMIT: return "commit, node bytes merged by a modify included";
       CAUSE_INDIRECT: return "indirect read";
       CAUSE_UNMATCHED: return "unmatched engine op";
       default: return "none";
@@ -1224,15 +1216,14 @@ class sgn_word_causes;
     total = 0;
     for (int cause = CAUSE_VISIT_READ; cause < CAUSE_COUNT; cause++) total += accesses[cause];
     for (int cause = CAUSE_VISIT_READ; cause < CAUSE_COUNT; cause++) begin
-      if (accesses[cause] == 0 && cause inside {CAUSE_HOLD, CAUSE_UNMATCHED}) continue;
+      if (accesses[cause] == 0 && cause == CAUSE_UNMATCHED) continue;
       per = real'(accesses[cause]) / real'((frames == 0) ? 1 : frames);
       $display("CAUSE: %s word accesses, %s: %0d, %0.2f per port frame", name, label(cause_e'(cause)),
                accesses[cause], per);
     end
     $display("CAUSE: %s word accesses, all causes: %0d, %0.2f per port frame", name, total,
              real'(total) / real'((frames == 0) ? 1 : frames));
-    $display("CAUSE: %s held grants kept without an access %0d, delta flushes %0d (statistics accesses)", name,
-             holds_kept, flushes);
+    $display("CAUSE: %s delta flushes %0d (statistics accesses)", name, flushes);
     $display("CAUSE: %s walked-node table of %0d entries: highest occupancy %0d (%0d ports), fills %0d, refused fills %0d, entries dropped untaken %0d",
              name, table_depth, table_peak, table_peak_ports, fills, refused_fills, dropped_unused);
     return total;

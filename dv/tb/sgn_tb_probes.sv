@@ -84,9 +84,7 @@ module sgn_tb_gtd_cause_probe
     if (req_valid === 1'b1 && req_ready === 1'b1) begin
       key = sgn_word_causes::key(req_port, req_local);
       entry.op = req_op;
-      if (req_op == CTX_HOLD_GRANT) begin
-        entry.cause = sgn_word_causes::CAUSE_HOLD;
-      end else if (req_op == CTX_WRITE) begin
+      if (req_op == CTX_WRITE) begin
         if (sgn_word_causes::missed.exists(key)) begin
           entry.cause = sgn_word_causes::missed[key];
           sgn_word_causes::missed.delete(key);
@@ -168,9 +166,6 @@ module sgn_tb_bank_cause_probe
     input logic                   op_valid,
     input logic [NUM_CLIENTS-1:0] op_client,
     input ctx_op_e                op_code,
-    input logic                   s1_hold,
-    input logic                   hold_fallback,
-    input logic                   grant_hit,
     input logic                   ram_read,
     input logic                   ram_write,
     input logic                   event_valid,
@@ -203,14 +198,6 @@ module sgn_tb_bank_cause_probe
   always @(posedge clk) begin
     sgn_word_causes::cause_e taken;
 
-    if (s1_hold === 1'b1) begin
-      if (hold_fallback === 1'b1) begin
-        stage_cause[0] = (grant_hit === 1'b1) ? sgn_word_causes::CAUSE_HOLD_CROWDED :
-            sgn_word_causes::CAUSE_HOLD_FULL;
-      end else if (sgn_activity_counter::counting) begin
-        sgn_word_causes::holds_kept++;
-      end
-    end
     if (ram_read === 1'b1) sgn_word_causes::add(stage_cause[0]);
     if (ram_write === 1'b1) sgn_word_causes::add(stage_cause[3]);
     if (event_valid === 1'b1 && event_kind == STAT_FLUSH && sgn_activity_counter::counting)
@@ -375,9 +362,6 @@ bind sgn_ctx_bank sgn_tb_bank_cause_probe #(
     .op_valid(op_valid),
     .op_client(op_client),
     .op_code(op_code),
-    .s1_hold(s1_hold),
-    .hold_fallback(hold_fallback),
-    .grant_hit(grant_hit),
     .ram_read(ram_read),
     .ram_write(ram_write),
     .event_valid(event_valid),

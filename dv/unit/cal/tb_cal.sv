@@ -102,7 +102,7 @@ module tb_cal;
   localparam int FLOOD_LEAD = 600;  // cycles of inserts ahead of the walk that stalls the drain
   localparam int RUN_LENGTH = 40;
   localparam int FILL_FIRST = 100;  // walked nodes of the first port of the table fill
-  localparam int FILL_SECOND = 60;  // and of the second, which overflow the table
+  localparam int FILL_SECOND = 100;  // and of the second, which overflow the table
   localparam int LOOKUP_EXTRA = 3;  // lookups of random Alloc-IDs after a walk
 
   logic   clk;
