@@ -514,17 +514,47 @@ own booked amount from its slot, floored at 0.
 booked above ``GTD_BUDGET``. That is the case for a ``RANGE`` of 0 or a move whose one candidate is
 booked above ``GTD_BUDGET`` - *k*, for a window whose every frame is, and for any placement whose
 *k* alone exceeds ``GTD_BUDGET``. Only the placements that book can go over budget: an activation,
-a served event and the move of a modify. A carried event and an SImin event book nothing, and a
-modify that leaves its event in place or finds it due places nothing. Each placement that goes over
-budget flags ``ERR_BUDGET`` once on its port when the calendar makes it, which is during the commit
-for an activation or a move and before the port's next commit for a served event. ``GTD_BUDGET`` is
-taken when the placement is made.
+a served event, and the move or re-booking of a modify. A carried event and an SImin event book
+nothing, and a modify that finds its event due, or leaves it in place with its booked amount
+unchanged, places nothing. A re-booking has one candidate, the event's own frame, so it goes over
+budget when the frame's booked amount after it is above ``GTD_BUDGET``. Each placement that goes
+over budget flags ``ERR_BUDGET`` once on its port when the calendar makes it, which is during the
+commit for an activation, a move or a re-booking and before the port's next commit for a served
+event. ``GTD_BUDGET`` is taken when the placement is made.
 
 While no placement of a port has gone over budget, no slot of the port is booked above
 ``GTD_BUDGET``. When in addition ``GTD_BUDGET`` plus both window sizes fits ``CAPACITY`` and the
 port's jobs are neither skipped nor merged by a tick jump, every event due in a list fits that
 list, so the SImax guarantee holds for the port. Software therefore treats ``ERR_BUDGET`` as an
 admission fault.
+
+**Admission.** First fit keeps every slot within ``GTD_BUDGET`` only while each window still has a
+frame with room, and that depends on how software admits load. Software keeps these rules on every
+port, counting every guaranteed Alloc-ID of any service type, reporting or not, because each books
+*k* at every service:
+
+* ``GTD_BUDGET`` is ``CAPACITY`` minus ``SN_WINDOW`` and ``RANGING_WINDOW``, the largest value the
+  guarantee allows. The reset value leaves no room above a load of 90% of ``CAPACITY``, so software
+  writes the register before it admits load.
+* The sum of *k* / ``OFFSET`` over the port is at most 90% of ``GTD_BUDGET``. A slot then books
+  about 90% of the budget on average, and first fit spreads the peaks into the tenth left over.
+* ``RANGE`` is at least 2, which needs ``SI_MAX`` of at least 3. A placement with ``RANGE`` 0 has
+  one candidate, and at this load two adjacent frames are often both full. An Alloc-ID that wants
+  service in every frame takes ``OFFSET`` 1 and ``RANGE`` 2, at the same cost *k*, and is served
+  within three frames.
+* No *k* is above ``GTD_BUDGET`` / 16.
+* A modify keeps ``SI_MAX`` and ``OFFSET`` and does not raise *k*, because a moved event and a
+  re-booked one have one candidate each. It can lower *k*, change ``RANGE`` up to ``SI_MAX`` -
+  ``OFFSET`` and change the fields that book nothing. A new interval, a larger ``AB_MIN`` or a
+  profile with more overhead is given by an activation, which places the event within its ``RANGE``
+  and clears the request word and the statistics.
+* The sum is kept with the register values in force, so a change of ``GRANULE``, ``MIN_GRANT``,
+  an overhead or ``REPORT_BYTES`` is checked against it first.
+
+These rules are not a bound for every sequence of commits. First fit can still find a whole window
+booked, for example when many Alloc-IDs are activated for one list frame on a loaded port, and
+``ERR_BUDGET`` then reports the placement. ``fixed_guarantee`` and ``ingest_guarantee`` admit by
+these rules with churn at 90% load and fail on any over-budget placement.
 
 **Events.** The calendar changes an Alloc-ID's SImax event in five ways:
 
@@ -653,11 +683,9 @@ inserts come out exactly as if every word had been read.
 The guaranteed request never exceeds the base grant, the base grant never falls below
 ``MIN_GRANT``, and booking reserves it with its overhead and report field, so admitted guaranteed
 load fits as booked. Placement serves an Alloc-ID about every ``OFFSET`` frames, not every
-``SI_MAX`` frames, so software admits guaranteed load by the sum over the port's guaranteed
-Alloc-IDs of the booking amount *k* divided by ``OFFSET``, kept at or below 90% of ``CAPACITY``.
-Note that a slot can be booked above ``GTD_BUDGET``, because a placement with ``RANGE`` = 0 has one
-candidate and takes it whatever its booking, which flags ``ERR_BUDGET``. When such a list runs out
-of capacity, Alloc-IDs whose
+``SI_MAX`` frames, so software admits guaranteed load by *k* / ``OFFSET`` under the rules of
+`Calendar`_ (Admission). A placement outside those rules can still book a slot above
+``GTD_BUDGET``, which flags ``ERR_BUDGET``. When such a list runs out of capacity, Alloc-IDs whose
 window reaches past it are refused before any at its deadline, and their carried events are still
 served within SImax. An Alloc-ID misses SImax only when the urgent events of one list do not fit
 ``CAPACITY`` together.

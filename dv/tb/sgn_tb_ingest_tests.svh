@@ -250,8 +250,9 @@ class sgn_test_ingest_eight_ports extends sgn_ingest_test;
 endclass
 
 // INGEST_GUARANTEE
-// Reporting assured Alloc-IDs carry most of a guaranteed load admitted at 90% of the port's capacity,
-// with reports, usage records and churn on top, and no SImax miss allowed.
+// Reporting assured Alloc-IDs carry most of a guaranteed load admitted by the admission rule
+// (sgn_admission) at 90% of the port's capacity, with reports, usage records and churn on top. No SImax
+// miss and no over-budget placement are allowed.
 class sgn_test_ingest_guarantee extends sgn_ingest_test;
   int unsigned port;
   port_cfg_t cfg;
@@ -267,6 +268,7 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
   int unsigned load_samples;
   bit churning;
   int unsigned churn_count[string];
+  int unsigned onu_choices[$];
 
   function new(sgn_env env);
     super.new("ingest_guarantee", env);
@@ -276,7 +278,7 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
   endfunction
 
   function real cost_of(context_t ctx);
-    return real'(booking_amount(ctx, cfg)) / real'(ctx.offset);
+    return sgn_admission::cost(ctx, cfg);
   endfunction
 
   function real percent(real bytes);
@@ -290,33 +292,21 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
     return (pending > wanted) ? pending : wanted;
   endfunction
 
-  // Largest ABmin whose booking amount over OFFSET fits the room, 0 when none does.
-  function int unsigned fitting_ab_min(context_t ctx, real room);
-    int fit;
-    fit = int'($floor(room * real'(ctx.offset))) - int'(cfg.overhead[ctx.profile]) -
-        (ctx.reporting ? int'(cfg.report_bytes) : 0);
-    fit -= fit % (1 << cfg.granule_log);
-    return (fit < int'(round_up_granule(cfg.min_grant, cfg.granule_log))) ? 0 : fit;
-  endfunction
-
-  // New timing and ABmin within the load limit. ABmin is cut to the room left, because a draw kept only
-  // when it fits would let the load sink below the limit over the run. A modify keeps the SImax floor,
-  // because a shorter SImax can put the deadline behind the list frame, which counts as a miss.
-  function bit redraw(sgn_alloc_spec spec, bit keep_si_max_floor);
+  // New timing and ABmin for an activation. ABmin is cut to the room left, because a draw kept only when
+  // it fits would let the load sink below the limit over the run.
+  function bit redraw(sgn_alloc_spec spec);
     context_t old;
     real old_cost;
     old = spec.ctx;
     old_cost = cost_of(old);
     repeat (8) begin
-      int unsigned si_max;
       int unsigned ab_min;
       int unsigned fit;
-      si_max = plan.pick_si_max();
-      if (keep_si_max_floor && si_max < old.si_max) si_max = $urandom_range(WHEEL_SLOTS, old.si_max);
-      plan.fill_timing(spec, si_max);
+      sgn_admission::draw_timing(spec, plan.pick_si_max());
       ab_min = $urandom_range(plan.max_ab_min, 1);
-      fit = fitting_ab_min(spec.ctx, load_limit - load + old_cost);
+      fit = sgn_admission::fitting_ab_min(spec.ctx, cfg, load_limit - load + old_cost);
       if (fit > 0 && ab_min > fit) ab_min = fit;
+      if (ab_min > sgn_admission::largest_ab_min(spec.ctx, cfg)) ab_min = sgn_admission::largest_ab_min(spec.ctx, cfg);
       spec.ctx.ab_min = BYTES_W'(ab_min);
       if (load - old_cost + cost_of(spec.ctx) <= load_limit) begin
         load += cost_of(spec.ctx) - old_cost;
@@ -344,7 +334,7 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
       index = $urandom_range(parked.size() - 1);
       spec = parked[index];
       load += cost_of(spec.ctx);
-      if (redraw(spec, 0)) begin
+      if (redraw(spec)) begin
         parked.delete(index);
         live.push_back(spec);
         env.activate(spec, delta_in_order($urandom_range(2, 1)));
@@ -353,16 +343,19 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
         load -= cost_of(spec.ctx);
       end
     end else if (draw < 70) begin
+      real old_cost;
       spec = live[$urandom_range(live.size() - 1)];
-      if (redraw(spec, 1)) begin
-        env.modify(spec, delta_in_order($urandom_range(2, 1)));
-        churn_count["modify"]++;
-      end
+      old_cost = cost_of(spec.ctx);
+      sgn_admission::draw_modify(spec, onu_choices);
+      load += cost_of(spec.ctx) - old_cost;
+      env.modify(spec, delta_in_order($urandom_range(2, 1)));
+      churn_count["modify"]++;
     end
   endtask
 
   // Raises the ABmin of a few live Alloc-IDs until the load is back at the limit, so a deactivation or a
-  // smaller redraw does not leave the port below 90% for long.
+  // smaller redraw does not leave the port below 90% for long. A modify may not raise k, so each raise is
+  // an activation in place.
   task top_up();
     for (int unsigned i = 0; i < 3 && load_limit - load > 0.002 * real'(cfg.capacity); i++) begin
       sgn_alloc_spec spec;
@@ -370,13 +363,13 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
       int unsigned fit;
       spec = live[$urandom_range(live.size() - 1)];
       old_cost = cost_of(spec.ctx);
-      fit = fitting_ab_min(spec.ctx, load_limit - load + old_cost);
+      fit = sgn_admission::fitting_ab_min(spec.ctx, cfg, load_limit - load + old_cost);
       if (fit > plan.max_ab_min) fit = plan.max_ab_min;
       if (fit <= spec.ctx.ab_min) continue;
       spec.ctx.ab_min = BYTES_W'(fit);
       load += cost_of(spec.ctx) - old_cost;
-      env.modify(spec, delta_in_order($urandom_range(2, 1)));
-      churn_count["top-up modify"]++;
+      env.activate(spec, delta_in_order($urandom_range(2, 1)));
+      churn_count["top-up activation"]++;
     end
   endtask
 
@@ -398,25 +391,22 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
   endtask
 
   // The plan is drawn against the largest capacity, and the capacity is then cut so that the admitted
-  // load is 90% of it. No booking may exceed half the capacity, so a lone placement always fits.
+  // load is 90% of it. Each cut tightens the largest k the rule allows, so the cut is repeated until the
+  // load settles.
   function void cut_capacity();
     int unsigned capacity;
-    int unsigned worst_overhead;
-    capacity = int'($ceil(load / 0.9));
-    foreach (plan.allocs[i])
-      if (booking_amount(plan.allocs[i].ctx, cfg) > capacity / 2)
-        capacity = 2 * booking_amount(plan.allocs[i].ctx, cfg);
-    if (capacity > MAX_CAPACITY) capacity = MAX_CAPACITY;
-
-    // Redraws and top-ups keep to the same bound
-    worst_overhead = 0;
-    foreach (cfg.overhead[i]) if (cfg.overhead[i] > worst_overhead) worst_overhead = cfg.overhead[i];
-    worst_overhead += cfg.report_bytes + (1 << cfg.granule_log);
-    if (plan.max_ab_min + worst_overhead > capacity / 2) plan.max_ab_min = capacity / 2 - worst_overhead;
+    capacity = MAX_CAPACITY;
+    repeat (8) begin
+      cfg.capacity = BYTES_W'(capacity);
+      load = sgn_admission::conform(plan.allocs, cfg);
+      capacity = int'($ceil(load * 100.0 / real'(sgn_admission::LOAD_PERCENT)));
+      if (capacity > MAX_CAPACITY) capacity = MAX_CAPACITY;
+    end
     cfg.capacity = BYTES_W'(capacity);
-    cfg.gtd_budget = BYTES_W'(capacity * 9 / 10);
+    cfg.gtd_budget = BYTES_W'(sgn_admission::budget(cfg));
+    load = sgn_admission::conform(plan.allocs, cfg);
     plan.cfg = cfg;
-    load_limit = 0.9 * real'(capacity);
+    load_limit = sgn_admission::limit(cfg);
   endfunction
 
   function void show_misses();
@@ -428,6 +418,17 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
                  port, miss.frame, alloc_id_of(PORT_W'(port), LOCAL_W'(miss.local_index)), miss.activation_frame,
                  miss.ctx.service.name(), miss.ctx.reporting ? " reporting" : "", miss.ctx.si_max, miss.ctx.offset,
                  miss.ctx.range, booking_amount(miss.ctx, cfg), cfg.capacity);
+    end
+  endfunction
+
+  function void show_budget();
+    foreach (env.model.budget_log[port][i]) begin
+      budget_event_t over;
+      over = env.model.budget_log[port][i];
+      if (i < 16)
+        $display("INFO: port %0d list %0d alloc 0x%03h: %s placement with RANGE %0d booked slot %0d at %0d of budget %0d",
+                 port, over.frame, alloc_id_of(PORT_W'(port), LOCAL_W'(over.local_index)), over.kind.name(), over.range,
+                 over.slot, over.booked, cfg.gtd_budget);
     end
   endfunction
 
@@ -453,6 +454,8 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
     int unsigned model_misses;
     int unsigned register_misses;
     int unsigned stat_misses;
+    int unsigned model_over_budget;
+    int unsigned register_over_budget;
 
     env.start();
     port = $urandom_range(NUM_PORTS - 1);
@@ -470,19 +473,22 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
     plan.reporting_class_percent = 60;
     plan.other_class_percent = 10;
     plan.reporting_percent = 30;
+    plan.strict_percent = 0;
     plan.build();
     assured = 0;
     assured_load = 0.0;
     foreach (plan.allocs[i]) begin
-      if (plan.allocs[i].ctx.reporting && plan.allocs[i].ctx.service != SVC_FIXED) begin
+      if (plan.allocs[i].ctx.reporting && plan.allocs[i].ctx.service != SVC_FIXED)
         plan.allocs[i].ctx.service = SVC_ASSURED;
-        assured++;
-        assured_load += cost_of(plan.allocs[i].ctx);
-      end
       live.push_back(plan.allocs[i]);
-      load += cost_of(plan.allocs[i].ctx);
     end
+    foreach (plan.onus[i]) onu_choices.push_back(plan.onus[i].onu_id);
     cut_capacity();
+    foreach (plan.allocs[i]) begin
+      if (plan.allocs[i].ctx.service != SVC_ASSURED) continue;
+      assured++;
+      assured_load += cost_of(plan.allocs[i].ctx);
+    end
     env.write_port_cfg(port, cfg, 1);
     load_start = load;
     load_low = load;
@@ -501,8 +507,8 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
     start_ports(NUM_PORTS'(1) << port, 0, first);
     provision_ports(NUM_PORTS'(1) << port, specs);
     start_tick = env.framer[port].ticks_sent;
-    $display("INFO: port %0d provisioned by list %0d, capacity %0d, admitted load %0.1f%% of it, %0d reporting assured of %0d Alloc-IDs carrying %0.1f%%, loop delay %0d",
-             port, env.model.list_frame[port], cfg.capacity, percent(load), assured, plan.allocs.size(),
+    $display("INFO: port %0d provisioned by list %0d, capacity %0d, GTD_BUDGET %0d, admitted load %0.1f%% of it, %0d reporting assured of %0d Alloc-IDs carrying %0.1f%%, loop delay %0d",
+             port, env.model.list_frame[port], cfg.capacity, cfg.gtd_budget, percent(load), assured, plan.allocs.size(),
              percent(assured_load), cfg.loop_delay);
 
     churning = 1;
@@ -523,6 +529,14 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
     if (register_misses != 0) fail($sformatf("port %0d: ERR_MISS count %0d", port, register_misses));
     if (stat_misses != 0) fail($sformatf("port %0d: %0d SImax misses in the statistics words", port, stat_misses));
 
+    // Over-budget placements, none allowed under the rule
+    model_over_budget = env.model.err_count[port][ERR_BUDGET];
+    read_error_count(port, ERR_BUDGET, register_over_budget);
+    show_budget();
+    if (model_over_budget != 0)
+      fail($sformatf("port %0d: %0d over-budget placements counted by the model", port, model_over_budget));
+    if (register_over_budget != 0) fail($sformatf("port %0d: ERR_BUDGET count %0d", port, register_over_budget));
+
     expect_ingest(port, 1, 1);
     report_loop(port);
     if (env.scoreboard.lists[port] < frames)
@@ -532,8 +546,11 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
              port, cfg.capacity, percent(load_start), percent(load_sum / real'((load_samples > 0) ? load_samples : 1)),
              percent(load_low), percent(load_high), percent(load));
     $display("INFO: SImax misses %0d by the model, %0d by ERR_MISS, %0d in the statistics (window check %0d), over-budget placements %0d, over %0d lists",
-             model_misses, register_misses, stat_misses, env.scoreboard.window_misses[port],
-             env.model.err_count[port][ERR_BUDGET], env.scoreboard.lists[port]);
+             model_misses, register_misses, stat_misses, env.scoreboard.window_misses[port], model_over_budget,
+             env.scoreboard.lists[port]);
+    $display("RESULT: ingest_guarantee port %0d frames %0d lists %0d misses %0d over-budget placements %0d load %0.1f%% of capacity at the start, %0.1f%% mean, loop delay %0d",
+             port, frames, env.scoreboard.lists[port], model_misses, model_over_budget, percent(load_start),
+             percent(load_sum / real'((load_samples > 0) ? load_samples : 1)), cfg.loop_delay);
   endtask
 endclass
 

@@ -24,6 +24,7 @@ package sgn_tb_pkg;
   `include "sgn_tb_framer.svh"
   `include "sgn_tb_env.svh"
   `include "sgn_tb_test_base.svh"
+  `include "sgn_tb_admit_tests.svh"
   `include "sgn_tb_tests.svh"
   `include "sgn_tb_regs_tests.svh"
   `include "sgn_tb_extra_tests.svh"

@@ -873,18 +873,23 @@ class sgn_test_overrun extends sgn_fixed_test;
 endclass
 
 // FIXED_GUARANTEE
-// Admission uses the specification's rule for fixed-like load: the booking amount k over OFFSET, summed over
-// the port's Alloc-IDs, stays at or below 90% of CAPACITY, and every k fits GTD_BUDGET. Here k is taken with
-// the Alloc-ID's own profile overhead and report field, as the calendar books it.
+// Fixed-like load admitted by the admission rule (sgn_admission) up to 90% of a GTD_BUDGET equal to
+// CAPACITY, with churn that keeps to the rule: timing changes and larger bookings go through activations,
+// and a modify keeps SI_MAX and OFFSET and never raises k. No SImax miss and no over-budget placement.
 class sgn_test_fixed_guarantee extends sgn_fixed_test;
-  int unsigned frames = 2_000;
+  int unsigned frames;
   int unsigned port;
   port_cfg_t cfg;
   sgn_provisioner plan;
   sgn_alloc_spec live[$];
   sgn_alloc_spec parked[$];
+  int unsigned onu_choices[$];
   real load;
-  real load_peak;
+  real load_start;
+  real load_low;
+  real load_high;
+  real load_sum;
+  int unsigned load_samples;
   real load_limit;
   int unsigned churn_count[string];
   bit churning;
@@ -892,11 +897,16 @@ class sgn_test_fixed_guarantee extends sgn_fixed_test;
   function new(sgn_env env);
     super.new("fixed_guarantee", env);
     period = 3_200;
-    cycle_limit = 8_000_000;
+    if (!$value$plusargs("FRAMES=%d", frames)) frames = 2_000;
+    cycle_limit = longint'(frames + 200) * period + 1_000_000;
   endfunction
 
   function real cost_of(context_t ctx);
-    return real'(booking_amount(ctx, cfg)) / real'(ctx.offset);
+    return sgn_admission::cost(ctx, cfg);
+  endfunction
+
+  function real percent(real bytes);
+    return 100.0 * bytes / real'(cfg.capacity);
   endfunction
 
   function int delta_in_order(int wanted);
@@ -906,29 +916,26 @@ class sgn_test_fixed_guarantee extends sgn_fixed_test;
     return (pending > wanted) ? pending : wanted;
   endfunction
 
-  function void add_load(real amount);
-    load += amount;
-    if (load > load_peak) load_peak = load;
-  endfunction
-
-  // Fresh timing, ABmin, profile and sometimes ONU, drawn until the port stays within its limit. A modify
-  // keeps the SImax floor, because a shorter SImax can put the deadline behind the list frame, which the
-  // specification counts as a miss. Returns 0 and keeps the old context when no draw fits.
-  function bit redraw(sgn_alloc_spec spec, bit keep_si_max_floor);
+  // Fresh timing, ABmin, profile and sometimes ONU for an activation, with ABmin cut to the room left so
+  // that the load stays near the limit. Returns 0 and keeps the old context when no draw fits.
+  function bit redraw(sgn_alloc_spec spec);
     context_t old;
     real old_cost;
     old = spec.ctx;
     old_cost = cost_of(old);
     repeat (8) begin
-      int unsigned si_max;
-      si_max = plan.pick_si_max();
-      if (keep_si_max_floor && si_max < old.si_max) si_max = $urandom_range(WHEEL_SLOTS, old.si_max);
-      plan.fill_timing(spec, si_max);
-      spec.ctx.ab_min = BYTES_W'($urandom_range(plan.max_ab_min, 1));
+      int unsigned ab_min;
+      int unsigned fit;
+      sgn_admission::draw_timing(spec, plan.pick_si_max());
       if ($urandom_range(3) == 0) spec.ctx.profile = PROFILE_W'($urandom_range(NUM_PROFILES - 1));
-      if ($urandom_range(4) == 0) spec.ctx.onu_id = ONU_W'(plan.onus[$urandom_range(plan.onus.size() - 1)].onu_id);
+      if ($urandom_range(4) == 0) spec.ctx.onu_id = ONU_W'(onu_choices[$urandom_range(onu_choices.size() - 1)]);
+      ab_min = $urandom_range(plan.max_ab_min, 1);
+      fit = sgn_admission::fitting_ab_min(spec.ctx, cfg, load_limit - load + old_cost);
+      if (fit > 0 && ab_min > fit) ab_min = fit;
+      if (ab_min > sgn_admission::largest_ab_min(spec.ctx, cfg)) ab_min = sgn_admission::largest_ab_min(spec.ctx, cfg);
+      spec.ctx.ab_min = BYTES_W'(ab_min);
       if (load - old_cost + cost_of(spec.ctx) <= load_limit) begin
-        add_load(cost_of(spec.ctx) - old_cost);
+        load += cost_of(spec.ctx) - old_cost;
         return 1;
       end
     end
@@ -955,7 +962,7 @@ class sgn_test_fixed_guarantee extends sgn_fixed_test;
 
       // Counted as live while redrawn, so the redraw replaces its old cost
       load += cost_of(spec.ctx);
-      if (redraw(spec, 0)) begin
+      if (redraw(spec)) begin
         parked.delete(index);
         live.push_back(spec);
         env.activate(spec, delta_in_order($urandom_range(2, 1)));
@@ -966,23 +973,53 @@ class sgn_test_fixed_guarantee extends sgn_fixed_test;
     end else if (draw < 40) begin
       // Activation of an active Alloc-ID starts a new instance, so its SImax may shrink
       spec = live[$urandom_range(live.size() - 1)];
-      if (redraw(spec, 0)) begin
+      if (redraw(spec)) begin
         env.activate(spec, delta_in_order($urandom_range(2, 1)));
         churn_count["reactivate in place"]++;
       end
     end else if (draw < 80) begin
+      real old_cost;
       spec = live[$urandom_range(live.size() - 1)];
-      if (redraw(spec, 1)) begin
-        env.modify(spec, delta_in_order($urandom_range(2, 1)));
-        churn_count["modify"]++;
-      end
+      old_cost = cost_of(spec.ctx);
+      sgn_admission::draw_modify(spec, onu_choices);
+      load += cost_of(spec.ctx) - old_cost;
+      env.modify(spec, delta_in_order($urandom_range(2, 1)));
+      churn_count["modify"]++;
     end
   endtask
+
+  // Room left by deactivations and smaller redraws is taken back by raising the ABmin of one live
+  // Alloc-ID. A modify may not raise k, so the raise is an activation in place.
+  task top_up();
+    sgn_alloc_spec spec;
+    real old_cost;
+    int unsigned fit;
+    if (load_limit - load <= 0.002 * real'(cfg.capacity)) return;
+    spec = live[$urandom_range(live.size() - 1)];
+    old_cost = cost_of(spec.ctx);
+    fit = sgn_admission::fitting_ab_min(spec.ctx, cfg, load_limit - load + old_cost);
+    if (fit > plan.max_ab_min) fit = plan.max_ab_min;
+    if (fit <= spec.ctx.ab_min) return;
+    spec.ctx.ab_min = BYTES_W'(fit);
+    load += cost_of(spec.ctx) - old_cost;
+    env.activate(spec, delta_in_order($urandom_range(2, 1)));
+    churn_count["top-up activation"]++;
+  endtask
+
+  function void sample_load();
+    if (load < load_low) load_low = load;
+    if (load > load_high) load_high = load;
+    load_sum += load;
+    load_samples++;
+  endfunction
 
   task churn();
     while (churning) begin
       wait_after_tick(port, env.tick_guard_after + $urandom_range(period - env.tick_guard_after - 400));
-      if (churning) churn_once();
+      sample_load();
+      if (!churning) break;
+      churn_once();
+      top_up();
     end
   endtask
 
@@ -1002,21 +1039,34 @@ class sgn_test_fixed_guarantee extends sgn_fixed_test;
              env.model.miss_log[port].size());
   endfunction
 
+  function void report_budget();
+    foreach (env.model.budget_log[port][i]) begin
+      budget_event_t over;
+      over = env.model.budget_log[port][i];
+      if (i < 8)
+        fail($sformatf("port %0d list %0d alloc 0x%03h: %s placement with RANGE %0d booked slot %0d at %0d of budget %0d",
+                       port, over.frame, alloc_id_of(PORT_W'(port), LOCAL_W'(over.local_index)), over.kind.name(),
+                       over.range, over.slot, over.booked, cfg.gtd_budget));
+    end
+  endfunction
+
   virtual task run();
     sgn_alloc_spec specs[NUM_PORTS][$];
     bit [FRAME_W-1:0] first[NUM_PORTS];
     bit [AXI_DATA_W-1:0] job_cycles;
+    bit [AXI_DATA_W-1:0] count;
     int unsigned ticks_at_start;
     longint unsigned started_at;
     int unsigned misses;
+    int unsigned over_budget;
 
     env.start();
     port = $urandom_range(NUM_PORTS - 1);
     cfg = random_cfg(1_300, 3_000);
     cfg.capacity = BYTES_W'($urandom_range(MAX_CAPACITY, 60_000));
-    cfg.gtd_budget = BYTES_W'(cfg.capacity * 9 / 10);
+    cfg.gtd_budget = BYTES_W'(sgn_admission::budget(cfg));
     env.write_port_cfg(port, cfg, 1);
-    load_limit = 0.9 * real'(cfg.capacity);
+    load_limit = sgn_admission::limit(cfg);
 
     // Short SImax and high rates, so the limit rather than the Alloc-ID count stops admission
     plan = new(port, cfg);
@@ -1026,15 +1076,18 @@ class sgn_test_fixed_guarantee extends sgn_fixed_test;
     plan.max_ab_min = 6_000;
     plan.max_rate = 1_500.0;
     plan.si_weight = '{10, 45, 27, 10, 8};
+    plan.strict_percent = 0;
     plan.reporting_percent = 25;
     plan.other_class_percent = 25;
     plan.mixed_profile_percent = 15;
     plan.build();
+    load = sgn_admission::conform(plan.allocs, cfg);
+    load_start = load;
+    load_low = load;
+    load_high = load;
     specs[port] = plan.allocs;
-    foreach (plan.allocs[i]) begin
-      live.push_back(plan.allocs[i]);
-      add_load(cost_of(plan.allocs[i].ctx));
-    end
+    foreach (plan.allocs[i]) live.push_back(plan.allocs[i]);
+    foreach (plan.onus[i]) onu_choices.push_back(plan.onus[i].onu_id);
     report_provisioning(port, plan);
     env.scoreboard.miss_target_zero[port] = 1;
     env.scoreboard.max_failures = 100;
@@ -1046,8 +1099,8 @@ class sgn_test_fixed_guarantee extends sgn_fixed_test;
     start_ports(NUM_PORTS'(1) << port, 0, first);
     provision_ports(NUM_PORTS'(1) << port, specs);
     ticks_at_start = env.framer[port].ticks_sent;
-    $display("INFO: port %0d provisioned by list %0d, load %0.0f bytes per frame (%0.1f%% of capacity %0d), granule %0d, minimum grant %0d, ready %0d%%",
-             port, env.model.list_frame[port], load, 100.0 * load / real'(cfg.capacity), cfg.capacity,
+    $display("INFO: port %0d provisioned by list %0d, load %0.0f bytes per frame (%0.1f%% of capacity %0d, GTD_BUDGET %0d), granule %0d, minimum grant %0d, ready %0d%%",
+             port, env.model.list_frame[port], load, percent(load), cfg.capacity, cfg.gtd_budget,
              1 << cfg.granule_log, cfg.min_grant, env.framer[port].ready_percent);
 
     churning = 1;
@@ -1059,18 +1112,30 @@ class sgn_test_fixed_guarantee extends sgn_fixed_test;
     wait_ticks(port, 4);
     env.finish(64);
 
+    // Misses and over-budget placements, by the model and at the registers
     env.read_reg(port_reg(port, PREG_JOB_CYCLES), job_cycles);
     misses = env.model.err_count[port][ERR_MISS];
+    over_budget = env.model.err_count[port][ERR_BUDGET];
     if (misses != 0) report_misses();
+    if (over_budget != 0) begin
+      report_budget();
+      fail($sformatf("port %0d: %0d over-budget placements under the admission rule", port, over_budget));
+    end
+    env.read_reg(port_reg(port, PREG_ERR_COUNT0 + 8'(4 * ERR_MISS)), count);
+    if (count[ERR_COUNT_W-1:0] != 0) fail($sformatf("port %0d: ERR_MISS count %0d", port, count[ERR_COUNT_W-1:0]));
+    env.read_reg(port_reg(port, PREG_ERR_COUNT0 + 8'(4 * ERR_BUDGET)), count);
+    if (count[ERR_COUNT_W-1:0] != 0) fail($sformatf("port %0d: ERR_BUDGET count %0d", port, count[ERR_COUNT_W-1:0]));
     if (env.scoreboard.lists[port] < frames)
       fail($sformatf("port %0d: %0d lists checked, fewer than %0d frames", port, env.scoreboard.lists[port], frames));
     foreach (churn_count[kind]) $display("INFO: churn %s %0d", kind, churn_count[kind]);
-    $display("RESULT: fixed_guarantee port %0d frames %0d lists %0d records %0d misses %0d (window check %0d) over-budget placements %0d worst JOB_CYCLES %0d late %0d carried %0d load %0.1f%% peak %0.1f%% of capacity, %0d cycles",
+    $display("INFO: port %0d admitted load in %% of capacity %0d: %0.1f at the start, %0.1f mean, %0.1f lowest, %0.1f highest, %0.1f at the end",
+             port, cfg.capacity, percent(load_start), percent(load_sum / real'((load_samples > 0) ? load_samples : 1)),
+             percent(load_low), percent(load_high), percent(load));
+    $display("RESULT: fixed_guarantee port %0d frames %0d lists %0d records %0d misses %0d (window check %0d) over-budget placements %0d worst JOB_CYCLES %0d late %0d carried %0d load %0.1f%% of capacity at the start, %0.1f%% mean, %0d cycles",
              port, env.framer[port].ticks_sent - ticks_at_start, env.scoreboard.lists[port],
-             env.scoreboard.records[port], misses, env.scoreboard.window_misses[port],
-             env.model.err_count[port][ERR_BUDGET], job_cycles[31:16],
-             env.scoreboard.late_lists[port], env.scoreboard.carried[port], 100.0 * load / real'(cfg.capacity),
-             100.0 * load_peak / real'(cfg.capacity), env.now() - started_at);
+             env.scoreboard.records[port], misses, env.scoreboard.window_misses[port], over_budget, job_cycles[31:16],
+             env.scoreboard.late_lists[port], env.scoreboard.carried[port], percent(load_start),
+             percent(load_sum / real'((load_samples > 0) ? load_samples : 1)), env.now() - started_at);
   endtask
 endclass
 
