@@ -534,8 +534,8 @@ port, counting every guaranteed Alloc-ID of any service type, reporting or not, 
 *k* at every service:
 
 * ``GTD_BUDGET`` is ``CAPACITY`` minus ``SN_WINDOW`` and ``RANGING_WINDOW``, the largest value the
-  guarantee allows. The reset value leaves no room above a load of 90% of ``CAPACITY``, so software
-  writes the register before it admits load.
+  guarantee allows. The reset value is 90% of the reset ``CAPACITY``, which would hold the load to
+  81% of it, so software writes the register before it admits load.
 * The sum of *k* / ``OFFSET`` over the port is at most 90% of ``GTD_BUDGET``. A slot then books
   about 90% of the budget on average, and first fit spreads the peaks into the tenth left over.
 * ``RANGE`` is at least 2, which needs ``SI_MAX`` of at least 3. A placement with ``RANGE`` 0 has

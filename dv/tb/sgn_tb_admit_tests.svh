@@ -110,3 +110,126 @@ class sgn_admission;
   endfunction
 endclass
 
+// MODIFY_REBOOK
+// Four RANGE 0 fixed Alloc-IDs of k 2,250 fill slot S to 9,000 of a GTD_BUDGET of 10,000 (CAPACITY 20,000,
+// no overheads). A modify raises the fourth to 2,750, which re-books S at 9,500, so a later activation of
+// k 800 with window S to S + 1 finds S full and goes to S + 1. From S the four go to S + 8, where a second
+// modify raises the same Alloc-ID to 3,500 and books the slot at 10,250, which flags ERR_BUDGET once, and a
+// third lowers it to 2,250, which leaves 9,000 and room for an activation of k 1,000 with RANGE 0.
+class sgn_test_modify_rebook extends sgn_fixed_test;
+  localparam int unsigned PORT = 2;
+  localparam int unsigned BUDGET = 10_000;
+  localparam int unsigned SPAN = 8;
+
+  sgn_alloc_spec base[$];
+  sgn_alloc_spec raised;
+  sgn_alloc_spec window;
+  sgn_alloc_spec filler;
+
+  function new(sgn_env env);
+    super.new("modify_rebook", env);
+    period = 12_000;
+    cycle_limit = 40 * longint'(period) + 2_000_000;
+  endfunction
+
+  task stage_at(commit_op_e op, sgn_alloc_spec spec, bit [FRAME_W-1:0] target);
+    bit accepted;
+    env.stage(op, spec.alloc_id(), spec.ctx, 0, accepted, 1, target);
+    if (!accepted) fail($sformatf("alloc 0x%03h: %s for list %0d refused", spec.alloc_id(), op.name(), target));
+  endtask
+
+  task read_budget_count(output int unsigned count);
+    bit [AXI_DATA_W-1:0] data;
+    env.read_reg(port_reg(PORT, PREG_ERR_COUNT0 + 8'(4 * ERR_BUDGET)), data);
+    count = data[ERR_COUNT_W-1:0];
+  endtask
+
+  // Late in the frame of the list, once its commit, walk and job are done
+  task wait_list_frame(bit [FRAME_W-1:0] frame);
+    while (env.model.list_frame[PORT] != frame) wait_ticks(PORT, 1);
+    env.wait_until(env.framer[PORT].last_tick_cycle + period - 2_000);
+  endtask
+
+  task expect_budget_count(int unsigned expected, string when);
+    int unsigned count;
+    bit [AXI_DATA_W-1:0] status;
+    read_budget_count(count);
+    if (count != expected) fail($sformatf("%s: ERR_BUDGET count %0d, expected %0d", when, count, expected));
+    if (env.model.err_count[PORT][ERR_BUDGET] != expected)
+      fail($sformatf("%s: model counts %0d over-budget placements, expected %0d", when,
+                     env.model.err_count[PORT][ERR_BUDGET], expected));
+    env.read_reg(port_reg(PORT, PREG_ERR_STATUS), status);
+    if (status[ERR_BUDGET] != (expected != 0))
+      fail($sformatf("%s: ERR_STATUS bit %0d is %0b", when, ERR_BUDGET, status[ERR_BUDGET]));
+  endtask
+
+  virtual task run();
+    port_cfg_t cfg;
+    bit [FRAME_W-1:0] first[NUM_PORTS];
+    bit [FRAME_W-1:0] heavy;
+    bit [FRAME_W-1:0] start;
+
+    env.start();
+    cfg = plain_cfg();
+    cfg.capacity = BYTES_W'(2 * BUDGET);
+    cfg.gtd_budget = BYTES_W'(BUDGET);
+    env.write_port_cfg(PORT, cfg, 1);
+    env.scoreboard.keep_history = 1;
+    env.scoreboard.miss_target_zero[PORT] = 1;
+
+    for (int unsigned i = 0; i < 4; i++) base.push_back(sgn_alloc_spec::fixed(PORT, i, i, 0, 2_250, SPAN, SPAN, 0));
+    raised = sgn_alloc_spec::fixed(PORT, 3, 3, 0, 2_250, SPAN, SPAN, 0);
+    window = sgn_alloc_spec::fixed(PORT, 8, 8, 0, 800, 2 * SPAN, SPAN, 1);
+    filler = sgn_alloc_spec::fixed(PORT, 9, 9, 0, 1_000, SPAN, SPAN, 0);
+
+    first = '{default: 0};
+    first[PORT] = FRAME_W'($urandom);
+    start_ports(NUM_PORTS'(1) << PORT, 0, first);
+    wait_ticks(PORT, 2);
+
+    // The four fire at once in list S - 8 and are placed in S
+    start = env.model.list_frame[PORT] + FRAME_W'(3);
+    heavy = start + FRAME_W'(SPAN);
+    foreach (base[i]) stage_at(COMMIT_ACTIVATE, base[i], start);
+    raised.ctx.ab_min = 2_750;
+    stage_at(COMMIT_MODIFY, raised, heavy - FRAME_W'(4));
+    stage_at(COMMIT_ACTIVATE, window, heavy);
+
+    // Second round in S + 8
+    raised.ctx.ab_min = 3_500;
+    stage_at(COMMIT_MODIFY, raised, heavy + FRAME_W'(4));
+    raised.ctx.ab_min = 2_250;
+    stage_at(COMMIT_MODIFY, raised, heavy + FRAME_W'(6));
+    stage_at(COMMIT_ACTIVATE, filler, heavy + FRAME_W'(SPAN));
+
+    wait_list_frame(heavy + FRAME_W'(3));
+    expect_budget_count(0, "before the raise to 3,500");
+    wait_list_frame(heavy + FRAME_W'(4));
+    expect_budget_count(1, "after the raise to 3,500");
+    wait_list_frame(heavy + FRAME_W'(SPAN + 2));
+    expect_budget_count(1, "at the end");
+    env.finish(16);
+
+    // Hand-worked lists
+    expect_grant(PORT, heavy, base[3], 2_750, "raised Alloc-ID in S");
+    expect_grant(PORT, heavy, window, -1, "window Alloc-ID in S, re-booked full");
+    expect_grant(PORT, heavy + 1'b1, window, 800, "window Alloc-ID in S + 1");
+    expect_grant(PORT, heavy + FRAME_W'(SPAN), base[3], 2_250, "lowered Alloc-ID in S + 8");
+    expect_grant(PORT, heavy + FRAME_W'(SPAN), filler, 1_000, "filler in S + 8");
+    if (env.model.err_count[PORT][ERR_MISS] != 0)
+      fail($sformatf("%0d SImax misses", env.model.err_count[PORT][ERR_MISS]));
+    $display("RESULT: modify_rebook S = %0d, over-budget placements %0d, SImax misses %0d, lists %0d", heavy,
+             env.model.err_count[PORT][ERR_BUDGET], env.model.err_count[PORT][ERR_MISS], env.scoreboard.lists[PORT]);
+  endtask
+endclass
+
+// DISPATCH
+function automatic sgn_test make_admit_test(string name, sgn_env env);
+  case (name)
+    "modify_rebook": begin
+      sgn_test_modify_rebook chosen = new(env);
+      return chosen;
+    end
+    default: return null;
+  endcase
+endfunction

@@ -64,14 +64,15 @@ typedef struct {
 typedef enum {
   PLACE_ACTIVATION,
   PLACE_SERVED,
-  PLACE_MOVE
+  PLACE_MOVE,
+  PLACE_REBOOK
 } placement_e;
 
 typedef struct {
   int unsigned local_index;
   bit [FRAME_W-1:0] frame;  // list frame of the placement
   placement_e kind;
-  int unsigned range;  // 0 for a move, which has one slot
+  int unsigned range;  // 0 for a move or a re-booking, which have one slot
   int unsigned slot;
   int unsigned booked;  // slot booking with this placement
 } budget_event_t;
@@ -720,7 +721,10 @@ class sgn_ref_model;
       if (!simin[port][local_index].live) maps[port][MAP_ELIGIBLE_BE][local_index] = 1;
     end
 
-    if (old.si_max == value.si_max && old.offset == value.offset) return;
+    if (old.si_max == value.si_max && old.offset == value.offset) begin
+      rebook(port, local_index, booking_amount(value, cfg[port]), frame);
+      return;
+    end
 
     case (node[port][local_index].state)
       NODE_LINKED: begin
@@ -736,6 +740,16 @@ class sgn_ref_model;
       NODE_DUE: node[port][local_index].deadline = node[port][local_index].prev_service + value.si_max;
       default: ;
     endcase
+  endfunction
+
+  // An event left in its frame takes the new booking amount there. A carried event books nothing, so it
+  // keeps its zero.
+  function void rebook(int unsigned port, int unsigned local_index, int unsigned amount, bit [FRAME_W-1:0] frame);
+    if (node[port][local_index].state != NODE_LINKED || node[port][local_index].carry) return;
+    if (node[port][local_index].booked == amount) return;
+    unbook(port, local_index);
+    link(port, local_index, node[port][local_index].slot, amount);
+    check_budget(port, local_index, frame, PLACE_REBOOK, 0);
   endfunction
 
   function void commit(int unsigned port, stage_entry_t entry, bit [FRAME_W-1:0] frame, longint unsigned cycle);
