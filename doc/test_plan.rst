@@ -290,40 +290,62 @@ Each top-level test runs on seed 1, and a few also on seed 2.
        activation over the active instance, each time on another ONU. The context, request word
        and statistics are read after each commit and two lists later, once late usage records of
        the old instance have met the guard.
-   * - held_grant_overflow
-     - About 100 fixed-like services per list on port 0 with a report loop of 8 frames, so far
-       more than 64 fixed-pass grants wait for their usage records, and Alloc-IDs served every
-       frame collect several. Port 1 grants one Alloc-ID 140,000 bytes per list with no usage
-       stream, so its grants pass 2^20 bytes without a write of its word. Words are read back
-       halfway and at the end.
-   * - held_grant_walks
+   * - node_bytes_overflow
+     - About 100 fixed-like services per list on port 0 with a report loop of 8 frames, so the node
+       bytes of about 100 Alloc-IDs wait for their usage records, and Alloc-IDs served every frame
+       collect the bytes of several services. Port 1 grants one Alloc-ID 140,000 bytes per list with
+       no usage stream, so the bytes granted from its node pass 2^20 with no record to take them.
+       Words are read back halfway and at the end.
+   * - node_bytes_walks
      - Eight ports that tick within 280 cycles and cut off 3,790 cycles apart, each with 40
        fixed-like Alloc-IDs due in every list, so about 320 walked nodes wait for their jobs at
        once. Port 3 stops taking beats for five frames, so its jobs are skipped, it walks again with
        due events unserved, and modifies of ABmin, ONU-ID and profile commit while those events are
        due. Every list and word follows the model.
-   * - held_grant_reads
+   * - node_bytes_reads
      - Port 0 serves about 100 node-served Alloc-IDs per list and takes no records for eight
-       frames, so more than 128 Alloc-IDs hold grants in its bank and later holds fall back to a
-       read and a write. Port 1 grants one Alloc-ID 150,000 bytes per list with no usage stream, so
-       its entry passes 3 × 2^18 bytes every six lists and its granted delta reaches the flush
-       point. Context, request and statistics words are read at random times, in the fixed passes
-       of both ports, after the ticks and at the first beats. Context words, and request words that
-       no job writes while records are held, must equal the model, and statistics reads are bounded
-       as in node_service_stats.
-   * - held_grant_commits
-     - Commits staged while node-served grants are held: a modify, a deactivation, a deactivation
-       and activation at one tick, an activation over the active instance, an activation and
-       deactivation at one tick, and the return of a deactivated Alloc-ID. Context and statistics
-       words read through each commit must be the word before it or one it passes through. Usage
-       records of each Alloc-ID follow in the same frame, some rounds also take records before the
-       commit, and colorless grants go to targets. The words after each commit's list follow the
-       model.
-   * - held_grant_reset
-     - A reset during the fixed pass while every entry of port 0's bank holds a grant, with a
-       statistics read from the first cycle after it. Every statistics word must read 0, usage
-       records of inactive Alloc-IDs add only their bytes, and half of the Alloc-IDs are provisioned
-       again with traffic.
+       frames, so more than 128 Alloc-IDs collect the bytes of several services in their nodes.
+       Port 1 grants one Alloc-ID 150,000 bytes per list with no usage stream, so the bytes in its
+       node pass 3 × 2^18 every six lists and its granted delta reaches the flush point. Context,
+       request and statistics words are read at random times, in the fixed passes of both ports,
+       after the ticks and at the first beats. Context words, and request words that no job writes
+       while records are stopped, must equal the model, and statistics reads are bounded as in
+       node_service_stats.
+   * - node_bytes_commits
+     - Commits staged while node-served Alloc-IDs have the bytes of the last lists in their nodes:
+       a modify, a deactivation, a deactivation and activation at one tick, an activation over the
+       active instance, an activation and deactivation at one tick, and the return of a deactivated
+       Alloc-ID. Context and statistics words read through each commit must be the word before it
+       or one it passes through. Usage records of each Alloc-ID follow in the same frame, some
+       rounds also take records before the commit, and colorless grants go to targets. The words
+       after each commit's list follow the model.
+   * - node_bytes_reset
+     - A reset during the fixed pass while every node-served Alloc-ID of port 0 has the bytes of
+       several services in its node, with a statistics read from the first cycle after it. Every
+       statistics word must read 0, usage records of inactive Alloc-IDs add only their bytes, and
+       half of the Alloc-IDs are provisioned again with traffic.
+   * - node_bytes_stat_windows
+     - Port 0 with 120 node-served and 24 reporting Alloc-IDs cuts off a few cycles after ports 1
+       and 2, whose 256 fixed Alloc-IDs each are due in every list, so the inserts of port 0's job
+       are still queued when its list begins. In every frame statistics are read for Alloc-IDs
+       whose bytes are in the node (not due in the list), walked (due, just before the cutoff and
+       while the job waits) and queued (due, right after the first beat), and for reporting
+       Alloc-IDs while their job runs, between the demand pass's read of the word and its
+       write-back. Reads are bounded as in node_service_stats, and every third list the words of
+       the Alloc-IDs read must equal the model.
+   * - node_bytes_commit_windows
+     - On the set-up of node_bytes_stat_windows, a deactivation, a modify, a deactivation and
+       activation at one tick, and an activation over the active instance of node-served Alloc-IDs
+       with granted bytes, in three rounds: the event linked for a later frame, the event walked
+       and still due after a skipped job, and the re-insert queued, with the tick moved up to the
+       first beat of the list. Statistics read through each commit must be the word before or
+       after it, a deactivation or modify keeps them and an activation reads 0, and the words after
+       the next list follow the model.
+   * - node_bytes_reset_windows
+     - Three resets on the same set-up, with the bytes of port 0 in its nodes in mid-frame, walked
+       while its job waits, and queued at the first beat of its list. A statistics read from the
+       first cycle after each reset and every word read after it must be 0, and the lists and words
+       of a last provisioning with traffic follow the model.
 
 Line and branch coverage
 ------------------------

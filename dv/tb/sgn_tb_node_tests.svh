@@ -680,19 +680,20 @@ class sgn_test_node_service_reactivate extends sgn_node_test;
   endtask
 endclass
 
-// HELD_GRANT_OVERFLOW
-// Port 0 serves about 100 fixed-like Alloc-IDs per frame with a report loop of 8 frames, so far more than 64
-// fixed-pass grants wait for their usage records at once, and those of Alloc-IDs served every frame add up.
-// Port 1 has one Alloc-ID granted 140,000 bytes in every list and no usage stream, so its grants add up
-// past 2^20 bytes without a write of its word. Words are read back halfway and at the end.
-class sgn_test_held_grant_overflow extends sgn_node_test;
+// NODE_BYTES_OVERFLOW
+// Port 0 serves about 100 fixed-like Alloc-IDs per frame with a report loop of 8 frames, so the node bytes
+// of about 100 Alloc-IDs wait for their usage records at once, and those served every frame collect the
+// bytes of several services. Port 1 has one Alloc-ID granted 140,000 bytes in every list and no usage
+// stream, so the bytes granted from its node add up past 2^20 with no record of its own to take them.
+// Words are read back halfway and at the end.
+class sgn_test_node_bytes_overflow extends sgn_node_test;
   localparam int unsigned EVERY_FRAME = 80;
   localparam int unsigned EVERY_OTHER = 40;
   localparam int unsigned REPORTING = 16;
   int unsigned checks;
 
   function new(sgn_env env);
-    super.new("held_grant_overflow", env);
+    super.new("node_bytes_overflow", env);
     period = 16_000;
     frames_from_plusarg(24);
     cycle_limit = longint'(frames + 40) * period + 2_000_000;
@@ -751,25 +752,25 @@ class sgn_test_held_grant_overflow extends sgn_node_test;
     wait_ticks(0, frames / 2);
     check_sample(1, specs[1], 2);
     env.finish(EVERY_FRAME + EVERY_OTHER + REPORTING);
-    $display("RESULT: held_grant_overflow %0d fixed services per list on port 0, %0d usage records taken, %0d lists of 140,000 bytes on port 1, %0d readbacks",
+    $display("RESULT: node_bytes_overflow %0d fixed services per list on port 0, %0d usage records taken, %0d lists of 140,000 bytes on port 1, %0d readbacks",
              EVERY_FRAME + EVERY_OTHER / 2, env.framer[0].usage_taken, env.scoreboard.lists[1], checks);
     if (env.scoreboard.lists[1] < 9) fail("port 1 streamed too few lists for its grants to pass 2^20 bytes");
     expect_ingest(0, 1, 1);
   endtask
 endclass
 
-// HELD_GRANT_WALKS
+// NODE_BYTES_WALKS
 // Eight ports tick within 280 cycles of each other and cut off 3,790 cycles apart, so every walk has
 // ended before the first job and about 320 walked fixed-like nodes wait for their jobs at once, more
 // than the calendar holds. Port 3 stops taking beats for a while, so jobs are skipped, the port walks
 // again with due events still unserved, and commits change Alloc-IDs whose events are due. Every list,
 // and the words of every port at the end, follow the model.
-class sgn_test_held_grant_walks extends sgn_node_test;
+class sgn_test_node_bytes_walks extends sgn_node_test;
   localparam int unsigned PER_PORT = 40;
   localparam int unsigned STALLED = 3;
 
   function new(sgn_env env);
-    super.new("held_grant_walks", env);
+    super.new("node_bytes_walks", env);
     period = 40_000;
     frames_from_plusarg(10);
     cycle_limit = longint'(frames + 30) * period + 2_000_000;
@@ -827,7 +828,7 @@ class sgn_test_held_grant_walks extends sgn_node_test;
     env.framer[STALLED].stopped = 0;
     wait_ticks(0, frames / 2);
     env.finish(PER_PORT + 6);
-    $display("RESULT: held_grant_walks %0d walked fixed-like nodes per tick round, port %0d skipped %0d jobs and took %0d modifies of due Alloc-IDs",
+    $display("RESULT: node_bytes_walks %0d walked fixed-like nodes per tick round, port %0d skipped %0d jobs and took %0d modifies of due Alloc-IDs",
              NUM_PORTS * PER_PORT, STALLED, env.scoreboard.skipped_frames[STALLED].size(), modified);
     if (env.scoreboard.skipped_frames[STALLED].size() < 2) fail($sformatf("port %0d skipped fewer than two jobs", STALLED));
     if (modified == 0) fail("no modify was staged while the port skipped its jobs");
@@ -849,12 +850,12 @@ function automatic sgn_test make_node_test(string name, sgn_env env);
       sgn_test_node_service_reactivate chosen = new(env);
       return chosen;
     end
-    "held_grant_overflow": begin
-      sgn_test_held_grant_overflow chosen = new(env);
+    "node_bytes_overflow": begin
+      sgn_test_node_bytes_overflow chosen = new(env);
       return chosen;
     end
-    "held_grant_walks": begin
-      sgn_test_held_grant_walks chosen = new(env);
+    "node_bytes_walks": begin
+      sgn_test_node_bytes_walks chosen = new(env);
       return chosen;
     end
     default: return null;

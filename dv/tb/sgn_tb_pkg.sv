@@ -35,7 +35,7 @@ package sgn_tb_pkg;
   `include "sgn_tb_review_tests.svh"
   `include "sgn_tb_buffer_tests.svh"
   `include "sgn_tb_node_tests.svh"
-  `include "sgn_tb_hold_tests.svh"
+  `include "sgn_tb_node_bytes_tests.svh"
 endpackage
 // verilator lint_on UNDRIVEN
 // verilator lint_on UNUSEDSIGNAL

@@ -180,7 +180,7 @@ module tb_top;
         if (chosen == null) chosen = make_review_test(name, env);
         if (chosen == null) chosen = make_buffer_test(name, env);
         if (chosen == null) chosen = make_node_test(name, env);
-        if (chosen == null) chosen = make_hold_test(name, env);
+        if (chosen == null) chosen = make_node_bytes_test(name, env);
         return chosen;
       end
     endcase
