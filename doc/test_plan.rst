@@ -329,10 +329,12 @@ Each top-level test runs on seed 1, and a few also on seed 2.
        and 2, whose 256 fixed Alloc-IDs each are due in every list, so the inserts of port 0's job
        are still queued when its list begins. In every frame statistics are read for Alloc-IDs
        whose bytes are in the node (not due in the list), walked (due, just before the cutoff and
-       while the job waits) and queued (due, right after the first beat), and for reporting
-       Alloc-IDs while their job runs, between the demand pass's read of the word and its
-       write-back. Reads are bounded as in node_service_stats, and every third list the words of
-       the Alloc-IDs read must equal the model.
+       while the job waits) and queued (due, right after the first beat, every fourth frame behind
+       a catch-up walk of port 2 after a tick whose number jumps by 40), and for reporting
+       Alloc-IDs and node-served ones with a usage record taken in the frame while their job runs,
+       between the demand pass's read of the word and its write-back. Reads are bounded as in
+       node_service_stats, and every third list the words of the Alloc-IDs read must equal the
+       model.
    * - node_bytes_commit_windows
      - On the set-up of node_bytes_stat_windows, a deactivation, a modify, a deactivation and
        activation at one tick, and an activation over the active instance of node-served Alloc-IDs

@@ -795,17 +795,20 @@ endclass
 // Statistics reads on the backlog set-up, each timed against a frame of port 0. Reads of Alloc-IDs not due in
 // the list find their bytes in the node, reads of due ones just before the cutoff and while the job waits
 // behind ports 1 and 2 find them walked, and reads of the due ones right after the first beat of port 0's
-// list find their re-inserts still queued. Reporting Alloc-IDs, and node-served ones with a usage record
-// taken in the frame, are read while the job of their port runs, so a read falls between the demand pass
-// reading their word and the write-back. Every read is checked against the lists and the records taken,
-// every third list the words of the Alloc-IDs read are compared with the model, and the reads after the
-// traffic has drained equal the model.
+// list find their re-inserts still queued, in some frames behind a catch-up walk of port 2 after a tick whose
+// number jumps. Reporting Alloc-IDs, and node-served ones with a usage record taken in the frame, are read
+// while the job of their port runs, so a read falls between the demand pass reading their word and the
+// write-back. Every read is checked against the lists and the records taken, every third list the words of
+// the Alloc-IDs read are compared with the model, and the reads after the traffic has drained equal the
+// model.
 class sgn_test_node_bytes_stat_windows extends sgn_node_backlog_test;
   localparam int unsigned MODES = 5;
+  localparam int unsigned CATCH_UP = 40;  // frames skipped by a jump of port 2
   int unsigned reads_per_mode[MODES];
   longint unsigned slowest[MODES];
   int unsigned exact_words;
   int unsigned job_span = 200;  // cycles from the first beat of port 2 to that of port 0, last frame
+  int unsigned catch_ups;
 
   function new(sgn_env env);
     super.new("node_bytes_stat_windows", env);
@@ -851,6 +854,7 @@ class sgn_test_node_bytes_stat_windows extends sgn_node_backlog_test;
     quick_axi();
     start_logs(NUM_PORTS'(1 << WATCHED));
     setup(2);
+    env.scoreboard.miss_target_zero[2] = 0;
     wait_ticks(WATCHED, 3);
 
     for (int unsigned frame = 0; frame < frames; frame++) begin
@@ -861,6 +865,9 @@ class sgn_test_node_bytes_stat_windows extends sgn_node_backlog_test;
       int unsigned visited[$];
       int unsigned shuffled[$];
       longint unsigned second_beat;
+      longint unsigned scheduled;
+      bit jump;
+      port_cfg_t early;
 
       wait_ticks(WATCHED, 1);
       listed = env.model.list_frame[WATCHED];
@@ -893,16 +900,34 @@ class sgn_test_node_bytes_stat_windows extends sgn_node_backlog_test;
       used_since(tick_cycle, shuffled);
       read_batch(3, shuffled, 2);
 
-      // Inserts of port 0's job, the last posted first
+      // Inserts of port 0's job, the last posted first. Every fourth frame port 2 ticks at that point with a
+      // number that jumps, so its catch-up walk holds the calendar while they wait.
       if (!(env.framer[WATCHED].list_seen_valid && env.framer[WATCHED].list_seen == listed)) begin
         wait_first_beat(WATCHED, 3 * JOB_BUDGET);
         if (env.framer[WATCHED].in_list() && env.framer[WATCHED].current.first_valid_cycle > second_beat + 10)
           job_span = int'(env.framer[WATCHED].current.first_valid_cycle - second_beat);
-        env.wait_cycles($urandom_range(40, 1));
+        jump = (frame % 4 == 1);
+        if (jump) begin
+          scheduled = env.framer[2].next_tick_cycle;
+          early = env.model.cfg_now[2];
+          early.cutoff = CYCLE_W'(CUTOFF / 2);
+          env.write_port_cfg(2, early);
+          env.framer[2].next_frame += FRAME_W'(CATCH_UP);
+          env.framer[2].next_tick_cycle = env.now() + 4;
+          catch_ups++;
+        end
+        env.wait_cycles($urandom_range(40, 5));
         read_batch(4, due, 4);
+
+        // The extra tick cuts off early, so its job seals before the port's next tick on the old schedule
+        if (jump) begin
+          early.cutoff = CYCLE_W'(CUTOFF);
+          env.write_port_cfg(2, early);
+          env.framer[2].next_tick_cycle = scheduled;
+        end
       end
 
-      if (frame % 3 == 2) begin
+      if (frame % 3 == 2 && env.model.list_frame[WATCHED] == listed) begin
         wait_list(WATCHED, listed);
         quiet_port(WATCHED);
         for (int unsigned i = 0; i < 3 && i < due.size(); i++) env.check_alloc_state(WATCHED, due[i]);
@@ -921,7 +946,8 @@ class sgn_test_node_bytes_stat_windows extends sgn_node_backlog_test;
              timed_reads.size(), reads_per_mode[0], reads_per_mode[1], reads_per_mode[2], reads_per_mode[3],
              reads_per_mode[4], in_job, near_usage, exact_words, slowest[0], slowest[1], slowest[2], slowest[3],
              slowest[4]);
-    $display("INFO: port 0 list began %0d cycles after that of port 2 in the last frame", job_span);
+    $display("INFO: port 0 list began %0d cycles after that of port 2 in the last frame, %0d catch-up walks of port 2 at its first beat",
+             job_span, catch_ups);
     foreach (reads_per_mode[m])
       if (reads_per_mode[m] < 2 * frames) fail($sformatf("only %0d reads in mode %0d", reads_per_mode[m], m));
     if (in_job < 3 * frames) fail($sformatf("only %0d reads met a job of their port", in_job));
