@@ -303,7 +303,7 @@ Each top-level test runs on seed 1, and a few also on seed 2.
        due events unserved, and modifies of ABmin, ONU-ID and profile commit while those events are
        due. Every list and word follows the model.
    * - node_bytes_reads
-     - Port 0 serves about 100 node-served Alloc-IDs per list and takes no records for eight
+     - Port 0 serves about 100 node-served Alloc-IDs per list and takes no records for twelve
        frames, so more than 128 Alloc-IDs collect the bytes of several services in their nodes.
        Port 1 grants one Alloc-ID 150,000 bytes per list with no usage stream, so the bytes in its
        node pass 3 × 2^18 every six lists and its granted delta reaches the flush point. Context,
@@ -328,13 +328,13 @@ Each top-level test runs on seed 1, and a few also on seed 2.
      - Port 0 with 120 node-served and 24 reporting Alloc-IDs cuts off a few cycles after ports 1
        and 2, whose 256 fixed Alloc-IDs each are due in every list, so the inserts of port 0's job
        are still queued when its list begins. In every frame statistics are read for Alloc-IDs
-       whose bytes are in the node (not due in the list), walked (due, just before the cutoff and
-       while the job waits) and queued (due, right after the first beat, every fourth frame behind
-       a catch-up walk of port 2 after a tick whose number jumps by 40), and for reporting
-       Alloc-IDs and node-served ones with a usage record taken in the frame while their job runs,
-       between the demand pass's read of the word and its write-back. Reads are bounded as in
-       node_service_stats, and every third list the words of the Alloc-IDs read must equal the
-       model.
+       whose bytes are in the node (not due in the list) and walked (due, just before the cutoff
+       and while the job waits). Even frames also read reporting Alloc-IDs and node-served ones
+       with a usage record taken in the frame while their job runs, between the demand pass's read
+       of the word and its write-back, and odd frames read due ones right after the first beat
+       with their inserts queued, every other time behind a catch-up walk of port 2 after a tick
+       whose number jumps by 40. Reads are bounded as in node_service_stats, and every third list
+       the words of the Alloc-IDs read must equal the model.
    * - node_bytes_commit_windows
      - On the set-up of node_bytes_stat_windows, a deactivation, a modify, a deactivation and
        activation at one tick, and an activation over the active instance of node-served Alloc-IDs

@@ -74,7 +74,7 @@ endclass
 
 // NODE_BYTES_READS
 // Port 0 serves about 100 node-served Alloc-IDs per list, most of them every other list, and its records stop
-// for eight frames, so the bytes of several services collect in the nodes of more than 128 Alloc-IDs with
+// for twelve frames, so the bytes of several services collect in the nodes of more than 128 Alloc-IDs with
 // no usage record of theirs in between. Port 1 grants one Alloc-ID 150,000 bytes twice a port 0 frame with
 // no usage stream, so the bytes in its node pass 3 x 2^18 every six lists and its granted delta reaches
 // the flush point. Context, request and statistics words are read throughout, at random times and against
@@ -96,7 +96,7 @@ class sgn_test_node_bytes_reads extends sgn_node_bytes_test;
   function new(sgn_env env);
     super.new("node_bytes_reads", env);
     period = 16_000;
-    frames_from_plusarg(8);
+    frames_from_plusarg(12);
     phase_frames = '{4, frames, frames};
     cycle_limit = longint'(phase_frames[0] + phase_frames[1] + phase_frames[2] + 40) * period + 3_000_000;
   endfunction
@@ -892,13 +892,16 @@ class sgn_test_node_bytes_stat_windows extends sgn_node_backlog_test;
       read_batch(2, shuffled, 2);
 
       // The job of port 0 starts once the list of port 2 has sealed, and its demand pass comes after the
-      // fixed pass, so the reads aim at the middle of the span measured in the frame before.
+      // fixed pass, so the reads aim at the middle of the span measured before. A read may wait for the
+      // port's inserts, so the visit reads and the queued reads take turns by frame.
       wait_first_beat(2, 3 * JOB_BUDGET);
       second_beat = env.now();
-      env.wait_cycles($urandom_range(job_span / 2, job_span / 5));
-      read_batch(3, visited, 2);
-      used_since(tick_cycle, shuffled);
-      read_batch(3, shuffled, 2);
+      if (frame % 2 == 0) begin
+        env.wait_cycles($urandom_range(job_span / 2, job_span / 5));
+        read_batch(3, visited, 2);
+        used_since(tick_cycle, shuffled);
+        read_batch(3, shuffled, 2);
+      end
 
       // Inserts of port 0's job, the last posted first. Every fourth frame port 2 ticks at that point with a
       // number that jumps, so its catch-up walk holds the calendar while they wait.
@@ -949,8 +952,8 @@ class sgn_test_node_bytes_stat_windows extends sgn_node_backlog_test;
     $display("INFO: port 0 list began %0d cycles after that of port 2 in the last frame, %0d catch-up walks of port 2 at its first beat",
              job_span, catch_ups);
     foreach (reads_per_mode[m])
-      if (reads_per_mode[m] < 2 * frames) fail($sformatf("only %0d reads in mode %0d", reads_per_mode[m], m));
-    if (in_job < 3 * frames) fail($sformatf("only %0d reads met a job of their port", in_job));
+      if (reads_per_mode[m] < frames) fail($sformatf("only %0d reads in mode %0d", reads_per_mode[m], m));
+    if (in_job < frames) fail($sformatf("only %0d reads met a job of their port", in_job));
     expect_ingest(WATCHED, 1, 1);
   endtask
 endclass
