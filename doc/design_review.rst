@@ -5,11 +5,14 @@ The plan was reviewed before design work by working concrete cases through it. R
 the faults found in the plan, and rows S1 to S6 are the faults found when the settled rules were
 reviewed again. Row V1 is a fault that the tests found in the built design. Rows T1 to T5 are the
 faults found when the memories were reshaped around one word per Alloc-ID, and rows U1 to U4 the
-findings of a reading of the reshaped design as built. Each fault is fixed in
-the specification and, except where its row says otherwise, in the RTL, and each row names the
-tests of ``dv/tests/regress.txt`` that cover it. The activity rows R10, S6, T3 and T4 are measured
-by ``activity_sparse`` and ``activity_fixed8``. The second misses its target and is listed as a
-known failure.
+findings of a reading of the reshaped design as built. Rows W1 to W5 are the faults found by reading
+the change that moved the granted bytes of a node-served fixed grant into its SImax node before it
+was built, and row W6 is a fault of the first admission rule that the guarantee tests showed. Each
+of these faults is fixed in the specification and, except where its row says otherwise, in the
+RTL, and each row names the tests of ``dv/tests/regress.txt`` that cover it.
+Rows C1 to C3 are the faults found while closing the flow (integration time, layout and proof
+depth), and each names the make target or script that covers it. The activity rows R10, S6, T3 and
+T4 are measured by ``activity_sparse`` and ``activity_fixed8``, and both meet their targets.
 
 .. list-table::
    :header-rows: 1
@@ -89,7 +92,7 @@ known failure.
      - high
      - Bitmaps in flops, report fields in their own macro, no SImin event for SImin of 1, one head
        write per run of inserts. Every RAM counts, as settled in S6.
-     - activity_sparse (target missed, known failure)
+     - activity_sparse, activity_fixed8
    * - R11
      - Single-bit bitmap writes replaced whole 64-bit words on macros without a write mask, and a
        full walk needed 2,048 accesses, so jobs started with due bits unset.
@@ -147,8 +150,8 @@ known failure.
      - Every RAM wrapper instance is counted and the total is compared with the requirement's
        figure, with the count of each RAM beside it. Bitmaps are flops, and each visit reads the
        context and request word in one access of each RAM.
-     - activity_sparse (target missed, 13,704 accesses against 6,640 over 64 port frames, known
-       failure)
+     - activity_sparse, activity_fixed8 (both print the accesses of every RAM instance beside the
+       total)
    * - V1
      - At 90% admitted load with slots booked above ``GTD_BUDGET`` by range-0 placements, a
        reporting Alloc-ID at its deadline was refused in the demand pass, because the whole fixed
@@ -188,13 +191,13 @@ known failure.
      - high
      - Granted bytes go into the Alloc-ID word's deltas instead of a statistics access at the
        seal, and inserts into one slot are written as one chain, with the slot word and the old
-       neighbour's link once per run. The SImax node carries what the fixed pass needs, the
-       calendar keeps 128 walked nodes for the fixed pass to look up, and a non-reporting
-       Alloc-ID found there is served without reading its word, its grant held in the word bank
-       until the next write of the word. Each fixed service still costs its usage record's word
-       access, so the mix comes to 437.7 accesses per port frame against 404.6.
-     - activity_fixed8 (target missed, known failure), node_service_stats, node_service_modify,
-       node_service_reactivate, held_grant_overflow, held_grant_walks, tb_cal, tb_ctx, tb_gtd
+       neighbour's link once per run. The SImax node carries what the fixed pass needs and the
+       calendar keeps up to 160 walked nodes, so a fixed-like Alloc-ID is served from its node
+       without a word access, and the granted bytes of that service stay in the node (rows W1 to
+       W5). The four runs of the second mix come to 354 to 358 accesses per port frame against
+       about 404 (``make test``, ``activity_fixed8``).
+     - activity_fixed8, node_service_stats, node_service_modify, node_service_reactivate,
+       node_bytes_overflow, node_bytes_walks, tb_cal, tb_ctx, tb_gtd
    * - T4
      - Counting every Alloc-ID with a nonzero request as reporting took in non-reporting fixed
        Alloc-IDs whose full bursts mark them backlogged, so the allowance could not be missed,
@@ -233,8 +236,8 @@ known failure.
      - Every placement with no fitting candidate flags ``ERR_BUDGET`` on its port, enabled and
        counted like the other causes. The SImax guarantee is stated for a port with no such
        placement, and the reference model computes the flag.
-     - budget_overbook, tb_cal (count of over-budget placements against its model), the guarantee
-       tests print the count beside their misses
+     - budget_overbook, tb_cal (count of over-budget placements against its model), and the
+       guarantee tests, which fail on any such placement (W6)
    * - U3
      - The gate-level run checked reset and a few register accesses, and no grant list.
      - medium
@@ -252,3 +255,114 @@ known failure.
        The aim is still missed and listed, because the copies build slowly and the regression
        has grown.
      - ``.ci/run``
+   * - W1
+     - A fixed Alloc-ID had *B* bytes in its SImax node. The demand pass of job *L* read its word to
+       apply a held usage record, a statistics read then merged *B* into the word, and the
+       write-back wrote the copy read before the merge, so *B* was lost from ``granted`` and from
+       the outstanding bytes.
+     - high
+     - Node bytes move into the word only in accesses that serialise with the port's job, which
+       are the fixed-pass visit that reads the word of a held node and the commit's own access for
+       a modify. A held node at ``NODE_BYTES_FULL`` or above is read that way instead of being
+       served. A statistics read adds the node bytes to its answer and moves nothing.
+     - node_bytes_stat_windows, node_bytes_reads, node_bytes_commit_windows, stat_read_order,
+       tb_gtd (bytes moved only by visits of held nodes), tb_ctx (node-byte merges of the commit
+       client among the other clients)
+   * - W2
+     - A statistics read merged *B* and zeroed the node in RAM, and the re-insert then wrote the
+       walked-node table's copy plus the new grant, so *B* was counted twice. A read made while the
+       new grant waited in the insert queue behind another port's catch-up walk missed it.
+     - high
+     - A statistics read waits until its port has no calendar insert pending, no fixed-pass write
+       on its way to the word bank and no commit running, and the fixed pass starts no move
+       meanwhile. The read takes the bytes from the walked-node table when the table holds the
+       node, and from the node RAM otherwise.
+     - node_bytes_stat_windows, node_bytes_reads, node_bytes_commit_windows, stat_read_order,
+       node_service_stats, tb_cal (reads held back by a fixed-pass write or a commit, answered
+       with the model's node bytes), tb_gtd (moves held back while a statistics read waits)
+   * - W3
+     - A reactivation committed ``CTX_ACTIVATE`` before it released the calendar event, so bytes
+       handed over at the commit landed after the clear. The new instance inherited *B* in
+       ``granted`` and in its outstanding bytes, and a reporting successor had every report cut by
+       *B*.
+     - high
+     - An activation clears the node bytes together with the statistics and the outstanding bytes
+       and adds them nowhere. A modify moves them into the word in an access of the commit, after
+       its own word accesses, and the commit is not done until the bank has taken it. A
+       deactivation leaves them in the idle node, where statistics reads still count them.
+     - node_service_reactivate, node_bytes_commits, node_bytes_commit_windows (the event linked,
+       walked and due, or its re-insert queued at the commit), tb_cal (bytes handed over by each
+       modify against its model)
+   * - W4
+     - A walked node was held from the tick to the end of its port's job, so the walked-node table
+       had to hold the due events of every port whose tick-to-cutoff window overlapped, about 120
+       at 60,000-cycle frames with a cutoff of 12,000, 240 at 30,000-cycle frames and more with a
+       long cutoff. A table sized for one register setting would have overflowed like the
+       held-grant tables before it.
+     - high
+     - Slot *L* is walked ``WALK_LEAD`` (1,875 cycles) before the port's cutoff, so a port holds
+       its nodes for about one job. With cutoffs at least ``JOB_BUDGET`` apart and every job's
+       inserts linked within 5,625 cycles of its cutoff, the table holds the nodes of at most two
+       ports whatever ``CUTOFF``, the tick stagger or ``LOOP_DELAY``. Its 160 entries
+       (``DUE_DEPTH``) hold two lists of the second activity mix. A node that finds the table full
+       is read again by its insert and its Alloc-ID is served from the word, which costs accesses
+       and changes no outcome.
+     - activity_fixed8 at ``LOOP_DELAY`` 4, 2 and 8 and at ``CUTOFF`` 30,000, which print the
+       table's highest occupancy (at most 73 of 160 entries and no refused fill in the four runs of
+       ``make test``), tb_cal (a table filled past its depth, whose refused nodes are read again by
+       their inserts)
+   * - W5
+     - Slot *S* was booked up to ``GTD_BUDGET``. A modify raised ``AB_MIN`` and kept ``SI_MAX`` and
+       ``OFFSET``, so the event kept its old booking while the node served the larger grant. The
+       list then needed more than fits, an urgent event missed SImax and ``ERR_BUDGET`` stayed 0. A
+       moved event also had one candidate whatever its ``RANGE``.
+     - high
+     - A modify that changes *k* re-books its event in its own frame and flags ``ERR_BUDGET`` when
+       that frame ends up booked above ``GTD_BUDGET``. The admission rule asks a modify to keep
+       ``SI_MAX`` and ``OFFSET`` and not to raise *k*, because a moved or re-booked event has one
+       candidate. A new interval or a larger grant is given by an activation.
+     - modify_rebook, budget_overbook (a modify that moves an event into a full slot),
+       fixed_guarantee and ingest_guarantee (modifies under the admission rule, with churn)
+   * - W6
+     - Under the first admission rule ``fixed_guarantee`` counted 546 over-budget placements in
+       2,001 frames and ``ingest_guarantee`` 1,275 in 2,020 lists at 90% admitted load (``make
+       test``), although neither missed SImax. The guarantee is stated for a port with no such
+       placement, so both tests ran outside it.
+     - high
+     - The rule counts every guaranteed Alloc-ID, sets ``GTD_BUDGET`` to ``CAPACITY`` minus
+       ``SN_WINDOW`` and ``RANGING_WINDOW``, and keeps the sum of *k* / ``OFFSET`` at or below 90%
+       of ``GTD_BUDGET``. Every ``RANGE`` is at least 2 and no *k* is above ``GTD_BUDGET`` / 16.
+       Both tests admit by the rule and fail on any ``ERR_BUDGET``.
+     - fixed_guarantee, ingest_guarantee, with no over-budget placement at 200 frames in ``make
+       test``. Single runs at 300 frames on seeds 1 to 5 and at 2,000 frames (seeds 1 and 2 of
+       fixed_guarantee, seed 1 of ingest_guarantee) counted none as well. No make target holds the
+       300-frame runs, and ``make long``, which holds the 2,000-frame runs on seed 1, has no
+       result.
+   * - C1
+     - Continuous integration used 232 processor-minutes (``.ci/run`` on eight processors), which
+       would take about two hours on a machine of two processors, where it must end within 90
+       minutes.
+     - medium
+     - Tests run shorter in the regression where their length is not what they measure, and
+       ``make long`` runs them at full length (``dv/tests/regress_long.txt``). Every stage prints
+       its wall and processor time, and ``.ci/run`` sums them in a table per stage.
+     - ``.ci/run`` (its stage table), not yet timed on two processors
+   * - C2
+     - The largest units could not be routed whole in reasonable time at any size set, because
+       their largest logic serves every port.
+     - medium
+     - Such a unit is cut into the partitions that ``syn/config.mk`` lists for it. Each partition
+       has the partitions below it cut out and their pins made ports, so every cell of the unit is
+       in one partition, and each is laid out from the same config and SDC with the unit budget on
+       its ports.
+     - ``make pnr`` (``PNR_UNITS`` may name a partition). The README lists what has been laid out.
+   * - C3
+     - The bounded proofs stayed below two turns of the wheel (63 cycles at the small build), so an
+       event placed again after its service, and most of what carries over from one job to the
+       next, rested on the bound checkers in simulation.
+     - medium
+     - The seal is proved alone by k-induction, with the ledger's sealed tables as free inputs held
+       to the ledger's rules, so its three properties hold at every depth. The calendar has list
+       invariants over its SImax lists and events. k-induction with them does not close, so they
+       are checked to a bound, which ``doc/formal.rst`` gives with the other depths.
+     - ``make formal`` (``seal`` ``prove``, ``cal`` ``lists``)
