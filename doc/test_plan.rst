@@ -25,13 +25,13 @@ Each unit testbench runs on seeds 1 and 2.
    * - tb_ctx
      - Context and request banks under random traffic from every client, forwarding between
        back-to-back operations on one Alloc-ID, stream throughput, sparse traffic behind a closed
-       clock gate, and resets in mid-traffic and during the sweep. Held grants from every client,
-       and in adjacent cycles on one Alloc-ID a hold with a read, another hold, a statistics read
-       in both orders, an activation and a deactivation merge, a grant that carries the granted
-       delta over the flush threshold, a crowded entry and a full bank. A whole-word write goes
-       out only after its client has read the held grant, and a write that would break that rule
-       is sent as a read. The commit and job writes that the bank reports to the report buffer
-       are checked every cycle.
+       clock gate, and resets in mid-traffic and during the sweep. In adjacent cycles on one
+       Alloc-ID a visit write-back, a usage read-modify-write, a commit and a statistics read, and
+       with records of the Alloc-ID held in the report buffer a write-back, a usage record, a
+       commit and a write that flushes the deltas, in random order. Node-byte merges of the commit
+       client and statistics reads that carry node bytes meet the other clients, and commit
+       accesses wait behind a statistics read. The commit and job writes that the bank reports to
+       the report buffer are checked every cycle.
    * - tb_cal
      - Commits, walks and queued inserts against the calendar model, a full slot of 512 SImax and
        512 SImin events walked within the walk budget, flexible-interval edges, booking and commit
@@ -62,10 +62,12 @@ Each unit testbench runs on seeds 1 and 2.
        and reset.
    * - tb_gtd
      - The fixed pass against an independent calculation of its requests, bookings, inserts,
-       write-backs and held grants, with node lookups answered as hits or misses and bank answers
-       bunched behind node hits, the scan order kept throughout, a pass of about 500 due Alloc-IDs
-       as fast as the context channel allows, backpressure on every channel, and reset in
-       mid-pass. Its demand scans find nothing, so the demand pass is left to the top-level tests.
+       write-backs and node bytes, with node lookups answered as hits or misses, nodes with bytes
+       near and above ``NODE_BYTES_FULL``, moves of node bytes held back by statistics reads, and
+       bank answers bunched behind node hits. The scan order is kept throughout, and a pass of
+       about 500 due Alloc-IDs runs as fast as the context channel allows, with backpressure on
+       every channel and a reset in mid-pass. Its demand scans find nothing, so the demand pass
+       is left to the top-level tests.
 
 Top-level tests
 ---------------
@@ -163,7 +165,24 @@ Each top-level test runs on seed 1, and a few also on seed 2.
        job, worst and mean, and the accesses of every RAM instance.
    * - activity_fixed8
      - The same mix and checks with every fixed SImax at 8, so about 60 fixed services per port
-       frame.
+       frame, at ``LOOP_DELAY`` 4 and ``CUTOFF`` 12,000 on seed 1. Both activity tests also print
+       the Alloc-ID word accesses by cause (visit reads and write-backs, visits forced by held
+       records, word accesses of fixed-pass Alloc-IDs not served from their node, fallbacks for
+       nodes the walked-node table refused or no longer held, records applied at once, the
+       colorless pass, commits and indirect reads), the delta flushes, and the walked-node table's
+       highest occupancy, fills, refused fills and entries dropped untaken. A test fails when an
+       engine access reaches its bank out of the order the cause probes saw, and the figures of
+       causes and of the table are printed and not checked.
+   * - activity_fixed8, seed 2, ``+LOOP_DELAY=2``
+     - The second mix at the shortest report loop, so that the accesses and the walked-node table
+       are seen not to depend on ``LOOP_DELAY``.
+   * - activity_fixed8, seed 3, ``+LOOP_DELAY=8``
+     - The second mix at the longest report loop, for the same reason.
+   * - activity_fixed8, seed 4, ``+CUTOFF=30000``
+     - The second mix with ``DEADLINE`` 38,000, so the tick-to-cutoff window of each port spans
+       the cutoffs of three other ports. A walk at the tick would hold the nodes of several ports
+       at once, and the printed occupancy shows whether the walk lead keeps the walked-node table
+       to one port at a time.
    * - colorless_companion
      - A predictive Alloc-ID whose companion is deactivated, reactivated on another ONU and moved
        back, with no colorless grant outside an active companion on the same ONU.
@@ -418,7 +437,7 @@ The measured figures are in the README, each with the make target that measured 
      - met
    * - Activity: SRAM accesses under 4 per due or reporting Alloc-ID plus 64 per port and frame
      - activity_sparse, activity_fixed8
-     - met in activity_sparse, missed in activity_fixed8 (known failure)
+     - met in activity_sparse and in the four runs of activity_fixed8
    * - Activity: engine clock enables off at least 85% of cycles
      - activity_sparse
      - met
