@@ -360,7 +360,7 @@ through these steps once per frame:
 2. Once the port's previous job has sealed and the port has no entries left in the calendar
    insert queue, the shadow FIFO commits every entry due at *L* (see `Staging and commit`_).
 3. The calendar walks wheel slot *L* mod ``WHEEL_SLOTS``, starting ``WALK_LEAD`` cycles before
-   the cutoff, or right after the commit when that comes later. Its SImax events set due bits and
+   the cutoff, or after the commit when that comes later. Its SImax events set due bits and
    its SImin events set eligible bits.
 4. Reports and usage records are applied as they arrive, and until the cutoff they all count for
    list *L*.
@@ -380,8 +380,10 @@ the commit and the walk only delays the job.
 Software sets ``CUTOFF`` below ``DEADLINE`` and spaces the cutoffs of the ports at least
 ``JOB_BUDGET`` cycles apart. When a port's cutoff comes less than ``JOB_BUDGET`` cycles after the
 last cutoff of another port whose enable bit is set, ``ERR_SPACING`` is flagged on the later port,
-and its job is still queued. ``JOB_CYCLES`` records the cycles from each cutoff to the seal of its
-list.
+and its job is still queued. Jobs then run back to back while the walks of the later ports, which
+start at their leads, stop the insert drain, so the insert queue can fill. An insert that finds it
+full waits and flags ``ERR_QUEUE``, which delays its job and loses nothing. ``JOB_CYCLES`` records
+the cycles from each cutoff to the seal of its list.
 
 A list sealed in its deadline cycle or later still streams, with the late flag set in
 ``gnt_tuser``, and ``ERR_LATE`` is flagged at the seal.
@@ -409,14 +411,14 @@ Otherwise the new tick's commit and walk follow once the earlier walk has ended.
 
 **Walk timing.** A walk that waits for its lead starts at once when the port's job of *L* has been
 queued, when the cutoff has been dropped or when a later tick of the port has been taken, so a
-waiting walk never holds up a job or a commit of its own port. Commits go ahead of walks that wait
-to start, so a commit waits behind other commits and at most one walk already in progress, which
-takes up to about 1,150 cycles. Nothing changes the port's wheel between the commit and the walk,
-because the port's previous job has linked its inserts and its next job waits for the walk. A
-tick that finds the walk of the last list still waiting has found its cutoff not yet come, so it
-flags ``ERR_SKIP`` as below and no ``ERR_OVERRUN``, and that walk runs before the new tick's
-commit. Skipped frames of a tick error are walked right after the tick, ahead of the commit as
-described above, and only the walk of *L* waits for its lead.
+waiting walk never holds up a job or a commit of its own port. Commits go ahead of every walk of
+another port that has not started. That includes a walk whose lead has come while its own port
+commits, which then waits until no other port has a commit ready. Nothing changes the port's wheel
+between the commit and the walk, because the port's previous job has linked its inserts and its next
+job waits for the walk. A tick that finds the walk of the last list still waiting has found its
+cutoff not yet come, so it flags ``ERR_SKIP`` as below and no ``ERR_OVERRUN``, and that walk runs
+before the new tick's commit. Skipped frames of a tick error are walked right after the tick, ahead
+of the commit as described above, and only the walk of *L* waits for its lead.
 
 **Skip.** At the cutoff the job is skipped when the port's previous job has not sealed or when
 neither list buffer of the port is free. A skipped job flags ``ERR_SKIP`` and touches nothing, so
@@ -432,29 +434,32 @@ The calendar keeps each SImax node that a walk reads in a table of 160 entries s
 ports, so that the fixed pass can serve from it and the re-insert can write the node without
 reading it. An entry is taken by the node's re-insert, forgotten by a commit of its Alloc-ID, and
 dropped when its port starts its next walk. A port therefore holds nodes from the start of its
-walk, ``WALK_LEAD`` cycles before its cutoff, until its job's inserts have been linked. The table
-is invisible at the ports. A node that finds the table full is read again by its insert, and the
-fixed pass then reads the Alloc-ID word instead, which costs accesses but changes no outcome.
+walk until its job's inserts have been linked. The table is invisible at the ports.
 
-We size the table by this rule. When the cutoffs are spaced at least ``JOB_BUDGET`` apart and
-every job's inserts are linked within 2 × ``JOB_BUDGET`` - ``WALK_LEAD`` = 5,625 cycles of its
-cutoff, a port starts its walk only after the port two cutoffs before it has released its nodes.
-The table then holds the nodes of at most two ports, the one whose job runs or drains its inserts
-and the next in cutoff order, whatever ``CUTOFF``, the tick stagger, ``LOOP_DELAY`` or the number
-of Alloc-IDs provisioned. A job that meets the headroom target seals within ``JOB_BUDGET`` of its
-cutoff and leaves 1,875 cycles for its last inserts. The table must hold the SImax events walked
-for two lists.
+We size the table by this rule. Unless a tick drops the cutoff, every port walks slot *L* no earlier
+than ``WALK_LEAD`` cycles before its cutoff, whatever ``CUTOFF`` and the tick stagger, because a
+commit or another walk can only delay the walk. When the cutoffs of the enabled ports are spaced at
+least ``JOB_BUDGET`` apart, as software must space them, and every job's inserts are linked
+within 2 × ``JOB_BUDGET`` - ``WALK_LEAD`` = 5,625 cycles of its cutoff, a port starts its walk only
+after the port two cutoffs before it has released its nodes. The table then holds the nodes of at most two
+ports, the one whose job runs or drains its inserts and the next in cutoff order. No fill is refused
+when the SImax events walked for any two lists with neighbouring cutoffs number at most 160,
+whatever ``CUTOFF``, the tick stagger, ``LOOP_DELAY`` or the number of Alloc-IDs provisioned. A job
+that meets the headroom target seals within ``JOB_BUDGET`` of its cutoff and leaves 1,875 cycles for
+its last inserts.
 
 The second activity mix walks at most 73 SImax events for one list (``activity_fixed8``, ``make
-test``), so at the closest cutoff spacing the rule needs 146 entries for it, which the 160 of the
-table hold. In ``activity_fixed8`` the cutoffs are 7,500 cycles apart and
-each port releases its nodes before the next one walks, so at every ``LOOP_DELAY`` and ``CUTOFF``
-of the regression the table holds at most 73 entries, all of one port, and refuses no fill.
+test``), so two neighbouring lists need at most 146 entries. In ``activity_fixed8`` the cutoffs are
+7,500 cycles apart and each port releases its nodes before the next one walks, so at every
+``LOOP_DELAY`` and ``CUTOFF`` of the regression the table holds at most 73 entries, all of one
+port, and refuses no fill.
 
-Outside the rule the table can fill. That happens after a skipped job, whose nodes stay until the
-port walks again, after a catch-up walk, whose nodes stay until the walk of *L*, and when a late
-job keeps its nodes past the next walks. Those fills are refused and counted by the activity
-tests.
+Outside the rule the table can fill. That happens when two neighbouring lists walk more than 160
+SImax events between them, after a skipped job, whose nodes stay until the port walks again, after
+a catch-up walk, whose nodes stay until the walk of *L*, and when a late job or a slow insert drain
+keeps its nodes past the next walks. A fill that finds no free entry is refused. Its node is read
+again by its insert, and the fixed pass reads and writes the Alloc-ID word instead, so the refusal
+costs accesses and changes no outcome. The activity tests count every refused fill.
 
 Service types and parameters
 ----------------------------
@@ -541,6 +546,25 @@ Each entry is applied as follows:
 The commit completes before the walk of the same tick begins, so a change that targets *L* is seen
 by the walk of slot *L* and by the job of list *L*. Nothing is granted to an Alloc-ID in its
 deactivation list frame or after it, even with a report or a calendar event pending.
+
+**When the FIFO has room.** The commit removes each entry from the FIFO as it applies it, so a
+command staged while the commit runs can still find the FIFO full. ``STAGE`` shows the level at
+every moment. The commit of a tick starts once the port's previous job has sealed, the port has no
+insert pending and the records taken before the tick have been applied. It then waits for the commit
+or walk in progress, if any, and for the commits of other ports that are ready when the calendar is
+free and come first in round-robin order, starting from the port after the last one served. No walk
+is started while a commit is ready, so a commit waits for at most one walk. These bounds hold:
+
+* A walk of one slot with *m* SImax events, *n* SImin events and *r* SImin events linked again
+  takes at most 2 × max(*m*, *n* + *r*) + 16 cycles, which is 2,064 cycles with 512 events in each
+  list.
+* A commit of *e* entries takes at most 64 × *e* + 16 cycles from its start.
+
+When the port's previous job has sealed and linked its inserts before the tick and no port has a
+catch-up walk pending, the entries due at *L* have therefore left the FIFO within
+2,064 + 64 × *E* + 16 × *C* cycles of the tick, where *C* counts the commits served up to the
+port's own and *E* their entries. With 16 entries due on every port that is 10,384 cycles.
+Software that stages for a port sooner after its tick reads ``STAGE`` first.
 
 Calendar
 --------

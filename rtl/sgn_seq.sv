@@ -118,7 +118,7 @@ module sgn_seq
   logic [NUM_PORTS-1:0]                walk_eligible;
   logic [NUM_PORTS-1:0]                lead_reached;
   logic [NUM_PORTS-1:0]                walk_due;
-  logic [NUM_PORTS-1:0]                walk_parked;  // the commit ended ahead of the lead
+  logic [NUM_PORTS-1:0]                walk_parked;  // left for its lead or other commits
   logic [NUM_PORTS-1:0]                walk_picked;
   logic [NUM_PORTS-1:0]                remaining_valid;
   logic [NUM_PORTS-1:0][CATCHUP_W-1:0] remaining_count;
@@ -152,6 +152,7 @@ module sgn_seq
   logic                         serve_finished;
   logic                         take_partial;
   logic                         walk_now;
+  logic                         other_commit;
   logic         [CATCHUP_W-1:0] take_count;
   logic         [  FRAME_W-1:0] take_first;
   logic         [  FRAME_W-1:0] take_last;
@@ -159,7 +160,8 @@ module sgn_seq
   serve_state_e                 serve_state_d;
 
   // A waiting walk goes at its lead, or at once when its port's job or a newer tick waits for it.
-  // Commits go ahead of waiting walks, so that a commit waits at most for one walk in progress.
+  // Commits go ahead of every walk of another port, including the walk that would follow a commit
+  // at once, so a commit waits for at most one service in progress and one commit of each port.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       logic [CYCLE_W:0] lead_age;
@@ -230,7 +232,8 @@ module sgn_seq
   assign catchup_finished = ((serve_state_q == SERVE_CATCHUP) && walk.ready && walk.done) ||
       ((serve_state_q == SERVE_CATCHUP_WAIT) && walk.done);
   assign serve_finished = walk_finished || (commit_finished && (serve_count_q == '0));
-  assign walk_now = lead_reached[serve_port_q];
+  assign other_commit = (commit_eligible & ~(NUM_PORTS'(1) << serve_port_q)) != '0;
+  assign walk_now = lead_reached[serve_port_q] && !other_commit;
 
   always_comb begin
     serve_state_d = serve_state_q;

@@ -21,11 +21,14 @@ module sgn_seq_chk
     input logic                 commit_ready,
     input logic [   PORT_W-1:0] commit_port,
     input logic [  FRAME_W-1:0] commit_list_frame,
+    input logic                 commit_done,
+    input logic [NUM_PORTS-1:0] commit_eligible,
     input logic                 walk_valid,
     input logic                 walk_ready,
     input logic [   PORT_W-1:0] walk_port,
     input logic [  FRAME_W-1:0] walk_first_frame,
     input logic [CATCHUP_W-1:0] walk_count,
+    input logic                 walk_done,
     input logic                 serve_busy,
     input logic [   PORT_W-1:0] serve_port,
     input logic [NUM_PORTS-1:0] work_pending,
@@ -105,6 +108,47 @@ module sgn_seq_chk
 
   one_request_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) !(commit_valid && walk_valid));
+
+  // COMMIT AND WALK TIMES
+  // A commit takes at most 64 cycles per entry. A walk of one slot takes two cycles per event of
+  // its longer list, with each relinked SImin event counted twice.
+  localparam int unsigned COMMIT_LIMIT = 64 * SHADOW_DEPTH + 16;
+  localparam int unsigned WALK_LIMIT = 4 * ALLOCS_PER_PORT + 16;
+  localparam int unsigned AGE_W = $clog2(WALK_LIMIT + COMMIT_LIMIT + 2);
+
+  logic [AGE_W-1:0] commit_age;
+  logic [AGE_W-1:0] walk_age;
+  logic walk_of_list;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_age <= '0;
+      walk_age   <= '0;
+    end else begin
+      if (commit_done) commit_age <= '0;
+      else if (commit_valid && commit_ready) commit_age <= AGE_W'(1);
+      else if ((commit_age != '0) && (commit_age != '1)) commit_age <= commit_age + 1'b1;
+      if (walk_done) walk_age <= '0;
+      else if (walk_valid && walk_ready && walk_of_list) walk_age <= AGE_W'(1);
+      else if ((walk_age != '0) && (walk_age != '1)) walk_age <= walk_age + 1'b1;
+    end
+  end
+
+  assign walk_of_list = walk_first_frame + FRAME_W'(walk_count) - FRAME_W'(1) == commit_list_frame;
+
+  commit_time :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_age <= AGE_W'(COMMIT_LIMIT));
+
+  walk_time :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_age <= AGE_W'(WALK_LIMIT));
+
+  // The walk of a list frame never starts while another port has a commit ready
+  walk_after_commits :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      walk_valid
+  ) && walk_of_list |-> $past(
+      (commit_eligible & ~(NUM_PORTS'(1) << walk_port)) == '0
+  ));
 
   // A queued job that waits for its walk always has that walk pending or in progress.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
