@@ -556,8 +556,8 @@ free and come first in round-robin order, starting from the port after the last 
 is started while a commit is ready, so a commit waits for at most one walk. These bounds hold:
 
 * A walk of one slot with *m* SImax events, *n* SImin events and *r* SImin events linked again
-  takes at most 2 × max(*m*, *n* + *r*) + 16 cycles, which is 2,064 cycles with 512 events in each
-  list.
+  takes at most 2 × max(*m*, *n* + *r*) + 16 cycles. A port has at most 512 events in each list,
+  so no walk of one slot takes more than 2,064 cycles.
 * A commit of *e* entries takes at most 64 × *e* + 16 cycles from its start.
 
 When the port's previous job has sealed and linked its inserts before the tick and no port has a
