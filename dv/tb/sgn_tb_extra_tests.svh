@@ -340,6 +340,8 @@ class sgn_test_job_queue extends sgn_fixed_test;
       end
       specs[p].shuffle();
       env.scoreboard.miss_target_zero[p] = 1;
+      // Cutoffs closer than JOB_BUDGET let the later walks stop the insert drain
+      env.queue_expected[p] = -1;
       first[p] = FRAME_W'($urandom);
     end
 
