@@ -117,7 +117,13 @@ Each top-level test runs on seed 1, and a few also on seed 2.
      - A reset in mid-traffic with changes still staged, then a read, a write and a tick offered in
        the first cycle after reset, and a hand-worked list of the checked port.
    * - fixed_guarantee
-     - 2,000 frames of fixed-like load admitted up to 90% of capacity with churn, and no SImax miss.
+     - Fixed Alloc-IDs, about a quarter of them with a report field, and about a quarter of
+       non-reporting assured, non-assured and best-effort ones, admitted by the admission rule up
+       to 90% of ``GTD_BUDGET``, which equals ``CAPACITY`` with no windows. Churn in every frame deactivates,
+       reactivates with new timing, raises *k* by an activation in place and modifies ``RANGE``
+       and ``ONU_ID``. The model and ``ERR_MISS`` must count no SImax miss, the scoreboard must
+       find a grant in every SImax window, and the model and ``ERR_BUDGET`` must count no
+       over-budget placement. 200 frames in ``make test`` and 2,000 in ``make long``.
    * - tick_merge
      - Cutoffs dropped by the next tick, a tick during a long walk, and two ticks merged into one
        commit and one walk.
@@ -133,8 +139,12 @@ Each top-level test runs on seed 1, and a few also on seed 2.
        8 frames, stream backpressure and churn of activations, deactivations and surplus
        parameters.
    * - ingest_guarantee
-     - 2,000 frames of guaranteed load carried mostly by reporting assured Alloc-IDs, and no SImax
-       miss.
+     - Guaranteed load carried mostly by reporting assured Alloc-IDs with report loops of 2 to 8
+       frames, admitted as in fixed_guarantee with ``CAPACITY`` cut so that the load is 90% of it,
+       and churn of the same kinds, except that an activation in place only raises *k*. The
+       model, ``ERR_MISS`` and the statistics words must count no SImax miss, and the model and
+       ``ERR_BUDGET`` no over-budget placement. 200 frames in ``make test`` and 2,000 in
+       ``make long``.
    * - nonreport_full_short
      - Non-reporting queues fed faster than, exactly at and one byte below their grant, and the
        queue state inferred from each burst.
@@ -268,6 +278,19 @@ Each top-level test runs on seed 1, and a few also on seed 2.
        port 5 a ``CAPACITY`` that holds only six of the eight, so two miss each time they are
        activated back into the slot. ``ERR_BUDGET`` and its status bit are read late in every frame
        and must equal the model, port 1 must miss nothing and port 5 exactly its two per activation.
+   * - modify_rebook
+     - Modifies that raise and lower ``AB_MIN`` of a ``RANGE`` 0 fixed Alloc-ID in a slot booked to
+       9,000 of a ``GTD_BUDGET`` of 10,000. A raise that fits re-books the slot, so a later
+       activation finds it full and goes to the next frame, and a raise past the budget flags
+       ``ERR_BUDGET`` once. The lists and the count are worked by hand and compared with the model.
+   * - modify_full_slot
+     - Two slots booked exactly to ``GTD_BUDGET`` by Alloc-IDs with ``RANGE`` 2. A modify raises
+       ``AB_MIN`` of one and must re-book its slot in place, a modify that only narrows ``RANGE``
+       must book nothing, and a modify of ``OFFSET`` moves a ``RANGE`` 3 event into the other
+       full slot, its one candidate, although later frames of its window are free. The
+       ``ERR_BUDGET`` count and status bit are compared with the model before and after the
+       commit and two rounds later, the model must log both placements over budget, and the
+       raised and moved Alloc-IDs must be granted in the frames where the model linked them.
    * - node_service_stats
      - Fixed and non-reporting Alloc-IDs on four ports, served by the fixed pass every one to eight
        frames with report loops of 1 to 4 frames, and 28 watched Alloc-IDs whose statistics are read

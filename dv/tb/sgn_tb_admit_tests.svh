@@ -110,24 +110,14 @@ class sgn_admission;
   endfunction
 endclass
 
-// MODIFY_REBOOK
-// Four RANGE 0 fixed Alloc-IDs of k 2,250 fill slot S to 9,000 of a GTD_BUDGET of 10,000 (CAPACITY 20,000,
-// no overheads). A modify raises the fourth to 2,750, which re-books S at 9,500, so a later activation of
-// k 800 with window S to S + 1 finds S full and goes to S + 1. From S the four go to S + 8, where a second
-// modify raises the same Alloc-ID to 3,500 and books the slot at 10,250, which flags ERR_BUDGET once, and a
-// third lowers it to 2,250, which leaves 9,000 and room for an activation of k 1,000 with RANGE 0.
-class sgn_test_modify_rebook extends sgn_fixed_test;
-  localparam int unsigned PORT = 2;
-  localparam int unsigned BUDGET = 10_000;
-  localparam int unsigned SPAN = 8;
+// REBOOKING TESTS
+// Commits staged for named lists on one port, and the ERR_BUDGET count read late in a list frame.
+virtual class sgn_rebook_test extends sgn_fixed_test;
+  int unsigned port;
 
-  sgn_alloc_spec base[$];
-  sgn_alloc_spec raised;
-  sgn_alloc_spec window;
-  sgn_alloc_spec filler;
-
-  function new(sgn_env env);
-    super.new("modify_rebook", env);
+  function new(string name, sgn_env env, int unsigned port);
+    super.new(name, env);
+    this.port = port;
     period = 12_000;
     cycle_limit = 40 * longint'(period) + 2_000_000;
   endfunction
@@ -140,27 +130,61 @@ class sgn_test_modify_rebook extends sgn_fixed_test;
 
   task read_budget_count(output int unsigned count);
     bit [AXI_DATA_W-1:0] data;
-    env.read_reg(port_reg(PORT, PREG_ERR_COUNT0 + 8'(4 * ERR_BUDGET)), data);
+    env.read_reg(port_reg(port, PREG_ERR_COUNT0 + 8'(4 * ERR_BUDGET)), data);
     count = data[ERR_COUNT_W-1:0];
   endtask
 
   // Late in the frame of the list, once its commit, walk and job are done
   task wait_list_frame(bit [FRAME_W-1:0] frame);
-    while (env.model.list_frame[PORT] != frame) wait_ticks(PORT, 1);
-    env.wait_until(env.framer[PORT].last_tick_cycle + period - 2_000);
+    while (env.model.list_frame[port] != frame) wait_ticks(port, 1);
+    env.wait_until(env.framer[port].last_tick_cycle + period - 2_000);
   endtask
+
+  task expect_budget_status(int unsigned expected, string when);
+    bit [AXI_DATA_W-1:0] status;
+    env.read_reg(port_reg(port, PREG_ERR_STATUS), status);
+    if (status[ERR_BUDGET] != (expected != 0))
+      fail($sformatf("%s: ERR_STATUS bit %0d is %0b", when, ERR_BUDGET, status[ERR_BUDGET]));
+  endtask
+
+  // Over-budget placements of one kind by one Alloc-ID, as the model logged them
+  function int unsigned logged(int unsigned local_index, placement_e kind);
+    int unsigned count;
+    count = 0;
+    foreach (env.model.budget_log[port][i])
+      if (env.model.budget_log[port][i].local_index == local_index && env.model.budget_log[port][i].kind == kind)
+        count++;
+    return count;
+  endfunction
+endclass
+
+// MODIFY_REBOOK
+// Four RANGE 0 fixed Alloc-IDs of k 2,250 fill slot S to 9,000 of a GTD_BUDGET of 10,000 (CAPACITY 20,000,
+// no overheads). A modify raises the fourth to 2,750, which re-books S at 9,500, so a later activation of
+// k 800 with window S to S + 1 finds S full and goes to S + 1. From S the four go to S + 8, where a second
+// modify raises the same Alloc-ID to 3,500 and books the slot at 10,250, which flags ERR_BUDGET once, and a
+// third lowers it to 2,250, which leaves 9,000 and room for an activation of k 1,000 with RANGE 0.
+class sgn_test_modify_rebook extends sgn_rebook_test;
+  localparam int unsigned BUDGET = 10_000;
+  localparam int unsigned SPAN = 8;
+
+  sgn_alloc_spec base[$];
+  sgn_alloc_spec raised;
+  sgn_alloc_spec window;
+  sgn_alloc_spec filler;
+
+  function new(sgn_env env);
+    super.new("modify_rebook", env, 2);
+  endfunction
 
   task expect_budget_count(int unsigned expected, string when);
     int unsigned count;
-    bit [AXI_DATA_W-1:0] status;
     read_budget_count(count);
     if (count != expected) fail($sformatf("%s: ERR_BUDGET count %0d, expected %0d", when, count, expected));
-    if (env.model.err_count[PORT][ERR_BUDGET] != expected)
+    if (env.model.err_count[port][ERR_BUDGET] != expected)
       fail($sformatf("%s: model counts %0d over-budget placements, expected %0d", when,
-                     env.model.err_count[PORT][ERR_BUDGET], expected));
-    env.read_reg(port_reg(PORT, PREG_ERR_STATUS), status);
-    if (status[ERR_BUDGET] != (expected != 0))
-      fail($sformatf("%s: ERR_STATUS bit %0d is %0b", when, ERR_BUDGET, status[ERR_BUDGET]));
+                     env.model.err_count[port][ERR_BUDGET], expected));
+    expect_budget_status(expected, when);
   endtask
 
   virtual task run();
@@ -173,22 +197,22 @@ class sgn_test_modify_rebook extends sgn_fixed_test;
     cfg = plain_cfg();
     cfg.capacity = BYTES_W'(2 * BUDGET);
     cfg.gtd_budget = BYTES_W'(BUDGET);
-    env.write_port_cfg(PORT, cfg, 1);
+    env.write_port_cfg(port, cfg, 1);
     env.scoreboard.keep_history = 1;
-    env.scoreboard.miss_target_zero[PORT] = 1;
+    env.scoreboard.miss_target_zero[port] = 1;
 
-    for (int unsigned i = 0; i < 4; i++) base.push_back(sgn_alloc_spec::fixed(PORT, i, i, 0, 2_250, SPAN, SPAN, 0));
-    raised = sgn_alloc_spec::fixed(PORT, 3, 3, 0, 2_250, SPAN, SPAN, 0);
-    window = sgn_alloc_spec::fixed(PORT, 8, 8, 0, 800, 2 * SPAN, SPAN, 1);
-    filler = sgn_alloc_spec::fixed(PORT, 9, 9, 0, 1_000, SPAN, SPAN, 0);
+    for (int unsigned i = 0; i < 4; i++) base.push_back(sgn_alloc_spec::fixed(port, i, i, 0, 2_250, SPAN, SPAN, 0));
+    raised = sgn_alloc_spec::fixed(port, 3, 3, 0, 2_250, SPAN, SPAN, 0);
+    window = sgn_alloc_spec::fixed(port, 8, 8, 0, 800, 2 * SPAN, SPAN, 1);
+    filler = sgn_alloc_spec::fixed(port, 9, 9, 0, 1_000, SPAN, SPAN, 0);
 
     first = '{default: 0};
-    first[PORT] = FRAME_W'($urandom);
-    start_ports(NUM_PORTS'(1) << PORT, 0, first);
-    wait_ticks(PORT, 2);
+    first[port] = FRAME_W'($urandom);
+    start_ports(NUM_PORTS'(1) << port, 0, first);
+    wait_ticks(port, 2);
 
     // The four fire at once in list S - 8 and are placed in S
-    start = env.model.list_frame[PORT] + FRAME_W'(3);
+    start = env.model.list_frame[port] + FRAME_W'(3);
     heavy = start + FRAME_W'(SPAN);
     foreach (base[i]) stage_at(COMMIT_ACTIVATE, base[i], start);
     raised.ctx.ab_min = 2_750;
@@ -211,15 +235,126 @@ class sgn_test_modify_rebook extends sgn_fixed_test;
     env.finish(16);
 
     // Hand-worked lists
-    expect_grant(PORT, heavy, base[3], 2_750, "raised Alloc-ID in S");
-    expect_grant(PORT, heavy, window, -1, "window Alloc-ID in S, re-booked full");
-    expect_grant(PORT, heavy + 1'b1, window, 800, "window Alloc-ID in S + 1");
-    expect_grant(PORT, heavy + FRAME_W'(SPAN), base[3], 2_250, "lowered Alloc-ID in S + 8");
-    expect_grant(PORT, heavy + FRAME_W'(SPAN), filler, 1_000, "filler in S + 8");
-    if (env.model.err_count[PORT][ERR_MISS] != 0)
-      fail($sformatf("%0d SImax misses", env.model.err_count[PORT][ERR_MISS]));
+    expect_grant(port, heavy, base[3], 2_750, "raised Alloc-ID in S");
+    expect_grant(port, heavy, window, -1, "window Alloc-ID in S, re-booked full");
+    expect_grant(port, heavy + 1'b1, window, 800, "window Alloc-ID in S + 1");
+    expect_grant(port, heavy + FRAME_W'(SPAN), base[3], 2_250, "lowered Alloc-ID in S + 8");
+    expect_grant(port, heavy + FRAME_W'(SPAN), filler, 1_000, "filler in S + 8");
+    if (env.model.err_count[port][ERR_MISS] != 0)
+      fail($sformatf("%0d SImax misses", env.model.err_count[port][ERR_MISS]));
     $display("RESULT: modify_rebook S = %0d, over-budget placements %0d, SImax misses %0d, lists %0d", heavy,
-             env.model.err_count[PORT][ERR_BUDGET], env.model.err_count[PORT][ERR_MISS], env.scoreboard.lists[PORT]);
+             env.model.err_count[port][ERR_BUDGET], env.model.err_count[port][ERR_MISS], env.scoreboard.lists[port]);
+  endtask
+endclass
+
+// MODIFY_FULL_SLOT
+// Slots S + 6 and S + 7 are each booked exactly to a GTD_BUDGET of 10,000 (CAPACITY 20,000, no overheads)
+// by four fixed Alloc-IDs of k 2,500 with OFFSET 6 and RANGE 2. For list S + 3 a modify raises the fourth
+// of the first group to 2,600 and must re-book S + 6 in place, although S + 7 and S + 8 of its window are
+// free, and a modify of the third that only narrows RANGE must book nothing. In the same commit a mover of
+// k 1,000 with RANGE 3, linked in S + 4, takes OFFSET 5 and must go to exactly S + 7, its one candidate,
+// although S + 8 to S + 10 are free. Every count, status bit and list is compared with the model, and the
+// model must log both placements as over budget.
+class sgn_test_modify_full_slot extends sgn_rebook_test;
+  localparam int unsigned BUDGET = 10_000;
+  localparam int unsigned GROUP = 4;
+  localparam int unsigned MOVER = 2 * GROUP;
+
+  sgn_alloc_spec first_group[$];
+  sgn_alloc_spec second_group[$];
+  sgn_alloc_spec raised;
+  sgn_alloc_spec narrowed;
+  sgn_alloc_spec mover;
+
+  function new(sgn_env env);
+    super.new("modify_full_slot", env, 5);
+  endfunction
+
+  task expect_model_count(string when);
+    int unsigned count;
+    read_budget_count(count);
+    if (count != env.model.err_count[port][ERR_BUDGET])
+      fail($sformatf("%s: ERR_BUDGET count %0d, model %0d", when, count, env.model.err_count[port][ERR_BUDGET]));
+    expect_budget_status(env.model.err_count[port][ERR_BUDGET], when);
+  endtask
+
+  function bit [FRAME_W-1:0] frame_of_slot(bit [FRAME_W-1:0] from, int unsigned slot);
+    bit [FRAME_W-1:0] frame;
+    frame = from;
+    while (slot_of(frame) != slot) frame++;
+    return frame;
+  endfunction
+
+  virtual task run();
+    port_cfg_t cfg;
+    bit [FRAME_W-1:0] first[NUM_PORTS];
+    bit [FRAME_W-1:0] start;
+    bit [FRAME_W-1:0] change;
+    bit [FRAME_W-1:0] raised_frame;
+    bit [FRAME_W-1:0] mover_frame;
+    int unsigned mover_size;
+    int unsigned raised_size;
+
+    env.start();
+    cfg = plain_cfg();
+    cfg.capacity = BYTES_W'(2 * BUDGET);
+    cfg.gtd_budget = BYTES_W'(BUDGET);
+    env.write_port_cfg(port, cfg, 1);
+    env.scoreboard.keep_history = 1;
+    env.scoreboard.miss_target_zero[port] = 1;
+
+    for (int unsigned i = 0; i < GROUP; i++) begin
+      first_group.push_back(sgn_alloc_spec::fixed(port, i, i, 0, 2_500, 8, 6, 2));
+      second_group.push_back(sgn_alloc_spec::fixed(port, GROUP + i, GROUP + i, 0, 2_500, 8, 6, 2));
+    end
+    mover = sgn_alloc_spec::fixed(port, MOVER, MOVER, 0, 1_000, 8, 2, 3);
+    raised = sgn_alloc_spec::fixed(port, GROUP - 1, GROUP - 1, 0, 2_600, 8, 6, 2);
+    narrowed = sgn_alloc_spec::fixed(port, GROUP - 2, GROUP - 2, 0, 2_500, 8, 6, 1);
+
+    first = '{default: 0};
+    first[port] = FRAME_W'($urandom);
+    start_ports(NUM_PORTS'(1) << port, 0, first);
+    wait_ticks(port, 2);
+
+    // Groups fill S and S + 1, then S + 6 and S + 7. The mover goes from S + 2 to S + 4.
+    start = env.model.list_frame[port] + FRAME_W'(3);
+    change = start + FRAME_W'(3);
+    foreach (first_group[i]) stage_at(COMMIT_ACTIVATE, first_group[i], start);
+    foreach (second_group[i]) stage_at(COMMIT_ACTIVATE, second_group[i], start + 1'b1);
+    stage_at(COMMIT_ACTIVATE, mover, start + FRAME_W'(2));
+    stage_at(COMMIT_MODIFY, raised, change);
+    stage_at(COMMIT_MODIFY, narrowed, change);
+    mover.ctx.offset = 5;
+    stage_at(COMMIT_MODIFY, mover, change);
+
+    wait_list_frame(change - 1'b1);
+    expect_model_count("before the modifies");
+    if (env.model.booked[port][slot_of(start + FRAME_W'(6))] != BUDGET ||
+        env.model.booked[port][slot_of(start + FRAME_W'(7))] != BUDGET)
+      fail($sformatf("slots S + 6 and S + 7 booked %0d and %0d, not the budget",
+                     env.model.booked[port][slot_of(start + FRAME_W'(6))],
+                     env.model.booked[port][slot_of(start + FRAME_W'(7))]));
+
+    wait_list_frame(change);
+    expect_model_count("after the modifies");
+    if (logged(GROUP - 1, PLACE_REBOOK) != 1) fail("the raise was not logged as an over-budget re-booking");
+    if (logged(GROUP - 2, PLACE_REBOOK) != 0) fail("the narrowed RANGE was logged as an over-budget re-booking");
+    if (logged(MOVER, PLACE_MOVE) != 1) fail("the move was not logged as an over-budget placement");
+    raised_frame = frame_of_slot(change, env.model.node[port][GROUP - 1].slot);
+    mover_frame = frame_of_slot(change, env.model.node[port][MOVER].slot);
+    raised_size = fixed_request_bytes(env.model.ctx[port][GROUP - 1], cfg);
+    mover_size = fixed_request_bytes(env.model.ctx[port][MOVER], cfg);
+
+    wait_list_frame(start + FRAME_W'(15));
+    expect_model_count("two rounds later");
+    env.finish(16);
+
+    // Services at the frames the model linked
+    expect_grant(port, raised_frame, raised, int'(raised_size), "raised Alloc-ID, re-booked in place");
+    expect_grant(port, mover_frame, mover, int'(mover_size), "moved Alloc-ID at its one candidate");
+    $display("RESULT: modify_full_slot S = %0d, raised served in S + %0d, mover in S + %0d, over-budget placements %0d, SImax misses %0d, lists %0d",
+             start, FRAME_W'(raised_frame - start), FRAME_W'(mover_frame - start), env.model.err_count[port][ERR_BUDGET],
+             env.model.err_count[port][ERR_MISS], env.scoreboard.lists[port]);
   endtask
 endclass
 
@@ -228,6 +363,10 @@ function automatic sgn_test make_admit_test(string name, sgn_env env);
   case (name)
     "modify_rebook": begin
       sgn_test_modify_rebook chosen = new(env);
+      return chosen;
+    end
+    "modify_full_slot": begin
+      sgn_test_modify_full_slot chosen = new(env);
       return chosen;
     end
     default: return null;
