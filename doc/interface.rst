@@ -570,38 +570,59 @@ commit for an activation, a move or a re-booking and before the port's next comm
 event. ``GTD_BUDGET`` is taken when the placement is made.
 
 While no placement of a port has gone over budget, no slot of the port is booked above
-``GTD_BUDGET``. When in addition ``GTD_BUDGET`` plus both window sizes fits ``CAPACITY`` and the
-port's jobs are neither skipped nor merged by a tick jump, every event due in a list fits that
-list, so the SImax guarantee holds for the port. Software therefore treats ``ERR_BUDGET`` as an
-admission fault.
+``GTD_BUDGET``. Every event due in a list then fits that list, so the SImax guarantee holds for the
+port, when in addition:
+
+* ``GTD_BUDGET`` plus both window sizes fits ``CAPACITY``,
+* the port's jobs are neither skipped nor merged by a tick jump,
+* the port has no more active Alloc-IDs than ``MAX_RECORDS`` minus its enabled windows, so the due
+  events and the windows of a list have a record each, and
+* every booking still linked was made with the current values of ``GTD_BUDGET``, ``CAPACITY``, the
+  window sizes and the registers that enter *k*.
+
+Software therefore treats ``ERR_BUDGET`` as an admission fault.
 
 **Admission.** First fit keeps every slot within ``GTD_BUDGET`` only while each window still has a
 frame with room, and that depends on how software admits load. Software keeps these rules on every
-port, counting every guaranteed Alloc-ID of any service type, reporting or not, because each books
-*k* at every service:
+port. They count every active Alloc-ID, whatever its service type and whether it reports or not,
+because each has an SImax event that books *k* at every placement.
 
 * ``GTD_BUDGET`` is ``CAPACITY`` minus ``SN_WINDOW`` and ``RANGING_WINDOW``, the largest value the
   guarantee allows. The reset value is 90% of the reset ``CAPACITY``, which would hold the load to
   81% of it, so software writes the register before it admits load.
-* The sum of *k* / ``OFFSET`` over the port is at most 90% of ``GTD_BUDGET``. A slot then books
-  about 90% of the budget on average, and first fit spreads the peaks into the tenth left over.
-* ``RANGE`` is at least 2, which needs ``SI_MAX`` of at least 3. A placement with ``RANGE`` 0 has
-  one candidate, and at this load two adjacent frames are often both full. An Alloc-ID that wants
-  service in every frame takes ``OFFSET`` 1 and ``RANGE`` 2, at the same cost *k*, and is served
-  within three frames.
+* The sum of *k* / ``OFFSET`` over the port is at most 90% of ``GTD_BUDGET``. An event is placed
+  ``OFFSET`` to ``OFFSET`` + ``RANGE`` frames after its last service, so a slot books at most 90% of
+  the budget on average, and first fit moves the peaks into the tenth left over.
+* ``RANGE`` is at least 2, which needs ``SI_MAX`` of at least 3. An Alloc-ID that wants service in
+  every frame takes ``OFFSET`` 1 and ``RANGE`` 2, at the same cost *k*, and is served within three
+  frames. ``SI_MAX`` 1 or 2 and ``RANGE`` 0 or 1 give a placement one or two candidates and are
+  outside the rule.
 * No *k* is above ``GTD_BUDGET`` / 16.
-* A modify keeps ``SI_MAX`` and ``OFFSET`` and does not raise *k*, because a moved event and a
-  re-booked one have one candidate each. It can lower *k*, change ``RANGE`` up to ``SI_MAX`` -
-  ``OFFSET`` and change the fields that book nothing. A new interval, a larger ``AB_MIN`` or a
-  profile with more overhead is given by an activation, which places the event within its ``RANGE``
-  and clears the request word and the statistics.
-* The sum is kept with the register values in force, so a change of ``GRANULE``, ``MIN_GRANT``,
-  an overhead or ``REPORT_BYTES`` is checked against it first.
+* A modify keeps ``SI_MAX`` and ``OFFSET`` and never raises *k*. A moved event has exactly one
+  candidate and a re-booked one stays in its frame, whatever the ``RANGE``, so either can take a
+  slot above ``GTD_BUDGET``. A modify can lower *k*, change ``RANGE`` up to ``SI_MAX`` - ``OFFSET``
+  and change any field that does not enter *k*. A new interval or a larger ``AB_MIN``, or a change
+  of ``PROFILE`` or ``REPORTING`` that raises *k*, is given by an activation, which places the
+  event within its ``RANGE`` and clears the request word and the statistics.
+* An activation of an active Alloc-ID starts a new instance, and the SImax bound starts again with
+  it. Its first service comes in list *L* to *L* + ``RANGE``, which can be up to the old ``SI_MAX``
+  plus the new ``RANGE`` frames after the last grant of the old instance. Software that needs the
+  bound across the change targets a list *L* at most the new ``OFFSET`` frames after that grant,
+  which keeps the gap within the new ``SI_MAX``.
+* The sum is kept with the register values in force, so a change of ``GRANULE``, ``MIN_GRANT``, an
+  overhead or ``REPORT_BYTES`` is checked against it first. A booking keeps the *k* of its
+  placement, so after a change that raises *k* or lowers ``GTD_BUDGET``, the guarantee holds again
+  once every event of the port has been placed again, which takes up to the longest ``SI_MAX`` of
+  the port.
 
 These rules are not a bound for every sequence of commits. First fit can still find a whole window
 booked, for example when many Alloc-IDs are activated for one list frame on a loaded port, and
 ``ERR_BUDGET`` then reports the placement. ``fixed_guarantee`` and ``ingest_guarantee`` admit by
-these rules with churn at 90% load and fail on any over-budget placement.
+these rules up to 90% of ``GTD_BUDGET`` with churn, and fail on any over-budget placement and any
+SImax miss. They keep both window sizes at 0 and ``GTD_BUDGET`` equal to ``CAPACITY``, stage at
+most 16 activations for one list, and raise *k* only by an activation in place. Their modifies
+change ``RANGE`` and ``ONU_ID`` only. ``modify_rebook`` and ``modify_full_slot`` check a raise, a
+lowering and a move of one candidate against the reference model, with ``ERR_BUDGET``.
 
 **Events.** The calendar changes an Alloc-ID's SImax event in five ways:
 
@@ -740,10 +761,10 @@ The guaranteed request never exceeds the base grant, the base grant never falls 
 ``MIN_GRANT``, and booking reserves it with its overhead and report field, so admitted guaranteed
 load fits as booked. Placement serves an Alloc-ID about every ``OFFSET`` frames, not every
 ``SI_MAX`` frames, so software admits guaranteed load by *k* / ``OFFSET`` under the rules of
-`Calendar`_ (Admission). A placement outside those rules can still book a slot above
-``GTD_BUDGET``, which flags ``ERR_BUDGET``. When such a list runs out of capacity, Alloc-IDs whose
-window reaches past it are refused before any at its deadline, and their carried events are still
-served within SImax. An Alloc-ID misses SImax only when the urgent events of one list do not fit
+`Calendar`_ (Admission). A placement can still book a slot above ``GTD_BUDGET``, under those
+rules or outside them, and it flags ``ERR_BUDGET``. When such a list runs out of capacity,
+Alloc-IDs whose window reaches past it are refused before any at its deadline, and their carried
+events are still served within SImax. An Alloc-ID misses SImax only when the urgent events of one list do not fit
 ``CAPACITY`` together.
 
 Quiet windows
