@@ -432,7 +432,8 @@ The measured figures are in the README, each with the make target that measured 
      - met
    * - Guarantees: no SImax miss over 2,000 frames at 90% admitted load
      - fixed_guarantee, ingest_guarantee, surplus_random, overhead_booking
-     - checked by each test, which fails on any miss
+     - checked by each test, which fails on any miss, and the guarantee tests also fail on any
+       over-budget placement. Their 2,000-frame runs are in ``make long``.
    * - Guarantees: unassigned bytes at saturation below one overhead plus the minimum grant
      - surplus_saturation
      - met
