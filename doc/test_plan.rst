@@ -118,12 +118,15 @@ Each top-level test runs on seed 1, and a few also on seed 2.
        the first cycle after reset, and a hand-worked list of the checked port.
    * - fixed_guarantee
      - Fixed Alloc-IDs, about a quarter of them with a report field, and about a quarter of
-       non-reporting assured, non-assured and best-effort ones, admitted by the admission rule up
-       to 90% of ``GTD_BUDGET``, which equals ``CAPACITY`` with no windows. Churn in every frame deactivates,
-       reactivates with new timing, raises *k* by an activation in place and modifies ``RANGE``
-       and ``ONU_ID``. The model and ``ERR_MISS`` must count no SImax miss, the scoreboard must
-       find a grant in every SImax window, and the model and ``ERR_BUDGET`` must count no
-       over-budget placement. 200 frames in ``make test`` and 2,000 in ``make long``.
+       non-reporting assured, non-assured and best-effort ones, admitted by the admission rule up to
+       90% of ``GTD_BUDGET``, which equals ``CAPACITY`` with no windows. Churn in every frame
+       deactivates, reactivates with new timing, raises *k* by an activation in place and modifies
+       ``RANGE`` and ``ONU_ID``. The model and ``ERR_MISS`` must count no SImax miss, the scoreboard
+       must find a grant in every SImax window, and the model and ``ERR_BUDGET`` must count no
+       over-budget placement. The gap from the last grant before each activation in place to the
+       first grant after it is measured from the kept lists and printed beside the larger ``SI_MAX``
+       of the two instances, not checked, because the window check starts again with the new
+       instance. 200 frames in ``make test`` and 2,000 in ``make long``.
    * - tick_merge
      - Cutoffs dropped by the next tick, a tick during a long walk, and two ticks merged into one
        commit and one walk.
@@ -143,8 +146,8 @@ Each top-level test runs on seed 1, and a few also on seed 2.
        frames, admitted as in fixed_guarantee with ``CAPACITY`` cut so that the load is 90% of it,
        and churn of the same kinds, except that an activation in place only raises *k*. The
        model, ``ERR_MISS`` and the statistics words must count no SImax miss, and the model and
-       ``ERR_BUDGET`` no over-budget placement. 200 frames in ``make test`` and 2,000 in
-       ``make long``.
+       ``ERR_BUDGET`` no over-budget placement. Gaps across activations in place are printed as in
+       fixed_guarantee. 200 frames in ``make test`` and 2,000 in ``make long``.
    * - nonreport_full_short
      - Non-reporting queues fed faster than, exactly at and one byte below their grant, and the
        queue state inferred from each burst.

@@ -110,6 +110,77 @@ class sgn_admission;
   endfunction
 endclass
 
+// GAPS ACROSS AN ACTIVATION IN PLACE
+// An activation of an active Alloc-ID starts a new instance, and the SImax window check starts again
+// with it. The gap from the old instance's last grant to the new one's first is measured from the kept
+// lists and reported, not checked.
+class sgn_restart_gaps;
+  typedef struct {
+    int unsigned local_index;
+    bit [FRAME_W-1:0] target;
+    int unsigned longer_si_max;  // of the old and the new instance
+  } restart_t;
+
+  restart_t restarts[$];
+
+  function void note(int unsigned local_index, bit [FRAME_W-1:0] target, int unsigned old_si_max,
+                     int unsigned new_si_max);
+    restarts.push_back('{local_index: local_index, target: target,
+                         longer_si_max: (old_si_max > new_si_max) ? old_si_max : new_si_max});
+  endfunction
+
+  static function bit granted(sgn_grant_list list, bit [ALLOC_W-1:0] alloc_id);
+    foreach (list.records[r]) if (list.records[r].kind == REC_DATA && list.records[r].alloc_id == alloc_id) return 1;
+    return 0;
+  endfunction
+
+  // Frames from the list to the nearest kept list that grants the Alloc-ID, looking back or ahead, or -1
+  static function int distance(sgn_scoreboard scoreboard, int unsigned port, bit [ALLOC_W-1:0] alloc_id,
+                               bit [FRAME_W-1:0] frame, bit ahead);
+    for (int d = ahead ? 0 : 1; d <= WHEEL_SLOTS; d++) begin
+      bit [FRAME_W-1:0] seen;
+      seen = ahead ? frame + FRAME_W'(d) : frame - FRAME_W'(d);
+      if (!scoreboard.history[port].exists(seen)) return -1;
+      if (granted(scoreboard.history[port][seen], alloc_id)) return d;
+    end
+    return -1;
+  endfunction
+
+  // The tightest gap is the one closest to, or furthest past, the larger SI_MAX of its two instances.
+  function void report(sgn_scoreboard scoreboard, int unsigned port);
+    int unsigned measured;
+    int unsigned beyond;
+    int tightest_margin;
+    int tightest_gap;
+    int tightest_si_max;
+    measured = 0;
+    beyond = 0;
+    tightest_margin = WHEEL_SLOTS + 1;
+    tightest_gap = 0;
+    tightest_si_max = 0;
+    foreach (restarts[i]) begin
+      bit [ALLOC_W-1:0] alloc_id;
+      int to_last;
+      int to_first;
+      int margin;
+      alloc_id = alloc_id_of(PORT_W'(port), LOCAL_W'(restarts[i].local_index));
+      to_last = distance(scoreboard, port, alloc_id, restarts[i].target, 0);
+      to_first = distance(scoreboard, port, alloc_id, restarts[i].target, 1);
+      if (to_last < 0 || to_first < 0) continue;
+      measured++;
+      margin = int'(restarts[i].longer_si_max) - (to_last + to_first);
+      if (margin < 0) beyond++;
+      if (margin < tightest_margin) begin
+        tightest_margin = margin;
+        tightest_gap = to_last + to_first;
+        tightest_si_max = restarts[i].longer_si_max;
+      end
+    end
+    $display("INFO: port %0d activations in place %0d, %0d measured, %0d with a gap beyond both SI_MAX values, tightest gap %0d frames against SI_MAX %0d",
+             port, restarts.size(), measured, beyond, tightest_gap, tightest_si_max);
+  endfunction
+endclass
+
 // REBOOKING TESTS
 // Commits staged for named lists on one port, and the ERR_BUDGET count read late in a list frame.
 virtual class sgn_rebook_test extends sgn_fixed_test;

@@ -269,6 +269,7 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
   bit churning;
   int unsigned churn_count[string];
   int unsigned onu_choices[$];
+  sgn_restart_gaps gaps = new();
 
   function new(sgn_env env);
     super.new("ingest_guarantee", env);
@@ -369,6 +370,7 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
       spec.ctx.ab_min = BYTES_W'(fit);
       load += cost_of(spec.ctx) - old_cost;
       env.activate(spec, delta_in_order($urandom_range(2, 1)));
+      gaps.note(spec.local_index, env.model.last_target[port], spec.ctx.si_max, spec.ctx.si_max);
       churn_count["top-up activation"]++;
     end
   endtask
@@ -501,6 +503,7 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
     env.framer[port].ready_percent = $urandom_range(100, 50);
     env.scoreboard.miss_target_zero[port] = 1;
     env.scoreboard.max_failures = 100;
+    env.scoreboard.keep_history = 1;
     first = '{default: 0};
     first[port] = FRAME_W'($urandom);
 
@@ -542,6 +545,7 @@ class sgn_test_ingest_guarantee extends sgn_ingest_test;
     if (env.scoreboard.lists[port] < frames)
       fail($sformatf("port %0d: %0d lists checked, fewer than %0d frames", port, env.scoreboard.lists[port], frames));
     foreach (churn_count[kind]) $display("INFO: churn %s %0d", kind, churn_count[kind]);
+    gaps.report(env.scoreboard, port);
     $display("INFO: port %0d admitted load in %% of capacity %0d: %0.1f at the start, %0.1f mean, %0.1f lowest, %0.1f highest, %0.1f at the end",
              port, cfg.capacity, percent(load_start), percent(load_sum / real'((load_samples > 0) ? load_samples : 1)),
              percent(load_low), percent(load_high), percent(load));

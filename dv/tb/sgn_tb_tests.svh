@@ -893,6 +893,7 @@ class sgn_test_fixed_guarantee extends sgn_fixed_test;
   real load_limit;
   int unsigned churn_count[string];
   bit churning;
+  sgn_restart_gaps gaps = new();
 
   function new(sgn_env env);
     super.new("fixed_guarantee", env);
@@ -972,9 +973,12 @@ class sgn_test_fixed_guarantee extends sgn_fixed_test;
       end
     end else if (draw < 40) begin
       // Activation of an active Alloc-ID starts a new instance, so its SImax may shrink
+      int unsigned old_si_max;
       spec = live[$urandom_range(live.size() - 1)];
+      old_si_max = spec.ctx.si_max;
       if (redraw(spec)) begin
         env.activate(spec, delta_in_order($urandom_range(2, 1)));
+        gaps.note(spec.local_index, env.model.last_target[port], old_si_max, spec.ctx.si_max);
         churn_count["reactivate in place"]++;
       end
     end else if (draw < 80) begin
@@ -1003,6 +1007,7 @@ class sgn_test_fixed_guarantee extends sgn_fixed_test;
     spec.ctx.ab_min = BYTES_W'(fit);
     load += cost_of(spec.ctx) - old_cost;
     env.activate(spec, delta_in_order($urandom_range(2, 1)));
+    gaps.note(spec.local_index, env.model.last_target[port], spec.ctx.si_max, spec.ctx.si_max);
     churn_count["top-up activation"]++;
   endtask
 
@@ -1091,6 +1096,7 @@ class sgn_test_fixed_guarantee extends sgn_fixed_test;
     report_provisioning(port, plan);
     env.scoreboard.miss_target_zero[port] = 1;
     env.scoreboard.max_failures = 100;
+    env.scoreboard.keep_history = 1;
     env.framer[port].ready_percent = $urandom_range(100, 30);
     first = '{default: 0};
     first[port] = FRAME_W'($urandom);
@@ -1128,6 +1134,7 @@ class sgn_test_fixed_guarantee extends sgn_fixed_test;
     if (env.scoreboard.lists[port] < frames)
       fail($sformatf("port %0d: %0d lists checked, fewer than %0d frames", port, env.scoreboard.lists[port], frames));
     foreach (churn_count[kind]) $display("INFO: churn %s %0d", kind, churn_count[kind]);
+    gaps.report(env.scoreboard, port);
     $display("INFO: port %0d admitted load in %% of capacity %0d: %0.1f at the start, %0.1f mean, %0.1f lowest, %0.1f highest, %0.1f at the end",
              port, cfg.capacity, percent(load_start), percent(load_sum / real'((load_samples > 0) ? load_samples : 1)),
              percent(load_low), percent(load_high), percent(load));
