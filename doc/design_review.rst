@@ -321,8 +321,8 @@ T4 are measured by ``activity_sparse`` and ``activity_fixed8``, and both meet th
        that frame ends up booked above ``GTD_BUDGET``. The admission rule asks a modify to keep
        ``SI_MAX`` and ``OFFSET`` and not to raise *k*, because a moved or re-booked event has one
        candidate. A new interval or a larger grant is given by an activation.
-     - modify_rebook, budget_overbook (a modify that moves an event into a full slot),
-       fixed_guarantee and ingest_guarantee (modifies under the admission rule, with churn)
+     - modify_rebook, modify_full_slot (a raise of ``AB_MIN`` on a slot booked to the budget, and
+       a move of a ``RANGE`` 3 event into its one full candidate), budget_overbook, fixed_guarantee and ingest_guarantee (modifies under the admission rule, with churn)
    * - W6
      - Under the first admission rule ``fixed_guarantee`` counted 546 over-budget placements in
        2,001 frames and ``ingest_guarantee`` 1,275 in 2,020 lists at 90% admitted load (``make
