@@ -11,20 +11,20 @@ module sgn_formal_cal
     input insert_kind_e                 insert_kind,
     input logic         [ PORT_W-1:0]   insert_port,
     input logic         [LOCAL_W-1:0]   insert_local,
-    input logic         [   SI_W-1:0]   insert_si_max,
-    input logic         [   SI_W-1:0]   insert_si_min,
-    input logic         [   SI_W-1:0]   insert_offset,
+    input logic         [ SLOT_W:0]     insert_si_max,
+    input logic         [ SLOT_W:0]     insert_si_min,
+    input logic         [ SLOT_W:0]     insert_offset,
     input logic         [RANGE_W-1:0]   insert_range,
-    input logic         [BYTES_W-1:0]   insert_booking,
+    input logic         [        2:0]   insert_booking,
     input logic                         commit_offer,
     input commit_op_e                   commit_op,
     input logic         [ PORT_W-1:0]   commit_port,
     input logic         [LOCAL_W-1:0]   commit_local,
     input logic                         commit_fixed_like,
-    input logic         [   SI_W-1:0]   commit_si_max,
-    input logic         [   SI_W-1:0]   commit_offset,
+    input logic         [ SLOT_W:0]     commit_si_max,
+    input logic         [ SLOT_W:0]     commit_offset,
     input logic         [RANGE_W-1:0]   commit_range,
-    input logic         [BYTES_W-1:0]   commit_booking,
+    input logic         [        2:0]   commit_booking,
     input logic         [ PORT_W-1:0]   walk_port,
     input logic                         stat_ready
 );
@@ -64,15 +64,18 @@ module sgn_formal_cal
   );
 
   // CONFIGURATION
-  // Held registers without reset give every port an arbitrary constant budget.
-  logic [NUM_PORTS-1:0][BYTES_W-1:0] budget;
+  // Held registers without reset give every port an arbitrary constant budget. Budgets below 16
+  // bytes and bookings below 8 still reach every outcome of a placement (fits, over budget,
+  // window full), and the free inputs are narrowed to those ranges and to parameters of at most
+  // one turn of the wheel, so that the solver works on narrow sums.
+  logic [NUM_PORTS-1:0][3:0] budget;
 
   always_ff @(posedge clk) budget <= budget;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_cfg
     always_comb begin
       cfg.port_cfg[port] = '0;
-      cfg.port_cfg[port].gtd_budget = budget[port];
+      cfg.port_cfg[port].gtd_budget = BYTES_W'(budget[port]);
     end
   end
 
@@ -193,11 +196,11 @@ module sgn_formal_cal
   assign insert.local_index = insert_hold ? held_insert_local : insert_local;
   assign insert.service = SVC_FIXED;
   assign insert.list_frame = insert_hold ? held_insert_frame : next_frame[insert_port] - 1'b1;
-  assign insert.si_max = insert_hold ? held_insert_si_max : insert_si_max;
-  assign insert.si_min = insert_hold ? held_insert_si_min : insert_si_min;
-  assign insert.offset = insert_hold ? held_insert_offset : insert_offset;
+  assign insert.si_max = insert_hold ? held_insert_si_max : SI_W'(insert_si_max);
+  assign insert.si_min = insert_hold ? held_insert_si_min : SI_W'(insert_si_min);
+  assign insert.offset = insert_hold ? held_insert_offset : SI_W'(insert_offset);
   assign insert.range = insert_hold ? held_insert_range : insert_range;
-  assign insert.booking = insert_hold ? held_insert_booking : insert_booking;
+  assign insert.booking = insert_hold ? held_insert_booking : BYTES_W'(insert_booking);
   assign insert.fixed_service = '0;
 
   assign commit.op = commit_op_e'(commit_hold ? held_commit_op : commit_op);
@@ -206,10 +209,10 @@ module sgn_formal_cal
   assign commit.service = SVC_FIXED;
   assign commit.list_frame = commit_hold ? held_commit_frame : next_frame[commit_port];
   assign commit.fixed_like = commit_hold ? held_commit_fixed_like : commit_fixed_like;
-  assign commit.si_max = commit_hold ? held_commit_si_max : commit_si_max;
-  assign commit.offset = commit_hold ? held_commit_offset : commit_offset;
+  assign commit.si_max = commit_hold ? held_commit_si_max : SI_W'(commit_si_max);
+  assign commit.offset = commit_hold ? held_commit_offset : SI_W'(commit_offset);
   assign commit.range = commit_hold ? held_commit_range : commit_range;
-  assign commit.booking = commit_hold ? held_commit_booking : commit_booking;
+  assign commit.booking = commit_hold ? held_commit_booking : BYTES_W'(commit_booking);
   assign commit.fixed_service = '0;
 
   // Inserts come from a job, which never runs beside a commit, and a walk waits for them. A job
@@ -231,6 +234,7 @@ module sgn_formal_cal
 
   assign insert_blocked = ((walk_hold || walk_offer) && (insert_port == walk.port))
       || (walk_open && (insert_port == walk_open_port));
+
   assign commit.valid = rst_n && (commit_hold || (commit_offer && !insert_hold));
   assign insert.valid = rst_n && (insert_hold
       || (insert_offer && !commit_open && !commit.valid && !insert_blocked));
@@ -245,21 +249,29 @@ module sgn_formal_cal
     assume (insert_offset >= 1 && 32'(insert_offset) + 32'(insert_range) <= 32'(insert_si_max));
     assume (commit_si_max >= 1 && commit_si_max <= WHEEL_SLOTS);
     assume (commit_offset >= 1 && 32'(commit_offset) + 32'(commit_range) <= 32'(commit_si_max));
-
-    // Small bookings and budgets still reach every outcome of the placement and keep the
-    // solver away from wide sums.
-    assume (insert_booking < 8 && commit_booking < 8);
-    for (int unsigned port = 0; port < NUM_PORTS; port++) assume (budget[port] < 16);
   end
 
 `ifdef LISTS
   // LIST INVARIANTS
-  // Between operations the SImax lists are whole: next and previous links agree, every linked
-  // node is reached from its slot's head, and every event is linked, due or idle in exactly the
-  // place that the checker's model gives it.
-  // The mode and event codes below are those of sgn_cal (MODE_IDLE) and of the checker's model
-  // (EVENT_LINKED, EVENT_DUE), whose types are local to those modules.
+  // Whenever the calendar is quiet, the SImax lists are whole and agree with the checker's model:
+  // next and previous links agree, every linked node is reached from its slot's head through
+  // linked nodes of that slot, and every event is linked, due or idle in exactly the place the
+  // model gives it. The engines are idle then, and the walked slots match the frames walked. The
+  // mode and event codes are those of sgn_cal (MODE_IDLE) and of the checker's model (EVENT_LINKED,
+  // EVENT_DUE), whose types are local to those modules.
+
+  // The calendar holds no work: no operation open or queued, and no RAM write on its way.
   logic quiet;
+  logic [NUM_PORTS-1:0] bank_idle;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_bank_idle
+    assign bank_idle[port] = !u_cal.g_bank[port].u_bank.node_enable
+        && !u_cal.g_bank[port].u_bank.min_node_enable && u_cal.g_bank[port].u_bank.word_enable == '0;
+  end
+
+  assign quiet = init_done && u_cal.mode == 3'(1) && u_cal.queue_count == '0 && !u_cal.place_busy
+      && !walk_open && !commit_open && !walk_hold && !commit_hold && !insert_hold && &bank_idle;
+
   node_t [NUM_PORTS-1:0][ALLOCS_PER_PORT-1:0] nodes;
   slot_t [NUM_PORTS-1:0][WHEEL_SLOTS-1:0] slots;
   logic [NUM_PORTS-1:0][ALLOCS_PER_PORT-1:0] listed;  // reached from the head of its slot
@@ -267,36 +279,44 @@ module sgn_formal_cal
   logic [NUM_PORTS-1:0][ALLOCS_PER_PORT-1:0] links_agree;
   logic [NUM_PORTS-1:0][ALLOCS_PER_PORT-1:0] model_agrees;
   logic [NUM_PORTS-1:0][WHEEL_SLOTS-1:0] ends_linked;
-
-  assign quiet = init_done && u_cal.mode == 3'(1) && u_cal.queue_count == '0 && !u_cal.place_busy
-      && !walk_open && !commit_open;
+  logic [NUM_PORTS-1:0][WHEEL_SLOTS-1:0] path_good;
+  logic [NUM_PORTS-1:0] frames_agree;
+  logic engines_idle;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_lists
-    assign nodes[port][0] = u_cal.g_bank[port].u_bank.u_node.mem[0];
-    assign nodes[port][1] = u_cal.g_bank[port].u_bank.u_node.mem[1];
-    assign nodes[port][2] = u_cal.g_bank[port].u_bank.u_node.mem[2];
-    assign nodes[port][3] = u_cal.g_bank[port].u_bank.u_node.mem[3];
+    for (genvar index = 0; index < ALLOCS_PER_PORT; index++) begin : g_node
+      assign nodes[port][index] = u_cal.g_bank[port].u_bank.u_node.mem[index];
+    end
     assign slots[port][3:0] = u_cal.g_bank[port].u_bank.g_word[0].u_word.mem[0];
     assign slots[port][7:4] = u_cal.g_bank[port].u_bank.g_word[1].u_word.mem[0];
 
     always_comb begin
+      frames_agree[port] = u_cal.walked[port] == next_frame[port] - FIRST_FRAME;
+
       for (int unsigned index = 0; index < ALLOCS_PER_PORT; index++) begin
         linked[port][index] = node_state(nodes[port][index], u_cal.walked[port]) == NODE_LINKED;
       end
 
+      // Each list is followed from its head for at most as many hops as there are nodes, and must
+      // reach its tail on the way, through linked nodes of its own slot, each met once.
       listed[port] = '0;
       for (int unsigned slot = 0; slot < WHEEL_SLOTS; slot++) begin
         logic [LOCAL_W-1:0] at;
         logic going;
         at = slots[port][slot].max_head;
         going = slots[port][slot].max_valid;
+        path_good[port][slot] = 1'b1;
         for (int unsigned hop = 0; hop < ALLOCS_PER_PORT; hop++) begin
           if (going) begin
-            if (32'(nodes[port][at].slot) == slot) listed[port][at] = 1'b1;
+            if (listed[port][at] || !linked[port][at] || 32'(nodes[port][at].slot) != slot) begin
+              path_good[port][slot] = 1'b0;
+            end
+            listed[port][at] = 1'b1;
             going = at != slots[port][slot].max_tail;
             at = nodes[port][at].next;
           end
         end
+        if (going) path_good[port][slot] = 1'b0;
         ends_linked[port][slot] = !slots[port][slot].max_valid
             || linked[port][slots[port][slot].max_head] && linked[port][slots[port][slot].max_tail]
             && 32'(nodes[port][slots[port][slot].max_head].slot) == slot
@@ -321,12 +341,30 @@ module sgn_formal_cal
         endcase
       end
     end
+  end
 
+  // Walk, commit, old-tail and kept-bytes sequencers idle, no bitmap operation registered, and no
+  // insert counted as pending
+  assign engines_idle = u_cal.u_walk.state == '0 && !u_cal.u_walk.finishing && !u_cal.u_walk.done
+      && !u_cal.u_walk.max_active && !u_cal.u_walk.max_wait && !u_cal.u_walk.min_active
+      && !u_cal.u_walk.min_wait && !u_cal.u_walk.relinking && u_cal.u_commit.state == '0
+      && u_cal.u_place.fix_state == '0 && u_cal.keep_state == '0 && !bits.valid
+      && u_cal.u_queue.port_count == '0;
+
+  always_comb begin
+    if (rst_n && quiet) begin
+      cal_engines_idle : assert (engines_idle);
+      cal_frames_agree : assert (&frames_agree);
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_assert
     always_comb begin
       if (rst_n && quiet) begin
         cal_links_agree : assert (&links_agree[port]);
         cal_linked_listed : assert ((linked[port] & ~listed[port]) == '0);
         cal_ends_linked : assert (&ends_linked[port]);
+        cal_paths_whole : assert (&path_good[port]);
         cal_one_place : assert (&model_agrees[port]);
       end
     end
