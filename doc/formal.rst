@@ -2,9 +2,9 @@ Formal proofs
 =============
 
 ``make formal`` proves the seal, the ledger, the calendar and the links of the SImax service chain
-with SymbiYosys at the small build (``SGN_SMALL``: 2 ports, 4 Alloc-IDs per port, an 8-slot wheel,
-``MAX_RECORDS`` = 4). Each unit is proved in a harness of its own, which instantiates the unit,
-drives every channel from free inputs and holds those inputs to the rules of
+with SymbiYosys at the small build (``SGN_SMALL``: 2 ports, 4 Alloc-IDs per port, so 8 in all, an
+8-slot wheel and ``MAX_RECORDS`` = 4). Each unit is proved in a harness of its own, which
+instantiates the unit, drives every channel from free inputs and holds those inputs to the rules of
 ``doc/interface.rst``. The properties are read from checker modules, and the same checkers are
 bound into the design for Verilator, where each property is also written as a concurrent assertion
 that every top-level test checks at full size.
@@ -29,8 +29,7 @@ that every top-level test checks at full size.
      - ``sgn_gtd``
      - ``service_gtd``: ``links``, ``reach``
 
-The calendar and seal properties are stated in the test plan, and the links of the service chain
-below. A reach task beside a proof must fail, which shows that the scenario it names happens within the
+A reach task beside a proof must fail, which shows that the scenario it names happens within the
 depth of the proof. ``scripts/formal.sh`` fails the stage on any other outcome, a time-out
 included, and prints the engine, the wall time and the processor time of every task.
 
@@ -38,78 +37,77 @@ Results
 -------
 
 A proof by k-induction holds at every depth. A bounded proof holds for every input sequence up to
-its depth in clock cycles from reset. The times are from one ``make formal`` run with
-``FORMAL_JOBS=2`` on a shared machine of eight processors. The processor time of a task is what its
-processes used, Yosys included.
+its depth in clock cycles from reset. The project sets the bound for the calendar and the service
+chain at one turn of the wheel plus ``SI_MAX``, which at the small build is 16 frames. A walk takes
+three cycles per slot and three more per request, and the reset and the initialisation sweep take
+nine cycles, so a trace needs 63 cycles to end the walk of the 16th frame. The times below are
+from ``make formal`` with ``FORMAL_JOBS=2`` on two processors shared with other work, those of the
+calendar from a run of its tasks alone (``make formal FORMAL_PROOFS=cal``). The processor time of
+a task is what its processes used, Yosys included.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 12 12 30 12 12
+   :widths: 24 12 10 40 14
 
    * - Property (task)
      - Method
      - Depth
      - What a trace of that depth covers
      - Processor time
-     - Wall time
    * - ``seal_no_overlap``, ``seal_within_capacity``, ``seal_burst_per_onu`` (``seal`` ``prove``)
      - k-induction
      - 3, unbounded
      - Every list of up to ``MAX_RECORDS`` records, windows first, in any number of bursts. ``seal``
        ``reach`` seals a list of four records in four bursts at cycle 11.
-     - 10 s
-     - 22 s
+     - 21 s
    * - ``ledger_room`` (``grant`` ``ledger``)
      - k-induction
      - 2, unbounded
      - Every job, from its start to the next.
      - 1 s
-     - 2 s
    * - ``cal_due_once``, ``cal_due_in_time`` (``cal`` ``prove``)
      - bounded
      - 40
-     - Activation, modify and deactivation commits, inserts, and the first walks of each port.
-       ``cal`` ``reach`` finds an activated event placed and walked
-       at cycle 32.
-     - 174 s
-     - 387 s
+     - Commits, runs of inserts and walks in the 31 cycles after the sweep, which hold at most nine
+       slot walks in all, and fewer beside commits and inserts. ``cal`` ``reach`` finds an
+       activated event placed and walked at cycle 33.
+     - 222 s
    * - List invariants (``cal`` ``lists``)
      - bounded
      - 32
-     - The commits, inserts and walks above, to about half of one turn of the wheel plus
-       ``SI_MAX``.
-     - 113 s
-     - 239 s
+     - The same in 23 cycles after the sweep, at most six slot walks.
+     - 477 s
    * - ``service_urgent_first``, ``service_urgent_sized``, ``service_urgent_outcome``,
-       ``service_due_settled`` (``service_gtd`` ``links``)
+       ``service_due_settled``, ``service_access_order`` (``service_gtd`` ``links``)
      - bounded
      - 22
      - The fixed pass of the first job. ``service_gtd`` ``reach`` ends a fixed pass with an urgent
        Alloc-ID granted and its served insert posted at cycle 19.
-     - 126 s
-     - 316 s
+     - 216 s
    * - ``service_grant_fits`` (``grant`` ``fits``)
      - bounded
      - 8
      - The answers of cycles 5 to 8, up to four, which is ``MAX_RECORDS``. ``reach_fits`` answers
        the first fitting request at cycle 5.
-     - 8 s
-     - 18 s
+     - 10 s
    * - ``service_grant_listed`` (``grant`` ``listed``)
      - bounded
      - 24
-     - ``reach_listed`` streams a list of two granted Alloc-IDs at cycle 20.
-     - 15 s
-     - 32 s
+     - One job and its list. ``reach_listed`` streams a list of two granted Alloc-IDs at cycle 20.
+     - 23 s
 
-The whole stage used 560 s of processor time, 105 s of it in the reach tasks, and took 10 minutes
-42 s of wall time on a machine whose load average stayed near 30. With two tasks at a time it
-cannot end before ``cal`` ``prove``, its longest task.
+The tasks used 1,100 s of processor time in all, 130 s of it in the reach tasks, which is about
+18 minutes and over the stage budget of about 15. The list invariants alone took 477 s. On the
+shared processors the run of every proof took 34 minutes of wall time and the calendar's run 20.
 
-The bounded proofs fall short of the depth the project set for them, one turn of the wheel plus
-``SI_MAX`` at a port (16 frames, 63 cycles at the small build). An event placed again after its
-service, and most of what carries over from one job to the next, therefore rest on the bound
-checkers in simulation.
+The seal and the ledger are proved at every depth. The calendar and the service chain are not.
+No bounded task reaches the 63 cycles of one turn of the wheel plus ``SI_MAX``: ``cal`` ``prove``
+stops at 40, ``cal`` ``lists`` at 32 and ``service_gtd`` ``links`` at 22, which is one job of the
+sequence of 16 that the bound stands for. With ``abc bmc3`` each step of ``cal`` ``prove`` past the
+30th costs about 1.1 to 1.4 times the one before, and its last step took about a minute of
+processor time, so 63 cycles would take hours. An event placed again after its service, a carry
+that runs across several jobs, and most of what carries over from one job to the next therefore
+rest on the bound checkers in simulation.
 
 The ``ledger`` task proves that from one job start to the next the ledger's room never exceeds the
 capacity taken at the start and room plus used equals that capacity (``ledger_room``), so the
@@ -180,24 +178,42 @@ commits and inserts under the environment rules below, and the checker ``sgn_for
 follows the SImax event of every Alloc-ID from the channels alone. ``cal_due_once`` and
 ``cal_due_in_time`` are proved by ``abc bmc3`` to depth 40.
 
-We wrote the list invariants over the eight Alloc-IDs as immediate assertions in the harness
-(define ``LISTS``, task ``lists``). Whenever the calendar is idle with its queue empty, they state
-that next and previous links agree along every SImax list, that every linked node is reached from
-its slot's head and lies in that slot, that both ends of a list are linked nodes of its slot, and
-that every event is linked, due or idle in exactly the place the checker's model gives it.
+The list invariants over the eight Alloc-IDs are immediate assertions in the harness (define
+``LISTS``, task ``lists``). Whenever the calendar is quiet, with no operation open or queued, the
+placement pipeline empty and no RAM write on its way, they state the following for every port:
 
-k-induction with them does not close. At depth 6 (``smtbmc yices``) its counterexample starts in
-the initialisation sweep with a placement busy, a walk of ten slots open and inserts queuing
-during the walk, a state that no run from reset reaches. The invariants hold only between
-operations, and an induction step that starts inside a walk, a commit or a drain needs invariants
-over the mode, the walk and commit engines, the insert queue, the placement pipeline, the
-walked-node table and the requests in flight to the RAM banks, which we have not written. The
-``lists`` task therefore checks them to depth 32.
+* Next and previous links agree along every SImax list, and both ends of a list are linked nodes
+  of its slot.
+* Every list, followed from its head, reaches its tail within four hops through linked nodes of
+  its own slot, each met once, and every linked node is reached from the head of its slot.
+* Every event is linked, due or idle in exactly the place that the checker's model gives it.
+* The walk, commit, old-tail and kept-bytes sequencers are idle, no insert is counted as pending,
+  and the port's count of walked slots matches the frames that the harness has walked.
 
-Deeper bounds are out of reach as well. With ``abc bmc3`` the 39th step of ``cal`` ``prove`` alone
-takes 75 s of wall time in the run above, and each step costs 1.1 to 1.4 times the one before, so
-the 63 cycles of one turn of the wheel plus ``SI_MAX`` would take hours. ``abc pdr`` had not closed
-the task after ten minutes.
+These invariants do not close by k-induction within the stage budget. For the attempt we added
+three more: a linked event lies in the slot that its stamp names, one to eight slots ahead of the
+walk, and no later than the model's last frame for it, its ``SI_MAX``, ``OFFSET`` and previous
+service are the model's, and every entry of the walked-node table is the only one of its Alloc-ID
+and an exact copy of a due node in RAM. All of them hold only between operations, so an induction
+step has to reach back to the last quiet state. To bound that distance we ran them with one
+operation at a time (a commit, a walk of one or two slots, or a run
+of one or two inserts), no SImin events and an assertion that no operation lasts more than 28
+cycles, so that any 30 cycles contain a quiet state. ``smtbmc`` k-induction at depth 36 had gone
+only five steps back after six minutes of wall time. A check from any quiet state that satisfies
+the invariants through the next 30 cycles, which is the step of an induction over operations,
+reached its eighth cycle after 4.6 processor-minutes, each cycle taking longer than the one
+before. Both would take hours, so neither is part of the stage, and the ``lists`` task checks the
+invariants to depth 32 from reset, with every operation of the environment below. With the three
+added invariants the ``lists`` task passed its first 30 cycles in 8 processor-minutes and was
+stopped, so the stage keeps the set listed above.
+
+The check from a quiet state also showed a fault outside the SImax properties. The walk writes no
+SImin node, so a fired SImin node keeps its linked bit, and ``min_linked`` reads it as linked
+again once the port has walked 2^15 slots past its stamp. An SImin insert for that Alloc-ID is
+then taken as an update of a linked event, no list receives it, and the Alloc-ID stays ineligible
+for surplus until a later commit sets its eligible bit. Any Alloc-ID with ``SI_MIN`` above 1 that
+gets no surplus for 32,768 frames (4.1 s) and then gets some is affected. No simulation runs that
+long, so no test shows it.
 
 Environment
 -----------
@@ -224,9 +240,14 @@ Calendar
 * ``SI_MAX`` lies between 1 and the wheel length, ``OFFSET`` is at least 1 and ``OFFSET`` +
   ``RANGE`` is at most ``SI_MAX``, as the context rules state. The reserved codes of the insert kind
   and the commit operation are never sent.
-* Reduction: bookings stay below 8 bytes and the budget of each port below 16. These small values
-  still reach every outcome of a placement (fits, over budget, window full) and keep the solver off
-  wide sums.
+* Reduction: bookings stay below 8 bytes and the budget of each port below 16, and the free
+  inputs carry only those bits and the four bits of an ``SI_MAX``, ``SI_MIN`` or ``OFFSET`` of at
+  most one turn of the wheel. These small values still reach every outcome of a placement (fits,
+  over budget, window full) and keep the solver off wide sums.
+* Reduction: the node-bytes paths are left out. No fixed-pass lookup or statistics read of node
+  bytes is sent, a modify's merge is taken at once, and inserts and commits carry no fixed-service
+  fields, so the kept-bytes read of a served insert never runs. These paths move no event, and
+  ``tb_cal`` and the ``node_bytes`` tests check them.
 * Reduction: every event is of the fixed type, and ``fixed_like`` is free. The type steers only the
   SImin events, which the properties do not follow and simulation checks.
 
@@ -357,6 +378,12 @@ that its calendar deadline is *D* = *P* + ``SI_MAX``.
   granted.
 * By S the Alloc-ID has a record in list *D* or earlier, and by G3 the grant posts a served insert
   of that list, which C links with the next deadline.
+
+The chain holds for every job only as far as each link does. ``service_gtd`` ``links`` covers the
+fixed pass of the first job after reset, ``grant`` ``fits`` and ``listed`` the first job of the
+ledger and its list, and ``cal`` ``prove`` the first nine walks. Between two services at the bound
+lie 16 jobs of the port, so a job that starts from what an earlier job left behind is checked only
+in simulation.
 
 Two steps rest on the specification rather than a proof of ours. The walk marks an event whose
 deadline is the walked frame, or whose missed flag is set, in ``MAP_DUE_CARRY``, and the bitmaps

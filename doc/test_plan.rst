@@ -426,36 +426,70 @@ The measured figures are in the README, each with the make target that measured 
 Formal properties
 -----------------
 
-``make formal`` proves five properties of the calendar and the seal with SymbiYosys at the small
-build (``SGN_SMALL``: 2 ports, 4 Alloc-IDs per port, an 8-slot wheel), and the links of the SImax
-service chain, which ``doc/formal.rst`` describes. The same properties are written as concurrent
-assertions in ``dv/checkers/sgn_formal_*_chk.sv``, which every top-level test runs at full size.
+``make formal`` proves the properties below with SymbiYosys at the small build (``SGN_SMALL``: 2
+ports, 4 Alloc-IDs per port, an 8-slot wheel). The calendar, seal and service
+properties are also written as concurrent assertions in ``dv/checkers/sgn_formal_*_chk.sv``, and
+the ledger's in ``sgn_grant_chk``, which every top-level test runs at full size. The list
+invariants are harness assertions only, and ``tb_cal`` checks the lists against its calendar
+model. A bounded depth is in cycles from reset. The project's bound for the calendar and the service
+chain is 63 cycles (one turn of the wheel plus ``SI_MAX``), which no bounded task reaches.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 40 30
+   :widths: 26 44 16 14
 
    * - Property
      - Statement
      - Harness
+     - Depth
    * - ``cal_due_once``
      - A walk marks an SImax event due only while it is linked, so no event is linked twice.
-     - ``sgn_cal`` alone
+     - ``sgn_cal``
+     - 40
    * - ``cal_due_in_time``
      - Every linked event is marked due by the walk of its deadline frame at the latest (the
        next frame for a carried event, the moved frame after a parameter change), so no event is
        lost and the fixed pass sees it within SImax.
-     - ``sgn_cal`` alone
+     - ``sgn_cal``
+     - 40
+   * - List invariants (``cal_links_agree``, ``cal_linked_listed``, ``cal_ends_linked``,
+       ``cal_paths_whole``, ``cal_one_place``, ``cal_engines_idle``, ``cal_frames_agree``)
+     - Between operations every SImax list is whole and doubly linked, and every event is linked,
+       due or idle in exactly one place.
+     - ``sgn_cal``
+     - 32
    * - ``seal_no_overlap``
      - Every record starts at or after the end of the record before it, plus the burst overhead
        when it opens a burst.
-     - ``sgn_grant``
+     - ``sgn_grant_seal``
+     - unbounded
    * - ``seal_within_capacity``
      - Every record ends within ``CAPACITY``.
-     - ``sgn_grant``
+     - ``sgn_grant_seal``
+     - unbounded
    * - ``seal_burst_per_onu``
      - A record that opens a burst belongs to an ONU with no earlier burst in the list.
+     - ``sgn_grant_seal``
+     - unbounded
+   * - ``ledger_room``
+     - The ledger never charges more than the capacity taken at the job start.
      - ``sgn_grant``
+     - unbounded
+   * - ``service_urgent_first``, ``service_urgent_sized``, ``service_urgent_outcome``,
+       ``service_due_settled``
+     - Every urgent Alloc-ID of a job is asked for first, within its booking, and every due
+       Alloc-ID posts a served or carried insert.
+     - ``sgn_gtd``
+     - 22
+   * - ``service_grant_fits``
+     - Urgent requests that fit ``CAPACITY`` and ``MAX_RECORDS`` together are granted in full.
+     - ``sgn_grant``
+     - 8
+   * - ``service_grant_listed``
+     - Every granted Alloc-ID has a record in the list of its job.
+     - ``sgn_grant``
+     - 24
 
-Each proof is bounded. ``doc/formal.rst`` gives the depth of every task, what it reaches, and the
-assumptions of each harness with their reasons.
+``doc/formal.rst`` gives what a trace of each depth covers, the processor time of every task, the
+assumptions of each harness with their reasons, and why the calendar and the service chain stay
+bounded.
