@@ -165,6 +165,17 @@ class sgn_ref_model;
   longint unsigned idle[NUM_PORTS][ALLOCS_PER_PORT];
   int unsigned misses[NUM_PORTS][ALLOCS_PER_PORT];
   longint unsigned delta[NUM_PORTS][ALLOCS_PER_PORT][3];  // granted, used and idle since the last flush
+
+  // NODE BYTES
+  // Where the granted bytes of node-served fixed grants are. They count in granted above wherever they
+  // are, so these only tell a test where a statistics read or a commit finds them. The walked-node table
+  // is taken to hold every walked node, which the tests that use these keep true by provisioning fewer
+  // Alloc-IDs than it has entries.
+  longint unsigned node_bytes[NUM_PORTS][ALLOCS_PER_PORT];  // owned by the SImax node
+  bit held[NUM_PORTS][ALLOCS_PER_PORT];  // node in the walked-node table
+  bit node_served[NUM_PORTS][ALLOCS_PER_PORT];  // served from its node by the last job
+  int unsigned job_inserts[NUM_PORTS][$];  // SImax inserts of the last job, in posting order
+  int unsigned demand_visits[NUM_PORTS][$];  // Alloc-IDs read by the demand pass of the last job
   sgn_ledger ledger;
 `ifdef SGN_TB_ALLOC_MODEL
   sgn_window_model window_model[NUM_PORTS];
@@ -251,6 +262,8 @@ class sgn_ref_model;
       open_frame[p] = '{default: 0};
       touched_count[p] = 0;
       activity[p].delete();
+      job_inserts[p].delete();
+      demand_visits[p].delete();
       foreach (err_count[p][e]) err_count[p][e] = 0;
       foreach (booked[p][s]) booked[p][s] = 0;
       for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) begin
@@ -263,6 +276,9 @@ class sgn_ref_model;
         idle[p][a] = 0;
         misses[p][a] = 0;
         delta[p][a] = '{0, 0, 0};
+        node_bytes[p][a] = 0;
+        held[p][a] = 0;
+        node_served[p][a] = 0;
         committed[p][a] = 0;
         touched[p][a] = 0;
         stat_history[p][a].delete();
@@ -685,6 +701,7 @@ class sgn_ref_model;
     idle[port][local_index] = 0;
     misses[port][local_index] = 0;
     delta[port][local_index] = '{0, 0, 0};
+    node_bytes[port][local_index] = 0;
     note_stat(port, local_index);
     if (value.service == SVC_NON_ASSURED) maps[port][MAP_ELIGIBLE_NA][local_index] = 1;
     if (value.service == SVC_BEST_EFFORT) maps[port][MAP_ELIGIBLE_BE][local_index] = 1;
@@ -709,6 +726,7 @@ class sgn_ref_model;
     value.active = 1;
     ctx[port][local_index] = value;
     node[port][local_index].fixed_like = fixed_like(value);
+    node_bytes[port][local_index] = 0;
 
     // Surplus bits follow the new tier. Without a live SImin event the Alloc-ID is eligible.
     for (int m = MAP_NONZERO_NA; m <= MAP_ELIGIBLE_BE; m++) maps[port][m][local_index] = 0;
@@ -755,6 +773,7 @@ class sgn_ref_model;
   function void commit(int unsigned port, stage_entry_t entry, bit [FRAME_W-1:0] frame, longint unsigned cycle);
     committed[port][entry.local_index] = 1;
     commit_cycle[port][entry.local_index] = cycle;
+    held[port][entry.local_index] = 0;
     case (entry.op)
       COMMIT_ACTIVATE: activate(port, entry.local_index, entry.ctx, frame);
       COMMIT_MODIFY: modify(port, entry.local_index, entry.ctx, frame);
@@ -772,9 +791,11 @@ class sgn_ref_model;
       walked[slot] = 1;
       booked[port][slot] = 0;
     end
+    for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) held[port][a] = 0;
     for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) begin
       if (node[port][a].state == NODE_LINKED && walked[node[port][a].slot]) begin
         node[port][a].state = NODE_DUE;
+        held[port][a] = 1;
         open_frame[port].due++;
         mark_touched(port, a);
         if (node[port][a].missed || (int'(node[port][a].deadline) % WHEEL_SLOTS == node[port][a].slot))
@@ -815,6 +836,7 @@ class sgn_ref_model;
     node[port][local_index].missed = 0;
     node[port][local_index].carry = 0;
     open_frame[port].simax_inserts++;
+    job_inserts[port].push_back(local_index);
     place(port, local_index, frame + value.offset, value.range, booking_amount(value, cfg[port]), frame, PLACE_SERVED);
     note_insert(port, 0, node[port][local_index].slot);
   endfunction
@@ -822,6 +844,7 @@ class sgn_ref_model;
   function void carry_event(int unsigned port, int unsigned local_index, bit [FRAME_W-1:0] frame);
     carries[port]++;
     open_frame[port].simax_inserts++;
+    job_inserts[port].push_back(local_index);
     node[port][local_index].carry = 1;
     link(port, local_index, slot_of(frame + 1'b1), 0);
     note_insert(port, 0, node[port][local_index].slot);
@@ -852,6 +875,11 @@ class sgn_ref_model;
 
     serve_event(port, local_index, value, frame);
     if (given > 0) add_delta(port, local_index, given, 0, 0);
+    if (held[port][local_index] && !value.reporting && !value.predictive &&
+        node_bytes[port][local_index] < NODE_BYTES_FULL) begin
+      node_bytes[port][local_index] += given;
+      node_served[port][local_index] = 1;
+    end else if (held[port][local_index]) node_bytes[port][local_index] = 0;
     if (fixed_like(value)) open_frame[port].fixed_services++;
     if (value.reporting && given > 0)
       request[port][local_index].request = REPORT_W'((asked > given) ? asked - given : 0);
@@ -947,6 +975,7 @@ class sgn_ref_model;
         notes[port]++;
       end
       visits.push_back('{local_index: a, left: left, guaranteed: first});
+      demand_visits[port].push_back(a);
       open_frame[port].visits++;
     end
   endfunction
@@ -1040,6 +1069,9 @@ class sgn_ref_model;
 
     // Fixed pass, carried events first
     ledger.start(cfg[port]);
+    job_inserts[port].delete();
+    demand_visits[port].delete();
+    for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) node_served[port][a] = 0;
     run_open[port] = 0;
     for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) begin
       if (maps[port][MAP_DUE_CARRY][a]) begin
@@ -1083,6 +1115,7 @@ class sgn_ref_model;
       end
 
     write_back(port, frame, visits, received);
+    for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) held[port][a] = 0;
     ledger.seal(port, result.records);
     open_frame[port].records += result.records.size();
     foreach (result.records[i])
