@@ -348,6 +348,67 @@ Each top-level test runs on seed 1, and a few also on seed 2.
        while its job waits, and queued at the first beat of its list. A statistics read from the
        first cycle after each reset and every word read after it must be 0, and the lists and words
        of a last provisioning with traffic follow the model.
+   * - node_bytes_matrix
+     - Port 0 has 120 node-served and 24 reporting Alloc-IDs, fewer than the walked-node table
+       holds, so every walked node stays in the table until its re-insert. Port 2 has no Alloc-IDs
+       and ticks 40 cycles before port 0's cutoff, in some frames with a number that jumps by 800,
+       so its catch-up walk holds the calendar through port 0's job and the job's inserts are still
+       queued after its first beat. Statistics reads come first, in frames that alternate between
+       a read during the job and a read behind the hold. Commit rounds follow, then one reset for
+       each place. Every operation meets node bytes in each of the three places of the table
+       below, and statistics are also read during the job while the demand pass visits the
+       Alloc-ID read. The test prints how often each cell was reached by its timing and fails on an
+       empty cell. Reads are bounded as in node_service_stats, statistics read through a commit
+       before the cutoff of its list are the word before or after it, a deactivation or modify
+       keeps them and an activation reads 0, every word read after a reset is 0, and lists and
+       words follow the model.
+
+The bytes of a node-served grant stay in the Alloc-ID's SImax node until a fixed-pass visit or a
+modify moves them into the word. Between its walk and its re-insert the node is held in the
+walked-node table, and from the fixed pass to the link of its re-insert the bytes travel in the
+insert queue. node_bytes_matrix counts an operation for a place only when the timeline below puts
+bytes there, from the model's node bytes and the cycles of the tick, the cutoff and the first beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Operation
+     - Node RAM
+     - Walked-node table
+     - Insert queue
+   * - Statistics read
+     - Issued 650 to 900 cycles after the tick, once the last job's inserts are linked by the
+       sizing rule and before the walk can start at ``CUTOFF`` - ``WALK_LEAD``, or of an Alloc-ID
+       linked for a later list
+     - Issued after ``CUTOFF`` - ``WALK_LEAD`` + 1,150 cycles, the longest walk, and done before
+       the cutoff, so no job has started
+     - Issued at the first beat, before the holder's walk of 799 slots and three cycles per insert
+       ahead of it can have linked the insert
+   * - Deactivation, modify, reactivation
+     - Event linked for a list after the next, committed at the next tick after a job that ran,
+       and the return of a deactivated Alloc-ID from its idle node
+     - Committed at the tick after a skipped job of a list in which the Alloc-ID was due (SImax 1),
+       so the table still holds its node
+     - Tick moved up to the first beat of the list while the holder keeps the insert queued, so
+       the commit waits for it
+   * - Reset
+     - 700 cycles after the tick and before the walk can start
+     - After the latest end of the walk and before the cutoff
+     - At the first beat, before the insert of a due Alloc-ID can have been linked
+
+A reactivation is a deactivation and activation at one tick, an activation over the active
+instance, or the return of a deactivated Alloc-ID. A statistics read during a visit is issued in
+the job window, from the cutoff to the first beat, at a quarter to a half of the last measured
+window, and counts when the model's demand pass of that list visits the Alloc-ID. The
+specification gives no phase times inside a job, so such a read may fall before the demand pass
+reads the word or after the write-back.
+
+node_bytes_stat_windows, node_bytes_commit_windows and node_bytes_reset_windows run the same
+operations behind 512 fixed Alloc-IDs of ports 1 and 2, which walk more nodes than the table holds
+before port 0 walks. Their INFO line gives the table's fills from a testbench probe, and on seed 1
+of node_bytes_stat_windows (``make test``) 8,544 of 12,064 fills are refused, so port 0's nodes are
+mostly read from the node RAM there and those tests do not show which place they reach.
 
 Line and branch coverage
 ------------------------

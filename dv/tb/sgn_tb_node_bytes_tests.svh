@@ -855,6 +855,11 @@ class sgn_test_node_bytes_stat_windows extends sgn_node_backlog_test;
     start_logs(NUM_PORTS'(1 << WATCHED));
     setup(2);
     env.scoreboard.miss_target_zero[2] = 0;
+
+    // Walked-node table probe, for the INFO line only
+    sgn_word_causes::clear();
+    sgn_activity_counter::counting = 1;
+
     wait_ticks(WATCHED, 3);
 
     for (int unsigned frame = 0; frame < frames; frame++) begin
@@ -951,6 +956,8 @@ class sgn_test_node_bytes_stat_windows extends sgn_node_backlog_test;
              slowest[4]);
     $display("INFO: port 0 list began %0d cycles after that of port 2 in the last frame, %0d catch-up walks of port 2 at its first beat",
              job_span, catch_ups);
+    $display("INFO: walked-node table %0d fills, %0d refused, highest occupancy %0d (testbench probe)",
+             sgn_word_causes::fills, sgn_word_causes::refused_fills, sgn_word_causes::table_peak);
     foreach (reads_per_mode[m])
       if (reads_per_mode[m] < frames) fail($sformatf("only %0d reads in mode %0d", reads_per_mode[m], m));
     if (in_job < frames) fail($sformatf("only %0d reads met a job of their port", in_job));
@@ -1217,6 +1224,11 @@ class sgn_test_node_bytes_commit_windows extends sgn_node_backlog_test;
     setup(2);
     env.scoreboard.miss_target_zero[WATCHED] = 0;
     env.scoreboard.allow_skip[WATCHED] = 1;
+
+    // Walked-node table probe, for the INFO line only
+    sgn_word_causes::clear();
+    sgn_activity_counter::counting = 1;
+
     wait_ticks(WATCHED, 4);
     for (int unsigned round = 0; round < rounds; round++) begin
       node_round();
@@ -1232,6 +1244,8 @@ class sgn_test_node_bytes_commit_windows extends sgn_node_backlog_test;
              rounds, targets_done[0], targets_done[1], targets_done[2], during_reads[0], during_reads[1],
              during_reads[2], changed_reads, slowest[0], slowest[1], slowest[2],
              env.scoreboard.skipped_frames[WATCHED].size(), env.model.err_count[WATCHED][ERR_MISS]);
+    $display("INFO: walked-node table %0d fills, %0d refused, highest occupancy %0d (testbench probe)",
+             sgn_word_causes::fills, sgn_word_causes::refused_fills, sgn_word_causes::table_peak);
     foreach (targets_done[w])
       if (targets_done[w] != KINDS * rounds)
         fail($sformatf("window %0d: %0d commits judged, expected %0d", w, targets_done[w], KINDS * rounds));
@@ -1302,6 +1316,10 @@ class sgn_test_node_bytes_reset_windows extends sgn_node_backlog_test;
   virtual task run();
     env.start();
     quick_axi();
+
+    // Walked-node table probe, for the INFO line only
+    sgn_word_causes::clear();
+    sgn_activity_counter::counting = 1;
     for (int unsigned window = 0; window < WINDOWS; window++) begin
       setup(2);
       wait_ticks(WATCHED, 3);
@@ -1325,6 +1343,687 @@ class sgn_test_node_bytes_reset_windows extends sgn_node_backlog_test;
     env.finish(64);
     $display("RESULT: node_bytes_reset_windows resets %0d, %0d and %0d cycles after a tick of port 0 (cutoff at %0d)",
              reset_offset[0], reset_offset[1], reset_offset[2], CUTOFF);
+    $display("INFO: walked-node table %0d fills, %0d refused, highest occupancy %0d (testbench probe)",
+             sgn_word_causes::fills, sgn_word_causes::refused_fills, sgn_word_causes::table_peak);
+    expect_ingest(WATCHED, 1, 1);
+  endtask
+endclass
+
+// MATRIX COMMIT
+// One commit of node_bytes_matrix and the statistics read around it.
+class sgn_matrix_commit;
+  int unsigned local_index;
+  int unsigned kind;  // deactivate, modify, deactivate and activate, activate over, return
+  longint unsigned bytes;  // node bytes the commit meets
+  context_t old_context;
+  context_t new_context;
+  bit seen_after;
+  stat_word_t earlier;
+  stat_word_t during[$];
+  longint unsigned during_cycle[$];
+  stat_word_t settled;
+  longint unsigned settled_cycle;
+endclass
+
+// NODE_BYTES_MATRIX
+// Every operation meets the bytes of node-served grants in each place they can be, and each meeting is
+// counted only when the timeline puts the bytes there:
+// * node RAM, before the walk of the list or with the event linked for a later list,
+// * walked-node table, from the latest end of the walk to the cutoff, or after a skipped job until
+//   the port walks again,
+// * insert queue, from the first beat of the list while port 2 holds the calendar with a catch-up
+//   walk that began before the job, until the drain can have linked the insert.
+// Port 0 has fewer Alloc-IDs than the table has entries, so every walked node is held. Statistics
+// reads are also made during the job while the demand pass visits the Alloc-ID read. Reads, lists and
+// words follow the model, and a cell that no operation reached fails the test.
+class sgn_test_node_bytes_matrix extends sgn_node_backlog_test;
+  localparam int unsigned OPS = 5;
+  localparam int unsigned PLACES = 3;
+  localparam int unsigned OP_READ = 0;
+  localparam int unsigned OP_DEACTIVATE = 1;
+  localparam int unsigned OP_MODIFY = 2;
+  localparam int unsigned OP_REACTIVATE = 3;
+  localparam int unsigned OP_RESET = 4;
+  localparam int unsigned IN_NODE = 0;
+  localparam int unsigned IN_TABLE = 1;
+  localparam int unsigned IN_QUEUE = 2;
+  localparam int unsigned HOLDER = 2;  // port whose catch-up walks hold the calendar
+  localparam int unsigned HOLDER_CUTOFF = 4_000;
+  localparam int unsigned HOLD_LEAD = 40;  // holder tick this many cycles before the watched cutoff
+  localparam int unsigned CATCH_UP = 800;  // frames skipped by a holder tick
+  localparam int unsigned TABLE_ENTRIES = 160;
+  localparam longint unsigned WALK_LEAD = JOB_BUDGET / 2;
+  localparam longint unsigned WALK_LONGEST = 1_150;
+  localparam longint unsigned DRAIN_CYCLES = 3;  // per linked insert at most
+
+  typedef struct {
+    int unsigned local_index;
+    int unsigned place;
+    bit visit;
+    bit due;  // event in the slot of the list when read
+    int timed;  // index in timed_reads
+    bit [FRAME_W-1:0] list_frame;
+  } planned_read_t;
+
+  int unsigned rounds;
+  int unsigned reached[OPS][PLACES];
+  int unsigned aimed[OPS][PLACES];
+  int unsigned visit_reads;
+  int unsigned visit_aimed;
+  int unsigned stat_frames;
+  longint unsigned job_span = 150;  // cutoff to first beat of the watched port, last stat frame
+  longint unsigned hold_seen;  // longest wait of a read aimed at the insert queue
+  planned_read_t planned[$];
+  int unsigned returned_pool[$];  // deactivated Alloc-IDs with bytes left in their idle node
+
+  function new(sgn_env env);
+    super.new("node_bytes_matrix", env);
+    period = 8_000;
+    frames_from_plusarg(2);
+    rounds = frames;
+    cycle_limit = longint'(rounds * 24 + 40) * period + 2_000_000;
+  endfunction
+
+  // Names come from functions, because string arrays in this class crashed the simulation with an
+  // invalid free.
+  function string op_name(int unsigned op);
+    case (op)
+      OP_READ: return "statistics read";
+      OP_DEACTIVATE: return "deactivation";
+      OP_MODIFY: return "modify";
+      OP_REACTIVATE: return "reactivation";
+      default: return "reset";
+    endcase
+  endfunction
+
+  function string place_name(int unsigned place);
+    case (place)
+      IN_NODE: return "node RAM";
+      IN_TABLE: return "walked-node table";
+      default: return "insert queue";
+    endcase
+  endfunction
+
+  function string kind_name(int unsigned kind);
+    case (kind)
+      0: return "deactivate";
+      1: return "modify";
+      2: return "deactivate and activate";
+      3: return "activate over";
+      default: return "return";
+    endcase
+  endfunction
+
+  // Port 0 as in the backlog set-up, and port 2 with no Alloc-IDs, ticking HOLD_LEAD cycles before port 0's
+  // cutoff with its own cutoff spaced a job budget from both of port 0's.
+  task matrix_setup();
+    int unsigned offsets[NUM_PORTS];
+    port_cfg_t cfg;
+    cfg = node_cfg(2, CUTOFF, DEADLINE);
+    env.write_port_cfg(WATCHED, cfg, 1);
+    specs[WATCHED].delete();
+    for (int unsigned i = 0; i < NODE_SERVED; i++) begin
+      sgn_alloc_spec spec;
+      spec = node_spec(WATCHED, i, i / 4, (i % 5 == 4) ? SVC_ASSURED : SVC_FIXED, $urandom_range(400, 40), 1 + i % 4,
+                       ($urandom_range(3) == 0) ? 0.0 : real'($urandom_range(500, 20)));
+      if (i % 8 >= 6) early_offset(spec);
+      specs[WATCHED].push_back(spec);
+    end
+    for (int unsigned i = NODE_SERVED; i < NODE_SERVED + REPORTING; i++)
+      specs[WATCHED].push_back(fed_spec(WATCHED, i, 40 + i % 8, (i % 2 == 0) ? SVC_ASSURED : SVC_NON_ASSURED, 1, 200,
+                                        2, real'($urandom_range(900, 300)), 600, 1));
+    if (specs[WATCHED].size() > TABLE_ENTRIES) fail("more Alloc-IDs than walked-node table entries");
+    env.framer[WATCHED].onus.delete();
+    foreach (env.framer[WATCHED].owner[a]) env.framer[WATCHED].owner[a] = null;
+    attach_specs(WATCHED, specs[WATCHED]);
+    loop_on(WATCHED, 2);
+    env.queue_expected[WATCHED] = -1;
+    env.queue_expected[HOLDER] = -1;
+    env.write_port_cfg(HOLDER, plain_cfg(HOLDER_CUTOFF, DEADLINE), 1);
+    specs[HOLDER].delete();
+    env.scoreboard.allow_skip[WATCHED] = 1;
+    offsets = '{default: 0};
+    offsets[HOLDER] = CUTOFF - HOLD_LEAD;
+    env.tick_guard_after = 3_000;
+    start_ports_at(NUM_PORTS'((1 << WATCHED) | (1 << HOLDER)), offsets);
+    provision_ports(NUM_PORTS'(1 << WATCHED), specs);
+    env.tick_guard_after = 1_500;
+  endtask
+
+  // The next holder tick skips CATCH_UP - 1 frames, so its catch-up walk holds the calendar from just
+  // before port 0's cutoff. Armed right after port 0's tick.
+  function bit [FRAME_W-1:0] arm_hold();
+    env.framer[HOLDER].next_frame += FRAME_W'(CATCH_UP - 1);
+    return env.framer[HOLDER].next_frame;
+  endfunction
+
+  task wait_hold(bit [FRAME_W-1:0] jumped, output longint unsigned holder_tick);
+    longint unsigned give_up;
+    give_up = env.now() + period;
+    while (!(env.framer[HOLDER].ticks_sent > 0 && env.framer[HOLDER].last_frame == jumped) && env.now() < give_up)
+      @(env.ctrl.cb);
+    holder_tick = env.framer[HOLDER].last_tick_cycle;
+    if (env.framer[HOLDER].last_frame != jumped) fail("the holder tick did not carry the jump");
+    else if (holder_tick + HOLD_LEAD != cutoff_cycle()) fail("the holder tick is not just before the cutoff");
+  endtask
+
+  // Cycle before which the drain cannot have linked the insert of the given rank, with the calendar held
+  // from the holder tick for one cycle per skipped slot at least.
+  function longint unsigned linked_after(longint unsigned holder_tick, int unsigned rank);
+    return holder_tick + CATCH_UP - 1 + DRAIN_CYCLES * (rank + 1);
+  endfunction
+
+  function int insert_rank(int unsigned local_index);
+    foreach (env.model.job_inserts[WATCHED][i]) if (env.model.job_inserts[WATCHED][i] == local_index) return i;
+    return -1;
+  endfunction
+
+  function bit has_bytes(int unsigned local_index);
+    return env.model.ctx[WATCHED][local_index].active && env.model.node_bytes[WATCHED][local_index] > 0;
+  endfunction
+
+  // Node-served Alloc-IDs with bytes in their node, due in the list or linked for a list after the next
+  // one. The model stands at the last list seen.
+  function void bytes_targets(bit [FRAME_W-1:0] frame, bit due, output int unsigned picked[$]);
+    picked.delete();
+    for (int i = int'(NODE_SERVED) - 1; i >= 0; i--) begin
+      cal_node_t node;
+      node = env.model.node[WATCHED][i];
+      if (!has_bytes(i) || node.state != NODE_LINKED || node.carry) continue;
+      if (due ? (node.slot != slot_of(frame)) :
+                (node.slot == slot_of(frame) || node.slot == slot_of(frame + 1'b1) ||
+                 !frame_before(node.prev_service, frame - 1'b1)))
+        continue;
+      picked.push_back(i);
+    end
+  endfunction
+
+  task plan_read(int unsigned local_index, int unsigned place, bit visit, bit [FRAME_W-1:0] frame);
+    planned_read_t item;
+    string name;
+    name = visit ? "visit" : place_name(place);
+    item.due = env.model.node[WATCHED][local_index].state == NODE_LINKED &&
+        env.model.node[WATCHED][local_index].slot == slot_of(frame);
+    timed_read(WATCHED, local_index, name);
+    item.local_index = local_index;
+    item.place = place;
+    item.visit = visit;
+    item.timed = timed_reads.size() - 1;
+    item.list_frame = frame;
+    planned.push_back(item);
+    if (visit) visit_aimed++;
+    else aimed[OP_READ][place]++;
+  endtask
+
+  // STATISTICS READS
+  // Reads of the frame's list are judged once the model has built it.
+  task stat_frame(bit hold);
+    bit [FRAME_W-1:0] listed;
+    longint unsigned tick_cycle;
+    longint unsigned cutoff;
+    longint unsigned holder_tick;
+    longint unsigned first_beat;
+    bit [FRAME_W-1:0] jumped;
+    int unsigned due[$];
+    int unsigned last_posted[$];
+    int unsigned later[$];
+    int unsigned visited[$];
+    int first_planned;
+
+    wait_ticks(WATCHED, 1);
+    if (hold) jumped = arm_hold();
+    listed = env.model.list_frame[WATCHED];
+    tick_cycle = env.framer[WATCHED].last_tick_cycle;
+    cutoff = tick_cycle + CUTOFF;
+    first_planned = planned.size();
+    bytes_targets(listed, 1, due);
+    bytes_targets(listed, 0, later);
+    last_posted = due;
+    due.shuffle();
+    later.shuffle();
+    for (int unsigned i = NODE_SERVED; i < NODE_SERVED + REPORTING; i++) visited.push_back(i);
+    visited.shuffle();
+
+    // Node RAM, both kinds of event, once the last job's inserts are linked by the sizing rule
+    env.wait_until(tick_cycle + $urandom_range(900, 650));
+    for (int unsigned i = 0; i < 2 && i < due.size(); i++) plan_read(due[i], IN_NODE, 0, listed);
+    for (int unsigned i = 0; i < 2 && i < later.size(); i++) plan_read(later[i], IN_NODE, 0, listed);
+
+    // Walked-node table, from the latest end of the walk
+    env.wait_until(tick_cycle + CUTOFF - WALK_LEAD + WALK_LONGEST + $urandom_range(300, 20));
+    for (int unsigned i = 2; i < 5 && i < due.size(); i++) plan_read(due[i], IN_TABLE, 0, listed);
+
+    // A read of a visited Alloc-ID aimed at the middle of the job, or the insert queue behind a hold
+    if (!hold) begin
+      env.wait_until(cutoff + job_span / 4 + $urandom_range(int'(job_span / 4)));
+      for (int unsigned i = 0; i < 2; i++) plan_read(visited[i], IN_NODE, 1, listed);
+      wait_first_beat(WATCHED, 3 * JOB_BUDGET);
+      if (env.framer[WATCHED].in_list()) job_span = env.framer[WATCHED].current.first_valid_cycle - cutoff;
+    end else begin
+      wait_hold(jumped, holder_tick);
+      wait_first_beat(WATCHED, 3 * JOB_BUDGET);
+      first_beat = env.now();
+      env.wait_cycles($urandom_range(8, 1));
+      for (int unsigned i = 0; i < 4 && i < last_posted.size(); i++) begin
+        plan_read(last_posted[i], IN_QUEUE, 0, listed);
+        if (timed_reads[$].done - timed_reads[$].issued > hold_seen) hold_seen = timed_reads[$].done - timed_reads[$].issued;
+      end
+    end
+
+    // The reads against the job the model built
+    wait_list(WATCHED, listed);
+    for (int i = first_planned; i < planned.size(); i++) begin
+      planned_read_t item;
+      timed_read_t read;
+      bit hit;
+      item = planned[i];
+      read = timed_reads[item.timed];
+      if (item.visit) begin
+        hit = 0;
+        foreach (env.model.demand_visits[WATCHED][v]) if (env.model.demand_visits[WATCHED][v] == item.local_index) hit = 1;
+        if (hit && read.issued >= cutoff && read.issued < env.scoreboard.history[WATCHED][listed].first_valid_cycle) visit_reads++;
+        continue;
+      end
+      case (item.place)
+        IN_NODE: hit = !item.due || read.done < cutoff - WALK_LEAD;
+        IN_TABLE: hit = read.issued >= cutoff - WALK_LEAD + WALK_LONGEST && read.done < cutoff;
+        default: begin
+          int rank;
+          rank = insert_rank(item.local_index);
+          hit = rank >= 0 && env.model.node_served[WATCHED][item.local_index] &&
+              first_beat < holder_tick + CATCH_UP - 1 && read.issued >= first_beat &&
+              read.issued < linked_after(holder_tick, rank);
+        end
+      endcase
+      if (hit) reached[OP_READ][item.place]++;
+    end
+    stat_frames++;
+  endtask
+
+  // COMMITS
+  function sgn_alloc_spec changed(int unsigned local_index);
+    sgn_alloc_spec spec;
+    context_t old;
+    old = env.model.ctx[WATCHED][local_index];
+    spec = new(WATCHED, local_index);
+    spec.ctx = old;
+    spec.source = specs[WATCHED][local_index].source;
+    spec.ctx.ab_min = BYTES_W'($urandom_range(500, 30));
+    spec.ctx.onu_id = ONU_W'(60 + (old.onu_id + $urandom_range(7, 1)) % 16);
+    spec.ctx.profile = PROFILE_W'(old.profile + 1'b1);
+    return spec;
+  endfunction
+
+  // One commit of each kind on the targets in turn, a return only on an Alloc-ID of the pool. The
+  // model stands at the last list seen, so the node bytes are those the commit meets.
+  task stage_matrix(int unsigned picked[$], bit with_return, bit [FRAME_W-1:0] target,
+                    output sgn_matrix_commit items[$]);
+    int unsigned kinds[$];
+    items.delete();
+    kinds = '{0, 1, 2, 3};
+    if (with_return && returned_pool.size() > 0) kinds.push_back(4);
+    foreach (kinds[k]) begin
+      sgn_matrix_commit item;
+      sgn_alloc_spec spec;
+      bit [ALLOC_W-1:0] alloc_id;
+      bit accepted;
+      item = new();
+      if (kinds[k] == 4) item.local_index = returned_pool.pop_front();
+      else if (k < picked.size()) item.local_index = picked[k];
+      else continue;
+      item.kind = kinds[k];
+      item.bytes = env.model.node_bytes[WATCHED][item.local_index];
+      item.old_context = env.model.ctx[WATCHED][item.local_index];
+      alloc_id = alloc_id_of(PORT_W'(WATCHED), LOCAL_W'(item.local_index));
+      spec = changed(item.local_index);
+      case (item.kind)
+        0: begin
+          env.stage(COMMIT_DEACTIVATE, alloc_id, '0, 0, accepted, 1, target, 4'hF, 0);
+          item.new_context = with_active(item.old_context, 0);
+          returned_pool.push_back(item.local_index);
+        end
+        1: begin
+          env.stage(COMMIT_MODIFY, alloc_id, spec.ctx, 0, accepted, 1, target);
+          item.new_context = with_active(spec.ctx, 1);
+        end
+        2: begin
+          env.stage(COMMIT_DEACTIVATE, alloc_id, '0, 0, accepted, 1, target, 4'hF, 0);
+          env.stage(COMMIT_ACTIVATE, alloc_id, spec.ctx, 0, accepted, 1, target);
+          item.new_context = with_active(spec.ctx, 1);
+        end
+        default: begin
+          env.stage(COMMIT_ACTIVATE, alloc_id, spec.ctx, 0, accepted, 1, target);
+          item.new_context = with_active(spec.ctx, 1);
+        end
+      endcase
+      if (!accepted) fail($sformatf("alloc 0x%03h: commit of kind %0d for list %0d refused", alloc_id, item.kind, target));
+      items.push_back(item);
+    end
+  endtask
+
+  // Reads context and statistics of every target from the tick until each shows its commit.
+  task follow_matrix(sgn_matrix_commit items[$], longint unsigned tick_cycle, longint unsigned limit);
+    int unsigned left;
+    left = items.size();
+    while (left > 0 && env.now() < tick_cycle + limit) begin
+      foreach (items[t]) begin
+        context_t seen_context;
+        stat_word_t seen_stat;
+        longint unsigned issued;
+        if (items[t].seen_after) continue;
+        read_context(WATCHED, items[t].local_index, seen_context);
+        issued = env.now();
+        read_stat(WATCHED, items[t].local_index, seen_stat);
+        if (seen_context == items[t].new_context) begin
+          items[t].seen_after = 1;
+          items[t].settled = seen_stat;
+          items[t].settled_cycle = issued;
+          left--;
+        end else begin
+          items[t].during.push_back(seen_stat);
+          items[t].during_cycle.push_back(issued);
+        end
+      end
+    end
+    foreach (items[t])
+      if (!items[t].seen_after)
+        fail($sformatf("alloc 0x%03h: commit of kind %0d not seen %0d cycles after the tick",
+                       alloc_id_of(PORT_W'(WATCHED), LOCAL_W'(items[t].local_index)), items[t].kind, limit));
+  endtask
+
+  // The statistics before the commit are the model's once the list before the tick has been seen with
+  // records stopped. A deactivation and a modify keep them, and an activation clears them. A read from the
+  // cutoff of the committed list on may hold part of that list, which the words after it settle.
+  function void judge_matrix(sgn_matrix_commit items[$], int unsigned place, bit timed_right,
+                             longint unsigned cutoff);
+    foreach (items[t]) begin
+      stat_word_t expected;
+      string name;
+      int unsigned op;
+      name = $sformatf("%s, alloc 0x%03h %s", place_name(place),
+                       alloc_id_of(PORT_W'(WATCHED), LOCAL_W'(items[t].local_index)), kind_name(items[t].kind));
+      expected = (items[t].kind >= 2) ? stat_word_t'('0) : items[t].earlier;
+      if (items[t].seen_after && items[t].settled_cycle < cutoff && items[t].settled != expected)
+        fail($sformatf("%s: statistics after the commit granted %0d used %0d idle %0d misses %0d, expected %0d %0d %0d %0d",
+                       name, items[t].settled.granted, items[t].settled.used, items[t].settled.idle,
+                       items[t].settled.misses, expected.granted, expected.used, expected.idle, expected.misses));
+      foreach (items[t].during[i])
+        if (items[t].during_cycle[i] < cutoff && items[t].during[i] != items[t].earlier &&
+            items[t].during[i] != expected)
+          fail($sformatf("%s: statistics read through the commit granted %0d used %0d idle %0d misses %0d, before it %0d %0d %0d %0d",
+                         name, items[t].during[i].granted, items[t].during[i].used, items[t].during[i].idle,
+                         items[t].during[i].misses, items[t].earlier.granted, items[t].earlier.used,
+                         items[t].earlier.idle, items[t].earlier.misses));
+      op = (items[t].kind == 0) ? OP_DEACTIVATE : (items[t].kind == 1) ? OP_MODIFY : OP_REACTIVATE;
+      aimed[op][(items[t].kind == 4) ? IN_NODE : place]++;
+      if (items[t].bytes > 0 && (timed_right || items[t].kind == 4)) reached[op][(items[t].kind == 4) ? IN_NODE : place]++;
+    end
+  endfunction
+
+  function void take_earlier(sgn_matrix_commit items[$]);
+    foreach (items[t]) items[t].earlier = stat_word_t'(env.model.stat_word(WATCHED, items[t].local_index));
+  endfunction
+
+  task check_items(sgn_matrix_commit items[$]);
+    foreach (items[t]) env.check_alloc_state(WATCHED, items[t].local_index);
+  endtask
+
+  // Events linked for a list after the next one, committed at the next tick after a job that ran.
+  task node_round();
+    bit [FRAME_W-1:0] listed;
+    int unsigned picked[$];
+    sgn_matrix_commit items[$];
+    wait_ticks(WATCHED, 1);
+    listed = env.model.list_frame[WATCHED];
+    bytes_targets(listed, 0, picked);
+    picked.shuffle();
+    stage_matrix(picked, 1, listed + 1'b1, items);
+    env.wait_until(cutoff_cycle() - 500);
+    quiet_port(WATCHED);
+    wait_list(WATCHED, listed);
+    take_earlier(items);
+    wait_ticks(WATCHED, 1);
+    follow_matrix(items, env.framer[WATCHED].last_tick_cycle, 6_000);
+    judge_matrix(items, IN_NODE, env.model.skipped[WATCHED].size() == 0 ||
+                 env.model.skipped[WATCHED][$] != listed, cutoff_cycle());
+    wait_list(WATCHED, listed + 1'b1);
+    quiet_port(WATCHED);
+    check_items(items);
+    release_port(WATCHED);
+  endtask
+
+  // Events walked for a list whose job is skipped, so the table still holds them at the next commit.
+  task walked_round();
+    bit [FRAME_W-1:0] skipped;
+    longint unsigned tick_cycle;
+    int unsigned picked[$];
+    sgn_matrix_commit items[$];
+    wait_ticks(WATCHED, 1);
+    env.wait_until(cutoff_cycle() - 500);
+    quiet_port(WATCHED);
+    wait_first_beat(WATCHED, 3 * JOB_BUDGET);
+    env.framer[WATCHED].stopped = 1;
+    wait_ticks(WATCHED, 2);
+    skipped = env.model.list_frame[WATCHED];
+
+    // Strictly periodic Alloc-IDs with SImax 1 are due in every list
+    for (int i = int'(NODE_SERVED) - 1; i >= 0; i--)
+      if (has_bytes(i) && env.model.ctx[WATCHED][i].si_max == 1) picked.push_back(i);
+    picked.shuffle();
+    stage_matrix(picked, 0, skipped + 1'b1, items);
+    wait_ticks(WATCHED, 1);
+    tick_cycle = env.framer[WATCHED].last_tick_cycle;
+    follow_matrix(items, tick_cycle, CUTOFF - 800);
+    env.framer[WATCHED].stopped = 0;
+    wait_list(WATCHED, skipped - 1'b1);
+    foreach (items[t]) items[t].bytes = env.model.node_bytes[WATCHED][items[t].local_index];
+    take_earlier(items);
+    wait_list(WATCHED, skipped + 1'b1);
+    judge_matrix(items, IN_TABLE, env.model.skipped[WATCHED].size() > 0 && env.model.skipped[WATCHED][$] == skipped,
+                 tick_cycle + CUTOFF);
+    quiet_port(WATCHED);
+    check_items(items);
+    release_port(WATCHED);
+  endtask
+
+  // The tick comes at the first beat of the list, while the holder keeps the job's inserts queued.
+  task queued_round();
+    bit [FRAME_W-1:0] listed;
+    int unsigned picked[$];
+    sgn_matrix_commit items[$];
+    longint unsigned scheduled;
+    longint unsigned tick_cycle;
+    longint unsigned holder_tick;
+    bit [FRAME_W-1:0] jumped;
+    bit in_window[$];
+    wait_ticks(WATCHED, 1);
+    jumped = arm_hold();
+    listed = env.model.list_frame[WATCHED];
+    bytes_targets(listed, 1, picked);
+    stage_matrix(picked, 0, listed + 1'b1, items);
+    env.wait_until(cutoff_cycle() - 500);
+    quiet_port(WATCHED);
+    wait_hold(jumped, holder_tick);
+    wait_first_beat(WATCHED, 3 * JOB_BUDGET);
+    scheduled = env.framer[WATCHED].next_tick_cycle;
+    env.framer[WATCHED].next_tick_cycle = env.now() + 3;
+    wait_ticks(WATCHED, 1);
+    tick_cycle = env.framer[WATCHED].last_tick_cycle;
+    env.framer[WATCHED].next_tick_cycle = scheduled + period;
+    fork
+      follow_matrix(items, tick_cycle, 8_000);
+      begin
+        wait_list(WATCHED, listed);
+        take_earlier(items);
+        foreach (items[t]) begin
+          int rank;
+          rank = insert_rank(items[t].local_index);
+          in_window.push_back(rank >= 0 && env.model.node_served[WATCHED][items[t].local_index] &&
+                              tick_cycle < linked_after(holder_tick, rank));
+          items[t].bytes = env.model.node_bytes[WATCHED][items[t].local_index];
+        end
+      end
+    join
+    foreach (items[t]) begin
+      sgn_matrix_commit one[$];
+      one.push_back(items[t]);
+      judge_matrix(one, IN_QUEUE, in_window[t], tick_cycle + CUTOFF);
+    end
+    wait_list(WATCHED, listed + 1'b1);
+    quiet_port(WATCHED);
+    check_items(items);
+    release_port(WATCHED);
+  endtask
+
+  // RESETS
+  task reset_now();
+    env.ctrl.rst_n <= 1'b0;
+    foreach (env.framer[p]) env.framer[p].reset();
+    @(env.ctrl.cb);
+    #1;
+    foreach (env.framer[p]) env.framer[p].reset();
+    repeat (7) @(env.ctrl.cb);
+    env.model.reset();
+    env.scoreboard.reset();
+    env.enabled = '0;
+    env.ctrl.rst_n <= 1'b1;
+  endtask
+
+  // A read offered in the first cycle after the reset and a sweep of port 0 must give zeros.
+  task check_cleared(int unsigned place);
+    stat_word_t first_read;
+    bit [AXI_DATA_W-1:0] status;
+    int unsigned first_target;
+    first_target = $urandom_range(NODE_SERVED - 1);
+    fork
+      read_stat(WATCHED, first_target, first_read);
+      begin
+        do begin
+          env.read_reg(REG_STATUS, status);
+        end while (!status[0]);
+      end
+    join
+    if (first_read != '0)
+      fail($sformatf("%s reset: alloc 0x%03h read from the first cycle after it gave granted %0d used %0d idle %0d misses %0d",
+                     place_name(place), alloc_id_of(PORT_W'(WATCHED), LOCAL_W'(first_target)), first_read.granted,
+                     first_read.used, first_read.idle, first_read.misses));
+    for (int unsigned i = 0; i < NODE_SERVED + REPORTING; i += 3) begin
+      stat_word_t seen;
+      read_stat(WATCHED, i, seen);
+      if (seen != '0)
+        fail($sformatf("%s reset: alloc 0x%03h statistics granted %0d used %0d idle %0d misses %0d", place_name(place),
+                       alloc_id_of(PORT_W'(WATCHED), LOCAL_W'(i)), seen.granted, seen.used, seen.idle, seen.misses));
+    end
+  endtask
+
+  // Fixed-pass order of the due Alloc-IDs, urgent ones first, for the rank of each insert.
+  function void fixed_order(bit [FRAME_W-1:0] frame, output int unsigned order[$]);
+    order.delete();
+    for (int pass = 0; pass < 2; pass++)
+      for (int unsigned i = 0; i < NODE_SERVED + REPORTING; i++) begin
+        cal_node_t node;
+        bit urgent;
+        node = env.model.node[WATCHED][i];
+        if (!env.model.ctx[WATCHED][i].active || node.state != NODE_LINKED || node.slot != slot_of(frame)) continue;
+        urgent = node.missed || (int'(node.deadline) % WHEEL_SLOTS == node.slot);
+        if (urgent == (pass == 0) && (urgent || fixed_like(env.model.ctx[WATCHED][i]))) order.push_back(i);
+      end
+  endfunction
+
+  task reset_round(int unsigned place);
+    bit [FRAME_W-1:0] listed;
+    longint unsigned tick_cycle;
+    longint unsigned holder_tick;
+    bit [FRAME_W-1:0] jumped;
+    int unsigned order[$];
+    int unsigned found;
+    wait_ticks(WATCHED, 4);
+    if (place == IN_QUEUE) jumped = arm_hold();
+    listed = env.model.list_frame[WATCHED];
+    tick_cycle = env.framer[WATCHED].last_tick_cycle;
+    found = 0;
+    case (place)
+      IN_NODE: begin
+        env.wait_until(tick_cycle + $urandom_range(int'(CUTOFF - WALK_LEAD) - 200, 700));
+        for (int unsigned i = 0; i < NODE_SERVED; i++) if (has_bytes(i)) found++;
+      end
+      IN_TABLE: begin
+        env.wait_until(tick_cycle + CUTOFF - WALK_LEAD + WALK_LONGEST + $urandom_range(500, 20));
+        for (int unsigned i = 0; i < NODE_SERVED; i++)
+          if (has_bytes(i) && env.model.node[WATCHED][i].state == NODE_LINKED &&
+              env.model.node[WATCHED][i].slot == slot_of(listed))
+            found++;
+      end
+      default: begin
+        fixed_order(listed, order);
+        wait_hold(jumped, holder_tick);
+        wait_first_beat(WATCHED, 3 * JOB_BUDGET);
+        env.wait_cycles($urandom_range(20, 1));
+        foreach (order[r])
+          if (order[r] < NODE_SERVED && has_bytes(order[r]) && env.now() < linked_after(holder_tick, r)) found++;
+      end
+    endcase
+    aimed[OP_RESET][place]++;
+    if (found > 0) reached[OP_RESET][place]++;
+    $display("INFO: %s reset %0d cycles after a tick of port 0, %0d Alloc-IDs with node bytes there", place_name(place),
+             env.now() - tick_cycle, found);
+    reset_now();
+    check_cleared(place);
+    matrix_setup();
+  endtask
+
+  virtual task run();
+    int unsigned in_job;
+    int unsigned near_usage;
+    env.start();
+    quick_axi();
+    start_logs(NUM_PORTS'(1 << WATCHED));
+    matrix_setup();
+
+    // Walked-node table probe, for the INFO line only
+    sgn_word_causes::clear();
+    sgn_activity_counter::counting = 1;
+
+    env.scoreboard.miss_target_zero[WATCHED] = 0;
+    wait_ticks(WATCHED, 4);
+    // Statistics reads come first, because the commits clear statistics and the skipped job of the
+    // walked round counts misses, which the bounds on timed reads do not follow.
+    for (int unsigned frame = 0; frame < 2 * rounds; frame++) stat_frame(frame % 2 == 1);
+    wait_ticks(WATCHED, 1);
+    wait_list(WATCHED, env.model.list_frame[WATCHED]);
+    quiet_port(WATCHED);
+    for (int unsigned i = 0; i < NODE_SERVED + REPORTING; i += 9) check_final_stat(WATCHED, i);
+    stop_logging = 1;
+    check_timed_reads(in_job, near_usage);
+    release_port(WATCHED);
+
+    for (int unsigned round = 0; round < rounds; round++) begin
+      node_round();
+      wait_ticks(WATCHED, 1);
+      queued_round();
+      wait_ticks(WATCHED, 1);
+      walked_round();
+      wait_ticks(WATCHED, 2);
+    end
+
+    // Each reset is followed by the set-up again, so bytes kept across the last one show in the lists
+    for (int unsigned place = 0; place < PLACES; place++) reset_round(place);
+    wait_ticks(WATCHED, 6);
+    env.finish(64);
+
+    $display("RESULT: node_bytes_matrix %0d rounds, %0d statistics frames, %0d statistics reads (%0d during a job), %0d visit reads reached of %0d, longest read aimed at the insert queue %0d cycles",
+             rounds, stat_frames, timed_reads.size(), in_job, visit_reads, visit_aimed, hold_seen);
+    $display("INFO: walked-node table %0d fills, %0d refused, highest occupancy %0d (testbench probe)",
+             sgn_word_causes::fills, sgn_word_causes::refused_fills, sgn_word_causes::table_peak);
+    for (int unsigned op = 0; op < OPS; op++)
+      $display("RESULT: node_bytes_matrix %-16s node RAM %0d of %0d, walked-node table %0d of %0d, insert queue %0d of %0d",
+               op_name(op), reached[op][IN_NODE], aimed[op][IN_NODE], reached[op][IN_TABLE], aimed[op][IN_TABLE],
+               reached[op][IN_QUEUE], aimed[op][IN_QUEUE]);
+    for (int unsigned op = 0; op < OPS; op++)
+      for (int unsigned place = 0; place < PLACES; place++)
+        if (reached[op][place] == 0)
+          fail($sformatf("no %s met node bytes in the %s", op_name(op), place_name(place)));
+    if (visit_reads == 0) fail("no statistics read was made during a demand visit of its Alloc-ID");
     expect_ingest(WATCHED, 1, 1);
   endtask
 endclass
@@ -1353,6 +2052,10 @@ function automatic sgn_test make_node_bytes_test(string name, sgn_env env);
     end
     "node_bytes_reset_windows": begin
       sgn_test_node_bytes_reset_windows chosen = new(env);
+      return chosen;
+    end
+    "node_bytes_matrix": begin
+      sgn_test_node_bytes_matrix chosen = new(env);
       return chosen;
     end
     default: return null;
