@@ -398,9 +398,10 @@ bytes there, from the model's node bytes and the cycles of the tick, the cutoff 
      - At the first beat, before the insert of a due Alloc-ID can have been linked
 
 A reactivation is a deactivation and activation at one tick, an activation over the active
-instance, or the return of a deactivated Alloc-ID. A statistics read during a visit is issued in
-the job window, from the cutoff to the first beat, at a quarter to a half of the last measured
-window, and counts when the model's demand pass of that list visits the Alloc-ID. The
+instance, or the return of a deactivated Alloc-ID. A statistics read during a visit goes to a
+reporting non-assured Alloc-ID with a request, which the demand pass visits as a contender. It is
+issued in the job window, from the cutoff to the first beat, at a third to a half of the last
+measured window, and counts when the model's demand pass of that list visits the Alloc-ID. The
 specification gives no phase times inside a job, so such a read may fall before the demand pass
 reads the word or after the write-back.
 
