@@ -1581,7 +1581,12 @@ class sgn_test_node_bytes_matrix extends sgn_node_backlog_test;
     last_posted = due;
     due.shuffle();
     later.shuffle();
-    for (int unsigned i = NODE_SERVED; i < NODE_SERVED + REPORTING; i++) visited.push_back(i);
+
+    // Reporting non-assured Alloc-IDs with a request are visited by the demand pass as contenders. The
+    // assured ones are urgent at every event and go to the fixed pass.
+    for (int unsigned i = NODE_SERVED; i < NODE_SERVED + REPORTING; i++)
+      if (env.model.ctx[WATCHED][i].service == SVC_NON_ASSURED && env.model.request[WATCHED][i].request != 0)
+        visited.push_back(i);
     visited.shuffle();
 
     // Node RAM, both kinds of event, once the last job's inserts are linked by the sizing rule
@@ -1595,10 +1600,8 @@ class sgn_test_node_bytes_matrix extends sgn_node_backlog_test;
 
     // A read of a visited Alloc-ID aimed at the middle of the job, or the insert queue behind a hold
     if (!hold) begin
-      env.wait_until(cutoff + job_span / 4 + $urandom_range(int'(job_span / 4)));
-      for (int unsigned i = 0; i < 2; i++) plan_read(visited[i], IN_NODE, 1, listed);
-      wait_first_beat(WATCHED, 3 * JOB_BUDGET);
-      if (env.framer[WATCHED].in_list()) job_span = env.framer[WATCHED].current.first_valid_cycle - cutoff;
+      env.wait_until(cutoff + job_span / 3 + $urandom_range(int'(job_span / 6)));
+      for (int unsigned i = 0; i < 2 && i < visited.size(); i++) plan_read(visited[i], IN_NODE, 1, listed);
     end else begin
       wait_hold(jumped, holder_tick);
       wait_first_beat(WATCHED, 3 * JOB_BUDGET);
@@ -1612,6 +1615,7 @@ class sgn_test_node_bytes_matrix extends sgn_node_backlog_test;
 
     // The reads against the job the model built
     wait_list(WATCHED, listed);
+    if (!hold) job_span = env.scoreboard.history[WATCHED][listed].first_valid_cycle - cutoff;
     for (int i = first_planned; i < planned.size(); i++) begin
       planned_read_t item;
       timed_read_t read;
@@ -1619,9 +1623,14 @@ class sgn_test_node_bytes_matrix extends sgn_node_backlog_test;
       item = planned[i];
       read = timed_reads[item.timed];
       if (item.visit) begin
+        longint unsigned first_valid;
         hit = 0;
         foreach (env.model.demand_visits[WATCHED][v]) if (env.model.demand_visits[WATCHED][v] == item.local_index) hit = 1;
-        if (hit && read.issued >= cutoff && read.issued < env.scoreboard.history[WATCHED][listed].first_valid_cycle) visit_reads++;
+        first_valid = env.scoreboard.history[WATCHED][listed].first_valid_cycle;
+        if (hit && read.issued >= cutoff && read.issued < first_valid) visit_reads++;
+        $display("INFO: list %0d visit read of alloc 0x%03h issued %0d cycles after the cutoff, done %0d after it, first beat %0d after it, %0s by the demand pass",
+                 listed, alloc_id_of(PORT_W'(WATCHED), LOCAL_W'(item.local_index)), longint'(read.issued) - longint'(cutoff),
+                 longint'(read.done) - longint'(cutoff), longint'(first_valid) - longint'(cutoff), hit ? "visited" : "not visited");
         continue;
       end
       case (item.place)
@@ -1988,7 +1997,7 @@ class sgn_test_node_bytes_matrix extends sgn_node_backlog_test;
     wait_ticks(WATCHED, 4);
     // Statistics reads come first, because the commits clear statistics and the skipped job of the
     // walked round counts misses, which the bounds on timed reads do not follow.
-    for (int unsigned frame = 0; frame < 2 * rounds; frame++) stat_frame(frame % 2 == 1);
+    for (int unsigned frame = 0; frame < 4 * rounds; frame++) stat_frame(frame % 2 == 1);
     wait_ticks(WATCHED, 1);
     wait_list(WATCHED, env.model.list_frame[WATCHED]);
     quiet_port(WATCHED);
