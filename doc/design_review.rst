@@ -265,8 +265,8 @@ T4 are measured by ``activity_sparse`` and ``activity_fixed8``, and both meet th
        are the fixed-pass visit that reads the word of a held node and the commit's own access for
        a modify. A held node at ``NODE_BYTES_FULL`` or above is read that way instead of being
        served. A statistics read adds the node bytes to its answer and moves nothing.
-     - node_bytes_stat_windows, node_bytes_reads, node_bytes_commit_windows, stat_read_order,
-       tb_gtd (bytes moved only by visits of held nodes), tb_ctx (node-byte merges of the commit
+     - node_bytes_matrix (reads while a visit of the same Alloc-ID runs), node_bytes_stat_windows,
+       node_bytes_reads, node_bytes_commit_windows, stat_read_order, tb_gtd (bytes moved only by visits of held nodes), tb_ctx (node-byte merges of the commit
        client among the other clients)
    * - W2
      - A statistics read merged *B* and zeroed the node in RAM, and the re-insert then wrote the
@@ -277,8 +277,8 @@ T4 are measured by ``activity_sparse`` and ``activity_fixed8``, and both meet th
        on its way to the word bank and no commit running, and the fixed pass starts no move
        meanwhile. The read takes the bytes from the walked-node table when the table holds the
        node, and from the node RAM otherwise.
-     - node_bytes_stat_windows, node_bytes_reads, node_bytes_commit_windows, stat_read_order,
-       node_service_stats, tb_cal (reads held back by a fixed-pass write or a commit, answered
+     - node_bytes_matrix (reads with the bytes in the node RAM, the walked-node table and the
+       insert queue), node_bytes_stat_windows, node_bytes_reads, stat_read_order, node_service_stats, tb_cal (reads held back by a fixed-pass write or a commit, answered
        with the model's node bytes), tb_gtd (moves held back while a statistics read waits)
    * - W3
      - A reactivation committed ``CTX_ACTIVATE`` before it released the calendar event, so bytes
@@ -290,7 +290,8 @@ T4 are measured by ``activity_sparse`` and ``activity_fixed8``, and both meet th
        and adds them nowhere. A modify moves them into the word in an access of the commit, after
        its own word accesses, and the commit is not done until the bank has taken it. A
        deactivation leaves them in the idle node, where statistics reads still count them.
-     - node_service_reactivate, node_bytes_commits, node_bytes_commit_windows (the event linked,
+     - node_bytes_matrix (deactivations, modifies, reactivations and resets in each of the three
+       places), node_service_reactivate, node_bytes_commits, node_bytes_commit_windows (the event linked,
        walked and due, or its re-insert queued at the commit), tb_cal (bytes handed over by each
        modify against its model)
    * - W4
