@@ -50,6 +50,8 @@ module sgn_rpt_chk
   typedef logic [ALLOCS_PER_PORT-1:0] row_t;
 
   // SHADOW BITMAPS
+  // Only the bits written in the cycle are assigned, because rewriting every row on every edge slowed
+  // the top-level runs. The clears follow the sets, so a clear wins as in the design.
   row_t shadow[NUM_PORTS][NUM_MAPS];
 
   always_ff @(posedge clk) begin
@@ -58,26 +60,15 @@ module sgn_rpt_chk
         for (int m = 0; m < int'(NUM_MAPS); m++) shadow[p][m] <= '0;
       end
     end else begin
-      for (int p = 0; p < int'(NUM_PORTS); p++) begin
-        for (int m = 0; m < int'(NUM_MAPS); m++) begin
-          row_t set_bits;
-          row_t clear_bits;
-          set_bits   = '0;
-          clear_bits = '0;
-          if (cal_valid && cal_port == PORT_W'(p) && cal_maps[m]) begin
-            if (cal_set) set_bits[cal_local] = 1'b1;
-            else clear_bits[cal_local] = 1'b1;
-          end
-          if (engine_valid && engine_port == PORT_W'(p) && engine_maps[m]) begin
-            if (engine_set) set_bits[engine_local] = 1'b1;
-            else clear_bits[engine_local] = 1'b1;
-          end
-          if (ingest_valid && ingest_port == PORT_W'(p) && ingest_maps[m]) begin
-            if (ingest_set) set_bits[ingest_local] = 1'b1;
-            else clear_bits[ingest_local] = 1'b1;
-          end
-          shadow[p][m] <= (shadow[p][m] | set_bits) & ~clear_bits;
-        end
+      for (int m = 0; m < int'(NUM_MAPS); m++) begin
+        if (cal_valid && cal_maps[m] && cal_set) shadow[cal_port][m][cal_local] <= 1'b1;
+        if (engine_valid && engine_maps[m] && engine_set) shadow[engine_port][m][engine_local] <= 1'b1;
+        if (ingest_valid && ingest_maps[m] && ingest_set) shadow[ingest_port][m][ingest_local] <= 1'b1;
+      end
+      for (int m = 0; m < int'(NUM_MAPS); m++) begin
+        if (cal_valid && cal_maps[m] && !cal_set) shadow[cal_port][m][cal_local] <= 1'b0;
+        if (engine_valid && engine_maps[m] && !engine_set) shadow[engine_port][m][engine_local] <= 1'b0;
+        if (ingest_valid && ingest_maps[m] && !ingest_set) shadow[ingest_port][m][ingest_local] <= 1'b0;
       end
     end
   end
@@ -91,13 +82,8 @@ module sgn_rpt_chk
     if (!rst_n) begin
       for (int p = 0; p < int'(NUM_PORTS); p++) shadow_pending[p] <= '0;
     end else begin
-      for (int p = 0; p < int'(NUM_PORTS); p++) begin
-        row_t next;
-        next = shadow_pending[p];
-        if (start_valid && start_ready && demand && port == PORT_W'(p)) next = '0;
-        if (put_valid && put_port == PORT_W'(p)) next[put_local] = 1'b1;
-        shadow_pending[p] <= next;
-      end
+      if (start_valid && start_ready && demand) shadow_pending[port] <= '0;
+      if (put_valid) shadow_pending[put_port][put_local] <= 1'b1;
     end
   end
 
@@ -114,6 +100,7 @@ module sgn_rpt_chk
   logic [SCAN_COUNT_W-1:0] scan_cycles;
   row_t snapshot[NUM_MAPS];
   row_t snapshot_any;
+  row_t above_previous;
   row_t skipped_bits;
   row_t left_bits;
   map_mask_t expected_maps;
@@ -164,14 +151,9 @@ module sgn_rpt_chk
     end else begin
       for (int m = 0; m < int'(NUM_MAPS); m++) snapshot_any = snapshot_any | snapshot[m];
     end
-    skipped_bits = '0;
-    left_bits = '0;
-    for (int i = 0; i < int'(ALLOCS_PER_PORT); i++) begin
-      logic above_previous;
-      above_previous = !seen_hit || (LOCAL_W'(i) > last_local);
-      skipped_bits[i] = snapshot_any[i] && above_previous && (LOCAL_W'(i) < hit_local);
-      left_bits[i] = snapshot_any[i] && above_previous;
-    end
+    above_previous = seen_hit ? (~row_t'(0) << last_local) << 1 : ~row_t'(0);
+    left_bits = snapshot_any & above_previous;
+    skipped_bits = left_bits & ~(~row_t'(0) << hit_local);
     for (int m = 0; m < int'(NUM_MAPS); m++) expected_maps[m] = snapshot[m][hit_local];
   end
 
