@@ -38,9 +38,10 @@ coverage_off -file "rtl/sgn_sur.sv" -lines 308
 // fill_state of sgn_sur_fill is reset synchronously and only ever loaded with named states
 coverage_off -file "rtl/sgn_sur_fill.sv" -lines 193
 
-// TESTBENCH
+// TESTBENCH AND CHECKERS
 
-// Testbench code is not measured, and its points would only slow the coverage runs. The test plan's
-// cover points sit in the checkers, which stay in.
+// Testbench and checker code is not measured, and its points would only slow the coverage runs. The
+// test plan's cover points sit in sgn_plan_cover.sv, which stays in.
 coverage_off -file "dv/tb/*"
 coverage_off -file "dv/unit/*"
+coverage_off -file "dv/checkers/*_chk.sv"
