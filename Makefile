@@ -20,6 +20,7 @@ TB_F := dv/tb/tb.f
 VFLAGS := --cc --exe --main --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
           -O2 --output-split 20000 --output-groups 8
 SIM_OPT ?= -O1
+TOP_OPT ?= -O2
 SIM_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
 
 # Stage timer. Prints the wall, user and system seconds of the command that follows, with its start
@@ -76,6 +77,10 @@ $(foreach u,$(UNIT_TBS),$(eval $(call unit_rule,$(u))))
 # COVERAGE BUILDS
 # The regression runs on these, with line and branch coverage and assertions on, but no toggles.
 COV_FLAGS := --coverage-line --coverage-user dv/coverage/exclusions.vlt
+
+# The top-level coverage model is compiled at TOP_OPT, because its runs take most of the processor
+# time of continuous integration.
+$(BUILD)/cov/tb/Vtb_top: SIM_OPT = $(TOP_OPT)
 
 $(BUILD)/cov/tb/Vtb_top: $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(wildcard dv/tb/*.sv dv/tb/*.svh) $(TB_F) \
                          $(UNIT_COMMON) dv/coverage/exclusions.vlt
