@@ -18,8 +18,8 @@ rm -f "$logs/finished"
 trap 'touch "$logs/finished"' EXIT
 
 # Longest tests at their lengths in the list, by CPU time
-longest=(fixed_eight_ports fixed_guarantee surplus_random activity_fixed8 activity_sparse ingest_eight_ports
-  ingest_random deadline_first)
+longest=(fixed_eight_ports surplus_random activity_sparse activity_fixed8 surplus_headroom ingest_eight_ports
+  ingest_random deadline_first min_grant_edge fixed_512)
 
 # A log appears under its final name only once its run has ended, because the mutant stage can read
 # it while the regression still runs.
