@@ -98,12 +98,13 @@ COV_BINARIES := $(BUILD)/cov/tb/Vtb_top $(foreach u,$(UNIT_TBS),$(BUILD)/cov/uni
 # REGRESSION AND COVERAGE
 # The regression runs once, on the coverage builds. Its logs go to $(BUILD)/logs, where the mutant
 # stage looks for the runs without a fault, and its data to $(BUILD)/cov/data for the report. The
-# coverage counters make a run about twice as slow as on a plain build, so the wall-clock limit of
-# a run is twice the plain one.
-test: $(COV_BINARIES)
+# coverage counters make a run about two and a half times as slow as on a plain build, so the rows
+# marked plain, long runs whose lines the other tests reach, run on the plain build and give no data.
+test: $(COV_BINARIES) $(BUILD)/tb/Vtb_top
 	rm -rf $(BUILD)/cov/data
 	$(call stage_time,test runs) \
-	  COVERAGE_DIR=$(BUILD)/cov/data LOGS=$(BUILD)/logs TEST_LIMIT=2400 scripts/run_tests.sh $(BUILD)/cov $(JOBS)
+	  COVERAGE_DIR=$(BUILD)/cov/data LOGS=$(BUILD)/logs PLAIN_BUILD=$(BUILD) TEST_LIMIT=2400 \
+	  scripts/run_tests.sh $(BUILD)/cov $(JOBS)
 
 coverage: test
 	$(call stage_time,coverage) scripts/coverage.sh $(BUILD)/cov

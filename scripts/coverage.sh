@@ -29,6 +29,7 @@ fi
 # That fails the stage unless the test is a known failure.
 declare -A group_files
 while read -r binary test seed _; do
+  [ "$binary" = plain ] && continue
   file=$data/$test.$seed.dat
   if [ -s "$file" ]; then
     group_files[$binary]+=" $file"

@@ -28,13 +28,14 @@ run_one() {
   shift 5
   local exe=$build/$binary/Vtb
   [ "$binary" = tb ] && exe=$build/tb/Vtb_top
+  [ "$binary" = plain ] && exe=${PLAIN_BUILD:-$build}/tb/Vtb_top
   local log=$logs/$test.$seed.log
   if [ ! -x "$exe" ]; then
     echo "FAIL $test $seed (no binary $exe)"
     return
   fi
   local coverage=()
-  [ -n "${COVERAGE_DIR:-}" ] && coverage=(+verilator+coverage+file+"$COVERAGE_DIR/$test.$seed.dat")
+  [ -n "${COVERAGE_DIR:-}" ] && [ "$binary" != plain ] && coverage=(+verilator+coverage+file+"$COVERAGE_DIR/$test.$seed.dat")
   local TIMEFORMAT="%0R %0U" times status wall cpu
   times=$({ time timeout "$test_limit" "$exe" +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 \
     +verilator+seed+"$seed" "${coverage[@]}" "$@" > "$log.part" 2>&1; } 2>&1)
@@ -58,7 +59,7 @@ export -f run_one
 rank() {
   awk -v longest="${longest[*]}" '
     BEGIN { count = split(longest, names, " "); for (i = 1; i <= count; i++) order[names[i]] = i }
-    { print ($2 in order ? order[$2] : ($1 == "tb" ? 100 : 200)), $0 }'
+    { print ($2 in order ? order[$2] : ($1 ~ /^(tb|plain)$/ ? 100 : 200)), $0 }'
 }
 
 # RUN

@@ -101,7 +101,7 @@ make lint test elab coverage formal mutants
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size build and the small build (`SGN_SMALL`: 2 ports of 4 Alloc-IDs, an 8-slot wheel) |
-| `make test` | runs `dv/tests/regress.txt` on coverage builds with assertions on, from random initial state on fixed seeds, and a test in `dv/tests/known_failures.txt` does not fail the run |
+| `make test` | runs `dv/tests/regress.txt` with assertions on, from random initial state on fixed seeds, on coverage builds except the rows marked `plain`, and a test in `dv/tests/known_failures.txt` does not fail the run |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | checks every RTL file against 90% of lines and branches, at the top level or in its unit testbench, and the test plan's cover points |
 | `make formal` | runs the proofs of `dv/formal/` at the small build, `FORMAL_JOBS` tasks at a time |
