@@ -35,7 +35,10 @@ Each unit testbench runs on seeds 1 and 2.
    * - tb_cal
      - Commits, walks and queued inserts against the calendar model, a full slot of 512 SImax and
        512 SImin events walked within the walk budget, flexible-interval edges, booking and commit
-       races, and resets in mid-traffic.
+       races, and resets in mid-traffic. Two tests of their own (``tb_cal_simin_short`` and
+       ``tb_cal_simin_long``) post an SImin insert 100 and 33,000 one-slot walks after the
+       Alloc-ID's previous SImin event fired, and check that only the walk of the frame ``SI_MIN``
+       after its list sets the eligible bit. They run on seed 1.
    * - tb_stat
      - The ordered statistics queue and banks, a full queue, miss and error counter saturation, the
        48-bit counter wrap, error status, enables and the interrupt, and a reset with events

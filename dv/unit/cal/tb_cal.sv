@@ -104,6 +104,9 @@ module tb_cal;
   localparam int FILL_FIRST = 100;  // walked nodes of the first port of the table fill
   localparam int FILL_SECOND = 100;  // and of the second, which overflow the table
   localparam int LOOKUP_EXTRA = 3;  // lookups of random Alloc-IDs after a walk
+  localparam int MIN_INTERVAL = 5;
+  localparam int SHORT_GAP = 100;
+  localparam int LONG_GAP = 33_000;  // walks past the 2^15 reach of a node stamp
 
   logic   clk;
   logic   rst_n;
@@ -173,6 +176,7 @@ module tb_cal;
   bit_op_t bit_ops[$];
   insert_item_t insert_items[$];
   int fire_frames[NUM_PORTS][ALLOCS_PER_PORT][$];
+  int min_fire_frames[NUM_PORTS][ALLOCS_PER_PORT][$];  // one-slot walks that set eligible bits
 
   bit expect_bits;
   bit insert_burst;  // no gaps between inserts
@@ -374,6 +378,7 @@ module tb_cal;
   int walked_takes;  // SImax inserts that took their node as walked
   int node_reads;  // SImax inserts that read their node
   int cached_words;  // placements that read no slot word held in the word cache
+  int min_updates[NUM_PORTS][ALLOCS_PER_PORT];  // SImin inserts that retarget a linked event
 
   function automatic void count_probes();
     if (u_dut.u_place.link && u_dut.u_place.hit) head_hits++;
@@ -383,6 +388,9 @@ module tb_cal;
     if ((u_dut.u_commit.state.name() == "COMMIT_UNLINK") && !u_dut.u_commit.middle) unlink_end++;
     if (u_dut.u_place.link_max && u_dut.u_place.tail_held) chained_links++;
     if (u_dut.u_place.fix_push) tail_rewrites++;
+    if (u_dut.u_place.s2_valid && u_dut.u_place.s2_apply && u_dut.u_place.s2_min_update) begin
+      min_updates[u_dut.u_place.s2_port][u_dut.u_place.s2_local]++;
+    end
     if (u_dut.u_place.due_take && u_dut.u_place.due_hit) walked_takes++;
     if (u_dut.u_place.due_take && !u_dut.u_place.due_hit) node_reads++;
     if (u_dut.u_place.issue && ((u_dut.u_place.word_read & u_dut.u_place.word_cached) != '0)) begin
@@ -835,6 +843,10 @@ module tb_cal;
       if (bit_ops[op].maps[MAP_ELIGIBLE_BE]) tier_sets[1]++;
       if ((count == 1) && ((bit_ops[op].maps & due_maps) != '0)) begin
         fire_frames[port][bit_ops[op].local_index].push_back(int'(first_frame));
+      end
+      if ((count == 1) && (bit_ops[op].maps[MAP_ELIGIBLE_NA] || bit_ops[op].maps[MAP_ELIGIBLE_BE]))
+      begin
+        min_fire_frames[port][bit_ops[op].local_index].push_back(int'(first_frame));
       end
     end
     foreach (expected[key]) begin
@@ -1434,6 +1446,79 @@ module tb_cal;
     wait_quiet();
   endtask
 
+  // The walks that follow an SImin insert, and the one frame where its event must fire
+  task automatic walk_min_event(int port, int index, int unsigned target);
+    min_fire_frames[port][index].delete();
+    for (int frame = 0; frame < MIN_INTERVAL; frame++) tick(port, 1, 0, 100, 0, 0);
+    if ((min_fire_frames[port][index].size() != 1)
+        || (min_fire_frames[port][index][0] != int'(target))) begin
+      fail($sformatf(
+           "SImin event of port %0d Alloc-ID %0d set %0d eligible bits, expected one at frame %0d",
+           port,
+           index,
+           min_fire_frames[port][index].size(),
+           target
+           ));
+    end
+  endtask
+
+  // An SImin event posted a gap of one-slot walks after the previous one fired. The walk leaves
+  // the fired node with its linked bit and stamp, so the insert must still link a new event
+  // after 2^15 walked slots, when the stamp compares as ahead of the port's count again.
+  task automatic min_after_gap(int port, int index, int gap);
+    int unsigned list_frame;
+    int unsigned target;
+    int updates_before;
+    bit relinked;
+    params_t values;
+    values = fixed_params(WHEEL_SLOTS, WHEEL_SLOTS, 0, 10);
+    values.service = SVC_BEST_EFFORT;
+    values.si_min = MIN_INTERVAL;
+    list_frame = next_frame[port];
+    commit_op(COMMIT_ACTIVATE, port, index, list_frame, values);
+
+    // First event
+    tick(port, 1, 0, 100, 0, 0);
+    post(INSERT_SI_MIN, port, index, list_frame);
+    walk_min_event(port, index, sgn_cal_model::wrap(list_frame + MIN_INTERVAL));
+
+    // Gap, with only the SImax service of the Alloc-ID
+    for (int walked = 0; walked < gap; walked++) tick(port, 1, 0, 100, 0, 0);
+
+    // Second event
+    list_frame = sgn_cal_model::wrap(next_frame[port] - 1);
+    target = sgn_cal_model::wrap(list_frame + MIN_INTERVAL);
+    relinked = model.allocs[port][index].min_linked;
+    updates_before = min_updates[port][index];
+    post(INSERT_SI_MIN, port, index, list_frame);
+    if (!model.allocs[port][index].min_linked || (model.allocs[port][index].min_frame != target))
+    begin
+      fail($sformatf(
+           "model holds the SImin event of port %0d Alloc-ID %0d at frame %0d, expected %0d",
+           port,
+           index,
+           model.allocs[port][index].min_frame,
+           target
+           ));
+    end
+    $display("tb_cal: SImin insert of port %0d Alloc-ID %0d in list %0d, %0d walks after its fire",
+             port, index, list_frame, gap);
+    wait_port_drained(port);
+    if ((min_updates[port][index] != updates_before) != relinked) begin
+      fail($sformatf(
+           "SImin insert of port %0d Alloc-ID %0d %0d walks after its last fire %s",
+           port,
+           index,
+           gap,
+           relinked ? "was linked anew, expected to retarget its linked event" :
+               $sformatf("retargeted a linked event, expected a link at frame %0d", target)
+           ));
+    end
+    walk_min_event(port, index, target);
+    commit_op(COMMIT_DEACTIVATE, port, index, next_frame[port], values);
+    wait_quiet();
+  endtask
+
   // Random ticks over every port, with catch-up walks now and then.
   task automatic random_traffic(int ticks, int catchup_percent);
     for (int step = 0; step < ticks; step++) begin
@@ -1489,6 +1574,8 @@ module tb_cal;
 
   // TEST SEQUENCE
   initial begin
+    string test;
+    if (!$value$plusargs("TEST=%s", test)) test = "tb_cal";
     $display("tb_cal: seed %0d", sgn_unit_pkg::seed_random());
     model = new();
     rst_n = 1'b0;
@@ -1519,6 +1606,20 @@ module tb_cal;
     join
     next_frame[0]++;
     cfg.init_done = 1'b1;
+
+    // SImin cases, one per test
+    if (test != "tb_cal") begin
+      case (test)
+        "tb_cal_simin_short": min_after_gap(2, 9, SHORT_GAP);
+        "tb_cal_simin_long": min_after_gap(2, 9, LONG_GAP);
+        default: fail($sformatf("no test %s", test));
+      endcase
+      $display("tb_cal: %0d walks, %0d commits, %0d inserts", walks_done, commits_done,
+               inserts_posted);
+      $display("TEST PASSED: %s", test);
+      $finish;
+    end
+
     walk_frames(1, next_frame[1], WHEEL_SLOTS);
     next_frame[1] = sgn_cal_model::wrap(next_frame[1] + WHEEL_SLOTS);
 
