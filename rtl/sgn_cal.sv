@@ -370,6 +370,7 @@ module sgn_cal
       .present        (due_present),
       .hit            (due_hit),
       .hit_node       (due_node),
+      .hold_moves     (read_waiting || (mode == MODE_READ)),
       .lookup         (node)
   );
 
@@ -454,7 +455,6 @@ module sgn_cal
     read_req.node.addr = read_local;
   end
 
-  assign node.hold_moves = read_waiting || (mode == MODE_READ);
   assign bytes.lock = mode == MODE_READ;
   assign bytes.read_answer = read_answer;
   assign bytes.read_bytes = read_bytes;

@@ -29,6 +29,7 @@ module sgn_cal_due
     output node_t               hit_node,
 
     // LOOKUP BY THE FIXED PASS
+    input logic        hold_moves,  // a statistics read waits
     sgn_node_if.server lookup
 );
 
@@ -174,5 +175,6 @@ module sgn_cal_due
   assign lookup.rsp_si_max = answer.si_max;
   assign lookup.rsp_offset = answer.offset;
   assign lookup.rsp_range = answer.range;
+  assign lookup.hold_moves = hold_moves;
 
 endmodule
