@@ -555,9 +555,9 @@ or walk in progress, if any, and for the commits of other ports that are ready w
 free and come first in round-robin order, starting from the port after the last one served. No walk
 is started while a commit is ready, so a commit waits for at most one walk. These bounds hold:
 
-* A walk of one slot with *m* SImax events, *n* SImin events and *r* SImin events linked again
-  takes at most 2 × max(*m*, *n* + *r*) + 16 cycles. A port has at most 512 events in each list,
-  so no walk of one slot takes more than 2,064 cycles.
+* A walk of one slot with *m* SImax events and *n* SImin events, of which *f* fire and *r* are
+  linked again, takes at most 2 × max(*m*, *n* + *f* + *r*) + 16 cycles. A port has at most 512
+  events in each list, so no walk of one slot takes more than 2,064 cycles.
 * A commit of *e* entries takes at most 64 × *e* + 16 cycles from its start.
 
 When the port's previous job has sealed and linked its inserts before the tick and no port has a
@@ -683,7 +683,8 @@ previous service, so a grant made when the event fires keeps the SImax guarantee
 **SImin events.** After an Alloc-ID receives surplus in list *L* with ``SI_MIN`` above 1, an SImin
 event is wanted at *L* + ``SI_MIN``. An idle SImin event is linked there. A linked one is never
 moved. When it fires, it is linked again at the wanted frame if that frame is still ahead, and
-otherwise it makes the Alloc-ID eligible. With ``SI_MIN`` = 1 no event is posted and the Alloc-ID
+otherwise it makes the Alloc-ID eligible and becomes idle, so the next SImin event is linked anew
+however many frames later it is posted. With ``SI_MIN`` = 1 no event is posted and the Alloc-ID
 stays eligible. A deactivation leaves a linked SImin event in place. When it fires it sets no bit,
 and a later activation makes the Alloc-ID eligible on its own. An event is live from its posting
 until it fires or the Alloc-ID is deactivated.

@@ -90,5 +90,6 @@ bind sgn_cal sgn_cal_chk u_cal_chk (
     .merge_ready(bytes.merge_ready),
     .relink_write(u_walk.relink_write),
     .relink_slot({u_walk.relink_word, u_walk.relink_lane}),
+    .fire_write(u_walk.fire_write),
     .req(req)
 );

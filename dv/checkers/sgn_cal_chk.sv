@@ -98,6 +98,7 @@ module sgn_cal_chk
     input logic                           merge_ready,
     input logic                           relink_write,
     input logic     [         SLOT_W-1:0] relink_slot,
+    input logic                           fire_write,
     input ram_req_t                       req
 );
 
@@ -511,9 +512,13 @@ module sgn_cal_chk
   walk_writes_no_node :
   assert property (@(posedge clk) disable iff (!rst_n) walking |-> !(req.node.enable && req.node.write));
 
-  walk_writes_simin_only_to_relink :
+  walk_writes_simin_only_to_relink_or_unlink :
   assert property (@(posedge clk) disable iff (!rst_n)
-    walking && req.min_node.enable && req.min_node.write |-> relink_write);
+    walking && req.min_node.enable && req.min_node.write |-> relink_write || fire_write);
+
+  walk_unlinks_fired_simin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walking && fire_write |-> req.min_node.write && !req.min_node.data.linked);
 
   drain_links :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -97,8 +97,9 @@ module tb_cal;
   localparam int OP_TIMEOUT = 20_000;
   localparam realtime HALF_PERIOD = 1.04ns;
   localparam realtime DRIVE_DELAY = 0.2ns;
-  localparam int WALK_BUDGET = 1_150;
   localparam int FULL_SLOT = 512;
+  // Walk bound 2 x max(m, n + f + r) + 16 for a full slot whose SImin events all fire
+  localparam int WALK_BUDGET = 2 * (FULL_SLOT + FULL_SLOT) + 16;
   localparam int FLOOD_LEAD = 600;  // cycles of inserts ahead of the walk that stalls the drain
   localparam int RUN_LENGTH = 40;
   localparam int FILL_FIRST = 100;  // walked nodes of the first port of the table fill
