@@ -207,13 +207,10 @@ invariants to depth 32 from reset, with every operation of the environment below
 added invariants the ``lists`` task passed its first 30 cycles in 8 processor-minutes and was
 stopped, so the stage keeps the set listed above.
 
-The check from a quiet state also showed a fault outside the SImax properties. The walk writes no
-SImin node, so a fired SImin node keeps its linked bit, and ``min_linked`` reads it as linked
-again once the port has walked 2^15 slots past its stamp. An SImin insert for that Alloc-ID is
-then taken as an update of a linked event, no list receives it, and the Alloc-ID stays ineligible
-for surplus until a later commit sets its eligible bit. Any Alloc-ID with ``SI_MIN`` above 1 that
-gets no surplus for 32,768 frames (4.1 s) and then gets some is affected. No simulation runs that
-long, so no test shows it.
+The check from a quiet state also showed a fault outside the SImax properties. A fired SImin
+node kept its linked bit, and ``min_linked`` read it as linked again once the port had walked 2^15
+slots past its stamp, so the next SImin insert for that Alloc-ID was taken as an update and lost.
+The walk now writes a fired node back with the bit cleared, and ``tb_cal_simin_long`` covers it.
 
 Environment
 -----------
