@@ -71,6 +71,12 @@ endif
 ifneq ($(filter sgn_regs sgn_grant_rest,$(DESIGN_NAME)),)
   export CORE_UTILIZATION = 20
 endif
+# On its 20% core the macro placer put the 16 shadow macros of sgn_regs along two edges, which left
+# 393 um of edge for 4,348 connected pins that need 522 um, so its macros are fenced inside the core.
+ifneq ($(filter sgn_regs,$(DESIGN_NAME)),)
+  export PRE_MACRO_PLACE_TCL = $(SGN_SYN_DIR)/macros.tcl
+  export SGN_MACRO_INSET = 12
+endif
 # The rest of sgn_gtd has 6,463 ports, between its FIFOs and the unit's neighbours, for 13,711 cells,
 # so its core is sized by the pins.
 ifneq ($(filter sgn_gtd_rest,$(DESIGN_NAME)),)

@@ -74,10 +74,25 @@ foreach stretch $stretches {
   }
 }
 
-# SEGMENTS
-# The free stretches are cut into segments of about four connected pins each.
+# SLOTS
+# The pin placer keeps two tracks between pins. A segment gets room for one pin more than it holds,
+# because its ends need not fall on a track, so a core whose free edge cannot give every segment that
+# room is refused here rather than by the pin placer.
 set pins_per_segment 4
 set count [llength $connected]
+set tech [ord::get_db_tech]
+set pitch 0.0
+foreach name [concat $::env(IO_PLACER_H) $::env(IO_PLACER_V)] {
+  set pitch [expr {max($pitch, double([[$tech findLayer $name] getPitch]) / $dbu)}]
+}
+set needed [expr {2 * $pitch * $count * ($pins_per_segment + 1) / $pins_per_segment}]
+if {$needed > $free} {
+  error [format "pins: %d connected pins need %.1f um of edge free of macros and corners, %.1f um is free" \
+    $count $needed $free]
+}
+
+# SEGMENTS
+# The free stretches are cut into segments of about four connected pins each.
 set wanted [expr {max(4, ($count + $pins_per_segment - 1) / $pins_per_segment)}]
 set segments {}
 foreach stretch $kept {
