@@ -12,9 +12,8 @@ of those the one with the fewest macros. An array of 4,096 bits or fewer is buil
 one-port macros have no write mask, so a partial-word update is a read and a write.
 
 The targets below need ``FLOW_HOME`` and run outside continuous integration. Each figure names the
-target that measured it and the design it was measured on. A design given as current means that
-the unit's RTL has not changed since the figure was measured, up to commit ``e7948ca``. Otherwise
-the commit is named, with the change to the unit's RTL that the figure predates.
+target that measured it and the commit of the unit's RTL it was measured on. Where the unit's RTL has
+changed since, the figure also names the change that it predates.
 
 Constraints
 -----------
@@ -73,30 +72,29 @@ interface ports take the 30% unit budget, so a path that crosses into another un
 estimated, and the hold figures at those ports are not those of the full design. A unit with a
 layout size is built at that size unless ``SGN_SIZE=full`` is given.
 
-``make synth`` has not completed. ``sgn_rpt`` finished with 588,643 cells before buffering,
-156,914 of them in its report buffer (``u_held``), after 89 processor-minutes, of which ABC took
-79 and about 40 went on the flat report buffer. The other parts and the joined timing were then
-stopped, so no path between units has been timed. The per-unit table of the README gives the cells
-of the parts of ``make synth``, each unit timed alone by ``make synth-unit UNIT=<unit>
-SGN_SIZE=full``.
+``make synth`` has not completed. On ``e7948ca`` its part for ``sgn_rpt`` ended with 588,643 cells
+before buffering, 156,914 of them in the report buffer (``u_held``), after 89 processor-minutes. ABC
+took 79 of them, about 40 on the flat report buffer. The other parts and the joined timing were
+then stopped, so no path between units has been timed. The RTL of ``sgn_rpt`` is the same at
+``215fe8e``. Since that run ``syn/config.mk`` maps ``sgn_rpt`` with the flow's area script, which maps each
+module once instead of repeating its resynthesis five times, and ``make synth`` has not been run
+again.
 
-Paths of note in those runs:
+The README's synthesis table gives the cells of each part of ``make synth``, with each unit timed
+alone by ``make synth-unit UNIT=<unit> SGN_SIZE=full``. Paths of note in those runs:
 
-* ``sgn_cal`` (current). None of its five worst paths runs through the 128-entry walked-node table
-  (``u_due``, 100,344 cells). The overflow pulse of the insert queue is registered, because
-  without the flop it runs from the insert join into the error counters of ``sgn_stat`` in one
-  cycle and misses setup at WC.
-* ``sgn_grant`` (current). None of its worst paths runs through the ledger front.
-* ``sgn_ctx`` (current). The full unit, with 128 held grants per bank, was synthesized but its
-  timing step did not end. One bank of 512 Alloc-IDs timed alone has +168.2 ps at WC, on the word
-  RAM's read data through the held records and the held grant into the modify stage, with the input
-  budget standing in for the macro's clock-to-output. The held-grant match reaches the RAM's read
-  enable with +357 ps.
-* ``sgn_pred`` (current). It misses BC hold by 0.6 ps from ``note.entry`` into the write data of
-  its note RAM. The write data is gated with the write, which keeps the note bus of the demand pass
-  off the macro pins between writes. The macros need 50 ps of hold at BC, more than a flop's
-  clock-to-output, so a macro data pin needs a cell or a hold buffer in front of it, which the
-  hold repair of layout adds.
+* ``sgn_cal``. The overflow pulse of the insert queue is registered, because without the flop it
+  runs from the insert join into the error counters of ``sgn_stat`` in one cycle and misses setup at
+  WC. The walked-node table (``u_due``) has not been timed at its 160 entries.
+* ``sgn_grant`` (``e7948ca``, the same RTL at ``215fe8e``). None of its worst paths runs through the
+  ledger front.
+* ``sgn_pred`` (``e7948ca``, the same RTL at ``215fe8e``). It misses BC hold by 0.6 ps from
+  ``note.entry`` into the write data of its note RAM. The write data is gated with the write, which
+  keeps the note bus of the demand pass off the macro pins between writes. The macros need 50 ps of
+  hold at BC, more than a flop's clock-to-output, so a macro data pin needs a cell or a hold buffer
+  in front of it, which the hold repair of layout adds.
+* ``sgn_ctx`` has no full-size timing of its RTL at ``215fe8e``, which keeps the bytes of node-served
+  fixed grants in the SImax node rather than in the word banks.
 
 Layout
 ------
@@ -104,10 +102,11 @@ Layout
 ``make pnr`` lays out the units of ``PNR_UNITS`` (``sgn_act sgn_pred sgn_seq sgn_regs`` unless
 given) one after another, each through the stock flow to its final stage and then through
 ``syn/timing.tcl`` at WC and BC. The whole block is far past the size that routes in reasonable
-time, so it is not laid out whole. ``syn/layout_report.py`` reads the flow's reports and prints the
-README's layout table. It fails on a missing report, a missing or repeated section, a line it
-cannot parse, an unrouted net, a router DRC violation or a negative slack at either corner.
-``make pnr-report`` prints the table again from the reports on disk.
+time, so it is laid out unit by unit, and the largest units partition by partition.
+``syn/layout_report.py`` reads the flow's reports and prints the README's layout table. It fails on
+a missing report, a missing or repeated section, a line it cannot parse, an unrouted net, a router
+DRC violation or a negative slack at either corner. ``make pnr-report`` prints the table again from
+the reports on disk.
 
 Cores
 ^^^^^
@@ -115,23 +114,30 @@ Cores
 The floorplan has an aspect ratio of 1, a margin of 2 µm, a placement density of 0.60 and a halo
 of 2 µm around macros. A unit whose pins would fill more than about three quarters of the pin
 slots of a 40% core gets a larger core, so that its pins have perimeter to spread over.
-``sgn_regs`` has 4,723 ports, which fill 4,744 pin slots at 40%, and a 20% core gives it about
+``sgn_regs`` has 4,744 ports, as many as a 40% core has pin slots, and a 20% core gives it about
 6,700.
 
 .. list-table::
    :header-rows: 1
    :widths: 60 40
 
-   * - Unit
+   * - Unit or partition
      - Core utilisation
+   * - ``sgn_gtd_rest``
+     - 8%
    * - ``sgn_act``
      - 15%
-   * - ``sgn_regs``
+   * - ``sgn_regs``, ``sgn_grant_rest``
      - 20%
    * - ``sgn_pred``, ``sgn_seq``, ``sgn_ctx``
      - 30%
-   * - every other unit
+   * - every other unit or partition
      - 40%
+
+The macro placer pushes macros to the core edge. On the 20% core of ``sgn_regs`` it put the 16
+shadow macros along two edges, which left 393 µm of edge for 4,348 connected pins. The macros of
+``sgn_regs`` are therefore fenced 12 µm inside the core on every side (``syn/macros.tcl``, run
+before macro placement).
 
 Pins
 ^^^^
@@ -144,6 +150,10 @@ before pin placement and spreads the connected pins evenly over all four edges, 
 about four pins kept clear of the corners. It takes them in name order, so the bits of a bus land
 in neighbouring segments. The unconnected pins fill the slots that are left, and placement then
 pulls the logic towards its pins.
+
+The pin placer keeps two tracks (0.096 µm on M4 and M5) between pins, and a segment needs room for
+one pin more than it holds. The script stops the flow when the edge left free of macros and
+corners is shorter than that, rather than leave the pin placer to refuse some of the segments.
 
 Sizes
 ^^^^^
@@ -164,23 +174,21 @@ cut to 4,096 bits or fewer becomes flops.
   stages. The candidate pick is one level deep instead of three, the Alloc-ID and ONU look-ups lose
   levels, and the visit records and contender list are held in flops. The records travel as whole
   Alloc-ID words through its queues, which keeps the unit near 37,000 cells.
-* ``sgn_ctx`` keeps the pipeline, forwarding and client arbiter of a bank whole. The response and
-  flush paths that choose between banks have no choice left. The bank holds 64 Alloc-IDs and so 64
-  held grants, because one bank of 512 with its 128 held grants came to 46,807 cells. The
-  held-grant match keeps its compare and adder and loses one level of its OR tree.
-* ``sgn_cal`` keeps the node and slot-word banks of each port whole, but only about 3,700 of its
-  cells are per port. The placement (about 32,000 cells with its two slot words, forwarding caches
-  and eight candidate slots), the commit, the walk and the insert queue serve every port, so no
-  set brings it under 30,000 cells without shortening those paths.
+* ``sgn_ctx`` keeps the pipeline, forwarding and client arbiter of one bank whole, with 64
+  Alloc-IDs. The response and flush paths that choose between banks have no choice left.
+* ``sgn_cal`` keeps the node and slot-word banks of two ports whole. The placement (about 32,000
+  cells with its two slot words, forwarding caches and eight candidate slots), the walked-node
+  table, the commit, the walk and the insert queue serve every port, so no set brings it under
+  30,000 cells without shortening those paths.
 * ``sgn_grant`` keeps each stream and list buffer whole, and its ledger (about 35,000 cells) serves
   every port. A set of 64 Alloc-IDs and 128 ONUs turned the ledger tables into flops and came out
   larger (59,779 cells at one port). The flop front of the ledger is set in ``sgn_grant_pkg``,
   outside the size sets.
 * ``sgn_rpt`` keeps the 64-bit words of its bitmaps, and the find-first-set its word and summary
-  stages, with two words behind the summary instead of eight. The fourteen bitmaps are then about
-  18,700 cells and the two input FIFOs 12,600, but the ingest pipeline serves every port and is
-  41,943, so the unit stays above 80,000 cells.
-* ``sgn_gtd`` (95,634 cells) has no size set.
+  stages, with two words behind the summary instead of eight. The ingest pipeline serves every
+  port, so the unit stays above 80,000 cells.
+* ``sgn_gtd`` has no size set. Most of its cells are the flop FIFOs of its ledger requests
+  (``u_post``) and of the words read for a pass (``u_word_fifo``), which serve every port.
 
 Measured by ``make synth-unit UNIT=<unit>`` at the layout size, with cells counted after synthesis
 and before buffering, and slacks after buffering and resizing:
@@ -202,21 +210,21 @@ and before buffering, and slacks after buffering and resizing:
      - 0
      - +834.7 ps
      - +16.2 ps
-     - current
+     - ``e7948ca``, the same RTL at ``215fe8e``
    * - ``sgn_ctx``
      - 1 bank of 64 Alloc-IDs
      - 33,464
      - 2
      - +368.1 ps
      - +3.4 ps
-     - current
+     - ``e7948ca``, before the node bytes moved into the SImax node
    * - ``sgn_cal``
      - 2 wheels
      - 70,091
      - 96
      - +136.1 ps
      - +11.4 ps
-     - ``02feb41``, before the walked-node table and node service in its RTL
+     - ``02feb41``, before the walked-node table and the node bytes
    * - ``sgn_grant``
      - 1 port
      - 49,446
@@ -230,24 +238,58 @@ and before buffering, and slacks after buffering and resizing:
      - 0
      - +565.6 ps
      - +16.2 ps
-     - ``02feb41``, before the report buffer in its RTL
+     - ``02feb41``, before the report buffer and its take stage
 
-Other layout results
-^^^^^^^^^^^^^^^^^^^^
+Partitions
+^^^^^^^^^^
 
-The README gives the layouts that completed and the best figure of those that stopped. Beyond that
-table:
+A unit with a partition list in ``syn/config.mk`` (``SGN_PARTITIONS.sgn_gtd``) stays far above
+30,000 cells at every size set. It is synthesized at its layout size, and ``syn/partition.tcl`` then
+cuts its netlist. Each listed instance is laid out alone, named after its path
+(``sgn_gtd_post_pending_low`` for ``u_post.u_pending_low``), as is the rest of the unit
+(``sgn_gtd_rest``). A partition loses the listed instances below it, and every pin of a cut instance
+becomes a port, so each cell of the unit is in exactly one partition. Every partition takes the
+30% unit budget of the SDC on its ports, so a path that crosses a cut is only estimated.
 
-* ``sgn_act`` was laid out again with the pin spreading and clock-referenced port delays above. It
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Instances laid out alone
+   * - ``sgn_rpt``
+     - ``u_ingest``, ``u_ingest/u_take``, ``u_held``
+   * - ``sgn_cal``
+     - ``u_due``, ``u_queue.u_fifo``, ``u_place``
+   * - ``sgn_grant``
+     - ``u_ledger``
+   * - ``sgn_gtd``
+     - ``u_post.u_post_low``, ``u_post.u_post_high``, ``u_post.u_pending_low``,
+       ``u_post.u_pending_high``, ``u_word_fifo``
+
+``make partitions PNR_UNITS=<unit>`` writes the partition netlists alone, to size them before a
+layout. ``PNR_UNITS`` may name a partition (``make pnr PNR_UNITS=sgn_gtd_rest``).
+
+Results
+^^^^^^^
+
+The README's layout table gives every layout that completed and the best figure of each that
+stopped. Beyond that table, from ``make pnr PNR_UNITS=<unit>``:
+
+* ``sgn_seq`` (``215fe8e``) routed at the fourth iteration of the detailed router. The first left
+  4,088 violations, most of them end-of-line keep-out on M2 at cell pins, and the next three left
+  504, 275 and 0. Its worst setup paths run through 22 cells from the walk's pending-insert count
+  into the commit list frame of the tick stage.
+* ``sgn_act`` (``e7948ca``, the same RTL at ``215fe8e``) was laid out again with the pin spreading and clock-referenced port delays above. It
   stopped in detailed routing at the first iteration, at 80% with 891 violations, after global
   routing with 5,939 cells, 16.0% utilisation, +665.9 ps at WC and +44.3 ps at BC.
-* The first iteration of ``sgn_seq`` left 3,187 violations, 2,400 of them on M2, mostly end-of-line
-  spacing at cell pins rather than at its port pins on M4 and M5.
-* ``sgn_regs`` stopped at the first iteration on a 40% core, where its 4,723 ports had 4,744 pin
-  slots. It has not been laid out on its 20% core.
-* ``sgn_sur`` and ``sgn_ctx`` have been synthesized at their layout sizes but not laid out.
-  ``sgn_rpt``, ``sgn_cal`` and ``sgn_grant`` stay above 30,000 cells at their sizes, and
-  ``sgn_gtd`` has none.
+* ``sgn_regs`` stopped at the first iteration of the detailed router on a 40% core, where its 4,723
+  ports had 4,744 pin slots (``e7948ca``, before the node bytes joined its commit records). On its
+  20% core (``215fe8e``) the pin placer refused 254 of the 1,087 segments, because the macros
+  shadowed 237 µm of the edge. It has not been laid out with its macros fenced.
+* ``sgn_sur`` has been synthesized at its layout size but not laid out. ``sgn_rpt``, ``sgn_cal``
+  and ``sgn_grant`` stay above 30,000 cells at their sizes and ``sgn_gtd`` has none, so they are
+  laid out as partitions, of which none has been laid out.
 
 Power
 -----
@@ -258,7 +300,9 @@ size. Verilator writes every package as a top-level instance, which ``read_saif`
 the testbench's tree is kept. ``syn/unit_activity.py`` then cuts the activity down to each unit's
 instance. A unit laid out at a reduced size keeps the flow's default activity, because the test
 runs only at full size. Power is a figure, not a target. It has been read for ``sgn_act`` alone
-(0.771 mW at WC, in the README's layout table).
+(0.771 mW at WC, in the README's layout table). ``make pnr`` writes the power at the flow's default
+activity into each report, and the layout table gives that figure only where ``make power`` has
+replaced it.
 
 Gate level
 ----------
@@ -293,7 +337,8 @@ they differ. ``make gate-cases`` writes them again. Three benches run:
 
 ``make gate`` fails when any run fails. It runs the traffic bench on seed 1, and the other seeds
 below were run from the same RTL build. Measured by ``make gate`` on ``8e593d6``, before the
-report-buffer write decode and take stage of ``sgn_rpt`` and the note-data gating of ``sgn_pred``:
+report-buffer write decode and take stage of ``sgn_rpt``, the note-data gating of ``sgn_pred``, the
+walk lead of ``sgn_seq``, and the node bytes of ``sgn_cal``, ``sgn_ctx`` and ``sgn_gtd``:
 
 .. list-table::
    :header-rows: 1

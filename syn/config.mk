@@ -66,7 +66,7 @@ endif
 ifneq ($(filter sgn_pred sgn_seq sgn_ctx,$(DESIGN_NAME)),)
   export CORE_UTILIZATION = 30
 endif
-# sgn_regs has 4,723 ports, which fill 4,744 pin slots at 40%. A 20% core gives about 6,700.
+# sgn_regs has 4,744 ports, as many as the pin slots of a 40% core. A 20% core gives about 6,700.
 # sgn_grant_rest has 3,919 ports for 4,340 slots at 40%, and about 6,100 at 20%.
 ifneq ($(filter sgn_regs sgn_grant_rest,$(DESIGN_NAME)),)
   export CORE_UTILIZATION = 20
