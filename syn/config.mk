@@ -79,10 +79,10 @@ ifneq ($(filter sgn_regs,$(DESIGN_NAME)),)
 endif
 # The 112 macros of sgn_stat were packed at the 4 um spacing of a 2 um halo, where the row halo of
 # the platform leaves no site, and detailed placement found no site within reach for a buffer that
-# repair had put inside the array. A 4 um halo leaves 4 um of rows between macros, and a 25% core
-# holds the wider array.
+# repair had put inside the array. A 4 um halo leaves 4 um of rows between macros, and a 30% core
+# holds the wider array at about the macro density that the 40% core had.
 ifneq ($(filter sgn_stat,$(DESIGN_NAME)),)
-  export CORE_UTILIZATION = 25
+  export CORE_UTILIZATION = 30
   export MACRO_PLACE_HALO = 4 4
 endif
 # The rest of sgn_gtd has 6,463 ports, between its FIFOs and the unit's neighbours, for 13,711 cells,
