@@ -47,7 +47,9 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
-export MACRO_PLACE_HALO = 2 2
+# The flow drops MACRO_PLACE_HALO after the floorplan, so syn/pins.tcl reads the halo from SGN_MACRO_HALO.
+export SGN_MACRO_HALO = 2
+export MACRO_PLACE_HALO = $(SGN_MACRO_HALO) $(SGN_MACRO_HALO)
 
 # PINS
 # A unit laid out alone carries whole interface records and the full register bundle, so most of its
@@ -83,7 +85,7 @@ endif
 # holds the wider array at about the macro density that the 40% core had.
 ifneq ($(filter sgn_stat,$(DESIGN_NAME)),)
   export CORE_UTILIZATION = 30
-  export MACRO_PLACE_HALO = 4 4
+  export SGN_MACRO_HALO = 4
 endif
 # The rest of sgn_gtd has 6,463 ports, between its FIFOs and the unit's neighbours, for 13,711 cells,
 # so its core is sized by the pins.

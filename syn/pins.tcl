@@ -21,7 +21,7 @@ set connected [lsort -dictionary $connected]
 # The pin placer finds no slot in front of a macro placed near the edge, so a segment there cannot
 # take its pins. Such stretches, with the macro halo, are left out of the segments.
 set reach 10.0
-set halo [tcl::mathfunc::max {*}$::env(MACRO_PLACE_HALO)]
+set halo $::env(SGN_MACRO_HALO)
 set shadows [dict create left {} top {} right {} bottom {}]
 foreach inst [$block getInsts] {
   if {[[$inst getMaster] getType] ne "BLOCK" || ![$inst isPlaced]} {
