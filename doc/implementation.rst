@@ -129,15 +129,21 @@ slots of a 40% core gets a larger core, so that its pins have perimeter to sprea
      - 15%
    * - ``sgn_regs``, ``sgn_grant_rest``
      - 20%
-   * - ``sgn_pred``, ``sgn_seq``, ``sgn_ctx``
+   * - ``sgn_pred``, ``sgn_seq``, ``sgn_ctx``, ``sgn_stat``
      - 30%
    * - every other unit or partition
      - 40%
 
 The macro placer pushes macros to the core edge. On the 20% core of ``sgn_regs`` it put the 16
-shadow macros along two edges, which left 393 µm of edge for 4,348 connected pins. The macros of
-``sgn_regs`` are therefore fenced 12 µm inside the core on every side (``syn/macros.tcl``, run
-before macro placement).
+shadow macros along two edges, which left 393 µm of edge for 4,348 connected pins that need 522 µm.
+The macros of ``sgn_regs`` are therefore given a fence 12 µm inside the core (``syn/macros.tcl``,
+run before macro placement). The placer keeps them off the left and right edges but still puts some
+against the top and bottom, which leaves 570 µm of free edge.
+
+The 112 macros of ``sgn_stat`` take a halo of 4 µm rather than 2 µm, on a 30% core. At 2 µm the
+macros sit 4 µm apart, and the platform cuts the rows for 2 µm around each macro, so no cell can be
+placed between them. A buffer that repair placed inside the array then found no site within the
+displacement limit of detailed placement.
 
 Pins
 ^^^^

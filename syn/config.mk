@@ -65,7 +65,7 @@ export PRE_IO_PLACEMENT_TCL = $(SGN_SYN_DIR)/pins.tcl
 ifneq ($(filter sgn_act,$(DESIGN_NAME)),)
   export CORE_UTILIZATION = 15
 endif
-ifneq ($(filter sgn_pred sgn_seq sgn_ctx,$(DESIGN_NAME)),)
+ifneq ($(filter sgn_pred sgn_seq,$(DESIGN_NAME)),)
   export CORE_UTILIZATION = 30
 endif
 # sgn_regs has 4,744 ports, as many as the pin slots of a 40% core. A 20% core gives about 6,700.
@@ -75,7 +75,12 @@ ifneq ($(filter sgn_regs sgn_grant_rest,$(DESIGN_NAME)),)
 endif
 # On its 20% core the macro placer put the 16 shadow macros of sgn_regs along two edges, which left
 # 393 um of edge for 4,348 connected pins that need 522 um, so its macros are fenced inside the core.
-ifneq ($(filter sgn_regs,$(DESIGN_NAME)),)
+# sgn_ctx at its layout size has 4,971 connected pins, which need 597 um, and its 30% core left 417 um
+# beside its two word macros.
+ifneq ($(filter sgn_ctx,$(DESIGN_NAME)),)
+  export CORE_UTILIZATION = 15
+endif
+ifneq ($(filter sgn_regs sgn_ctx,$(DESIGN_NAME)),)
   export PRE_MACRO_PLACE_TCL = $(SGN_SYN_DIR)/macros.tcl
   export SGN_MACRO_INSET = 12
 endif
