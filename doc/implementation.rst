@@ -125,20 +125,21 @@ slots of a 40% core gets a larger core, so that its pins have perimeter to sprea
      - Core utilisation
    * - ``sgn_gtd_rest``
      - 8%
-   * - ``sgn_act``
+   * - ``sgn_act``, ``sgn_ctx``
      - 15%
    * - ``sgn_regs``, ``sgn_grant_rest``
      - 20%
-   * - ``sgn_pred``, ``sgn_seq``, ``sgn_ctx``, ``sgn_stat``
+   * - ``sgn_pred``, ``sgn_seq``, ``sgn_stat``
      - 30%
    * - every other unit or partition
      - 40%
 
 The macro placer pushes macros to the core edge. On the 20% core of ``sgn_regs`` it put the 16
 shadow macros along two edges, which left 393 µm of edge for 4,348 connected pins that need 522 µm.
-The macros of ``sgn_regs`` are therefore given a fence 12 µm inside the core (``syn/macros.tcl``,
-run before macro placement). The placer keeps them off the left and right edges but still puts some
-against the top and bottom, which leaves 570 µm of free edge.
+The macros of ``sgn_regs`` and ``sgn_ctx`` are therefore given a fence 12 µm inside the core
+(``syn/macros.tcl``, run before macro placement). In ``sgn_regs`` the placer keeps them off the
+left and right edges but still puts some against the top and bottom, which leaves 570 µm of free
+edge. ``sgn_ctx`` has 4,971 connected pins, which need 597 µm, and a 15% core.
 
 The 112 macros of ``sgn_stat`` take a halo of 4 µm rather than 2 µm, on a 30% core. At 2 µm the
 macros sit 4 µm apart, and the platform cuts the rows for 2 µm around each macro, so no cell can be
@@ -293,6 +294,11 @@ stopped. Beyond that table, from ``make pnr PNR_UNITS=<unit>``:
   ports had 4,744 pin slots (``e7948ca``, before the node bytes joined its commit records). On its
   20% core (``215fe8e``) the pin placer refused 254 of the 1,087 segments, because the macros
   shadowed 237 µm of the edge. It has not been laid out with its macros fenced.
+* ``sgn_stat`` (``215fe8e``) stopped in detailed placement on a 40% core with a 2 µm macro halo,
+  with 37,407 cells and 112 macros after synthesis and -42.4 ps of estimated setup slack at WC after
+  placement repair, because one buffer inside the macro array found no site.
+* ``sgn_ctx`` (``215fe8e``) stopped at pin placement on its 30% core, where ``syn/pins.tcl`` found
+  417 µm of free edge for 4,971 connected pins that need 597 µm.
 * ``sgn_sur`` has been synthesized at its layout size but not laid out. ``sgn_rpt``, ``sgn_cal``
   and ``sgn_grant`` stay above 30,000 cells at their sizes and ``sgn_gtd`` has none, so they are
   laid out as partitions, of which none has been laid out.
