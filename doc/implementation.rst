@@ -287,9 +287,10 @@ stopped. Beyond that table, from ``make pnr PNR_UNITS=<unit>``:
   4,088 violations, most of them end-of-line keep-out on M2 at cell pins, and the next three left
   504, 275 and 0. Its worst setup paths run through 22 cells from the walk's pending-insert count
   into the commit list frame of the tick stage.
-* ``sgn_act`` (``e7948ca``, the same RTL at ``215fe8e``) was laid out again with the pin spreading and clock-referenced port delays above. It
-  stopped in detailed routing at the first iteration, at 80% with 891 violations, after global
-  routing with 5,939 cells, 16.0% utilisation, +665.9 ps at WC and +44.3 ps at BC.
+* ``sgn_act`` (``e7948ca``, the same RTL at ``215fe8e``) was laid out again with the pin spreading
+  and clock-referenced port delays above. It stopped in detailed routing at the first iteration, at
+  80% with 891 violations, after global routing with 5,939 cells, 16.0% utilisation, +665.9 ps at
+  WC and +44.3 ps at BC.
 * ``sgn_regs`` stopped at the first iteration of the detailed router on a 40% core, where its 4,723
   ports had 4,744 pin slots (``e7948ca``, before the node bytes joined its commit records). On its
   20% core (``215fe8e``) the pin placer refused 254 of the 1,087 segments, because the macros
