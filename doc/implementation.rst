@@ -255,7 +255,9 @@ A unit with a partition list in ``syn/config.mk`` (``SGN_PARTITIONS.sgn_gtd``) s
 cuts its netlist. Each listed instance is laid out alone, named after its path
 (``sgn_gtd_post_pending_low`` for ``u_post.u_pending_low``), as is the rest of the unit
 (``sgn_gtd_rest``). A partition loses the listed instances below it, and every pin of a cut instance
-becomes a port, so each cell of the unit is in exactly one partition. Every partition takes the
+becomes a port, so each cell of the unit is in exactly one partition. A dotted name
+(``u_post.u_post_low``) reaches through a module that synthesis kept (``u_post``), which is
+flattened into the unit first, so its own logic goes with the rest. Every partition takes the
 30% unit budget of the SDC on its ports, so a path that crosses a cut is only estimated.
 
 .. list-table::

@@ -27,6 +27,23 @@ proc path_module {unit path} {
   return $module
 }
 
+# KEPT MODULES
+# A dotted name (u_post.u_post_low) is an instance of a module that synthesis may have kept
+# (u_post), which is then flattened into the unit, so that the instances below it are cut like any
+# other. Scope cells would reach the netlist as unknown modules, so none are made.
+foreach instance $instances {
+  set dot [string first . $instance]
+  if {$dot < 0 || [string first / $instance] >= 0} {
+    continue
+  }
+  set outer [string range $instance 0 [expr {$dot - 1}]]
+  set kept [tee -q -s result.string select -list-mod $unit/c:$outer %M]
+  if {[llength $kept] == 1} {
+    setattr -mod -unset keep_hierarchy [lindex $kept 0]
+    flatten -noscopeinfo $unit/c:$outer
+  }
+}
+
 # PARTITION AND ITS CUTS
 # The rest of the unit has the empty path. A partition loses the partitions nearest below it, each of
 # which must be an instance of its own module.
