@@ -297,9 +297,12 @@ stopped. Beyond that table, from ``make pnr PNR_UNITS=<unit>``:
   ports had 4,744 pin slots (``e7948ca``, before the node bytes joined its commit records). On its
   20% core (``215fe8e``) the pin placer refused 254 of the 1,087 segments, because the macros
   shadowed 237 µm of the edge. It has not been laid out with its macros fenced.
-* ``sgn_stat`` (``215fe8e``) stopped in detailed placement on a 40% core with a 2 µm macro halo,
-  with 37,407 cells and 112 macros after synthesis and -42.4 ps of estimated setup slack at WC after
-  placement repair, because one buffer inside the macro array found no site.
+* ``sgn_stat`` (``215fe8e``) has 37,407 cells and 112 macros after synthesis. On a 40% core with a
+  2 µm macro halo it stopped in detailed placement, because one buffer inside the macro array found
+  no site. On its 30% core with a 4 µm halo it was placed and globally routed without overflow, with
+  32.0% utilisation, +37.3 ps of setup and +0.4 ps of hold slack as the flow estimates them after
+  global routing. Its detailed routing stopped at 40% of the first iteration, with 3,407
+  violations, when the router held 21 GB.
 * ``sgn_ctx`` (``215fe8e``) stopped at pin placement on its 30% core, where ``syn/pins.tcl`` found
   417 µm of free edge for 4,971 connected pins that need 597 µm.
 * ``sgn_sur`` has been synthesized at its layout size but not laid out. ``sgn_rpt``, ``sgn_cal``
