@@ -92,8 +92,9 @@ ifneq ($(filter sgn_stat,$(DESIGN_NAME)),)
   export CORE_UTILIZATION = 30
   export SGN_MACRO_HALO = 4
 endif
-# The rest of sgn_gtd has 6,463 ports, between its FIFOs and the unit's neighbours, for 13,711 cells,
-# so its core is sized by the pins.
+# The rest of sgn_gtd carries the ports of every FIFO cut from it as well as the unit's own, so its
+# core is sized by the pins. It had 6,463 ports for 13,711 cells before u_post was kept as a module
+# and flattened into it.
 ifneq ($(filter sgn_gtd_rest,$(DESIGN_NAME)),)
   export CORE_UTILIZATION = 8
 endif
