@@ -299,8 +299,8 @@ stopped. Beyond that table, from ``make pnr PNR_UNITS=<unit>``:
   shadowed 237 µm of the edge. With the macros fenced it has 29,979 cells and 16 macros after
   synthesis, and it was placed and globally routed without overflow, with 21.7% utilisation,
   +169.7 ps of setup and +14.0 ps of hold slack as the flow estimates them after global routing.
-  The first iteration of the detailed router left 8,942 violations, most of them on M2 at cell
-  pins, and its routing had not finished when these notes were written.
+  The first two iterations of the detailed router left 8,942 and 1,447 violations, most of them on
+  M2 at cell pins, and its routing had not finished when these notes were written.
 * ``sgn_stat`` (``215fe8e``) has 37,407 cells and 112 macros after synthesis. On a 40% core with a
   2 µm macro halo it stopped in detailed placement, because one buffer inside the macro array found
   no site. On its 30% core with a 4 µm halo it was placed and globally routed without overflow, with
