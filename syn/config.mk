@@ -47,7 +47,9 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
-export MACRO_PLACE_HALO = 2 2
+# The flow drops MACRO_PLACE_HALO after the floorplan, so syn/pins.tcl reads the halo from SGN_MACRO_HALO.
+export SGN_MACRO_HALO = 2
+export MACRO_PLACE_HALO = $(SGN_MACRO_HALO) $(SGN_MACRO_HALO)
 
 # PINS
 # A unit laid out alone carries whole interface records and the full register bundle, so most of its
@@ -63,16 +65,36 @@ export PRE_IO_PLACEMENT_TCL = $(SGN_SYN_DIR)/pins.tcl
 ifneq ($(filter sgn_act,$(DESIGN_NAME)),)
   export CORE_UTILIZATION = 15
 endif
-ifneq ($(filter sgn_pred sgn_seq sgn_ctx,$(DESIGN_NAME)),)
+ifneq ($(filter sgn_pred sgn_seq,$(DESIGN_NAME)),)
   export CORE_UTILIZATION = 30
 endif
-# sgn_regs has 4,723 ports, which fill 4,744 pin slots at 40%. A 20% core gives about 6,700.
+# sgn_regs has 4,744 ports, as many as the pin slots of a 40% core. A 20% core gives about 6,700.
 # sgn_grant_rest has 3,919 ports for 4,340 slots at 40%, and about 6,100 at 20%.
 ifneq ($(filter sgn_regs sgn_grant_rest,$(DESIGN_NAME)),)
   export CORE_UTILIZATION = 20
 endif
-# The rest of sgn_gtd has 6,463 ports, between its FIFOs and the unit's neighbours, for 13,711 cells,
-# so its core is sized by the pins.
+# On its 20% core the macro placer put the 16 shadow macros of sgn_regs along two edges, which left
+# 393 um of edge for 4,348 connected pins that need 522 um, so its macros are fenced inside the core.
+# sgn_ctx at its layout size has 4,971 connected pins, which need 597 um, and its 30% core left 417 um
+# beside its two word macros.
+ifneq ($(filter sgn_ctx,$(DESIGN_NAME)),)
+  export CORE_UTILIZATION = 15
+endif
+ifneq ($(filter sgn_regs sgn_ctx,$(DESIGN_NAME)),)
+  export PRE_MACRO_PLACE_TCL = $(SGN_SYN_DIR)/macros.tcl
+  export SGN_MACRO_INSET = 12
+endif
+# The 112 macros of sgn_stat were packed at the 4 um spacing of a 2 um halo, where the row halo of
+# the platform leaves no site, and detailed placement found no site within reach for a buffer that
+# repair had put inside the array. A 4 um halo leaves 4 um of rows between macros, and a 30% core
+# holds the wider array at about the macro density that the 40% core had.
+ifneq ($(filter sgn_stat,$(DESIGN_NAME)),)
+  export CORE_UTILIZATION = 30
+  export SGN_MACRO_HALO = 4
+endif
+# The rest of sgn_gtd carries the ports of every FIFO cut from it as well as the unit's own, so its
+# core is sized by the pins. It had 6,463 ports for 13,711 cells before u_post was kept as a module
+# and flattened into it.
 ifneq ($(filter sgn_gtd_rest,$(DESIGN_NAME)),)
   export CORE_UTILIZATION = 8
 endif
