@@ -467,6 +467,10 @@ coverage, and ``make coverage`` merges the data of that one regression with ``ve
 and lists every file under ``rtl/`` with its line and branch rate. The goal is 90% of lines and 90%
 of branches in every file, taken from the top-level tests or from the unit testbench, whichever
 gives the higher figure. Branches count Verilator's block points beside its if, else and case arms.
+The rows marked ``plain`` in ``dv/tests/regress.txt`` (``activity_sparse``, the four runs of
+``activity_fixed8``, ``fixed_eight_ports`` and ``ingest_eight_ports``) run on the plain build,
+because a coverage run costs two and a half times as much, and give no coverage data. The goal and
+the cover points are met without them.
 
 Every exclusion sits in ``dv/coverage/exclusions.vlt`` as a ``coverage_off`` line with its reason
 in the comment above it.
