@@ -194,7 +194,7 @@ T4 are measured by ``activity_sparse`` and ``activity_fixed8``, and both meet th
        neighbour's link once per run. The SImax node carries what the fixed pass needs and the
        calendar keeps up to 160 walked nodes, so a fixed-like Alloc-ID is served from its node
        without a word access, and the granted bytes of that service stay in the node (rows W1 to
-       W5). The four runs of the second mix come to 354 to 358 accesses per port frame against
+       W5). The four runs of the second mix come to 358 to 362 accesses per port frame against
        about 404 (``make test``, ``activity_fixed8``).
      - activity_fixed8, node_service_stats, node_service_modify, node_service_reactivate,
        node_bytes_overflow, node_bytes_walks, tb_cal, tb_ctx, tb_gtd
@@ -345,9 +345,13 @@ T4 are measured by ``activity_sparse`` and ``activity_fixed8``, and both meet th
        minutes.
      - medium
      - Tests run shorter in the regression where their length is not what they measure, and
-       ``make long`` runs them at full length (``dv/tests/regress_long.txt``). Every stage prints
-       its wall and processor time, and ``.ci/run`` sums them in a table per stage.
-     - ``.ci/run`` (its stage table), not yet timed on two processors
+       ``make long`` runs them at full length (``dv/tests/regress_long.txt``). The activity and
+       eight-port runs, whose lines the other tests reach, run on the plain build, a third of the
+       cost of a coverage run. The top-level coverage model is compiled at ``-O2``, the checkers
+       are left out of line coverage, and the report checker updates only the bits written in a
+       cycle. Every stage prints its wall and processor time, and ``.ci/run`` sums them in a table
+       per stage.
+     - ``.ci/run`` on two processors (``taskset -c 0,1``), 87.1 minutes and 174 processor-minutes
    * - C2
      - The largest units could not be routed whole in reasonable time at any size set, because
        their largest logic serves every port.

@@ -85,7 +85,10 @@ alone by ``make synth-unit UNIT=<unit> SGN_SIZE=full``. Paths of note in those r
 
 * ``sgn_cal``. The overflow pulse of the insert queue is registered, because without the flop it
   runs from the insert join into the error counters of ``sgn_stat`` in one cycle and misses setup at
-  WC. The walked-node table (``u_due``) has not been timed at its 160 entries.
+  WC. At its layout size (``11dbc0e``) it misses WC setup by 153.1 ps on a path of depth 60 from
+  the engine mode (``mode``) to the node RAM enable of a bank (``node_enable``), and the
+  160-entry walked-node table (``u_due``) takes 137,496 of its cells. The path has not been cut by
+  a register. Before buffering and resizing the same run had +77.1 ps.
 * ``sgn_grant`` (``e7948ca``, the same RTL at ``215fe8e``). None of its worst paths runs through the
   ledger front.
 * ``sgn_pred`` (``e7948ca``, the same RTL at ``215fe8e``). It misses BC hold by 0.6 ps from
@@ -220,18 +223,18 @@ and before buffering, and slacks after buffering and resizing:
      - ``e7948ca``, the same RTL at ``215fe8e``
    * - ``sgn_ctx``
      - 1 bank of 64 Alloc-IDs
-     - 33,464
+     - 25,939
      - 2
-     - +368.1 ps
+     - +381.0 ps
      - +3.4 ps
-     - ``e7948ca``, before the node bytes moved into the SImax node
+     - ``dbfe300``, the same RTL as the current one
    * - ``sgn_cal``
      - 2 wheels
-     - 70,091
-     - 96
-     - +136.1 ps
+     - 258,505
+     - 136
+     - -153.1 ps
      - +11.4 ps
-     - ``02feb41``, before the walked-node table and the node bytes
+     - ``11dbc0e``, before the walk cleared fired SImin nodes
    * - ``sgn_grant``
      - 1 port
      - 49,446
