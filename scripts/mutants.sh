@@ -72,9 +72,10 @@ apply() {
 }
 export -f apply
 
-# Prints the regression line (binary, test, seed, arguments) that a row test runs with.
+# Prints the regression line (binary, test, seed, arguments) that a row test runs with. A row that
+# the regression runs on the plain build is a top-level test like any other here.
 regress_line() {
-  grep -v -E '^\s*(#|$)' "$regress" | awk -v t="$1" '$2 == t { print; exit }'
+  grep -v -E '^\s*(#|$)' "$regress" | awk -v t="$1" '$2 == t { if ($1 == "plain") $1 = "tb"; print; exit }'
 }
 export -f regress_line
 export regress
