@@ -93,7 +93,13 @@ $(BUILD)/cov/unit_$(1)/Vtb: $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(wild
 endef
 $(foreach u,$(UNIT_TBS),$(eval $(call cov_unit_rule,$(u))))
 
-COV_BINARIES := $(BUILD)/cov/tb/Vtb_top $(foreach u,$(UNIT_TBS),$(BUILD)/cov/unit_$(u)/Vtb)
+# The grant bench also runs at the small build, whose ONU tables the proofs and gate-level benches use.
+$(BUILD)/cov/unit_grant_small/Vtb: $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(wildcard dv/unit/grant/*.sv) \
+                                   $(UNIT_COMMON) dv/unit/grant/tb_grant.f dv/coverage/exclusions.vlt
+	$(call verilate,$(BUILD)/cov/unit_grant_small,tb_grant,Vtb,$(COV_FLAGS) +define+SGN_SMALL -f dv/unit/grant/tb_grant.f)
+
+COV_BINARIES := $(BUILD)/cov/tb/Vtb_top $(foreach u,$(UNIT_TBS),$(BUILD)/cov/unit_$(u)/Vtb) \
+                $(BUILD)/cov/unit_grant_small/Vtb
 
 # REGRESSION AND COVERAGE
 # The regression runs once, on the coverage builds. Its logs go to $(BUILD)/logs, where the mutant

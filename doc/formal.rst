@@ -3,7 +3,8 @@ Formal proofs
 
 ``make formal`` proves the seal, the ledger, the calendar and the links of the SImax service chain
 with SymbiYosys at the small build (``SGN_SMALL``: 2 ports, 4 Alloc-IDs per port, so 8 in all, an
-8-slot wheel and ``MAX_RECORDS`` = 4). Each unit is proved in a harness of its own, which
+8-slot wheel and ``MAX_RECORDS`` = 4). The small build keeps all 1,024 ONU-IDs, so its ledger and
+surplus tables are those of the full-size build. Each unit is proved in a harness of its own, which
 instantiates the unit, drives every channel from free inputs and holds those inputs to the rules of
 ``doc/interface.rst``. The properties are read from checker modules, and the same checkers are
 bound into the design for Verilator, where each property is also written as a concurrent assertion
@@ -42,7 +43,8 @@ chain at one turn of the wheel plus ``SI_MAX``, which at the small build is 16 f
 three cycles per slot and three more per request, and the reset and the initialisation sweep take
 nine cycles, so a trace needs 63 cycles to end the walk of the 16th frame. The times below are
 from ``make formal`` with ``FORMAL_JOBS=2`` on two processors shared with other work, those of the
-calendar from a run of its tasks alone (``make formal FORMAL_PROOFS=cal``). The processor time of
+calendar from a run of its tasks alone (``make formal FORMAL_PROOFS=cal``) and those of the seal and
+the burst builder from a run of theirs (``make formal FORMAL_PROOFS="grant seal"``). The processor time of
 a task is what its processes used, Yosys included.
 
 .. list-table::
@@ -59,12 +61,12 @@ a task is what its processes used, Yosys included.
      - 3, unbounded
      - Every list of up to ``MAX_RECORDS`` records, windows first, in any number of bursts. ``seal``
        ``reach`` seals a list of four records in four bursts at cycle 11.
-     - 21 s
+     - 64 s
    * - ``ledger_room`` (``grant`` ``ledger``)
      - k-induction
      - 2, unbounded
      - Every job, from its start to the next.
-     - 1 s
+     - 3 s
    * - ``cal_due_once``, ``cal_due_in_time`` (``cal`` ``prove``)
      - bounded
      - 40
@@ -89,15 +91,15 @@ a task is what its processes used, Yosys included.
      - 8
      - The answers of cycles 5 to 8, up to four, which is ``MAX_RECORDS``. ``reach_fits`` answers
        the first fitting request at cycle 5.
-     - 10 s
+     - 16 s
    * - ``service_grant_listed`` (``grant`` ``listed``)
      - bounded
      - 24
      - One job and its list. ``reach_listed`` streams a list of two granted Alloc-IDs at cycle 20.
-     - 23 s
+     - 75 s
 
-The tasks used 1,100 s of processor time in all, 130 s of it in the reach tasks, which is about
-18 minutes and over the stage budget of about 15. The list invariants alone took 477 s. On the
+The tasks used about 1,240 s of processor time in all, about 150 s of it in the reach tasks, which
+is about 21 minutes and over the stage budget of about 15. The list invariants alone took 477 s. On the
 shared processors the run of every proof took 34 minutes of wall time and the calendar's run 20.
 
 The seal and the ledger are proved at every depth. The calendar and the service chain are not.
@@ -149,14 +151,17 @@ The tables are held to the following rules of the ledger.
        ties to the charges, with used). Every charge is positive or zero, so each running sum is at
        most the total.
    * - At most two windows, each of a window kind, and at most ``MAX_RECORDS`` records with the
-       windows. Every burst has at least one record, its ONU is below the number of ONUs and
-       differs from every other burst's ONU, and no two records share a table reference.
+       windows. Every burst has at least one record, its ONU differs from every other burst's ONU,
+       and no two records share a table reference.
      - The ledger's construction (``record_room``, ``onu_present`` and one front slot or RAM
        entry per Alloc-ID), checked at full size by ``records_within_limit`` and the list model of
        ``tb_grant``.
 
-No value is narrowed beyond these rules. The capacity, the four overheads, the report field, the
-byte sums, the ONUs and the order of the bursts are free for every seal, and a seal may start in any
+One value is narrowed beyond these rules. The ONU-IDs are drawn from 0 to 15 and 512 to 527, which
+holds pairs that share their low three or low nine bits, because with every 10-bit ONU-ID the
+induction did not close in five minutes. The seal indexes nothing by ONU-ID itself, and the ledger's
+ONU tables are covered by the ``grant`` tasks, whose ONU-IDs are free. The capacity, the four
+overheads, the report field, the byte sums and the order of the bursts are free for every seal, and a seal may start in any
 cycle in which the last one has ended. The running sums fit the capacity at each record as it is
 laid, so the harness checks that rule at each list write. To let k-induction close, the harness
 asserts the seal's invariants as immediate assertions. An idle seal holds no work and its burst
@@ -253,7 +258,7 @@ Burst builder
 
 * One job runs at a time, as the sequencer runs them, and its passes end at any cycle after its
   start. Only data requests are sent, and the serial-number and ranging windows are off.
-* The ONU of a request is below the number of ONUs of the build.
+* The ONU-ID of a request is below ``NUM_ONUS``, which at the small build takes in every 10-bit value.
 * Reduction: the ``ledger`` task keeps requests below 2^10 bytes and leaves the capacity free.
 * Reduction: the service tasks (``FIXED_FRAME``) fix the capacity at 500 bytes and keep requests
   below 2^8, so that the third or fourth record is refused. With a free capacity the solver does not

@@ -46,7 +46,9 @@ Each unit testbench runs on seeds 1 and 2.
    * - tb_grant
      - Ledger answers, the seal and the grant streams against the list model, for every granule,
        a list of 512 records sealed within the seal budget, random jobs with stream backpressure,
-       and reset.
+       and reset. Built at the small build, the bench runs ``tb_grant_small`` instead: two jobs
+       whose ONU-IDs share their low three or nine bits (8, 9 and 1, then 1, 1023 and 513), with
+       the records worked by hand, each ONU in its own burst.
    * - tb_rpt
      - Report and usage ingest against a reference of the ingest rules, with backpressure, holds,
        runs on one Alloc-ID and full-rate streams, the bitmaps read back, the demand scan, and no

@@ -5,13 +5,14 @@ package sgn_pkg;
   /* verilator lint_off UNUSEDPARAM */
 
   // SIZES
-  // The formal build shrinks the block to 2 ports, 8 Alloc-IDs and an 8-slot wheel.
+  // The formal build shrinks the block to 2 ports, 8 Alloc-IDs and an 8-slot wheel. It keeps every
+  // ONU-ID, because the ONU tables are indexed by the whole 10-bit ONU-ID.
 `ifdef SGN_SMALL
   localparam int unsigned NUM_PORTS = 2;
   localparam int unsigned ALLOCS_PER_PORT = 4;
   localparam int unsigned WHEEL_SLOTS = 8;
   localparam int unsigned MAX_RECORDS = 4;
-  localparam int unsigned NUM_ONUS = 8;
+  localparam int unsigned NUM_ONUS = 1024;
   localparam int unsigned SHADOW_DEPTH = 4;
   localparam int unsigned INSERT_QUEUE_DEPTH = 16;
   localparam int unsigned STAT_QUEUE_DEPTH = 16;

@@ -942,6 +942,36 @@ module tb_grant;
     end
   endtask
 
+  // Small build only. Each ONU opens its own burst and pays its own overhead, whatever the low bits of
+  // its ONU-ID. With two front slots the third burst of a job lives in the burst RAM.
+  task automatic phase_onu_ids();
+    request_t items[$];
+
+    port_cfg[0] = make_cfg(MAX_CAPACITY, 16, 0, 4, 40, 0, 0, 0);
+    items = '{
+        make_request(0, 8, 0, 100, 0, 1),
+        make_request(1, 9, 0, 110, 0, 1),
+        make_request(2, 8, 0, 120, 0, 1),
+        make_request(3, 1, 0, 130, 0, 1)
+    };
+    hand_job("ONU-IDs 8, 9 and 1", 0, items, '{'{1, 100}, '{1, 110}, '{1, 120}, '{1, 130}},
+             '{laid(0, 8, 40, 100, 0, 0), laid(2, 8, 140, 120, 0, 0), laid(1, 9, 300, 110, 0, 0),
+               laid(3, 1, 450, 130, 0, 0)});
+
+    // ONU 513 shares the low nine bits of ONU 1
+    port_cfg[1] = make_cfg(MAX_CAPACITY, 16, 0, 4, 40, 0, 0, 0);
+    items = '{
+        make_request(0, 1, 0, 100, 0, 1),
+        make_request(1, 1023, 0, 110, 0, 1),
+        make_request(2, 513, 0, 120, 0, 1),
+        make_request(3, 1, 0, 130, 0, 1)
+    };
+    hand_job("ONU-IDs 1, 1023 and 513", 1, items, '{'{1, 100}, '{1, 110}, '{1, 120}, '{1, 130}},
+             '{laid(0, 1, 40, 100, 0, 0), laid(3, 1, 140, 130, 0, 0), laid(1, 1023, 310, 110, 0, 0),
+               laid(2, 513, 460, 120, 0, 0)});
+    drain("ONU-ID jobs");
+  endtask
+
   // MAIN
   initial begin
     seed = seed_random();
@@ -981,6 +1011,12 @@ module tb_grant;
     rst_n <= 1'b1;
     @(posedge clk);
 
+`ifdef SGN_SMALL
+    phase_onu_ids();
+    $display("tb_grant: %0d jobs, %0d lists and %0d beats streamed at the small build", jobs_run, lists_checked,
+             beats_checked);
+    $display("TEST PASSED: tb_grant_small");
+`else
     phase_hand();
     phase_granules();
     phase_full();
@@ -998,6 +1034,7 @@ module tb_grant;
              ledger_checks);
     $display("tb_grant: %0d lists and %0d beats streamed, %0d cycles", lists_checked, beats_checked, cycle);
     $display("TEST PASSED: tb_grant");
+`endif
     $finish;
   end
 

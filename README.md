@@ -174,7 +174,8 @@ service costs no word access when its node is in the walked-node table, which he
 | commit, statistics read, delta flush | 0 | 0 |
 | total | 28.3 | 152.7 |
 
-`make formal` proves these properties at the small build (2 ports of 4 Alloc-IDs, an 8-slot wheel).
+`make formal` proves these properties at the small build (2 ports of 4 Alloc-IDs, an 8-slot wheel,
+all 1,024 ONU-IDs).
 The seal's and the ledger's close by k-induction, the seal taken alone with the ledger's answers
 as free inputs under its proved invariants. The others are bounded in cycles from reset, short of
 the 63 cycles of one turn of the wheel plus `SI_MAX`. The *Formal proofs* note says what each depth
@@ -182,13 +183,13 @@ reaches.
 
 | property | depth | result | processor time |
 | --- | --- | --- | ---: |
-| `seal_no_overlap`, `seal_within_capacity`, `seal_burst_per_onu` | unbounded | pass | 21 s |
-| `ledger_room` | unbounded | pass | 1 s |
+| `seal_no_overlap`, `seal_within_capacity`, `seal_burst_per_onu` | unbounded | pass | 64 s |
+| `ledger_room` | unbounded | pass | 3 s |
 | `cal_due_once`, `cal_due_in_time` | 40 | pass | 222 s |
 | calendar list invariants (links agree, every linked node reached from its slot's head, one place per event) | 32 | pass | 477 s |
 | `service_urgent_first`, `service_urgent_sized`, `service_urgent_outcome`, `service_due_settled`, `service_access_order` | 22 | pass | 216 s |
-| `service_grant_fits` | 8 | pass | 10 s |
-| `service_grant_listed` | 24 | pass | 23 s |
+| `service_grant_fits` | 8 | pass | 16 s |
+| `service_grant_listed` | 24 | pass | 75 s |
 
 Synthesis gives the cells of each unit's part of `make synth` at full size, with the unit timed
 alone by `make synth-unit UNIT=<unit> SGN_SIZE=full` and the SDC's unit budget on its interface
@@ -254,6 +255,7 @@ gate-level flows.
 - The in-flight FIFOs of `sgn_gtd` and `sgn_pred` take no backpressure, because they rely on the context join's bound on accesses in flight (their checkers catch an overflow).
 - When every contender of an ONU drops out of the water-fill, its reserved overhead goes to the leftover pass in round-robin order rather than by weight, because the ceiling search keeps it.
 - The layout size sets of `rtl/sgn_pkg.sv` repeat every size parameter, so a new parameter must be added to each set.
+- `make gate` has not run since the small build kept all 1,024 ONU-IDs. Its ledger burst table of 1,024 entries now maps onto register-file macros, for which the gate-level benches load no simulation model.
 - The report buffer's checker samples a proxy at entry close (writes pending for the port) rather than the word a write carries at the bank.
 
 ## Release
