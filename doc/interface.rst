@@ -18,6 +18,14 @@ Numbering and sizes
 An Alloc-ID is 12 bits wide and is formed as ``{port[2:0], local[8:0]}``. Every port owns the
 Alloc-IDs whose port field is its own number, with local indices 0 to 511.
 
+The small build (``SGN_SMALL``), which the proofs and the gate-level benches run, forms an Alloc-ID
+as ``{port[0], local[1:0]}``, so its Alloc-IDs are 0 to 7. There, ``STAGE_CMD`` and ``IND_CMD`` of
+an Alloc-ID from 8 up answer SLVERR, and such a ``STAGE_CMD`` flags ``ERR_COMMIT`` on port
+``ALLOC_ID[2]``. A report or usage record of an Alloc-ID from 8 up flags ``ERR_MALFORMED`` on the
+port that took it, as for another port's Alloc-ID. With a shadow FIFO of 4 entries the ``STAGE``
+level stops at 4 and a fifth command answers SLVERR, and with an input FIFO of 4 records
+``usg_ready`` needs one free entry and ``rpt_ready`` two.
+
 A tick that carries frame number *n* starts frame *n*. The list built after that tick is for frame
 *n* + 1, which we call the list frame *L*. Frame numbers are 16 bits and all frame arithmetic wraps
 modulo 2^16. Frame *a* is at or before frame *b* when (*b* - *a*) mod 2^16 is below 2^15, and the
@@ -26,20 +34,26 @@ slot *f* mod ``WHEEL_SLOTS``.
 
 .. table:: Sizes
 
-   =================== ========= ==========================================================
-   Name                Value     Meaning
-   =================== ========= ==========================================================
-   ``NUM_PORTS``       8         ports, each with its own tick, streams and registers
-   ``ALLOCS_PER_PORT`` 512       Alloc-IDs per port, 4,096 in all
-   ``MAX_RECORDS``     512       records per list, quiet windows included
-   ``MAX_CAPACITY``    155,520   largest frame capacity in bytes
-   ``WHEEL_SLOTS``     1,024     calendar slots per port, also the largest SImax and SImin
-   ``SHADOW_DEPTH``    16        staged context changes per port
-   ``INGEST_DEPTH``    16        reports and usage records held per port before they apply
-   ``JOB_BUDGET``      3,750     cycles allowed from a cutoff to the seal of its list
-   ``NUM_PROFILES``    4         burst profiles per port, each with its own overhead
-   ``MAX_GRANULE_LOG`` 4         the granule is 2^GRANULE bytes, so 1 to 16 bytes
-   =================== ========= ==========================================================
+   =================== ========= ========= ================================================
+   Name                Value     Small     Meaning
+   =================== ========= ========= ================================================
+   ``NUM_PORTS``       8         2         ports, each with its own tick, streams and
+                                           registers
+   ``ALLOCS_PER_PORT`` 512       4         Alloc-IDs per port, 4,096 in all, 8 when small
+   ``MAX_RECORDS``     512       4         records per list, quiet windows included
+   ``NUM_ONUS``        1,024     1,024     ONU-IDs, each with its own burst in a list
+   ``MAX_CAPACITY``    155,520   155,520   largest frame capacity in bytes
+   ``WHEEL_SLOTS``     1,024     8         calendar slots per port, also the largest SImax
+                                           and SImin
+   ``SHADOW_DEPTH``    16        4         staged context changes per port
+   ``INGEST_DEPTH``    16        4         reports and usage records held per port before
+                                           they apply
+   ``JOB_BUDGET``      3,750     3,750     cycles allowed from a cutoff to the seal of its
+                                           list
+   ``NUM_PROFILES``    4         4         burst profiles per port, each with its own
+                                           overhead
+   ``MAX_GRANULE_LOG`` 4         4         the granule is 2^GRANULE bytes, so 1 to 16 bytes
+   =================== ========= ========= ================================================
 
 The block runs on one 480 MHz clock, which gives 60,000 cycles per 125 µs frame. A number of
 cycles in this document counts rising edges of ``clk``.
@@ -283,7 +297,8 @@ values after the command, so software rewrites only the words that change.
    ``STAGE_WORD2``  [21:11]  ``SI_MIN``       smallest surplus interval in frames (SImin)
    ``STAGE_WORD2``  [24:22]  ``RANGE``        flexible range in frames
    ``STAGE_WORD3``  [10:0]   ``OFFSET``       flexible offset in frames
-   ``STAGE_WORD3``  [19:11]  ``COMPANION``    local index of the colorless companion
+   ``STAGE_WORD3``  [19:11]  ``COMPANION``    local index of the colorless companion, [12:11]
+                                              at the small build
    ``STAGE_WORD4``  [17:0]   ``PRED_CAP``     cap of colorless grants and rate estimates in bytes
    ``STAGE_CMD``    [11:0]   ``ALLOC_ID``     Alloc-ID to change, its port field selects the FIFO
    ``STAGE_CMD``    [13:12]  ``OP``           ``commit_op_e``: 0 activate, 1 modify,
@@ -325,6 +340,9 @@ in ``IND_DATA4``. All five data registers change in the same cycle.
    [8:0]       ``companion``    ``COMPANION``
    =========== ================ ===================================================
 
+At the small build ``companion`` is 2 bits wide, so the context word has 117 bits and every field
+above ``companion`` sits 7 bits lower than in the table (``active`` at bit 116).
+
 .. table:: Request word (``request_t``, 77 bits)
 
    =========== ======================== ===========================================
@@ -333,7 +351,7 @@ in ``IND_DATA4``. All five data registers change in the same cycle.
    [76:53]     ``request``              bytes still asked for
    [52:37]     ``activation_frame``     list frame of the activation
    [36]        ``guard``                activation-frame check armed
-   [35]        ``eligible``             eligibility as last written, see `Surplus`_
+   [35]        ``eligible``             eligibility as last written, see `Write-back`_
    [34]        ``queue_empty``          queue inferred empty (non-reporting only)
    [33:16]     ``rate``                 arrival estimate in bytes per frame
    [15:0]      ``last_report_frame``    frame of the last accepted report
@@ -364,7 +382,8 @@ through these steps once per frame:
    its SImin events set eligible bits.
 4. Reports and usage records are applied as they arrive, and until the cutoff they all count for
    list *L*.
-5. At the cutoff, ``CUTOFF`` cycles after the tick, the port's job is queued.
+5. At the cutoff, ``CUTOFF`` cycles after the cycle in which ``tick_valid`` is high, the port's
+   job is queued. A record taken in the cutoff cycle or later counts for the next list.
 6. The job builds and seals list *L* into a free list buffer, and the list streams out.
 7. At the deadline, ``DEADLINE`` cycles after the tick, a job that has not sealed is late.
 
@@ -406,7 +425,8 @@ no error.
 **Overrun.** A tick that finds the port's previous job queued or running flags ``ERR_OVERRUN``. Its
 commit and walk wait for that job to seal. A tick that comes while an earlier tick's commit or
 walk is still pending also flags ``ERR_OVERRUN``. When that commit has not started, the two merge
-into one commit at the newer *L* and one walk that ends at it, capped at ``WHEEL_SLOTS`` slots.
+into one commit at the newer *L* and one walk that ends at it, capped at ``WHEEL_SLOTS`` slots. As
+for a tick error, the frames before *L* are walked before the commit and *L* after it.
 Otherwise the new tick's commit and walk follow once the earlier walk has ended.
 
 **Walk timing.** A walk that waits for its lead starts at once when the port's job of *L* has been
@@ -660,18 +680,18 @@ lowering and a move of one candidate against the reference model, with ``ERR_BUD
   deadline is at or before *L* and the missed flag is clear, one miss is counted and the missed flag
   is set.
 * A modify at *L* that changes ``SI_MAX`` or ``OFFSET`` moves a linked event to exactly
-  max(previous service + new ``OFFSET``, *L*), books the new *k* there and sets the deadline to the
-  previous service + new ``SI_MAX``. When that deadline is before *L* and the missed flag is clear,
-  one miss is counted and the missed flag is set. A due event only takes the new deadline. When
-  both are unchanged the event stays in its frame *f*. If it is linked, is not carried and its
-  booked amount differs from the *k* of the modify, it is re-booked there: the booked amount of
-  *f* becomes max(booked - old booked amount, 0) + *k*, the event's booked amount becomes *k*,
-  and ``ERR_BUDGET`` is flagged when the new booked amount of *f* is above ``GTD_BUDGET``. The
-  *k* of the modify is computed from the new context and the port's registers at the commit, so
-  a modify that changes ``AB_MIN``, ``PROFILE`` or ``REPORTING``, or follows a change of
-  ``MIN_GRANT``, the profile overheads or ``REPORT_BYTES``, re-books. Every modify also rewrites
-  the node's copy of the fields that the fixed pass serves from (see `Fixed pass`_), wherever the
-  event is.
+  max(previous service + new ``OFFSET``, *L*), books the new *k* there, keeps its carry flag and
+  sets the deadline to the previous service + new ``SI_MAX``. When that deadline is before *L* and
+  the missed flag is clear, one miss is counted and the missed flag is set. A due event only takes
+  the new deadline. When both are unchanged the event stays in its frame *f*. If it is linked, is
+  not carried and its booked amount differs from the *k* of the modify, it is re-booked there: the
+  booked amount of *f* becomes max(booked - old booked amount, 0) + *k*, the event's booked amount
+  becomes *k*, and ``ERR_BUDGET`` is flagged when the new booked amount of *f* is above
+  ``GTD_BUDGET``. The *k* of the modify is computed from the new context and the port's registers
+  at the commit, so a modify that changes ``AB_MIN``, ``PROFILE`` or ``REPORTING``, or follows a
+  change of ``MIN_GRANT``, the profile overheads or ``REPORT_BYTES``, re-books. Every modify also
+  rewrites the node's copy of the fields that the fixed pass serves from (see `Fixed pass`_),
+  wherever the event is.
 * A deactivation unlinks the event and releases its booking.
 
 A counted miss increments the statistics ``misses`` and flags ``ERR_MISS`` on the Alloc-ID's port.
@@ -686,8 +706,10 @@ moved. When it fires, it is linked again at the wanted frame if that frame is st
 otherwise it makes the Alloc-ID eligible and becomes idle, so the next SImin event is linked anew
 however many frames later it is posted. With ``SI_MIN`` = 1 no event is posted and the Alloc-ID
 stays eligible. A deactivation leaves a linked SImin event in place. When it fires it sets no bit,
-and a later activation makes the Alloc-ID eligible on its own. An event is live from its posting
-until it fires or the Alloc-ID is deactivated.
+and a later activation makes the Alloc-ID eligible on its own. When the new instance receives
+surplus before that event fires, the event takes the new wanted frame and is live again, so it is
+linked again at that frame when it fires, or makes the Alloc-ID eligible if the frame has come. An
+event is live from its posting until it fires or the Alloc-ID is deactivated.
 
 **Walk.** Walking frame *f* empties slot *f* mod ``WHEEL_SLOTS``. Each SImax event found there
 becomes due. An event is urgent when its missed flag is set or its deadline modulo ``WHEEL_SLOTS``
@@ -839,8 +861,9 @@ left)) is at least ``MIN_GRANT`` becomes a contender of its tier, in visit order
 ``MIN_GRANT`` makes no contender, and such a request is served at the Alloc-ID's next SImax event.
 
 Third, a predictive reporting Alloc-ID whose guaranteed request is granted is noted for the colorless
-pass. The fixed pass notes the ones it grants in the same way, so every served event of a
-predictive Alloc-ID is noted exactly once, and a visit that is not due notes nothing.
+pass. The fixed pass notes the predictive reporting Alloc-IDs that it grants in the same way, so
+every served event of a predictive reporting Alloc-ID is noted exactly once, and a visit that is not
+due notes nothing. A non-reporting predictive Alloc-ID gets no colorless grant.
 
 Colorless pass
 ~~~~~~~~~~~~~~
@@ -913,7 +936,8 @@ eligible bits in any tier that is not its own are cleared. An Alloc-ID that rece
 ``SI_MIN`` above 1 loses its eligible bit, gets ``eligible`` = 0 in its request word and posts an
 SImin event.
 The walk sets the eligible bit again without writing the request word, so ``eligible`` in an
-indirect read shows the value last written.
+indirect read shows the value last written. An activation writes 1 and a deactivation clears the
+whole request word, and no other write changes ``eligible``.
 
 The SImax events of a job are posted in this order: the fixed pass in its visit order, then the
 demand pass in its visit order.
