@@ -40,10 +40,15 @@ proc port_delays {ports input_max output_max} {
 }
 
 # UNIT PORTS
-# A unit laid out alone faces another unit, which gives each side 30% of the period for its
-# clock-to-output or setup and the wire across.
+# A unit or partition laid out alone meets another one at every data port, and the two sides of each
+# cut share one period. The driver must settle its output by half the period and the receiver has the
+# other half to its flop. Neither side can take less, because outputs decoded in logic and inputs
+# that feed logic are both common. A path straight from an input to an output is left no time and
+# fails, so it must be registered on one side.
+set cut_share 0.5
 set data_inputs [all_inputs -no_clocks]
-port_delays [concat $data_inputs [all_outputs]] [expr {0.3 * $clk_period}] [expr {0.3 * $clk_period}]
+port_delays [concat $data_inputs [all_outputs]] [expr {$cut_share * $clk_period}] \
+  [expr {(1 - $cut_share) * $clk_period}]
 
 # TOP-LEVEL PORTS
 # Reset comes straight from a synchronizer flop, so most of the period is left for the reset tree.

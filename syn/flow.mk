@@ -79,8 +79,9 @@ synth-part-glue:
 
 # One unit from the same config and SDC, to check its timing in minutes rather than an hour
 # (make synth-unit UNIT=sgn_grant). Paths between the unit's own flops and macros are timed as in
-# the full design. Its interface ports take the 30% unit budget of the SDC, so a path that crosses
-# into another unit is only estimated, and the hold figures at those ports are not the full design's.
+# the full design. Its interface ports take the cut budget of the SDC, half the period on each side,
+# so a path through the unit from port to port fails. The hold figures at those ports are not the full
+# design's.
 # A unit with a layout size in syn/config.mk is built at that size unless SGN_SIZE=full is given.
 synth-unit: syn-setup
 	@test -n "$(UNIT)" || { echo "UNIT must name a unit, for example UNIT=sgn_grant"; exit 1; }
@@ -103,8 +104,9 @@ PNR_UNITS ?= sgn_act sgn_pred sgn_seq sgn_regs
 # that route in an hour at every size set. It is synthesized at its layout size, and then each listed
 # instance is laid out alone (sgn_rpt_ingest_take for u_ingest/u_take), as is the rest of the unit
 # (sgn_rpt_rest). Each partition has the partitions below it cut out and their pins made ports, so
-# every cell of the unit is in one partition, and every partition takes the unit budget of the SDC on
-# its ports. PNR_UNITS may name a unit or a partition.
+# every cell of the unit is in one partition, and every partition takes the cut budget of the SDC on
+# its ports, like a unit. A path through a cut instance from pin to pin therefore fails in one of the
+# partitions. PNR_UNITS may name a unit or a partition.
 SGN_PARTITIONED := $(shell sed -n 's/^SGN_PARTITIONS\.\(sgn_[a-z]*\) *=.*/\1/p' syn/config.mk)
 sgn_instances = $(shell sed -n 's/^SGN_PARTITIONS\.$(1) *= *//p' syn/config.mk)
 part_name = $(1)_$(subst .u_,_,$(subst /u_,_,$(2:u_%=%)))
