@@ -256,6 +256,8 @@ module sgn_regs
     WRITE_IDLE,
     WRITE_EXECUTE,
     WRITE_CSR_MERGE,
+    WRITE_CSR_STORE,
+    WRITE_CSR_ANSWER,
     WRITE_INDIRECT,
     WRITE_RESPONSE
   } write_state_e;
@@ -393,6 +395,7 @@ module sgn_regs
   logic write_csr_read;
   logic write_csr_write;
   logic write_csr_hit;
+  logic [AXI_DATA_W-1:0] write_csr_word;
   logic [AXI_DATA_W-1:0] write_csr_merged;
   logic [AXI_DATA_W-1:0] write_csr_data;
 
@@ -405,9 +408,9 @@ module sgn_regs
   assign write_csr_read = write_execute && (write_decode.sel == SEL_FORWARD) && write_decode.stat_rw &&
       !full_strobe;
   assign write_csr_write = (write_execute && (write_decode.sel == SEL_FORWARD) && !write_csr_read) ||
-      (write_state == WRITE_CSR_MERGE && write_csr_hit);
-  assign write_csr_merged = apply_strobes(stat_csr.rdata, write_data, write_strobe);
-  assign write_csr_data = (write_state == WRITE_CSR_MERGE) ? write_csr_merged : (write_data & strobe_mask);
+      (write_state == WRITE_CSR_STORE && write_csr_hit);
+  assign write_csr_merged = apply_strobes(write_csr_word, write_data, write_strobe);
+  assign write_csr_data = (write_state == WRITE_CSR_STORE) ? write_csr_merged : (write_data & strobe_mask);
 
   // Write sequence
   logic ind_done;
@@ -419,7 +422,6 @@ module sgn_regs
       SEL_STAGE_CMD: execute_resp = stage_accept ? RESP_OKAY : RESP_SLVERR;
       SEL_IND_CMD: execute_resp = ind_accept ? RESP_OKAY : RESP_SLVERR;
       SEL_CAPACITY, SEL_GRANULE: execute_resp = write_value_valid ? RESP_OKAY : RESP_SLVERR;
-      SEL_FORWARD: execute_resp = stat_csr.hit ? RESP_OKAY : RESP_SLVERR;
       default: ;
     endcase
   end
@@ -431,6 +433,7 @@ module sgn_regs
       w_held <= 1'b0;
       write_resp <= RESP_OKAY;
       write_csr_hit <= 1'b0;
+      write_csr_word <= '0;
     end else begin
       if (aw_accept) aw_held <= 1'b1;
       if (w_accept) w_held <= 1'b1;
@@ -442,16 +445,28 @@ module sgn_regs
         WRITE_EXECUTE: begin
           write_resp <= execute_resp;
           if (write_csr_read) begin
-            write_csr_hit <= stat_csr.hit;
-            write_state   <= WRITE_CSR_MERGE;
+            write_state <= WRITE_CSR_MERGE;
+          end else if (write_csr_write) begin
+            write_state <= WRITE_CSR_ANSWER;
           end else if (ind_start) begin
             write_state <= WRITE_INDIRECT;
           end else begin
             write_state <= WRITE_RESPONSE;
           end
         end
+        // The read word is registered before the merge, so no path runs from the flops of
+        // sgn_stat through the merge and back into them.
         WRITE_CSR_MERGE: begin
-          write_resp  <= (write_csr_hit && stat_csr.hit) ? RESP_OKAY : RESP_SLVERR;
+          write_csr_hit  <= stat_csr.hit;
+          write_csr_word <= stat_csr.rdata;
+          write_state    <= WRITE_CSR_STORE;
+        end
+        WRITE_CSR_STORE: begin
+          write_resp  <= write_csr_hit ? RESP_OKAY : RESP_SLVERR;
+          write_state <= WRITE_RESPONSE;
+        end
+        WRITE_CSR_ANSWER: begin
+          write_resp  <= stat_csr.hit ? RESP_OKAY : RESP_SLVERR;
           write_state <= WRITE_RESPONSE;
         end
         WRITE_INDIRECT: begin
@@ -708,7 +723,6 @@ module sgn_regs
   reg_decode_t read_decode;  // stat_rw matters to writes only
   /* verilator lint_on UNUSEDSIGNAL */
   logic read_csr;
-  logic read_csr_hit;
   logic [AXI_DATA_W-1:0] read_value;
   logic [AXI_DATA_W-1:0] read_data;
   logic [1:0] read_resp;
@@ -772,9 +786,8 @@ module sgn_regs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_state <= READ_IDLE;
-      read_data <= '0;
-      read_resp <= RESP_OKAY;
-      read_csr_hit <= 1'b0;
+      read_data  <= '0;
+      read_resp  <= RESP_OKAY;
     end else begin
       case (read_state)
         READ_IDLE: begin
@@ -786,13 +799,12 @@ module sgn_regs
             read_resp  <= RESP_OKAY;
             read_state <= READ_RESPONSE;
           end else if (read_csr) begin
-            read_csr_hit <= stat_csr.hit;
-            read_state   <= READ_CSR;
+            read_state <= READ_CSR;
           end
         end
         READ_CSR: begin
-          read_data  <= read_csr_hit ? stat_csr.rdata : '0;
-          read_resp  <= read_csr_hit ? RESP_OKAY : RESP_SLVERR;
+          read_data  <= stat_csr.hit ? stat_csr.rdata : '0;
+          read_resp  <= stat_csr.hit ? RESP_OKAY : RESP_SLVERR;
           read_state <= READ_RESPONSE;
         end
         READ_RESPONSE: begin

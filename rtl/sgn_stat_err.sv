@@ -45,6 +45,7 @@ module sgn_stat_err
   logic hit_status;
   logic hit_enable;
   logic hit_count;
+  logic hit_q;
 
   assign port_offset = csr.addr - REG_PORT_BASE;
   assign reg_offset = port_offset[OFFSET_W-1:0];
@@ -60,7 +61,6 @@ module sgn_stat_err
   assign hit_count = in_ports && (reg_offset >= OFFSET_W'(PREG_ERR_COUNT0)) &&
       (count_offset[1:0] == 2'b00) && ((count_offset >> 2) < OFFSET_W'(NUM_ERRS));
 
-  assign csr.hit = hit_irq_status || hit_irq_enable || hit_status || hit_enable || hit_count;
 
   // ACCESSES
   logic write_access;
@@ -123,6 +123,16 @@ module sgn_stat_err
   end
 
   // READ DATA
+  // The hit is registered with the read data, so the address decode and the master's use of the
+  // answer fall in different cycles.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hit_q <= 1'b0;
+    end else if (csr.valid) begin
+      hit_q <= hit_irq_status || hit_irq_enable || hit_status || hit_enable || hit_count;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rdata_q <= '0;
@@ -137,6 +147,7 @@ module sgn_stat_err
   end
 
   assign csr.rdata = rdata_q;
+  assign csr.hit = hit_q;
   assign irq = irq_q && rst_n;
 
 endmodule

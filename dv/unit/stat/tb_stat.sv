@@ -137,6 +137,8 @@ module tb_stat;
   logic [NUM_PORTS-1:0] model_irq_enable;
   logic model_irq;
   logic rdata_due;
+  logic hit_due;
+  logic hit_expected;
   logic [AXI_DATA_W-1:0] rdata_expected;
   bit register_address[logic [AXI_ADDR_W-1:0]];
   longint responses_checked;
@@ -173,6 +175,7 @@ module tb_stat;
     model_irq_enable = '0;
     model_irq = 1'b0;
     rdata_due = 1'b0;
+    hit_due = 1'b0;
   endfunction
 
   function automatic void model_apply(int unsigned source, stat_event_t item);
@@ -456,6 +459,9 @@ module tb_stat;
         responses_checked++;
       end
     end
+    if (hit_due && (csr.hit !== hit_expected)) begin
+      fail($sformatf("hit is %b, expected %b", csr.hit, hit_expected));
+    end
     if (rdata_due) begin
       if (csr.rdata !== rdata_expected) begin
         fail($sformatf("register read returned %h, expected %h", csr.rdata, rdata_expected));
@@ -515,9 +521,8 @@ module tb_stat;
     end
 
     // Registers
-    if (csr_valid && (csr.hit !== register_address.exists(csr_addr))) begin
-      fail($sformatf("hit is %b for address %h", csr.hit, csr_addr));
-    end
+    hit_due = csr_valid;
+    if (hit_due) hit_expected = register_address.exists(csr_addr);
     rdata_due = csr_valid && !csr_write;
     if (rdata_due) begin
       rdata_expected = register_address.exists(csr_addr) ? model_read(csr_addr) : '0;
