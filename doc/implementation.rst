@@ -28,8 +28,8 @@ port.
 
    * - Ports
      - Maximum delay
-   * - Inputs and outputs of a unit built alone
-     - 30%
+   * - Inputs and outputs of a unit or partition built alone
+     - 50%
    * - ``rst_n``
      - 15%
    * - AXI4-Lite and ``irq``
@@ -49,6 +49,84 @@ ideal clock. The neighbour sits behind a clock tree as deep as ours, so after cl
 the two insertion delays cancel. Timed from the ideal clock, every input of ``sgn_seq`` misses hold
 after clock tree synthesis by up to 168 ps, which is more than hold repair can buffer.
 
+Cuts
+^^^^
+
+A unit or partition laid out alone meets its neighbours at every interface port. We budget each cut
+so that its two sides add up to one period. Every input of a unit or partition takes half the
+period as input delay, and every output takes the other half as output delay. A flop-to-flop path
+across one cut is then bounded by the period, whichever side holds its logic.
+
+We split at half because both sides carry logic. In ``make synth-unit`` the decoded outputs of
+``sgn_gtd`` toward the insert join and the inputs of ``sgn_seq`` from the job handshake each take
+close to half a period, so a smaller share for either side would fail them.
+
+A path that runs from an input of a unit straight to one of its outputs is left no time and fails
+in that unit. Such a path crosses two cuts, and unit by unit it would otherwise pass while the
+joined path misses the clock. Each one must be registered on one side. The paths below remain,
+listed from the small build's netlist, and each fails in its unit or partition.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - Unit or partition
+     - From
+     - To
+   * - ``sgn_cal``
+     - ``commit.valid``, ``commit.port``, ``walk.valid``, ``walk.port``, ``inserts_held``
+     - ``commit.ready``, ``walk.ready``, ``walk.inserts_pending``
+   * - ``sgn_ctx``
+     - requests of the four client ports, ``bytes.merge_valid``, ``bytes.lock``
+     - ``req_ready`` of every client, ``bytes.merge_ready``, ``bytes.read_release``
+   * - ``sgn_ctx``
+     - ``indirect_port.req_port``, ``indirect_port.req_local``, ``stat.rsp_valid``, ``stat.rsp_data``
+     - ``bytes.read_port``, ``bytes.read_local``, ``indirect_port.stat_valid``,
+       ``indirect_port.stat_word`` (wired through)
+   * - ``sgn_gtd``
+     - ``node.hold_moves``
+     - ``insert.valid``, ``note.valid``, ``visit.valid``
+   * - ``sgn_pred``
+     - ``colorless.query_local``
+     - ``colorless.query_hit``
+   * - ``sgn_rpt``
+     - ``held.look_valid``, ``held.look_local``
+     - ``held.hit``, ``held.records``
+   * - ``sgn_seq``
+     - ``ingest.busy``
+     - ``tick.commit_valid``
+   * - ``sgn_stat``
+     - ``cal_port.valid``, ``ctx_port.valid``
+     - ``cal_port.ready``, ``ctx_port.ready``
+   * - ``sgn_cal_due`` (``u_due``)
+     - ``take``, ``take_port``, ``take_local``, ``hold_moves``
+     - ``hit``, ``hit_node``, ``present``, ``lookup.hold_moves``
+   * - ``sgn_cal_place`` (``u_place``)
+     - ``op_valid``, ``op``, ``due_hit``
+     - ``busy``, ``due_take``, ``req``
+   * - ``sgn_rpt_held`` (``u_held``)
+     - the query and look-up inputs, ``banks.writing``, ``port_held``
+     - the query and look-up answers, ``orphan_valid``
+   * - ``sgn_rpt_ingest`` (``u_ingest``)
+     - the query answers of ``u_held``, ``ctx.req_ready``, ``ingest.hold``
+     - ``close_valid``, ``put_valid``, ``orphan_take``, ``orphan_port``
+   * - ``sgn_rpt_take`` (``u_ingest/u_take``)
+     - ``hold``, ``orphan_valid``, ``rpt_valid``, ``usg_valid``, ``pop_done``
+     - ``active``, ``orphan_take``, ``orphan_port``
+   * - ``sgn_grant_ledger`` (``u_ledger``)
+     - ``open``
+     - ``alloc.req_ready``
+
+The reset is left out of this list. It reaches the valid and ready outputs of most units through
+one gate, which keeps a port from taking a transfer in reset, and it has its own input delay.
+The register port from ``sgn_regs`` to ``sgn_stat`` is registered on the ``sgn_stat`` side, which
+returns the address hit with the read data a cycle after the access, and ``sgn_regs`` registers
+the read word before it merges the byte strobes of a partial write into it.
+
+Only the joined netlist of ``make synth`` times a path across cuts whole, with the top's own port
+delays and no budget at the cuts. The layouts give each piece of a path against its half of the
+period, and no timing of the joined layouts is built.
+
 Synthesis
 ---------
 
@@ -67,10 +145,10 @@ A part that has finished is not run again unless its sources change. We split th
 because one synthesis of the whole maps the units one after another and takes hours.
 
 ``make synth-unit UNIT=<unit>`` synthesizes and times one unit from the same configuration and
-constraints. Paths between the unit's own flops and macros are timed as in the full design. Its
-interface ports take the 30% unit budget, so a path that crosses into another unit is only
-estimated, and the hold figures at those ports are not those of the full design. A unit with a
-layout size is built at that size unless ``SGN_SIZE=full`` is given.
+constraints. Paths between the unit's own flops and macros are timed as in the full design, and its
+interface ports take the cut budget (*Cuts* below). The hold figures at those ports are not those
+of the full design. A unit with a layout size is built at that size unless ``SGN_SIZE=full`` is
+given.
 
 ``make synth`` has not completed. On ``e7948ca`` its part for ``sgn_rpt`` ended with 588,643 cells
 before buffering, 156,914 of them in the report buffer (``u_held``), after 89 processor-minutes. ABC
@@ -220,35 +298,35 @@ and before buffering, and slacks after buffering and resizing:
      - 0
      - +834.7 ps
      - +16.2 ps
-     - ``e7948ca``, the same RTL at ``215fe8e``
+     - ``e7948ca``, the same RTL at ``215fe8e``, with 30% outside each port
    * - ``sgn_ctx``
      - 1 bank of 64 Alloc-IDs
      - 25,939
      - 2
-     - +381.0 ps
+     - -452.2 ps
      - +3.4 ps
-     - ``dbfe300``, the same RTL as the current one
+     - current
    * - ``sgn_cal``
      - 2 wheels
      - 258,505
      - 136
      - -153.1 ps
      - +11.4 ps
-     - ``11dbc0e``, before the walk cleared fired SImin nodes
+     - ``11dbc0e``, before the walk cleared fired SImin nodes, with 30% outside each port
    * - ``sgn_grant``
      - 1 port
-     - 49,446
+     - 81,975
      - 60
-     - +829.5 ps
+     - +371.0 ps
      - +10.9 ps
-     - ``02feb41``, before the TLAST and TUSER hold of its streams
+     - current
    * - ``sgn_rpt``
      - 2 ports of 128 Alloc-IDs
      - 84,627
      - 0
      - +565.6 ps
      - +16.2 ps
-     - ``02feb41``, before the report buffer and its take stage
+     - ``02feb41``, before the report buffer and its take stage, with 30% outside each port
 
 Partitions
 ^^^^^^^^^^
@@ -260,8 +338,9 @@ cuts its netlist. Each listed instance is laid out alone, named after its path
 (``sgn_gtd_rest``). A partition loses the listed instances below it, and every pin of a cut instance
 becomes a port, so each cell of the unit is in exactly one partition. A dotted name
 (``u_post.u_post_low``) reaches through a module that synthesis kept (``u_post``), which is
-flattened into the unit first, so its own logic goes with the rest. Every partition takes the
-30% unit budget of the SDC on its ports, so a path that crosses a cut is only estimated.
+flattened into the unit first, so its own logic goes with the rest. Every partition takes the cut
+budget of the SDC on its ports, like a unit, so a path through a cut instance from pin to pin
+fails in its partition.
 
 .. list-table::
    :header-rows: 1

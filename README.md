@@ -47,8 +47,11 @@ specified in the *Seginus-DBA interface specification*.
 
 The passes of a job run one after another, and four joins (`sgn_ctx_mux`, `sgn_insert_mux`,
 `sgn_bitmap_mux` and `sgn_alloc_mux`) put them on one context port, insert channel, bitmap channel
-and ledger channel. Each join registers both ways, so no combinational path crosses more than one
-unit boundary.
+and ledger channel. No combinational path runs through a join. Some units still answer a request
+in the cycle it arrives, so a path from one unit's flop can run through another unit into a third
+(`commit.valid` of `sgn_regs` through the walk handshake of `sgn_cal` into `sgn_seq`). The SDC gives
+each side of a unit or partition boundary half the period, so such a path fails the timing of the
+unit it runs through, and the known issues list those that remain.
 
 ## Features
 
@@ -108,7 +111,7 @@ make lint test elab coverage formal mutants
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its tests until one kills it |
 | `make long` | runs the full-length measurements of `dv/tests/regress_long.txt`: 2,000 frames of `surplus_random` on seeds 1 and 2 and of `fixed_guarantee` and `ingest_guarantee` on seed 1, and 1,000 frames of `surplus_fairness` |
 | `make synth` | synthesizes every unit and the top apart at full size, joins the netlists and times them at WC and BC |
-| `make synth-unit UNIT=<unit>` | synthesizes and times one unit, with the SDC's unit budget on its interface ports |
+| `make synth-unit UNIT=<unit>` | synthesizes and times one unit, with half the period on each side of its interface ports |
 | `make pnr` | lays out each unit of `PNR_UNITS` with the OpenROAD flow and prints the layout table |
 | `make power` | reads the activity of `surplus_saturation` into the power report of each unit laid out at full size |
 | `make gate` | synthesizes the small build and runs the gate-level benches on the netlist and the RTL |
@@ -191,23 +194,24 @@ reaches.
 | `service_grant_listed` | 24 | pass | 23 s |
 
 Synthesis gives the cells of each unit's part of `make synth` at full size, with the unit timed
-alone by `make synth-unit UNIT=<unit> SGN_SIZE=full` and the SDC's unit budget on its interface
-ports. Slacks are after buffering and resizing. The last column names the commit measured, or says
-current where the unit's RTL has not changed since the figure was measured, up to `e7948ca`.
+alone by `make synth-unit UNIT=<unit> SGN_SIZE=full`. Slacks are after buffering and resizing, with
+half the period on each side of the unit's interface ports, unless the last column says they were
+measured with 30% of the period outside each port. The last column names the commit measured, or
+says current where the unit's RTL has not changed since the figure was measured.
 
 | unit | standard cells | RAM macros | WC setup slack | BC hold slack | design |
 | --- | ---: | ---: | ---: | ---: | --- |
 | `sgn_rpt` | 588,643 (before buffering) | 0 | not timed | not timed | current |
-| `sgn_cal` | 243,965 | 160 | +300.6 ps | +11.4 ps | `e7948ca`, before the node bytes, the 160-entry walked-node table and the SImin write-back |
-| `sgn_ctx` | 213,512 | 160 | +204.9 ps | +3.4 ps | `1b3fb5c`, before the node bytes (at its layout size the current RTL has +381.0 ps and +3.4 ps) |
-| `sgn_sur` | 210,445 | 45 | +554.0 ps | +16.2 ps | current, slacks `1b3fb5c` |
-| `sgn_grant` | 136,237 | 116 | +647.0 ps | +10.9 ps | current |
-| `sgn_gtd` | 95,634 | 0 | +715.8 ps | +15.9 ps | `e7948ca`, before the node bytes |
-| `sgn_stat` | 35,842 | 112 | +280.6 ps | +16.2 ps | `1b3fb5c` |
-| `sgn_regs` | 28,105 | 16 | +759.2 ps | +4.8 ps | `1b3fb5c`, before the node-service rule change in `sgn_pkg` |
-| `sgn_pred` | 17,238 | 4 | +317.0 ps | -0.6 ps | current |
-| `sgn_seq` | 13,694 | 0 | +463.4 ps | +15.9 ps | `1b3fb5c`, before the walk lead |
-| `sgn_act` | 5,146 | 0 | +1,015.8 ps | +30.3 ps | `1b3fb5c` |
+| `sgn_cal` | 243,965 | 160 | +300.6 ps | +11.4 ps | `e7948ca`, before the node bytes, the 160-entry walked-node table and the SImin write-back, with 30% outside each port |
+| `sgn_ctx` | 213,512 | 160 | +204.9 ps | +3.4 ps | `1b3fb5c`, before the node bytes, with 30% outside each port (at its layout size the current RTL has -452.2 ps and +3.4 ps) |
+| `sgn_sur` | 210,445 | 45 | +554.0 ps | +16.2 ps | current, slacks `1b3fb5c`, with 30% outside each port |
+| `sgn_grant` | 136,237 | 116 | +647.0 ps | +10.9 ps | current, with 30% outside each port |
+| `sgn_gtd` | 103,710 | 0 | -229.4 ps | +15.9 ps | current |
+| `sgn_stat` | 35,603 | 112 | -292.7 ps | +16.1 ps | current |
+| `sgn_regs` | 27,909 | 16 | +326.2 ps | +15.9 ps | current |
+| `sgn_pred` | 17,238 | 4 | -516.2 ps | -0.6 ps | current |
+| `sgn_seq` | 15,686 | 0 | -168.2 ps | +15.9 ps | current |
+| `sgn_act` | 5,146 | 0 | +599.2 ps | +30.3 ps | current |
 | top and joins | 11,976 (with buffers) | 0 | not timed alone | not timed alone | `1b3fb5c`, before the node-byte wiring |
 
 Layout by `make pnr PNR_UNITS=<unit>` at 2,083 ps, WC and BC after routing, and power by
@@ -219,15 +223,17 @@ routing and the violations where detailed routing stopped. The design column rea
 | `sgn_act` | full | 5,906 | 744.4 µm² | 17.3% | +658.6 ps | +0.5 ps | 0 | 0 | 0.771 mW | current, flow before the pin spreading and clock-referenced port delays |
 | `sgn_pred` | full | 16,910 and 4 macros | 3,821.2 µm² | 30.8% | +100.4 ps | +2.7 ps | 0 | 0 | not measured | before the note-data gating of its RTL |
 | `sgn_seq` | full | 15,618 | 2,059.1 µm² | 31.3% | +128.9 ps | +15.1 ps | 0 | 0 | not measured | `215fe8e`, before commits went ahead of waiting walks |
-| `sgn_regs` | full | 29,979 and 16 macros | | 21.7% | +169.7 ps | +14.0 ps | 1,447 after the second iteration, still routing | | not measured | current, 20% core with fenced macros |
-| `sgn_stat` | full | 37,407 and 112 macros | | 32.0% | +37.3 ps | +0.4 ps | stopped, 3,407 in the first iteration | | not measured | current, 30% core |
+| `sgn_regs` | full | 29,979 and 16 macros | | 21.7% | +169.7 ps | +14.0 ps | 1,447 after the second iteration, still routing | | not measured | `a4c97c3`, before the address hit of `sgn_stat` was registered, 20% core with fenced macros |
+| `sgn_stat` | full | 37,407 and 112 macros | | 32.0% | +37.3 ps | +0.4 ps | stopped, 3,407 in the first iteration | | not measured | `a4c97c3`, before the address hit was registered, 30% core |
 
-No other unit or partition has been laid out. The *Implementation notes* give the size set of each
-large unit, its partitions and its synthesis at that size, with the synthesis, layout and
-gate-level flows.
+These layouts were made with 30% of the period outside each port, which left 1.4 periods to a
+path across a unit boundary, so their slacks do not bound such paths. No other unit or partition
+has been laid out. The *Implementation notes* give the size set of each large unit, its partitions
+and its synthesis at that size, with the synthesis, layout and gate-level flows.
 
 ## Known issues
 
+- Paths that run from a unit input straight to an output remain in `sgn_cal`, `sgn_ctx`, `sgn_gtd`, `sgn_pred`, `sgn_rpt`, `sgn_seq` and `sgn_stat` and in partitions of `sgn_cal`, `sgn_rpt` and `sgn_grant` (*Implementation notes*, Cuts), so those units and partitions fail WC setup under the cut budget until each path is registered on one side.
 - `make synth` has not timed the joined netlist, and `sgn_rpt` and `sgn_ctx` have no full-size timing of the current RTL, because `sgn_rpt` takes 89 processor-minutes, about 40 of them in ABC on its flat report buffer.
 - `sgn_cal` misses WC setup by 153.1 ps at its layout size (`make synth-unit UNIT=sgn_cal SGN_SIZE=cal` on `11dbc0e`, 258,505 cells, 137,496 of them in the 160-entry walked-node table), on a path of depth 60 from the engine mode (`mode`) to the node RAM enable of a bank, which has not been cut by a register.
 - `sgn_pred` misses BC hold by 0.6 ps into the write data of its note RAM in `make synth-unit`, because the macro's 50 ps hold at BC is longer than a flop's clock-to-output, so it needs the hold buffers of layout.
@@ -263,6 +269,7 @@ data corruption or hang. These items stand between main and the release:
 
 - the SImin node of a deactivated event left linked, which can lose the first SImin insert of a later activation,
 - `sgn_cal` meeting WC setup with its 160-entry walked-node table, and `make synth` completing, with the joined netlist timed at WC and BC,
+- every path from a unit or partition input straight to an output registered, so that each meets the cut budget,
 - `make pnr` of every unit, or of every partition of a unit too large to lay out whole,
 - the proofs but the seal's and the ledger's, which stay below one turn of the wheel plus `SI_MAX`.
 
