@@ -316,6 +316,22 @@ Each top-level test runs on seed 1, and a few also on seed 2.
        ``ERR_BUDGET`` count and status bit are compared with the model before and after the
        commit and two rounds later, the model must log both placements over budget, and the
        raised and moved Alloc-IDs must be granted in the frames where the model linked them.
+   * - cutoff_fifo_commit
+     - A report of a non-assured Alloc-ID with no request is taken 10 cycles after the tick of list
+       104, while the commit of sixteen fixed activations holds the input FIFO, and 290 cycles
+       before the cutoff. List 104 must hold the sixteen grants of 50 bytes at starts 0 to 750 and
+       then 3,000 bytes of surplus at start 800 with the report flag, worked by hand and compared
+       with the model.
+   * - cutoff_fifo_ingest
+     - Two ports of 40 reporting non-assured and best-effort Alloc-IDs, each granted its reported
+       bytes in every list, send all their usage records and reports in one burst from 120 cycles
+       before port 0's cutoff, so the shared ingest lags and port 0's FIFO still holds records taken
+       before the cutoff. At a quiet cutoff, a report taken ``CUTOFF`` - 1 cycles after the tick
+       must be granted in list *L* and one taken ``CUTOFF`` cycles after it in *L* + 1.
+   * - simin_dead_wrap
+     - A best-effort Alloc-ID with ``SI_MIN`` 3 takes surplus in list 102 and is deactivated for
+       105, so the walk finds its SImin event dead. 36 ticks 1,025 apart walk 36,864 slots, and
+       the activation for list 37,015 must bring a poll, surplus in 37,016 and again in 37,019.
    * - node_service_stats
      - Fixed and non-reporting Alloc-IDs on four ports, served by the fixed pass every one to eight
        frames with report loops of 1 to 4 frames, and 28 watched Alloc-IDs whose statistics are read
