@@ -182,10 +182,13 @@ applied in the order taken. ``usg_ready`` is high while the FIFO has a free entr
 while it has two, so a usage record offered beside a report always finds room ahead of it. Both are
 low during reset, during initialisation and in the first cycle after initialisation ends.
 
-Records of a port whose job is queued or running stay in the FIFO until the list is sealed, so a
-job sees a frozen request table for its own port. A record taken after the cutoff therefore counts
-for the next list. In the same way, records stay in the FIFO while the port's commit is being
-applied, and a commit or job starts only once every record taken before it has been applied.
+Records of a port taken at or after its cutoff stay in the FIFO until the list is sealed, so a job
+sees a frozen request table for its own port, and such a record counts for the next list. The
+records taken before the cutoff still leave the FIFO after it, and the job starts only once they
+have been applied. In the same way, records taken after the port's commit starts stay in the FIFO
+until the commit is done, and the commit makes its first access only once every record taken
+before it has been applied. A commit that runs while the port's job is queued waits only for the
+records taken before that job's cutoff.
 
 Register map
 ------------
@@ -1158,12 +1161,14 @@ outcome. Where the order is free, the outcome holds in every order.
        takes it.
    * - A report or usage record and a commit of the same Alloc-ID
      - A record taken before the port's commit starts is applied before it, whether it is held in
-       the report buffer or not, and a record taken later after it. The commit waits for the
-       records already past the FIFO. A held record that the commit drops flags ``ERR_DROPPED`` at
-       the commit.
+       the report buffer or not, and a record taken later after it. The commit waits for every
+       record taken before it starts, those still in the FIFO included. A held record that the
+       commit drops flags ``ERR_DROPPED`` at the commit.
    * - A report or usage record and the job of its port
-     - The record waits in the port's FIFO until the list is sealed. Records held in the report
-       buffer before the cutoff are applied before every read of the job.
+     - A record taken at or after the cutoff waits in the port's FIFO until the list is sealed. A
+       record taken before the cutoff is applied before the job starts, including one still in
+       the FIFO at the cutoff, and records held in the report buffer are applied before every
+       read of the job.
    * - Two records of one Alloc-ID, back to back on its port
      - Applied in the order taken, whether held or applied at once. The later record is judged by
        the request word that the earlier one left, guard bit included.

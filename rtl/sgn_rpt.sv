@@ -118,7 +118,7 @@ module sgn_rpt
       .put_frame        (put_frame),
       .put_rate_step    (put_rate_step),
       .close_valid      (close_valid),
-      .port_held        (ingest.hold),
+      .port_held        (ingest.job_hold | ingest.commit_hold),
       .orphan_valid     (orphan_valid),
       .orphan_local     (orphan_local),
       .orphan_take      (orphan_take),

@@ -21,8 +21,16 @@ module sgn_rpt_fifo
     input  logic [REPORT_W-1:0] rpt_bytes,
     input  logic [ FRAME_W-1:0] rpt_frame,
 
+    // HOLDS
+    input  logic job_hold,
+    input  logic job_cut,
+    input  logic commit_hold,
+    input  logic commit_cut,
+    output logic fenced,  // a record taken before a hold is still here
+    output logic settling,  // a record came in last cycle
+
     // HEAD
-    output logic           head_valid,
+    output logic           head_open,  // the head may leave, holds allowing
     output ingest_record_t head,
     input  logic           pop,
     output logic           push_any
@@ -111,7 +119,41 @@ module sgn_rpt_fifo
   end
 
   // HEAD
+  logic head_valid;
+
   assign head_valid = count_q != '0;
   assign head = storage[read_pointer_q];
+
+  // HOLD FENCES
+  // Each hold counts the records at the head that were taken before it, and lets exactly those
+  // leave. The records of the cycle before the cut are already in count_q, so the count is taken
+  // from settled_q, which leaves them out. The head stays put in the cut cycle itself.
+  logic [INGEST_COUNT_W-1:0] settled_q;  // entries taken before last cycle
+  logic [INGEST_COUNT_W-1:0] job_left_q;
+  logic [INGEST_COUNT_W-1:0] commit_left_q;
+  logic [INGEST_COUNT_W-1:0] job_left;
+  logic [INGEST_COUNT_W-1:0] commit_left;
+
+  assign job_left = job_cut ? settled_q : job_left_q;
+  assign commit_left = commit_cut ? settled_q : commit_left_q;
+  assign fenced = (job_hold || commit_hold) && (!job_hold || (job_left != '0)) &&
+      (!commit_hold || (commit_left != '0));
+  assign head_open = head_valid && !job_cut && !commit_cut && (!job_hold || (job_left_q != '0)) &&
+      (!commit_hold || (commit_left_q != '0));
+  assign settling = settled_q != count_q;
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      settled_q     <= '0;
+      job_left_q    <= '0;
+      commit_left_q <= '0;
+    end else begin
+      settled_q <= count_q - INGEST_COUNT_W'(pop);
+      if (job_cut) job_left_q <= settled_q;
+      else if (pop && (job_left_q != '0)) job_left_q <= job_left_q - INGEST_COUNT_W'(1);
+      if (commit_cut) commit_left_q <= settled_q;
+      else if (pop && (commit_left_q != '0)) commit_left_q <= commit_left_q - INGEST_COUNT_W'(1);
+    end
+  end
 
 endmodule

@@ -25,12 +25,15 @@ module sgn_rpt_take
     input  logic [NUM_PORTS-1:0][FRAME_W-1:0] usg_frame,
 
     // PORT STATE
-    input  logic [NUM_PORTS-1:0]              hold,
+    input  logic [NUM_PORTS-1:0]              job_hold,
+    input  logic [NUM_PORTS-1:0]              job_cut,
+    input  logic [NUM_PORTS-1:0]              commit_hold,
+    input  logic [NUM_PORTS-1:0]              commit_cut,
     input  logic [NUM_PORTS-1:0]              orphan_valid,
     input  logic [NUM_PORTS-1:0][LOCAL_W-1:0] orphan_local,
     output logic                              orphan_take,
     output logic [   PORT_W-1:0]              orphan_port,
-    output logic [NUM_PORTS-1:0]              busy,          // a record of the port is in a stage
+    output logic [NUM_PORTS-1:0]              busy,          // a record taken before a hold is not through
     output logic                              active,        // a record arrives or waits in a stage
 
     // RECORD TAKEN
@@ -49,10 +52,12 @@ module sgn_rpt_take
   end
 
   // INPUT FIFOS
-  logic [NUM_PORTS-1:0] head_valid;
+  logic [NUM_PORTS-1:0] head_open;
   ingest_record_t [NUM_PORTS-1:0] head;
   logic [NUM_PORTS-1:0] pop;
   logic [NUM_PORTS-1:0] push_any;
+  logic [NUM_PORTS-1:0] fenced;
+  logic [NUM_PORTS-1:0] settling;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_fifo
     sgn_rpt_fifo u_fifo (
@@ -71,7 +76,13 @@ module sgn_rpt_take
         .rpt_alloc_id  (rpt_alloc_id[port]),
         .rpt_bytes     (rpt_bytes[port]),
         .rpt_frame     (rpt_frame[port]),
-        .head_valid    (head_valid[port]),
+        .job_hold      (job_hold[port]),
+        .job_cut       (job_cut[port]),
+        .commit_hold   (commit_hold[port]),
+        .commit_cut    (commit_cut[port]),
+        .fenced        (fenced[port]),
+        .settling      (settling[port]),
+        .head_open     (head_open[port]),
         .head          (head[port]),
         .pop           (pop[port]),
         .push_any      (push_any[port])
@@ -102,7 +113,7 @@ module sgn_rpt_take
       int unsigned index;
       index = int'(take_pointer_q) + offset;
       if (index >= NUM_PORTS) index -= NUM_PORTS;
-      if (!pick_found && (head_valid[index] || orphan_valid[index]) && !hold[index]) begin
+      if (!pick_found && (head_open[index] || orphan_valid[index])) begin
         pick_found = 1'b1;
         pick_port  = PORT_W'(index);
       end
@@ -195,14 +206,17 @@ module sgn_rpt_take
       BYTES_W'(pop_granule_q);
 
   // BUSY AND CLOCK ENABLE
+  // A hold only lets out records taken before it, so every record in a stage here counts.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      busy[p] = (take_valid_q && (take_port_q == PORT_W'(p))) ||
+      busy[p] = fenced[p] || (take_valid_q && (take_port_q == PORT_W'(p))) ||
           (pop_valid_q && (pop_port_q == PORT_W'(p)));
     end
   end
 
-  assign active = (|push_any) || (|(head_valid & ~hold)) || (|orphan_valid) || take_valid_q ||
-      pop_valid_q;
+  // The FIFOs are clocked in a cut cycle and in the cycle after a push, so that their fence
+  // counts are right when the clock has been off.
+  assign active = (|push_any) || (|head_open) || (|orphan_valid) || take_valid_q || pop_valid_q ||
+      (|job_cut) || (|commit_cut) || (|settling);
 
 endmodule

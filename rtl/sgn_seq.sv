@@ -211,17 +211,23 @@ module sgn_seq
   end
 
   // INGEST HOLD
-  // A commit or a job of a port starts only once the records already taken from its input FIFO
-  // are applied, and no new record is taken until the commit is done or the list is sealed.
+  // A hold starts in the cycle after the cutoff or after the commit is picked, and keeps back the
+  // records taken from that decision on. The commit or job starts once busy shows that every record
+  // taken before it has been applied, including those that were still in the FIFO.
   logic commit_hold;
   logic commit_go;
+  logic commit_cut_q;
+  logic [NUM_PORTS-1:0] job_cut_q;
 
   assign commit_hold = (serve_state_q == SERVE_COMMIT) || (serve_state_q == SERVE_COMMIT_WAIT);
   assign commit_go   = (serve_state_q == SERVE_COMMIT) && !ingest.busy[serve_port_q];
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      ingest.hold[p] = job_outstanding_q[p] || (commit_hold && (serve_port_q == PORT_W'(p)));
+      ingest.job_hold[p] = job_outstanding_q[p];
+      ingest.job_cut[p] = job_cut_q[p];
+      ingest.commit_hold[p] = commit_hold && (serve_port_q == PORT_W'(p));
+      ingest.commit_cut[p] = commit_cut_q && (serve_port_q == PORT_W'(p));
     end
   end
 
@@ -267,8 +273,10 @@ module sgn_seq
       serve_last_q    <= '0;
       serve_count_q   <= '0;
       taken_q         <= 1'b0;
+      commit_cut_q    <= 1'b0;
     end else begin
       taken_q <= serve_state_q == SERVE_PREPARE;
+      commit_cut_q <= (serve_state_d == SERVE_COMMIT) && !commit_hold;
       serve_state_q <= serve_state_d;
       if ((serve_state_q == SERVE_IDLE) && pick_found) begin
         serve_port_q    <= pick_port;
@@ -417,7 +425,9 @@ module sgn_seq
       cutoff_seen_q     <= '0;
       cutoff_gap_q      <= '0;
       err_q             <= '0;
+      job_cut_q         <= '0;
     end else begin
+      job_cut_q <= queue_now;
       for (int p = 0; p < NUM_PORTS; p++) begin
         // Tick
         if (tick_taken[p]) begin

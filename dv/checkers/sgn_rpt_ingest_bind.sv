@@ -1,9 +1,10 @@
 bind sgn_rpt_ingest sgn_rpt_ingest_chk u_rpt_ingest_chk (
     .clk           (clk),
     .rst_n         (rst_n),
-    .hold          (ingest.hold),
+    .job_hold      (ingest.job_hold),
+    .job_cut       (ingest.job_cut),
+    .commit_hold   (ingest.commit_hold),
     .busy          (ingest.busy),
-    .pop           (u_take.pop),
     .entry_valid   (entry_valid),
     .entry_port    (entry_port),
     .entry_record  (entry_record),

@@ -7,9 +7,10 @@ module sgn_rpt_ingest_chk
     input logic rst_n,
 
     // HOLD
-    input logic [NUM_PORTS-1:0] hold,
+    input logic [NUM_PORTS-1:0] job_hold,
+    input logic [NUM_PORTS-1:0] job_cut,
+    input logic [NUM_PORTS-1:0] commit_hold,
     input logic [NUM_PORTS-1:0] busy,
-    input logic [NUM_PORTS-1:0] pop,
 
     // ENTRIES
     input logic           [      ENTRIES-1:0]             entry_valid,
@@ -103,9 +104,6 @@ module sgn_rpt_ingest_chk
 
   // HOLD AND BUSY
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    no_pop_while_held :
-    assert property (@(posedge clk) disable iff (!rst_n) pop[p] |-> !hold[p]);
-
     ctx_only_while_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
       ctx_valid && ctx_port == PORT_W'(p) |-> busy[p]);
@@ -114,9 +112,16 @@ module sgn_rpt_ingest_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       bits_valid && bits_port == PORT_W'(p) |-> busy[p]);
 
-    // Once a held port is idle it stays idle until the hold drops
-    idle_while_held :
-    assert property (@(posedge clk) disable iff (!rst_n) hold[p] && !busy[p] |=> !busy[p] || !hold[p]);
+    // Once a held port is idle it stays idle until the hold drops. The end of a commit lets out
+    // the records taken before a cutoff that came during it, and a job cut at the seal starts a
+    // new drain.
+    idle_while_commit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      commit_hold[p] && !busy[p] |=> !busy[p] || !commit_hold[p]);
+
+    idle_while_job :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      job_hold[p] && !commit_hold[p] && !busy[p] |=> !busy[p] || !job_hold[p] || job_cut[p]);
 
     // Drops of held records are flagged when a write takes them along, whoever writes.
     errors_of_busy_port :

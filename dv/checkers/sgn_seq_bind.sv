@@ -31,6 +31,6 @@ bind sgn_seq sgn_seq_chk #(
     .queue_pop        (launch),
     .launch_port      (head_port),
     .commit_hold      (commit_hold),
-    .ingest_hold      (ingest.hold),
+    .ingest_hold      (ingest.job_hold | ingest.commit_hold),
     .ingest_busy      (ingest.busy)
 );

@@ -192,8 +192,8 @@ module sgn_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n) job_start |-> $past(queue_pop));
 
   // INGEST HOLD
-  // A commit or a job starts only on a held port with nothing in flight, and the hold stays up
-  // until the commit is done or the list is sealed.
+  // A commit or a job starts only on a held port whose records taken before the hold are all
+  // applied, and the hold stays up until the commit is done or the list is sealed.
   commit_on_idle_port :
   assert property (@(posedge clk) disable iff (!rst_n)
     commit_valid |-> ingest_hold[commit_port] && !ingest_busy[commit_port]);

@@ -2,12 +2,15 @@
 interface sgn_ingest_if;
   import sgn_pkg::*;
 
-  // The sequencer raises hold[p] before port p commits or runs a job, and starts either only once
-  // busy[p] is low, so no record of the port is half applied when the tables change under it.
-  logic [NUM_PORTS-1:0] hold;  // take no new record of the port out of its input FIFO
-  logic [NUM_PORTS-1:0] busy;  // a record of the port is past its FIFO and not fully applied
+  // A hold keeps back the records taken in the cycle before its cut and later. The records taken
+  // earlier still leave the FIFO, and the sequencer starts the commit or job once busy is low.
+  logic [NUM_PORTS-1:0] job_hold;  // the port's job is queued or running
+  logic [NUM_PORTS-1:0] job_cut;  // first cycle of a job hold
+  logic [NUM_PORTS-1:0] commit_hold;  // the port's commit has started and is not done
+  logic [NUM_PORTS-1:0] commit_cut;  // first cycle of a commit hold
+  logic [NUM_PORTS-1:0] busy;  // a record taken before a hold of the port is not fully applied
 
-  modport sequencer(output hold, input busy);
-  modport ingest(input hold, output busy);
-  modport monitor(input hold, busy);
+  modport sequencer(output job_hold, job_cut, commit_hold, commit_cut, input busy);
+  modport ingest(input job_hold, job_cut, commit_hold, commit_cut, output busy);
+  modport monitor(input job_hold, job_cut, commit_hold, commit_cut, busy);
 endinterface

@@ -85,6 +85,13 @@ module tb_rpt;
   logic init_done;
   logic [NUM_PORTS-1:0] hold;
   logic [NUM_PORTS-1:0] bench_hold;  // a job or commit of the port is emulated
+  logic [NUM_PORTS-1:0] bench_commit;  // the emulated hold is a commit's
+  logic [NUM_PORTS-1:0] hold_commit;  // the hold stands for a commit rather than a job
+  logic [NUM_PORTS-1:0] hold_first;  // first cycle of the hold
+  int unsigned taken_count[NUM_PORTS];  // records taken before this cycle
+  int unsigned taken_lag[NUM_PORTS];  // records taken before the last cycle
+  int unsigned hold_mark[NUM_PORTS];  // records taken before the hold was decided
+  longint holds_on_records;  // holds that found records of their own in the FIFO
   logic [NUM_PORTS-1:0] bench_writing;  // a write-back of the emulated job is on its way
   logic [NUM_PORTS-1:0] was_held_idle;
   int unsigned popped[NUM_PORTS];  // records taken out of the input FIFO
@@ -376,10 +383,17 @@ module tb_rpt;
     end
   end
 
-  // Ready is sampled just before the edge, after the design has settled.
+  // Ready is sampled just before the edge, after the design has settled. A hold is decided in the
+  // cycle before it shows, so it owes the records taken before that cycle.
   always @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
+        if (hold_first[p]) begin
+          hold_mark[p] = taken_lag[p];
+          if (hold_mark[p] != popped[p]) holds_on_records++;
+        end
+        taken_lag[p] = taken_count[p];
+        taken_count[p] += int'(usg_valid[p] && usg_ready[p]) + int'(rpt_valid[p] && rpt_ready[p]);
         if (usg_valid[p] && usg_ready[p]) begin
           record_t record;
           record.report = 1'b0;
@@ -613,15 +627,24 @@ module tb_rpt;
   // may touch the stores once its records in flight are done.
   int unsigned hold_left[NUM_PORTS];
 
-  assign ingest.hold = hold;
+  assign ingest.job_hold = hold & ~hold_commit;
+  assign ingest.commit_hold = hold & hold_commit;
+  assign ingest.job_cut = hold_first & ~hold_commit;
+  assign ingest.commit_cut = hold_first & hold_commit;
 
   always @(negedge clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
+      hold_first[p] <= 1'b0;
       if (!rst_n) begin
         hold[p] <= 1'b0;
+        hold_commit[p] <= 1'b0;
         hold_left[p] = 0;
       end else if (bench_hold[p]) begin
         hold[p] <= 1'b1;
+        if (!hold[p]) begin
+          hold_first[p]  <= 1'b1;
+          hold_commit[p] <= bench_commit[p];
+        end
       end else if (hold[p]) begin
         if (!ingest.busy[p]) begin
           if (hold_left[p] == 0) hold[p] <= 1'b0;
@@ -629,8 +652,23 @@ module tb_rpt;
         end
       end else if ($urandom_range(999) < hold_rate) begin
         hold[p] <= 1'b1;
+        hold_first[p] <= 1'b1;
+        hold_commit[p] <= 1'($urandom_range(1));
         hold_left[p] = $urandom_range(10, 300);
       end
+    end
+  end
+
+  // Once a held port is idle, exactly the records taken before the hold have left its FIFO
+  always @(negedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rst_n && hold[p] && !hold_first[p] && !ingest.busy[p] && (popped[p] != hold_mark[p]))
+        fail($sformatf(
+             "port %0d idle under its hold after %0d records left the FIFO, %0d were taken before the hold",
+             p,
+             popped[p],
+             hold_mark[p]
+             ));
     end
   end
 
@@ -686,7 +724,8 @@ module tb_rpt;
   // JOB AND COMMIT EMULATION
   // The port is held as the sequencer holds it, and its words are looked up in the bank order
   // that sgn_ctx gives.
-  task automatic hold_port(int unsigned port);
+  task automatic hold_port(int unsigned port, logic commit = 1'b0);
+    bench_commit[port] = commit;
     bench_hold[port] = 1'b1;
     do @(posedge clk); while (!(hold[port] && !ingest.busy[port]));
     @(negedge clk);
@@ -780,7 +819,7 @@ module tb_rpt;
   // A deactivation commit: one read-modify-write that applies the held records first.
   task automatic deactivate(int unsigned port, int unsigned local_index);
     alloc_word_t word;
-    hold_port(port);
+    hold_port(port, 1'b1);
     apply_taken(port, popped[port]);
     for (int i = 0; i < int'(HELD_ENTRIES); i++) begin
       if (u_dut.u_held.entry_valid[port][i] && u_dut.u_held.entry_local[port][i] == LOCAL_W'(local_index))
@@ -1061,6 +1100,8 @@ module tb_rpt;
     hold_rate = 0;
     hit_ready_rate = 100;
     bench_hold = '0;
+    bench_commit = '0;
+    holds_on_records = 0;
     bench_writing = '0;
     bench_look_valid = '0;
     drop_line_valid = '0;
@@ -1074,6 +1115,9 @@ module tb_rpt;
     for (int p = 0; p < NUM_PORTS; p++) begin
       popped[p] = 0;
       applied[p] = 0;
+      taken_count[p] = 0;
+      taken_lag[p] = 0;
+      hold_mark[p] = 0;
     end
     provision();
 
@@ -1145,6 +1189,8 @@ module tb_rpt;
       taken[p].delete();
       popped[p] = 0;
       applied[p] = 0;
+      taken_count[p] = 0;
+      taken_lag[p] = 0;
     end
     provision();
     offer_rate = 60;
@@ -1186,8 +1232,9 @@ module tb_rpt;
              jobs_run, visits_folded, commits_run, commits_on_entries);
     $display("tb_rpt: %0d lookups applied held records and dropped %0d, %0d entries applied by a later record, %0d left behind and flushed, %0d port cycles with a full buffer",
              held_folds, held_drops, closed_entries, orphan_flushes, buffer_full_cycles);
+    $display("tb_rpt: %0d holds found records taken before them in the FIFO", holds_on_records);
     if (visits_folded < 50 || commits_on_entries < 1 || closed_entries < 20 || buffer_full_cycles < 10 ||
-        held_drops < 10)
+        held_drops < 10 || holds_on_records < 10)
       fail("a report buffer hazard was reached too rarely");
     $display("TEST PASSED: tb_rpt");
     $finish;
