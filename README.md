@@ -238,7 +238,6 @@ gate-level flows.
 - Power has been read for `sgn_act` alone, because `make power` needs a unit laid out at full size.
 - The traffic bench of `make gate` has not run on the netlist, because Verilator wrote no C++ for the flat netlist in 45 minutes, and it has a top of its own because the test library of `tb_top` does not elaborate at the small build.
 - A deactivated SImin event that the walk drops keeps its node's linked bit, so an activation more than 32,768 walked slots later loses its first SImin insert, and `simin_dead_wrap` fails on it.
-- A report or usage record taken before the cutoff but still in the port's input FIFO at the cutoff counts for the next list, during a commit or while the shared ingest lags, and `cutoff_fifo_commit` and `cutoff_fifo_ingest` fail on it.
 - A slot whose 512 SImax and 512 SImin events all fire walks in 2,053 cycles (`tb_cal`), longer than the 1,875-cycle walk lead, so such a job starts up to 178 cycles after its cutoff.
 - A relink of an SImin event costs 6 cycles where the specification's walk bound counts 4, so a slot of 512 relinked events would walk in about 3,088 cycles, found by reading the walk and not run.
 - A modify of an SImax event carried in 32,768 consecutive jobs could place it about 32,768 frames out, where it would be lost, found by reading the calendar and not run.
