@@ -210,7 +210,8 @@ stopped, so the stage keeps the set listed above.
 The check from a quiet state also showed a fault outside the SImax properties. A fired SImin
 node kept its linked bit, and ``min_linked`` read it as linked again once the port had walked 2^15
 slots past its stamp, so the next SImin insert for that Alloc-ID was taken as an update and lost.
-The walk now writes a fired node back with the bit cleared, and ``tb_cal_simin_long`` covers it.
+The walk now writes every SImin node that leaves its list back with the bit cleared, whether it
+fires or is dead, and ``tb_cal_simin_long`` and ``tb_cal_simin_dead`` cover it.
 
 Environment
 -----------

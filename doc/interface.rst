@@ -555,8 +555,8 @@ or walk in progress, if any, and for the commits of other ports that are ready w
 free and come first in round-robin order, starting from the port after the last one served. No walk
 is started while a commit is ready, so a commit waits for at most one walk. These bounds hold:
 
-* A walk of one slot with *m* SImax events and *n* SImin events, of which *f* fire and *r* are
-  linked again, takes at most 2 × max(*m*, *n* + *f* + *r*) + 16 cycles. A port has at most 512
+* A walk of one slot with *m* SImax events and *n* SImin events, of which *f* fire or are found
+  dead and *r* are linked again, takes at most 2 × max(*m*, *n* + *f* + *r*) + 16 cycles. A port has at most 512
   events in each list, so no walk of one slot takes more than 2,064 cycles.
 * A commit of *e* entries takes at most 64 × *e* + 16 cycles from its start.
 

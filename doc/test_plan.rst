@@ -35,10 +35,12 @@ Each unit testbench runs on seeds 1 and 2.
    * - tb_cal
      - Commits, walks and queued inserts against the calendar model, a full slot of 512 SImax and
        512 SImin events walked within the walk budget, flexible-interval edges, booking and commit
-       races, and resets in mid-traffic. Two tests of their own (``tb_cal_simin_short`` and
-       ``tb_cal_simin_long``) post an SImin insert 100 and 33,000 one-slot walks after the
-       Alloc-ID's previous SImin event fired, and check that only the walk of the frame ``SI_MIN``
-       after its list sets the eligible bit. They run on seed 1.
+       races, and resets in mid-traffic. Three tests of their own post an SImin insert after a
+       gap and check that only the walk of the frame ``SI_MIN`` after its list sets the eligible
+       bit. In ``tb_cal_simin_short`` and ``tb_cal_simin_long`` the Alloc-ID's previous SImin
+       event fired 100 and 33,000 one-slot walks before. In ``tb_cal_simin_dead`` it was found
+       dead after a deactivation, 33 walks of a whole wheel pass, and the Alloc-ID is activated
+       again. They run on seed 1.
    * - tb_stat
      - The ordered statistics queue and banks, a full queue, miss and error counter saturation, the
        48-bit counter wrap, error status, enables and the interrupt, and a reset with events

@@ -85,10 +85,11 @@ module sgn_cal_walk
   slot_word_t relinked_word;
   min_node_t relinked_node;
 
-  // A fired node is written back with linked cleared in the cycle its answer arrives, in place of
-  // the next read. Its stamp would otherwise read as linked again 2^15 walked slots later, and the
-  // next SImin insert would be taken as an update and lost.
-  min_node_t fired_node;
+  // Every SImin node that leaves its list, fired or dead, is written back with linked cleared in
+  // the cycle its answer arrives, in place of the next read. Its stamp would otherwise read as
+  // linked again 2^15 walked slots later, and the next SImin insert would be taken as an update
+  // and lost. A dead node therefore costs four cycles, as a fired one does.
+  min_node_t unlinked_node;
 
   logic chase_end;
   logic finishing;  // last slot ended, its last bitmap operation is still registered
@@ -124,7 +125,7 @@ module sgn_cal_walk
 
   assign max_issue = max_start || (max_answer && !max_last)
       || ((state == WALK_CHASE) && !phase && max_active && !max_wait);
-  assign min_issue = min_start || (min_answer && !relink && !min_fire && rsp.min_node.next_valid)
+  assign min_issue = min_start
       || ((state == WALK_CHASE) && phase && min_active && !min_wait && !relinking);
 
   assign chase_end = !max_active && !max_wait && !min_active && !min_wait && !relinking;
@@ -243,8 +244,8 @@ module sgn_cal_walk
   end
 
   always_comb begin
-    fired_node = rsp.min_node;
-    fired_node.linked = 1'b0;
+    unlinked_node = rsp.min_node;
+    unlinked_node.linked = 1'b0;
   end
 
   // BITMAPS
@@ -267,10 +268,10 @@ module sgn_cal_walk
 
   // RAM REQUESTS
   logic relink_write;
-  logic fire_write;
+  logic unlink_write;
 
   assign relink_write = relinking && (state == WALK_CHASE) && phase;
-  assign fire_write = min_fire;
+  assign unlink_write = min_answer && !relink;
 
   always_comb begin
     req = '0;
@@ -294,12 +295,12 @@ module sgn_cal_walk
     req.node.addr = max_start ? lane.max_head : (max_answer ? rsp.node.next : max_node);
 
     // SImin list
-    req.min_node.enable = min_issue || relink_write || fire_write;
-    req.min_node.write = relink_write || fire_write;
+    req.min_node.enable = min_issue || relink_write || unlink_write;
+    req.min_node.write = relink_write || unlink_write;
     req.min_node.port = port;
-    req.min_node.addr = relink_write ? relink_node : (fire_write ? min_node
-        : (min_start ? lane.min_head : (min_answer ? rsp.min_node.next : min_node)));
-    req.min_node.data = fire_write ? fired_node : relinked_node;
+    req.min_node.addr = relink_write ? relink_node
+        : (unlink_write ? min_node : (min_start ? lane.min_head : min_node));
+    req.min_node.data = unlink_write ? unlinked_node : relinked_node;
 
     // Relink at the target slot
     if (relink) begin

@@ -90,6 +90,7 @@ bind sgn_cal sgn_cal_chk u_cal_chk (
     .merge_ready(bytes.merge_ready),
     .relink_write(u_walk.relink_write),
     .relink_slot({u_walk.relink_word, u_walk.relink_lane}),
-    .fire_write(u_walk.fire_write),
+    .walk_relink(u_walk.relink),
+    .unlink_write(u_walk.unlink_write),
     .req(req)
 );

@@ -98,12 +98,13 @@ module sgn_cal_chk
     input logic                           merge_ready,
     input logic                           relink_write,
     input logic     [         SLOT_W-1:0] relink_slot,
-    input logic                           fire_write,
+    input logic                           walk_relink,
+    input logic                           unlink_write,
     input ram_req_t                       req
 );
 
   // A slot costs three cycles to read and clear its word. Behind it an SImax event costs two
-  // cycles and an SImin event two, or six when it is relinked, because read data returns two
+  // cycles and an SImin event four, or six when it is relinked, because read data returns two
   // cycles after the request. A commit that unlinks from the middle of a list and places the
   // event again, with an old tail to rewrite, takes about 35 cycles.
   localparam int unsigned WALK_LIMIT = 3 * WHEEL_SLOTS + 8 * ALLOCS_PER_PORT + 16;
@@ -514,11 +515,28 @@ module sgn_cal_chk
 
   walk_writes_simin_only_to_relink_or_unlink :
   assert property (@(posedge clk) disable iff (!rst_n)
-    walking && req.min_node.enable && req.min_node.write |-> relink_write || fire_write);
+    walking && req.min_node.enable && req.min_node.write |-> relink_write || unlink_write);
 
-  walk_unlinks_fired_simin :
+  // Every SImin node that the walk reads leaves its list. Unless the walk links it again, it is
+  // written back unlinked in the cycle its data returns, fired or dead, so no stamp can make it
+  // read as linked again.
+  logic [1:0] min_read;
+  logic [1:0][LOCAL_W-1:0] min_read_local;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      min_read <= '0;
+    end else begin
+      min_read <= {min_read[0], walking && req.min_node.enable && !req.min_node.write};
+    end
+    min_read_local <= {min_read_local[0], req.min_node.addr};
+  end
+
+  walk_unlinks_every_simin :
   assert property (@(posedge clk) disable iff (!rst_n)
-    walking && fire_write |-> req.min_node.write && !req.min_node.data.linked);
+    walking && min_read[1] && !walk_relink
+      |-> req.min_node.enable && req.min_node.write && (req.min_node.port == walked_port)
+        && (req.min_node.addr == min_read_local[1]) && !req.min_node.data.linked);
 
   drain_links :
   assert property (@(posedge clk) disable iff (!rst_n)

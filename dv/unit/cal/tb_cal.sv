@@ -108,6 +108,7 @@ module tb_cal;
   localparam int MIN_INTERVAL = 5;
   localparam int SHORT_GAP = 100;
   localparam int LONG_GAP = 33_000;  // walks past the 2^15 reach of a node stamp
+  localparam int DEAD_GAP = 33;  // catch-up walks of a whole wheel, 33,792 slots in all
 
   logic   clk;
   logic   rst_n;
@@ -1447,11 +1448,17 @@ module tb_cal;
     wait_quiet();
   endtask
 
-  // The walks that follow an SImin insert, and the one frame where its event must fire
-  task automatic walk_min_event(int port, int index, int unsigned target);
+  // The walks that follow an SImin insert, and the one frame where its event must fire, or none
+  // when the event is dead
+  task automatic walk_min_event(int port, int index, int unsigned target, bit dead);
     min_fire_frames[port][index].delete();
     for (int frame = 0; frame < MIN_INTERVAL; frame++) tick(port, 1, 0, 100, 0, 0);
-    if ((min_fire_frames[port][index].size() != 1)
+    if (dead) begin
+      if (min_fire_frames[port][index].size() != 0) begin
+        fail($sformatf("dead SImin event of port %0d Alloc-ID %0d set an eligible bit at frame %0d",
+                       port, index, min_fire_frames[port][index][0]));
+      end
+    end else if ((min_fire_frames[port][index].size() != 1)
         || (min_fire_frames[port][index][0] != int'(target))) begin
       fail($sformatf(
            "SImin event of port %0d Alloc-ID %0d set %0d eligible bits, expected one at frame %0d",
@@ -1463,10 +1470,12 @@ module tb_cal;
     end
   endtask
 
-  // An SImin event posted a gap of one-slot walks after the previous one fired. The walk leaves
-  // the fired node with its linked bit and stamp, so the insert must still link a new event
-  // after 2^15 walked slots, when the stamp compares as ahead of the port's count again.
-  task automatic min_after_gap(int port, int index, int gap);
+  // An SImin event posted a gap of walks after the previous one left its list. The insert must
+  // link a new event even after 2^15 walked slots, when the stamp of the old node compares as
+  // ahead of the port's count again. The previous event fires, or is found dead after a
+  // deactivation, and then the gap is walked a whole wheel per tick and the Alloc-ID is activated
+  // again.
+  task automatic min_after_gap(int port, int index, int gap, bit dead);
     int unsigned list_frame;
     int unsigned target;
     int updates_before;
@@ -1481,10 +1490,20 @@ module tb_cal;
     // First event
     tick(port, 1, 0, 100, 0, 0);
     post(INSERT_SI_MIN, port, index, list_frame);
-    walk_min_event(port, index, sgn_cal_model::wrap(list_frame + MIN_INTERVAL));
+    target = sgn_cal_model::wrap(list_frame + MIN_INTERVAL);
+    // The insert reaches the calendar ahead of the deactivation, so the event dies linked.
+    if (dead) begin
+      wait_port_posted(port);
+      commit_op(COMMIT_DEACTIVATE, port, index, next_frame[port], values);
+    end
+    walk_min_event(port, index, target, dead);
 
-    // Gap, with only the SImax service of the Alloc-ID
-    for (int walked = 0; walked < gap; walked++) tick(port, 1, 0, 100, 0, 0);
+    // Gap, with only the SImax service of the Alloc-ID when it stays active
+    for (int walked = 0; walked < gap; walked++) tick(port, dead ? WHEEL_SLOTS : 1, 0, 100, 0, 0);
+    if (dead) begin
+      commit_op(COMMIT_ACTIVATE, port, index, next_frame[port], values);
+      tick(port, 1, 0, 100, 0, 0);
+    end
 
     // Second event
     list_frame = sgn_cal_model::wrap(next_frame[port] - 1);
@@ -1502,8 +1521,8 @@ module tb_cal;
            target
            ));
     end
-    $display("tb_cal: SImin insert of port %0d Alloc-ID %0d in list %0d, %0d walks after its fire",
-             port, index, list_frame, gap);
+    $display("tb_cal: SImin insert of port %0d Alloc-ID %0d in list %0d, %0d walks after its %s",
+             port, index, list_frame, gap, dead ? "dead event" : "fire");
     wait_port_drained(port);
     if ((min_updates[port][index] != updates_before) != relinked) begin
       fail($sformatf(
@@ -1515,7 +1534,7 @@ module tb_cal;
                $sformatf("retargeted a linked event, expected a link at frame %0d", target)
            ));
     end
-    walk_min_event(port, index, target);
+    walk_min_event(port, index, target, 1'b0);
     commit_op(COMMIT_DEACTIVATE, port, index, next_frame[port], values);
     wait_quiet();
   endtask
@@ -1611,8 +1630,9 @@ module tb_cal;
     // SImin cases, one per test
     if (test != "tb_cal") begin
       case (test)
-        "tb_cal_simin_short": min_after_gap(2, 9, SHORT_GAP);
-        "tb_cal_simin_long": min_after_gap(2, 9, LONG_GAP);
+        "tb_cal_simin_short": min_after_gap(2, 9, SHORT_GAP, 1'b0);
+        "tb_cal_simin_long": min_after_gap(2, 9, LONG_GAP, 1'b0);
+        "tb_cal_simin_dead": min_after_gap(2, 9, DEAD_GAP, 1'b1);
         default: fail($sformatf("no test %s", test));
       endcase
       $display("tb_cal: %0d walks, %0d commits, %0d inserts", walks_done, commits_done,

@@ -237,7 +237,6 @@ gate-level flows.
 - `sgn_rpt`, `sgn_cal`, `sgn_grant`, `sgn_sur` and the partitions of `sgn_gtd` have not been laid out, and the walked-node table of `sgn_cal` alone has 137,496 cells, past what one partition routes.
 - Power has been read for `sgn_act` alone, because `make power` needs a unit laid out at full size.
 - The traffic bench of `make gate` has not run on the netlist, because Verilator wrote no C++ for the flat netlist in 45 minutes, and it has a top of its own because the test library of `tb_top` does not elaborate at the small build.
-- A deactivated SImin event that the walk drops keeps its node's linked bit, so an activation more than 32,768 walked slots later loses its first SImin insert, found by reading the walk and not run.
 - A slot whose 512 SImax and 512 SImin events all fire walks in 2,053 cycles (`tb_cal`), longer than the 1,875-cycle walk lead, so such a job starts up to 178 cycles after its cutoff.
 - A relink of an SImin event costs 6 cycles where the specification's walk bound counts 4, so a slot of 512 relinked events would walk in about 3,088 cycles, found by reading the walk and not run.
 - A modify of an SImax event carried in 32,768 consecutive jobs could place it about 32,768 frames out, where it would be lost, found by reading the calendar and not run.
@@ -261,7 +260,6 @@ gate-level flows.
 Release 1.0 has not been declared. A release has every feature of the requirements and no known
 data corruption or hang. These items stand between main and the release:
 
-- the SImin node of a deactivated event left linked, which can lose the first SImin insert of a later activation,
 - `sgn_cal` meeting WC setup with its 160-entry walked-node table, and `make synth` completing, with the joined netlist timed at WC and BC,
 - `make pnr` of every unit, or of every partition of a unit too large to lay out whole,
 - the proofs but the seal's and the ledger's, which stay below one turn of the wheel plus `SI_MAX`.
