@@ -40,7 +40,9 @@ Each unit testbench runs on seeds 1 and 2.
        bit. In ``tb_cal_simin_short`` and ``tb_cal_simin_long`` the Alloc-ID's previous SImin
        event fired 100 and 33,000 one-slot walks before. In ``tb_cal_simin_dead`` it was found
        dead after a deactivation, 33 walks of a whole wheel pass, and the Alloc-ID is activated
-       again. They run on seed 1.
+       again. ``tb_cal_simax_skipped`` leaves an SImax event due through 33 skipped jobs that walk
+       a whole wheel each, serves it in the next, and checks that its next event fires ``OFFSET``
+       frames later. They run on seed 1.
    * - tb_stat
      - The ordered statistics queue and banks, a full queue, miss and error counter saturation, the
        48-bit counter wrap, error status, enables and the interrupt, and a reset with events

@@ -197,8 +197,8 @@ package sgn_cal_pkg;
   endfunction
 
   // State of a node read when its port has walked walked slots. An event left due for 2^15 slots
-  // would read as linked again, which the engines rule out by serving or carrying every due event
-  // at the next job.
+  // reads as linked again. The next job serves or carries every due event, so only jobs skipped
+  // for that long leave one.
   function automatic node_state_e node_state(input node_t node, input logic [STAMP_W-1:0] walked);
     if (node.state == NODE_IDLE) return NODE_IDLE;
     return frame_at_or_before(node.stamp, walked) ? NODE_DUE : NODE_LINKED;

@@ -1539,6 +1539,34 @@ module tb_cal;
     wait_quiet();
   endtask
 
+  // An SImax event left due by skipped jobs while the port walks a whole wheel per tick, more
+  // than 2^15 slots in all, then served. Its next event must fire OFFSET frames after the list.
+  task automatic max_due_after_gap(int port, int index, int gap);
+    int unsigned list_frame;
+    int unsigned target;
+    params_t values;
+    values = fixed_params(8, 8, 0, 10);
+    list_frame = next_frame[port];
+    commit_op(COMMIT_ACTIVATE, port, index, list_frame, values);
+    tick(port, 1, 0, 0, 0, 0);
+    for (int walked = 0; walked < gap; walked++) tick(port, WHEEL_SLOTS, 0, 0, 0, 0);
+
+    // Served by the first job that runs
+    tick(port, 1, 0, 100, 0, 0);
+    target = sgn_cal_model::wrap(next_frame[port] - 1 + values.offset);
+    $display("tb_cal: SImax event of port %0d Alloc-ID %0d served in list %0d after %0d skipped jobs",
+             port, index, sgn_cal_model::wrap(next_frame[port] - 1), gap + 1);
+    fire_frames[port][index].delete();
+    for (int frame = 0; frame < values.offset; frame++) tick(port, 1, 0, 0, 0, 0);
+    if ((fire_frames[port][index].size() != 1) || (fire_frames[port][index][0] != int'(target)))
+    begin
+      fail($sformatf("served SImax event of port %0d Alloc-ID %0d fired %0d times, expected once at frame %0d",
+                     port, index, fire_frames[port][index].size(), target));
+    end
+    commit_op(COMMIT_DEACTIVATE, port, index, next_frame[port], values);
+    wait_quiet();
+  endtask
+
   // Random ticks over every port, with catch-up walks now and then.
   task automatic random_traffic(int ticks, int catchup_percent);
     for (int step = 0; step < ticks; step++) begin
@@ -1633,6 +1661,7 @@ module tb_cal;
         "tb_cal_simin_short": min_after_gap(2, 9, SHORT_GAP, 1'b0);
         "tb_cal_simin_long": min_after_gap(2, 9, LONG_GAP, 1'b0);
         "tb_cal_simin_dead": min_after_gap(2, 9, DEAD_GAP, 1'b1);
+        "tb_cal_simax_skipped": max_due_after_gap(2, 9, DEAD_GAP);
         default: fail($sformatf("no test %s", test));
       endcase
       $display("tb_cal: %0d walks, %0d commits, %0d inserts", walks_done, commits_done,
