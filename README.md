@@ -237,6 +237,7 @@ gate-level flows.
 - `sgn_rpt`, `sgn_cal`, `sgn_grant`, `sgn_sur` and the partitions of `sgn_gtd` have not been laid out, and the walked-node table of `sgn_cal` alone has 137,496 cells, past what one partition routes.
 - Power has been read for `sgn_act` alone, because `make power` needs a unit laid out at full size.
 - The traffic bench of `make gate` has not run on the netlist, because Verilator wrote no C++ for the flat netlist in 45 minutes, and it has a top of its own because the test library of `tb_top` does not elaborate at the small build.
+- A report or usage record taken before the cutoff but still in the port's input FIFO at the cutoff counts for the next list, during a commit or while the shared ingest lags, and `cutoff_fifo_commit` and `cutoff_fifo_ingest` fail on it.
 - A slot whose 512 SImax and 512 SImin events all fire walks in 2,053 cycles (`tb_cal`), longer than the 1,875-cycle walk lead, so such a job starts up to 178 cycles after its cutoff.
 - A relink of an SImin event costs 6 cycles where the specification's walk bound counts 4, so a slot of 512 relinked events would walk in about 3,088 cycles, found by reading the walk and not run.
 - An SImax event left due while the port's jobs are skipped for 32,768 walked slots reads as linked again, so its next service is dropped (`tb_cal_simax_skipped` fails on it) and a commit can unlink it from a list it has left. Writing every walked SImax node back as due would mend it at one more access per due event, which `activity_fixed8` has no room for.
