@@ -101,6 +101,7 @@ module sgn_cal
   logic [LOCAL_W-1:0] due_fill_local;
   logic due_take;
   logic due_present;
+  logic due_looked;  // the lookup answer belongs to the queue head
   logic due_hit;
   node_t due_node;
   logic [PORT_W-1:0] due_port;
@@ -140,8 +141,8 @@ module sgn_cal
   // arrives, which keeps the channel inputs off the RAM enables.
   assign preempt = commit_eligible || walk_eligible || read_eligible;
   assign drain_stop = preempt_q || (queue_count == '0);
-  assign drain_issue = (mode == MODE_DRAIN) && !drain_stop && queue_head_valid && place_ready
-      && drain_room && !keep_wait;
+  assign drain_issue = (mode == MODE_DRAIN) && !drain_stop && queue_head_valid && due_looked
+      && place_ready && drain_room && !keep_wait;
 
   assign walk.ready = walk_start;
   assign commit.ready = commit_start;
@@ -274,7 +275,7 @@ module sgn_cal
   logic keep_needed;
   logic keep_issue;
 
-  assign keep_needed = (mode == MODE_DRAIN) && queue_head_valid
+  assign keep_needed = (mode == MODE_DRAIN) && queue_head_valid && due_looked
       && (queue_head.kind == INSERT_SERVED) && queue_head.fixed_service.keep_granted && !due_present;
   assign keep_wait = keep_needed && (keep_state != KEEP_READY);
   assign keep_issue = keep_needed && (keep_state == KEEP_IDLE) && !place_req.node.enable;
@@ -374,22 +375,21 @@ module sgn_cal
       .lookup         (node)
   );
 
-  // The placement takes the entry of the op it issues. A statistics read only looks.
-  always_comb begin
-    case (mode)
-      MODE_COMMIT: begin
-        due_port  = commit_place_op.port;
-        due_local = commit_place_op.local_index;
-      end
-      MODE_READ: begin
-        due_port  = read_port;
-        due_local = read_local;
-      end
-      default: begin
-        due_port  = queue_head.port;
-        due_local = queue_head.local_index;
-      end
-    endcase
+  // WALKED-NODE LOOKUP
+  // The placement takes the entry of the insert it issues, and a statistics read only looks. The
+  // table answers a cycle after the key, so the head is issued only when the key stood still and
+  // the table did not change in the cycle before. The placement takes an insert every third cycle
+  // at most, so the wait costs no throughput. A commit never takes an entry.
+  assign due_port  = (mode == MODE_READ) ? read_port : queue_head.port;
+  assign due_local = (mode == MODE_READ) ? read_local : queue_head.local_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      due_looked <= 1'b0;
+    end else begin
+      due_looked <= queue_head_valid && !drain_issue && (mode != MODE_READ) && !due_fill
+          && !walk_start && !commit_start;
+    end
   end
 
   // STATISTICS READS
@@ -397,7 +397,8 @@ module sgn_cal
   // way and no commit running, and meanwhile the fixed pass moves no node bytes into a word. The
   // calendar then stays in this mode until the bank has taken the read, so nothing of the port
   // changes between the two halves of the answer.
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
+    READ_KEY,
     READ_LOOK,
     READ_WAIT,
     READ_TAKE,
@@ -415,15 +416,16 @@ module sgn_cal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_waiting <= 1'b0;
-      read_phase   <= READ_LOOK;
+      read_phase   <= READ_KEY;
       read_answer  <= 1'b0;
     end else begin
       read_waiting <= bytes.read_valid && !read_start;
       read_answer  <= 1'b0;
       if (read_start) begin
-        read_phase <= READ_LOOK;
+        read_phase <= READ_KEY;
       end else if (mode == MODE_READ) begin
         case (read_phase)
+          READ_KEY: read_phase <= READ_LOOK;
           READ_LOOK: begin
             read_phase  <= due_present ? READ_HELD : READ_WAIT;
             read_answer <= due_present;

@@ -24,7 +24,7 @@ module sgn_cal_due
     input  logic                take,
     input  logic  [ PORT_W-1:0] take_port,
     input  logic  [LOCAL_W-1:0] take_local,
-    output logic                present,
+    output logic                present,     // for the key and table of the last cycle
     output logic                hit,
     output node_t               hit_node,
 
@@ -58,20 +58,36 @@ module sgn_cal_due
   logic [DEPTH-1:0] free_below;
   logic [DEPTH-1:0] free_one;
 
+  logic  take_present;
+  node_t take_node;
+
   // MATCHES
   always_comb begin
-    hit_node = '0;
+    take_node = '0;
     for (int unsigned entry = 0; entry < DEPTH; entry++) begin
       take_match[entry] = valid[entry] && (port[entry] == take_port)
           && (local_index[entry] == take_local);
       forget_match[entry] = valid[entry] && (port[entry] == forget_port)
           && (local_index[entry] == forget_local);
       drop_match[entry] = valid[entry] && (port[entry] == drop_port_index);
-      if (take_match[entry]) hit_node = hit_node | node[entry];
+      if (take_match[entry]) take_node = take_node | node[entry];
     end
   end
 
-  assign present = take_match != '0;
+  assign take_present = take_match != '0;
+
+  // The answer to a take lookup is registered, so the associative match never reaches a RAM
+  // enable in the cycle it is made. The caller takes an entry only while the key and the table are
+  // those of the cycle before, and the entry is cleared through the match of the take's own cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) present <= 1'b0;
+    else present <= take_present;
+  end
+
+  always_ff @(posedge clk) begin
+    hit_node <= take_node;
+  end
+
   assign hit = take && present;
 
   // FREE ENTRY
