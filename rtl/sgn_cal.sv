@@ -369,11 +369,12 @@ module sgn_cal
       .take_port      (due_port),
       .take_local     (due_local),
       .present        (due_present),
-      .hit            (due_hit),
       .hit_node       (due_node),
-      .hold_moves     (read_waiting || (mode == MODE_READ)),
       .lookup         (node)
   );
+
+  assign due_hit = due_take && due_present;
+  assign node.hold_moves = read_waiting || (mode == MODE_READ);
 
   // WALKED-NODE LOOKUP
   // The placement takes the entry of the insert it issues, and a statistics read only looks. The

@@ -25,11 +25,9 @@ module sgn_cal_due
     input  logic  [ PORT_W-1:0] take_port,
     input  logic  [LOCAL_W-1:0] take_local,
     output logic                present,     // for the key and table of the last cycle
-    output logic                hit,
     output node_t               hit_node,
 
     // LOOKUP BY THE FIXED PASS
-    input logic        hold_moves,  // a statistics read waits
     sgn_node_if.server lookup
 );
 
@@ -76,9 +74,9 @@ module sgn_cal_due
 
   assign take_present = take_match != '0;
 
-  // The answer to a take lookup is registered, so the associative match never reaches a RAM
-  // enable in the cycle it is made. The caller takes an entry only while the key and the table are
-  // those of the cycle before, and the entry is cleared through the match of the take's own cycle.
+  // Every output of the table comes from a flop, so no path crosses it. The answer to a take
+  // lookup is therefore a cycle old, and the caller takes an entry only while the key and the
+  // table are those of the cycle before. The entry is cleared through the match of its own cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) present <= 1'b0;
     else present <= take_present;
@@ -88,7 +86,6 @@ module sgn_cal_due
     hit_node <= take_node;
   end
 
-  assign hit = take && present;
 
   // FREE ENTRY
   // The lowest free entry as a one-hot mask, found by a prefix OR so that the search is
@@ -191,6 +188,5 @@ module sgn_cal_due
   assign lookup.rsp_si_max = answer.si_max;
   assign lookup.rsp_offset = answer.offset;
   assign lookup.rsp_range = answer.range;
-  assign lookup.hold_moves = hold_moves;
 
 endmodule
