@@ -295,8 +295,10 @@ Statement
 ^^^^^^^^^
 
 An Alloc-ID is served in a list when the list carries a data record of it, a zero-byte poll
-included. Let *P* be the list frame of its last service, or *L* - ``OFFSET`` after an activation at
-list frame *L*. The property is that an active Alloc-ID is served again in a list frame no later
+included. A list counts only for the instance that built it, whose activation list frame is at or
+before the list's, because a list sealed before an activation can still stream after it. Let *P*
+be the list frame of its last service, or *L* - ``OFFSET`` after an activation at list frame *L*.
+The property is that an active Alloc-ID is served again in a list frame no later
 than *P* + ``SI_MAX``, as long as admission holds. Admission holds for a list when the urgent events
 of that list fit it together:
 
@@ -330,7 +332,9 @@ The links below carry one service to the next.
      - ``sgn_cal``, ``cal_due_in_time``
      - A linked SImax event is marked due by the walk of its deadline frame at the latest. A
        served insert of list *L* links it with deadline *L* + ``SI_MAX``, and a carry insert links it
-       for *L* + 1.
+       for *L* + 1. When the walks of a tick skip frames, after a jump past ``WHEEL_SLOTS`` or a
+       tick numbered behind the last one, an event placed in a skipped frame is due by the walk of
+       the frame of that tick that shares its slot.
      - Legal commits and inserts, as the sequencer orders them.
    * - G1
      - ``sgn_gtd``, ``service_urgent_first``

@@ -14,6 +14,7 @@ bind sgn_cal sgn_cal_chk u_cal_chk (
     .walk_first_frame(walk.first_frame),
     .walk_count(walk.count),
     .walk_done(walk.done),
+    .walk_slot_done(walk_slot_done),
     .inserts_pending(pending),
     .inserts_held(inserts_held),
     .inserts_queued(queued),

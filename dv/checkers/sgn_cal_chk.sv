@@ -25,6 +25,7 @@ module sgn_cal_chk
     input logic [       FRAME_W-1:0] walk_first_frame,
     input logic [     CATCHUP_W-1:0] walk_count,
     input logic                      walk_done,
+    input logic                      walk_slot_done,
     input logic [     NUM_PORTS-1:0] inserts_pending,
     input logic [     NUM_PORTS-1:0] inserts_held,
     input logic [     NUM_PORTS-1:0] inserts_queued,
@@ -120,6 +121,7 @@ module sgn_cal_chk
   logic [PORT_W-1:0] walked_port;
   logic [SLOT_W-1:0] walked_slot;
   logic [CATCHUP_W-1:0] walked_count;
+  logic [CATCHUP_W-1:0] slots_done;  // slots of the open walk that are finished
 
   assign walk_accept   = walk_valid && walk_ready;
   assign commit_accept = commit_valid && commit_ready;
@@ -190,6 +192,11 @@ module sgn_cal_chk
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n || walk_accept) slots_done <= '0;
+    else if (walk_slot_done) slots_done <= slots_done + 1'b1;
+  end
+
   walk_done_after_accept :
   assert property (@(posedge clk) disable iff (!rst_n) walk_done |-> walk_open);
 
@@ -205,6 +212,10 @@ module sgn_cal_chk
 
   bits_before_walk_done :
   assert property (@(posedge clk) disable iff (!rst_n) walk_done |-> !bits_valid);
+
+  walk_slots_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_done |-> slots_done + CATCHUP_W'(walk_slot_done) == walked_count);
 
   walk_progress :
   assert property (@(posedge clk) disable iff (!rst_n) walk_cycles < WAIT_W'(WALK_LIMIT));
@@ -497,11 +508,16 @@ module sgn_cal_chk
                 || req.word[1].enable));
 
   // LISTS
-  // A walk empties its own slots and relinks SImin events only past its last frame, so a live
-  // head is never written into a slot that the walk has still to read.
+  // A walk empties its own slots in order and relinks an SImin event into the slot it is walking,
+  // one it has walked or one past its last, so a live head is never written into a slot that the
+  // walk has still to read. A walk of every slot has none past its last.
+  logic [31:0] relink_ahead;
+
+  assign relink_ahead = 32'(SLOT_W'(relink_slot - walked_slot));
+
   walk_relinks_outside_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-    walking && relink_write |-> (32'(SLOT_W'(relink_slot - walked_slot)) >= 32'(walked_count)));
+    walking && relink_write |-> relink_ahead <= 32'(slots_done) || relink_ahead >= 32'(walked_count));
 
   walk_stays_on_port :
   assert property (@(posedge clk) disable iff (!rst_n)

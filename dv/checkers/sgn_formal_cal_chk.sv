@@ -1,4 +1,4 @@
-// Calendar event checks: an event is marked due only while linked, and by the walk of its deadline frame.
+// Calendar event checks: an event is marked due only while linked, and by the walk of its slot at the latest.
 module sgn_formal_cal_chk
   import sgn_pkg::*;
   import sgn_cal_pkg::*;
@@ -47,7 +47,8 @@ module sgn_formal_cal_chk
 
   // The model follows the SImax event of every Alloc-ID from its channels alone. Due is set by the
   // walk, and only a served or carried insert of a due event links it again, as the calendar
-  // ignores the others.
+  // ignores the others. A linked event lies somewhere in the frames from its earliest to its latest,
+  // and the placement picks the frame.
   typedef enum logic [1:0] {
     EVENT_IDLE,
     EVENT_LINKED,
@@ -56,6 +57,7 @@ module sgn_formal_cal_chk
 
   event_e             event_state[NUM_PORTS][ALLOCS_PER_PORT];
   logic [FRAME_W-1:0] prev_service[NUM_PORTS][ALLOCS_PER_PORT];
+  logic [FRAME_W-1:0] earliest_frame[NUM_PORTS][ALLOCS_PER_PORT];
   logic [FRAME_W-1:0] latest_frame[NUM_PORTS][ALLOCS_PER_PORT];  // last frame whose walk must mark it
   logic [SI_W-1:0]    event_si_max[NUM_PORTS][ALLOCS_PER_PORT];
   logic [SI_W-1:0]    event_offset[NUM_PORTS][ALLOCS_PER_PORT];
@@ -69,6 +71,9 @@ module sgn_formal_cal_chk
   logic [PORT_W-1:0] walked_port;
   logic [FRAME_W-1:0] walked_first;
   logic [CATCHUP_W-1:0] walked_count;
+  logic [NUM_PORTS-1:0] port_walked;
+  logic [FRAME_W-1:0] walk_next[NUM_PORTS];  // frame after the last one walked
+  logic walk_gap;
 
   assign walk_accept = walk_valid && walk_ready;
   assign insert_accept = insert_valid && insert_ready;
@@ -77,11 +82,22 @@ module sgn_formal_cal_chk
       && (bits_maps[MAP_DUE_CARRY] || bits_maps[MAP_DUE_FIXED] || bits_maps[MAP_DUE_OTHER]);
   assign mark_linked = event_state[bits_port][bits_local] == EVENT_LINKED;
 
+  // A walk that does not start where the port's last one ended follows a tick jump past the wheel
+  // or a tick numbered behind the last one. That walk and the walk of L after the commit reach
+  // every slot once, so an event placed in a skipped frame is found in the frame of those walks
+  // that shares its slot.
+  assign walk_gap = walk_accept && port_walked[walk_port] && walk_first_frame != walk_next[walk_port];
+
+  function automatic logic [SLOT_W-1:0] slots_past(input logic [FRAME_W-1:0] frame);
+    return SLOT_W'(frame - walk_first_frame);
+  endfunction
+
   always_ff @(posedge clk) begin
     if (walk_accept) begin
       walked_port  <= walk_port;
       walked_first <= walk_first_frame;
       walked_count <= walk_count;
+      walk_next[walk_port] <= walk_first_frame + FRAME_W'(walk_count);
     end
   end
 
@@ -106,12 +122,34 @@ module sgn_formal_cal_chk
           event_state[port][index] <= EVENT_IDLE;
         end
       end
+      port_walked <= '0;
     end else begin
+      if (walk_accept) port_walked[walk_port] <= 1'b1;
+
+      // Move each linked range onto the walked frames. A range that wraps past the last of them
+      // can be found in any of them.
+      if (walk_gap) begin
+        for (int unsigned index = 0; index < ALLOCS_PER_PORT; index++) begin
+          if (event_state[walk_port][index] == EVENT_LINKED) begin
+            if (slots_past(earliest_frame[walk_port][index]) <= slots_past(latest_frame[walk_port][index])) begin
+              earliest_frame[walk_port][index] <= walk_first_frame
+                  + FRAME_W'(slots_past(earliest_frame[walk_port][index]));
+              latest_frame[walk_port][index] <= walk_first_frame
+                  + FRAME_W'(slots_past(latest_frame[walk_port][index]));
+            end else begin
+              earliest_frame[walk_port][index] <= walk_first_frame;
+              latest_frame[walk_port][index] <= walk_first_frame + FRAME_W'(WHEEL_SLOTS - 1);
+            end
+          end
+        end
+      end
+
       if (commit_accept) begin
         case (commit_op)
           COMMIT_ACTIVATE: begin
             event_state[commit_port][commit_local]  <= EVENT_LINKED;
             prev_service[commit_port][commit_local] <= commit_frame - FRAME_W'(commit_offset);
+            earliest_frame[commit_port][commit_local] <= commit_frame;
             latest_frame[commit_port][commit_local] <= commit_frame - FRAME_W'(commit_offset)
                 + FRAME_W'(commit_si_max);
             event_si_max[commit_port][commit_local] <= commit_si_max;
@@ -125,6 +163,8 @@ module sgn_formal_cal_chk
             if (event_state[commit_port][commit_local] == EVENT_LINKED
                 && (commit_si_max != event_si_max[commit_port][commit_local]
                     || commit_offset != event_offset[commit_port][commit_local])) begin
+              earliest_frame[commit_port][commit_local] <= frame_max(
+                  frame_add(prev_service[commit_port][commit_local], commit_offset), commit_frame);
               latest_frame[commit_port][commit_local] <= frame_max(
                   frame_add(prev_service[commit_port][commit_local], commit_offset), commit_frame);
             end
@@ -137,11 +177,13 @@ module sgn_formal_cal_chk
         if (insert_kind == INSERT_SERVED) begin
           event_state[insert_port][insert_local]  <= EVENT_LINKED;
           prev_service[insert_port][insert_local] <= insert_frame;
+          earliest_frame[insert_port][insert_local] <= frame_add(insert_frame, insert_offset);
           latest_frame[insert_port][insert_local] <= frame_add(insert_frame, insert_si_max);
           event_si_max[insert_port][insert_local] <= insert_si_max;
           event_offset[insert_port][insert_local] <= insert_offset;
         end else if (insert_kind == INSERT_CARRY) begin
           event_state[insert_port][insert_local]  <= EVENT_LINKED;
+          earliest_frame[insert_port][insert_local] <= insert_frame + 1'b1;
           latest_frame[insert_port][insert_local] <= insert_frame + 1'b1;
         end
       end

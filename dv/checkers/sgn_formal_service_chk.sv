@@ -59,6 +59,7 @@ module sgn_formal_service_chk
   logic               armed        [NUM_PORTS][ALLOCS_PER_PORT];  // admission holds since the last record
   logic               seen         [NUM_PORTS][ALLOCS_PER_PORT];  // record in the list being streamed
   logic [FRAME_W-1:0] list_service [NUM_PORTS][ALLOCS_PER_PORT];
+  logic [FRAME_W-1:0] activation   [NUM_PORTS][ALLOCS_PER_PORT];  // list frame of the instance in force
   logic [FRAME_W-1:0] cal_service  [NUM_PORTS][ALLOCS_PER_PORT];
   logic [SI_W-1:0]    si_max       [NUM_PORTS][ALLOCS_PER_PORT];
   logic [BYTES_W-1:0] ab_min       [NUM_PORTS][ALLOCS_PER_PORT];
@@ -129,12 +130,18 @@ module sgn_formal_service_chk
 
   // LIST ENDS
   // A list ends with its last record. An armed Alloc-ID that is not in it and whose SImax has run
-  // out since its last record has missed its guarantee.
+  // out since its last record has missed its guarantee. A list counts only for the instance that
+  // built it, because a list sealed before an activation still streams after it when the framer
+  // stalls.
   grant_record_t [NUM_PORTS-1:0] record;
   logic [NUM_PORTS-1:0] beat;
   logic [NUM_PORTS-1:0] list_end;
   logic [NUM_PORTS-1:0] late_found;
   logic [NUM_PORTS-1:0][FRAME_W-1:0] list_frame;
+
+  function automatic logic built_by(input logic [PORT_W-1:0] port, input logic [LOCAL_W-1:0] index);
+    return frame_at_or_before(activation[port][index], list_frame[port]);
+  endfunction
 
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
@@ -145,7 +152,7 @@ module sgn_formal_service_chk
       late_found[port] = 1'b0;
       if (list_end[port]) begin
         for (int unsigned index = 0; index < ALLOCS_PER_PORT; index++) begin
-          if (armed[port][index] && !seen[port][index]
+          if (armed[port][index] && built_by(PORT_W'(port), LOCAL_W'(index)) && !seen[port][index]
               && !(record[port].kind == REC_DATA && record[port].alloc_id == alloc_id_of(PORT_W'(port), LOCAL_W'(index)))
               && frame_reached(list_frame[port], list_service[port][index], si_max[port][index])) begin
             late_found[port] = 1'b1;
@@ -196,6 +203,7 @@ module sgn_formal_service_chk
             armed[commit_port][commit_local]        <= 1'b1;
             list_service[commit_port][commit_local] <= commit_frame - FRAME_W'(commit_offset);
             cal_service[commit_port][commit_local]  <= commit_frame - FRAME_W'(commit_offset);
+            activation[commit_port][commit_local]   <= commit_frame;
             si_max[commit_port][commit_local]       <= commit_si_max;
           end
           COMMIT_MODIFY: begin
@@ -239,7 +247,7 @@ module sgn_formal_service_chk
 
         if (list_end[port]) begin
           for (int unsigned index = 0; index < ALLOCS_PER_PORT; index++) begin
-            if (active[port][index] && (seen[port][index] || (record[port].kind == REC_DATA
+            if (active[port][index] && built_by(PORT_W'(port), LOCAL_W'(index)) && (seen[port][index] || (record[port].kind == REC_DATA
                 && record[port].alloc_id == alloc_id_of(PORT_W'(port), LOCAL_W'(index))))) begin
               armed[port][index] <= 1'b1;
               list_service[port][index] <= list_frame[port];
