@@ -182,6 +182,7 @@ module tb_top;
         if (chosen == null) chosen = make_node_test(name, env);
         if (chosen == null) chosen = make_node_bytes_test(name, env);
         if (chosen == null) chosen = make_admit_test(name, env);
+        if (chosen == null) chosen = make_checker_case_test(name, env);
         return chosen;
       end
     endcase
