@@ -22,10 +22,10 @@ module sgn_rpt_fifo
     input  logic [ FRAME_W-1:0] rpt_frame,
 
     // HOLDS
-    input  logic job_hold,
-    input  logic job_cut,
-    input  logic commit_hold,
-    input  logic commit_cut,
+    input logic job_hold,
+    input logic job_cut,
+    input logic commit_hold,
+    input logic commit_cut,
     output logic fenced,  // a record taken before a hold is still here
     output logic settling,  // a record came in last cycle
 

@@ -25,16 +25,16 @@ module sgn_rpt_take
     input  logic [NUM_PORTS-1:0][FRAME_W-1:0] usg_frame,
 
     // PORT STATE
-    input  logic [NUM_PORTS-1:0]              job_hold,
-    input  logic [NUM_PORTS-1:0]              job_cut,
-    input  logic [NUM_PORTS-1:0]              commit_hold,
-    input  logic [NUM_PORTS-1:0]              commit_cut,
-    input  logic [NUM_PORTS-1:0]              orphan_valid,
-    input  logic [NUM_PORTS-1:0][LOCAL_W-1:0] orphan_local,
-    output logic                              orphan_take,
-    output logic [   PORT_W-1:0]              orphan_port,
-    output logic [NUM_PORTS-1:0]              busy,          // a record taken before a hold is not through
-    output logic                              active,        // a record arrives or waits in a stage
+    input logic [NUM_PORTS-1:0] job_hold,
+    input logic [NUM_PORTS-1:0] job_cut,
+    input logic [NUM_PORTS-1:0] commit_hold,
+    input logic [NUM_PORTS-1:0] commit_cut,
+    input logic [NUM_PORTS-1:0] orphan_valid,
+    input logic [NUM_PORTS-1:0][LOCAL_W-1:0] orphan_local,
+    output logic orphan_take,
+    output logic [PORT_W-1:0] orphan_port,
+    output logic [NUM_PORTS-1:0] busy,  // a record taken before a hold is not through
+    output logic active,  // a record arrives or waits in a stage
 
     // RECORD TAKEN
     output logic                         pop_valid,

@@ -22,15 +22,15 @@ module sgn_ingest_order_chk
     input logic [   PORT_W-1:0] commit_port,
 
     // INGEST
-    input logic                      put_valid,
-    input logic [        PORT_W-1:0] pop_port,
-    input logic                      retire_go,
-    input logic [        PORT_W-1:0] retire_port,
-    input logic                      retire_flush,
-    input logic                      write_valid,
-    input logic [        PORT_W-1:0] write_port,
-    input logic                      bits_valid,
-    input logic [        PORT_W-1:0] bits_port
+    input logic              put_valid,
+    input logic [PORT_W-1:0] pop_port,
+    input logic              retire_go,
+    input logic [PORT_W-1:0] retire_port,
+    input logic              retire_flush,
+    input logic              write_valid,
+    input logic [PORT_W-1:0] write_port,
+    input logic              bits_valid,
+    input logic [PORT_W-1:0] bits_port
 );
 
   // RECORD COUNTS
@@ -86,12 +86,17 @@ module sgn_ingest_order_chk
   // START ON EVERY EARLIER RECORD
   launch_after_records :
   assert property (@(posedge clk) disable iff (!rst_n)
-    launch |-> applied_q[launch_port] == job_mark_q[launch_port] && port_quiet(launch_port));
+    launch |-> applied_q[launch_port] == job_mark_q[launch_port] && port_quiet(
+      launch_port
+  ));
 
   commit_after_records :
   assert property (@(posedge clk) disable iff (!rst_n)
-    commit_valid |-> applied_q[commit_port] == commit_mark(commit_port) &&
-      port_quiet(commit_port));
+    commit_valid |-> applied_q[commit_port] == commit_mark(
+      commit_port
+  ) && port_quiet(
+      commit_port
+  ));
 
   // NO LATER RECORD BEFORE THE SEAL OR THE COMMIT END
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
