@@ -1472,9 +1472,9 @@ module tb_cal;
 
   // An SImin event posted a gap of walks after the previous one left its list. The insert must
   // link a new event even after 2^15 walked slots, when the stamp of the old node compares as
-  // ahead of the port's count again. The previous event fires, or is found dead after a
-  // deactivation, and then the gap is walked a whole wheel per tick and the Alloc-ID is activated
-  // again.
+  // ahead of the port's count again. The previous event fires, or it is found dead after a
+  // deactivation, in which case the gap walks a whole wheel per tick and the Alloc-ID is then
+  // activated again.
   task automatic min_after_gap(int port, int index, int gap, bit dead);
     int unsigned list_frame;
     int unsigned target;
@@ -1526,7 +1526,7 @@ module tb_cal;
     wait_port_drained(port);
     if ((min_updates[port][index] != updates_before) != relinked) begin
       fail($sformatf(
-           "SImin insert of port %0d Alloc-ID %0d %0d walks after its last fire %s",
+           "SImin insert of port %0d Alloc-ID %0d %0d walks after its last event %s",
            port,
            index,
            gap,
