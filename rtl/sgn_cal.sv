@@ -47,6 +47,7 @@ module sgn_cal
   logic drain_stop;
   logic drain_issue;
   logic keep_wait;
+  logic hold_moves;
   logic [NODE_BYTES_W-1:0] keep_bytes;
 
   logic clock_enable;
@@ -370,11 +371,11 @@ module sgn_cal
       .take_local     (due_local),
       .present        (due_present),
       .hit_node       (due_node),
+      .hold_moves     (hold_moves),
       .lookup         (node)
   );
 
-  assign due_hit = due_take && due_present;
-  assign node.hold_moves = read_waiting || (mode == MODE_READ);
+  assign due_hit   = due_take && due_present;
 
   // WALKED-NODE LOOKUP
   // The placement takes the entry of the insert it issues, and a statistics read only looks. The
@@ -414,6 +415,9 @@ module sgn_cal
   assign read_eligible = bytes.read_valid && read_waiting && !pending[bytes.read_port]
       && !node.words_open && !bytes.committing[bytes.read_port];
 
+  // Decoded from flops alone, because it passes through the walked-node table to the fixed pass.
+  assign hold_moves = read_waiting || (mode == MODE_READ);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_waiting <= 1'b0;
@@ -426,7 +430,7 @@ module sgn_cal
         read_phase <= READ_KEY;
       end else if (mode == MODE_READ) begin
         case (read_phase)
-          READ_KEY: read_phase <= READ_LOOK;
+          READ_KEY:  read_phase <= READ_LOOK;
           READ_LOOK: begin
             read_phase  <= due_present ? READ_HELD : READ_WAIT;
             read_answer <= due_present;

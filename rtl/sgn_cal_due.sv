@@ -28,6 +28,7 @@ module sgn_cal_due
     output node_t               hit_node,
 
     // LOOKUP BY THE FIXED PASS
+    input logic        hold_moves,  // a statistics read waits
     sgn_node_if.server lookup
 );
 
@@ -56,7 +57,7 @@ module sgn_cal_due
   logic [DEPTH-1:0] free_below;
   logic [DEPTH-1:0] free_one;
 
-  logic  take_present;
+  logic take_present;
   node_t take_node;
 
   // MATCHES
@@ -74,9 +75,10 @@ module sgn_cal_due
 
   assign take_present = take_match != '0;
 
-  // Every output of the table comes from a flop, so no path crosses it. The answer to a take
-  // lookup is therefore a cycle old, and the caller takes an entry only while the key and the
-  // table are those of the cycle before. The entry is cleared through the match of its own cycle.
+  // Every output of the table comes from a flop, apart from the hold that only passes through. The
+  // answer to a take lookup is therefore a cycle old, and the caller takes an entry only while the
+  // key and the table are those of the cycle before. The entry is cleared through the match of its
+  // own cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) present <= 1'b0;
     else present <= take_present;
@@ -188,5 +190,6 @@ module sgn_cal_due
   assign lookup.rsp_si_max = answer.si_max;
   assign lookup.rsp_offset = answer.offset;
   assign lookup.rsp_range = answer.range;
+  assign lookup.hold_moves = hold_moves;
 
 endmodule
