@@ -85,10 +85,14 @@ alone by ``make synth-unit UNIT=<unit> SGN_SIZE=full``. Paths of note in those r
 
 * ``sgn_cal``. The overflow pulse of the insert queue is registered, because without the flop it
   runs from the insert join into the error counters of ``sgn_stat`` in one cycle and misses setup at
-  WC. At its layout size (``11dbc0e``) it misses WC setup by 153.1 ps on a path of depth 60 from
-  the engine mode (``mode``) to the node RAM enable of a bank (``node_enable``), and the
-  160-entry walked-node table (``u_due``) takes 137,496 of its cells. The path has not been cut by
-  a register. Before buffering and resizing the same run had +77.1 ps.
+  WC. At its layout size (``11dbc0e``) the 160-entry walked-node table (``u_due``) takes 137,496
+  of its 258,505 cells. That run missed WC setup by 153.1 ps (+77.1 ps before buffering and
+  resizing) on a path of depth 60 from the engine mode (``mode``) through the table's match to the
+  node RAM enable of a bank (``node_enable``). The table now registers the answer of its take
+  lookup, and the drain issues the queue head only once that answer is the head's own, a cycle
+  after the key, which the every-third-cycle issue of the placement hides. A statistics read looks
+  a cycle later for the same reason. Every output of ``u_due`` but the fixed pass's hold, which is
+  decoded from flops, now comes from a flop. The current RTL has not been timed.
 * ``sgn_grant`` (``e7948ca``, the same RTL at ``215fe8e``). None of its worst paths runs through the
   ledger front.
 * ``sgn_pred`` (``e7948ca``, the same RTL at ``215fe8e``). It misses BC hold by 0.6 ps from

@@ -135,7 +135,7 @@ went ahead of walks waiting for their lead.
 | SImax misses, every phase on 8 ports at 90% admitted load with surplus, 2,000 frames on seeds 1 and 2 | 0 | 0 over 2,000 frames | `make long`, `surplus_random` (100 frames in `make test`) |
 | SImax misses, due events of one list at twice `CAPACITY` with the urgent ones fitting | 0 on seeds 1 and 2 | 0 | `make test`, `deadline_first` |
 | SRAM accesses, 5% reporting, fixed SImax 16 to 512, 64 port frames | 5,044 (78.8 per port frame) | below 10,544 | `make test`, `activity_sparse` |
-| SRAM accesses, 5% reporting, every fixed SImax at 8, 64 port frames, `LOOP_DELAY` 4 | 23,126 (361.3 per port frame) | below 25,892 | `make test`, `activity_fixed8` seed 1 |
+| SRAM accesses, 5% reporting, every fixed SImax at 8, 64 port frames, `LOOP_DELAY` 4 | 23,127 (361.4 per port frame) | below 25,892 | `make test`, `activity_fixed8` seed 1 |
 | the same at `LOOP_DELAY` 2, at `LOOP_DELAY` 8, and at `CUTOFF` 30,000 (half the frame) | 358.3, 358.1 and 362.3 per port frame | below 400.4, 403.2 and 404.2 | `make test`, `activity_fixed8` seeds 2 to 4 |
 | engine clock enables off | 97.6% (`u_grant`) to 100% (`u_stat`) | at least 85% | `make test`, `activity_sparse` |
 | line and branch coverage per RTL file | 90% or more, lowest `sgn_regs_shadow.sv` at 92.1% of branches | 90% | `make coverage` |
@@ -158,7 +158,7 @@ frame:
 | list buffers (`u_grant`) | 2.3 | 32.2 |
 | contender list, received bytes and visit records (`u_sur`) | 8.3 | 15.2 |
 | statistics (`u_stat`) | 0 | 0 |
-| total | 78.8 | 361.3 |
+| total | 78.8 | 361.4 |
 
 The Alloc-ID word accesses per port frame by cause, as the activity tests print them. A fixed
 service costs no word access when its node is in the walked-node table, which held at most 73 of its
@@ -229,7 +229,8 @@ gate-level flows.
 ## Known issues
 
 - `make synth` has not timed the joined netlist, and `sgn_rpt` and `sgn_ctx` have no full-size timing of the current RTL, because `sgn_rpt` takes 89 processor-minutes, about 40 of them in ABC on its flat report buffer.
-- `sgn_cal` misses WC setup by 153.1 ps at its layout size (`make synth-unit UNIT=sgn_cal SGN_SIZE=cal` on `11dbc0e`, 258,505 cells, 137,496 of them in the 160-entry walked-node table), on a path of depth 60 from the engine mode (`mode`) to the node RAM enable of a bank, which has not been cut by a register.
+- `sgn_cal` has not been timed since its walked-node table answers from flops. On `11dbc0e`, `make synth-unit UNIT=sgn_cal` (layout size, 258,505 cells, 137,496 of them in the table) missed WC setup by 153.1 ps on a path of depth 60 from the engine mode (`mode`) through the table's match to the node RAM enable of a bank, which a register now cuts.
+- Four outputs of `sgn_cal` are decoded in the cycle of the inputs they depend on (`walk.ready` and `commit.ready` from both requests and `inserts_held`, `walk.inserts_pending` from `inserts_held`, and the SImax-miss error pulse from `stat.ready`), so the cut budget of the SDC leaves these paths no time, found by reading and not timed.
 - `sgn_pred` misses BC hold by 0.6 ps into the write data of its note RAM in `make synth-unit`, because the macro's 50 ps hold at BC is longer than a flop's clock-to-output, so it needs the hold buffers of layout.
 - Layout passes for `sgn_act`, `sgn_pred` and `sgn_seq` only. `sgn_regs` was still in detailed routing on its 20% core (1,447 violations after two iterations) when this list was written, after its 40% core stopped with 6,754.
 - `sgn_stat` has no layout after two attempts: on a 40% core one buffer found no site in its macro array, and on a 30% core detailed routing ran out of the machine's memory at 21 GB (3,407 violations in the first iteration, +37.3 ps and +0.4 ps after global routing).
