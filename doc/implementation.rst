@@ -86,9 +86,6 @@ listed from the small build's netlist, and each fails in its unit or partition.
    * - ``sgn_gtd``
      - ``node.hold_moves``
      - ``insert.valid``, ``note.valid``, ``visit.valid``
-   * - ``sgn_pred``
-     - ``colorless.query_local``
-     - ``colorless.query_hit``
    * - ``sgn_rpt``
      - ``held.look_valid``, ``held.look_local``
      - ``held.hit``, ``held.records``
@@ -122,6 +119,10 @@ one gate, which keeps a port from taking a transfer in reset, and it has its own
 The register port from ``sgn_regs`` to ``sgn_stat`` is registered on the ``sgn_stat`` side, which
 returns the address hit with the read data a cycle after the access, and ``sgn_regs`` registers
 the read word before it merges the byte strobes of a partial write into it.
+The colorless look-up of ``sgn_pred`` answers a cycle after its query. The surplus write-back
+asks it about each visit record as the record lands from its RAM, and a small queue beside the
+record buffer keeps the answers until their records move on, so the write-back still takes one
+record a cycle.
 
 Only the joined netlist of ``make synth`` times a path across cuts whole, with the top's own port
 delays and no budget at the cuts. The layouts give each piece of a path against its half of the

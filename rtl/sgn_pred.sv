@@ -492,6 +492,11 @@ module sgn_pred
     end
   end
 
-  assign colorless.query_hit = updated[colorless.query_local];
+  // The answer is registered to keep the look-up off a combinational path between the write-back's
+  // record read and its write stage. It runs on the free clock because the pass is over and the
+  // engine clock is off during the write-back.
+  always_ff @(posedge clk) begin
+    colorless.query_hit <= updated[colorless.query_local];
+  end
 
 endmodule

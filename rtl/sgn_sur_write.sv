@@ -152,6 +152,47 @@ module sgn_sur_write
       .count     (buffer_count)
   );
 
+  // COLORLESS LOOK-UP
+  // Each landed record is looked up as it lands, and its registered answer comes a cycle later,
+  // when the record can first be the head. An answer the head does not take at once waits in a
+  // queue beside the records, so the head's answer is the queue head or, with the queue empty,
+  // the one arriving.
+  logic merge_landed;
+  logic merge_queued;
+  logic merge_direct;
+  logic merge_oldest;
+  logic head_merge;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic merge_room;  // never full, as it holds no more answers than the records buffered
+  logic [BUFFER_COUNT_W-1:0] queued_merges;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign colorless.query_local = record_data.local_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) merge_landed <= 1'b0;
+    else merge_landed <= record_landed;
+  end
+
+  assign merge_direct = head_move && !merge_queued;
+  assign head_merge   = merge_queued ? merge_oldest : colorless.query_hit;
+
+  sgn_fifo #(
+      .DEPTH(BUFFER_DEPTH),
+      .WIDTH(1)
+  ) u_merges (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(merge_landed && !merge_direct),
+      .push_ready(merge_room),
+      .push_data (colorless.query_hit),
+      .pop_valid (merge_queued),
+      .pop_ready (head_move),
+      .pop_data  (merge_oldest),
+      .count     (queued_merges)
+  );
+
 
   // RECEIVED LINES
   // Two lines per tier: the one being written back and the next, fetched ahead.
@@ -325,7 +366,7 @@ module sgn_sur_write
       stage_si_min <= head.si_min;
       stage_word <= word;
       stage_tally <= tally;
-      stage_merge <= colorless.query_hit;
+      stage_merge <= head_merge;
       stage_insert <= surplus_min;
       stage_own <= head_own;
       stage_other <= head_other;
@@ -343,8 +384,6 @@ module sgn_sur_write
     request_mask = '0;
     request_mask.request_word = '1;
   end
-
-  assign colorless.query_local = head.local_index;
 
   // Valids are masked by the reset because the state is unknown until its first edge.
   assign ctx.req_valid = stage_valid && !ctx_sent && rst_n;

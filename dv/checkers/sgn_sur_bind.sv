@@ -29,9 +29,17 @@ bind sgn_sur sgn_sur_chk u_sur_chk (
     .insert_local(insert.local_index),
     .insert_service(insert.service),
     .queue_push({
-      u_pass.line_push, u_pass.answer_push, u_write.clear_landed, u_write.record_landed
+      u_pass.line_push,
+      u_pass.answer_push,
+      u_write.clear_landed,
+      u_write.record_landed,
+      u_write.merge_landed && !u_write.merge_direct
     }),
-    .queue_room({u_pass.line_room, u_pass.answer_room, u_write.clear_room, u_write.record_room}),
+    .queue_room({
+      u_pass.line_room, u_pass.answer_room, u_write.clear_room, u_write.record_room, u_write.merge_room
+    }),
+    .merge_direct(u_write.merge_direct),
+    .merge_landed(u_write.merge_landed),
     .bits_valid(bits.valid),
     .pass_clears(pass_clear_valid),
     .write_ops(u_write.issue_own || u_write.issue_other || u_write.clear_issue),

@@ -44,8 +44,10 @@ module sgn_sur_chk
     input service_e                   insert_service,
 
     // QUEUES
-    input logic [3:0] queue_push,
-    input logic [3:0] queue_room,
+    input logic [4:0] queue_push,
+    input logic [4:0] queue_room,
+    input logic       merge_direct,
+    input logic       merge_landed,
 
     // BITMAPS
     input logic bits_valid,
@@ -180,6 +182,10 @@ module sgn_sur_chk
   // Reads and requests go out only with room reserved behind them, so no push ever waits.
   pushes_find_room :
   assert property (@(posedge clk) disable iff (!rst_n) (queue_push & ~queue_room) == '0);
+
+  // A head taken with no queued colorless answer is the record whose answer arrives now.
+  merge_answer_arriving :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_direct |-> merge_landed);
 
   // BITMAPS
   bits_one_source :

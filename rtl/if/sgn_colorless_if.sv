@@ -3,7 +3,7 @@ interface sgn_colorless_if;
   import sgn_pkg::*;
 
   logic [LOCAL_W-1:0] query_local;
-  logic query_hit;
+  logic query_hit;  // answers the query_local of the cycle before
 
   modport colorless(input query_local, output query_hit);
   modport surplus(output query_local, input query_hit);

@@ -337,17 +337,20 @@ module tb_pred;
     if (tally_local.size() != 0)
       fail($sformatf("port %0d: %0d word updates missing at colorless_done", port, tally_local.size()));
 
-    // The updated words are looked up by the surplus write-back after the pass.
+    // The updated words are looked up by the surplus write-back after the pass. Each answer comes
+    // at the edge after its query.
     for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) begin
       updates.query_local = LOCAL_W'(a);
+      @(posedge clk);
       #(1ps);
+      if (epoch != reset_epoch) return;
+      if (a == 0 && job.colorless_done === 1'b1) fail("colorless_done longer than one cycle");
       if (updates.query_hit !== updated[a])
         fail($sformatf("port %0d alloc %0d: updated flag %b, expected %b", port, a, updates.query_hit,
                        updated[a]));
     end
     in_pass = 0;
     @(posedge clk);
-    if (job.colorless_done === 1'b1) fail("colorless_done longer than one cycle");
     job.active <= 1'b0;
     jobs_run++;
     wait_edges($urandom_range(3));

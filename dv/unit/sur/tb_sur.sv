@@ -115,7 +115,7 @@ module tb_sur;
   alloc_word_t expected_words[ALLOCS_PER_PORT];
   bit colorless_updated[ALLOCS_PER_PORT];  // a colorless grant changed the word after its visit
 
-  assign colorless.query_hit = colorless_updated[colorless.query_local];
+  always_ff @(posedge clk) colorless.query_hit <= colorless_updated[colorless.query_local];
 
   // Results
   longint jobs_run;
