@@ -83,9 +83,6 @@ listed from the small build's netlist, and each fails in its unit or partition.
      - ``indirect_port.req_port``, ``indirect_port.req_local``, ``stat.rsp_valid``, ``stat.rsp_data``
      - ``bytes.read_port``, ``bytes.read_local``, ``indirect_port.stat_valid``,
        ``indirect_port.stat_word`` (wired through)
-   * - ``sgn_gtd``
-     - ``node.hold_moves``
-     - ``insert.valid``, ``note.valid``, ``visit.valid``
    * - ``sgn_rpt``
      - ``held.look_valid``, ``held.look_local``
      - ``held.hit``, ``held.records``
@@ -123,6 +120,10 @@ The colorless look-up of ``sgn_pred`` answers a cycle after its query. The surpl
 asks it about each visit record as the record lands from its RAM, and a small queue beside the
 record buffer keeps the answers until their records move on, so the write-back still takes one
 record a cycle.
+``sgn_gtd`` registers ``node.hold_moves`` before its fixed pass acts on it, and keeps
+``node.words_open`` high in the first cycle of a hold, because a move can still start in that
+cycle. A statistics read therefore starts a cycle later, and every move started before the pass
+saw the hold is counted in ``words_open``.
 
 Only the joined netlist of ``make synth`` times a path across cuts whole, with the top's own port
 delays and no budget at the cuts. The layouts give each piece of a path against its half of the

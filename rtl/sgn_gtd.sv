@@ -743,6 +743,7 @@ module sgn_gtd
   // POST QUEUE AND OUTPUTS
   logic post_pop;
   logic moving;
+  logic moves_held;  // hold_moves of the cycle before
   logic [PENDING_COUNT_W-1:0] pending_count;
 
   sgn_gtd_post #(
@@ -757,7 +758,7 @@ module sgn_gtd
       .push_entry   (surplus_entry),
       .pop          (post_pop),
       .pending_count(pending_count),
-      .hold_moves   (node.hold_moves),
+      .hold_moves   (moves_held),
       .moving       (moving),
       .lower_valid  (lower_push_valid),
       .lower_ready  (lower_push_ready),
@@ -778,12 +779,19 @@ module sgn_gtd
   end
 
   // A statistics read waits for the fixed-pass writes still on their way to the bank. Registered,
-  // because a move offered in the cycle before a read starts is already counted here.
+  // because a move offered in the cycle before a read starts is already counted here. The hold is
+  // registered too, which keeps it off the output handshakes, so the words stay open in the first
+  // cycle of a hold, when a move can still start.
   logic words_open;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) words_open <= 1'b0;
-    else words_open <= (lower_count != '0) || moving;
+    if (!rst_n) begin
+      moves_held <= 1'b0;
+      words_open <= 1'b0;
+    end else begin
+      moves_held <= node.hold_moves;
+      words_open <= (lower_count != '0) || moving || !node.hold_moves;
+    end
   end
 
   assign node.words_open = words_open;

@@ -64,7 +64,9 @@ bind sgn_gtd sgn_gtd_chk #(
     .reserved_count     (reserved_count),
     .reserve            (reserve),
     .drained            (drained),
-    .clock_enable       (gate_enable)
+    .clock_enable       (gate_enable),
+    .hold_moves         (node.hold_moves),
+    .words_open         (node.words_open)
 );
 
 bind sgn_gtd_post sgn_gtd_post_chk #(

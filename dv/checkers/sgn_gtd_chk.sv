@@ -88,7 +88,11 @@ module sgn_gtd_chk
     input logic [POST_COUNT_W-1:0] reserved_count,
     input logic reserve,
     input logic drained,
-    input logic clock_enable
+    input logic clock_enable,
+
+    // NODE BYTES
+    input logic hold_moves,
+    input logic words_open
 );
 
   localparam map_mask_t FIXED_PASS_MAPS = (map_mask_t'(1) << MAP_DUE_CARRY) |
@@ -395,6 +399,12 @@ module sgn_gtd_chk
 
   hit_fifo_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(hit_count) <= HIT_DEPTH);
+
+  // NODE BYTES
+  // The pass sees a hold a cycle late, so a read finds the words closed only from the second cycle.
+  words_closed_after_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hold_moves && !words_open |-> $past(hold_moves));
 
   // CLOCK GATE
   work_clocked :

@@ -422,6 +422,8 @@ module tb_gtd;
   int unsigned hold_percent;
   int unsigned hold_left;
   bit insert_offered;  // in the cycle before, and not taken
+  bit hold_seen;  // the hold of the cycle before, which the unit acts on
+  bit hold_now;
 
   task automatic node_edge();
     logic [LOCAL_W:0] answer;
@@ -430,9 +432,13 @@ module tb_gtd;
       node.rsp_valid <= 1'b0;
       node.hold_moves <= 1'b0;
       hold_left = 0;
+      hold_seen = 0;
+      hold_now = 0;
       return;
     end
-    if ((node.hold_moves === 1'b1) && u_dut.u_post.answered && u_dut.u_post.moves) moves_held++;
+    hold_seen = hold_now;
+    hold_now = node.hold_moves === 1'b1;
+    if (hold_seen && u_dut.u_post.answered && u_dut.u_post.moves) moves_held++;
     if (hold_left != 0) hold_left--;
     else if ($urandom_range(999) < hold_percent) hold_left = $urandom_range(30, 1);
     node.hold_moves <= hold_left != 0;
@@ -619,8 +625,9 @@ module tb_gtd;
       if (expected_inserts.size() == 0)
         fail($sformatf("insert of %0d not due", insert.local_index));
       from_node = expected_insert_from_node.pop_front();
-      // A move starts only while no statistics read waits, and an insert once offered stays.
-      if (expected_insert_moves.pop_front() && (node.hold_moves === 1'b1) && !insert_offered)
+      // A move starts only once the unit has seen no statistics read waiting in the cycle before,
+      // and an insert once offered stays.
+      if (expected_insert_moves.pop_front() && hold_seen && !insert_offered)
         fail($sformatf("insert of %0d moves node bytes while a statistics read waits",
                        insert.local_index));
       posted = '{
