@@ -89,9 +89,6 @@ listed from the small build's netlist, and each fails in its unit or partition.
    * - ``sgn_seq``
      - ``ingest.busy``
      - ``tick.commit_valid``
-   * - ``sgn_stat``
-     - ``cal_port.valid``, ``ctx_port.valid``
-     - ``cal_port.ready``, ``ctx_port.ready``
    * - ``sgn_cal_due`` (``u_due``)
      - ``take``, ``take_port``, ``take_local``, ``hold_moves``
      - ``hit``, ``hit_node``, ``present``, ``lookup.hold_moves``
@@ -124,6 +121,10 @@ record a cycle.
 ``node.words_open`` high in the first cycle of a hold, because a move can still start in that
 cycle. A statistics read therefore starts a cycle later, and every move started before the pass
 saw the hold is counted in ``words_open``.
+``sgn_stat`` takes the event of each source into a flop of its own, so its ready depends only on
+that flop and the queue. The flops enter the queue in the order taken, the bank's event first
+when both came in one cycle. Either source alone still passes one event a cycle, and steady
+traffic from both alternates them.
 
 Only the joined netlist of ``make synth`` times a path across cuts whole, with the top's own port
 delays and no budget at the cuts. The layouts give each piece of a path against its half of the

@@ -1190,7 +1190,8 @@ outcome. Where the order is free, the outcome holds in every order.
      - Bank order. The read answers the statistics word plus the deltas held in the Alloc-ID word
        at its place in that order and the node bytes, so every delta is counted once.
    * - A statistics read and a miss of the same Alloc-ID
-     - Queue order in ``sgn_stat``.
+     - Queue order in ``sgn_stat``, which is the order of their handshakes into it. A read and a
+       miss taken in the same cycle are queued with the read first.
    * - Cutoffs of two ports
      - Cutoff order, and in one cycle the lower port first.
    * - A walk set and an engine clear of one bitmap bit

@@ -65,9 +65,14 @@ module sgn_stat
   // SOURCES
   logic [NUM_SOURCES-1:0] source_valid;
   stat_event_t [NUM_SOURCES-1:0] source_event;
-  logic [NUM_SOURCES-1:0] source_grant;
+  logic [NUM_SOURCES-1:0] source_ready;
+  logic [NUM_SOURCES-1:0] source_fill;
+  logic [NUM_SOURCES-1:0] held_q;
+  stat_event_t [NUM_SOURCES-1:0] held_event_q;
+  logic [NUM_SOURCES-1:0] pop_source;
   logic [SOURCE_W-1:0] push_source;
-  logic [SOURCE_W-1:0] last_source_q;
+  logic older_q;  // the source whose held event came first
+  logic same_cycle_q;  // both held events came in one cycle
   logic accepting;
   logic push;
   stat_event_t push_event;
@@ -90,40 +95,51 @@ module sgn_stat
       };
 
   // ARBITER
-  // Round robin over the sources, one event per cycle, so each source keeps its own order.
+  // Each source hands its event to a flop of its own, so ready never waits on the other source's
+  // valid. The flops go to the queue one per cycle in the order taken, the bank's event first when
+  // both came in one cycle. Under steady traffic from both this alternates the sources.
   logic queue_room;
   logic [QUEUE_COUNT_W-1:0] queue_count;
 
   assign accepting = init_done_q && queue_room;
 
   always_comb begin
-    logic found;
+    if (held_q == '1) push_source = same_cycle_q ? SOURCE_W'(SOURCE_CTX) : SOURCE_W'(older_q);
+    else push_source = SOURCE_W'(held_q[SOURCE_CAL]);
 
-    found = 1'b0;
-    push_source = last_source_q;
-    for (int offset = 1; offset <= NUM_SOURCES; offset++) begin
-      int unsigned index;
-      index = int'(last_source_q) + offset;
-      if (index >= NUM_SOURCES) index -= NUM_SOURCES;
-      if (!found && source_valid[index]) begin
-        found = 1'b1;
-        push_source = SOURCE_W'(index);
+    push = accepting && (held_q != '0);
+    pop_source = '0;
+    pop_source[push_source] = push;
+    push_event = held_event_q[push_source];
+  end
+
+  assign source_ready = {NUM_SOURCES{rst_n && init_done_q}} & (~held_q | pop_source);
+  assign source_fill  = source_valid & source_ready;
+
+  always_ff @(posedge stat_clk) begin
+    if (!rst_n) begin
+      held_q       <= '0;
+      older_q      <= 1'b0;
+      same_cycle_q <= 1'b0;
+    end else begin
+      held_q <= source_fill | (held_q & ~pop_source);
+      if (source_fill == '1) begin
+        same_cycle_q <= 1'b1;
+      end else if (source_fill != '0) begin
+        same_cycle_q <= 1'b0;
+        older_q <= !source_fill[SOURCE_CAL];
       end
     end
-
-    push = accepting && found;
-    source_grant = '0;
-    source_grant[push_source] = push;
-    push_event = source_event[push_source];
   end
 
   always_ff @(posedge stat_clk) begin
-    if (!rst_n) last_source_q <= '0;
-    else if (push) last_source_q <= push_source;
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      if (source_fill[source]) held_event_q[source] <= source_event[source];
+    end
   end
 
-  assign ctx_port.ready = source_grant[SOURCE_CTX];
-  assign cal_port.ready = source_grant[SOURCE_CAL];
+  assign ctx_port.ready = source_ready[SOURCE_CTX];
+  assign cal_port.ready = source_ready[SOURCE_CAL];
 
   // EVENT QUEUE
   // The queue takes events while its RAM has room, and eight more wait in the flops at its head.
@@ -318,8 +334,9 @@ module sgn_stat
   assign init_done = init_done_q;
 
   // CLOCK GATE
-  assign gate_enable = !rst_n || !init_done_q || push || (queue_count != '0) || s1_valid_q ||
-      s2_valid_q || s3_valid_q || s4_valid_q || (rsp_valid_q != '0);
+  assign gate_enable = !rst_n || !init_done_q || (source_fill != '0) || (held_q != '0) ||
+      (queue_count != '0) || s1_valid_q || s2_valid_q || s3_valid_q || s4_valid_q ||
+      (rsp_valid_q != '0);
 
   sgn_clock_gate u_clock_gate (
       .clk      (clk),

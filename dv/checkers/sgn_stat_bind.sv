@@ -7,6 +7,7 @@ bind sgn_stat sgn_stat_chk #(
     .init_done  (init_done),
     .valid      ({cal_port.valid, ctx_port.valid}),
     .ready      ({cal_port.ready, ctx_port.ready}),
+    .held       (held_q),
     .kind       ({cal_port.kind, ctx_port.kind}),
     .port       ({cal_port.port, ctx_port.port}),
     .local_index({cal_port.local_index, ctx_port.local_index}),

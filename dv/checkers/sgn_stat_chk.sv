@@ -12,6 +12,7 @@ module sgn_stat_chk
     // SOURCES
     input logic       [NUM_SOURCES-1:0]              valid,
     input logic       [NUM_SOURCES-1:0]              ready,
+    input logic       [NUM_SOURCES-1:0]              held,
     input stat_kind_e [NUM_SOURCES-1:0]              kind,
     input logic       [NUM_SOURCES-1:0][ PORT_W-1:0] port,
     input logic       [NUM_SOURCES-1:0][LOCAL_W-1:0] local_index,
@@ -70,15 +71,30 @@ module sgn_stat_chk
   banks_send_no_misses :
   assert property (@(posedge clk) disable iff (!rst_n) valid[0] |-> kind[0] != STAT_MISS);
 
-  one_event_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(valid & ready));
-
   // QUEUE
   push_only_with_room :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> queue_room);
 
-  push_is_handshake :
-  assert property (@(posedge clk) disable iff (!rst_n) push == |(valid & ready));
+  // Every event taken waits in its source's flop until it is pushed, one per cycle.
+  logic [PENDING_W-1:0] taken_count;
+  logic [PENDING_W-1:0] pushed_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_count  <= '0;
+      pushed_count <= '0;
+    end else begin
+      taken_count  <= taken_count + PENDING_W'($countones(valid & ready));
+      pushed_count <= pushed_count + PENDING_W'(push);
+    end
+  end
+
+  push_from_held :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> held != '0);
+
+  taken_held_or_pushed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    taken_count - pushed_count == PENDING_W'($countones(held)));
 
   // PIPELINE
   issue_only_when_staged :

@@ -199,10 +199,6 @@ module tb_stat;
     return sum;
   endfunction
 
-  function automatic bit additive(stat_kind_e kind);
-    return (kind == STAT_FLUSH) || (kind == STAT_MISS);
-  endfunction
-
   // REGISTER MODEL
   function automatic void build_register_map();
     register_address[REG_IRQ_STATUS] = 1'b1;
@@ -493,23 +489,8 @@ module tb_stat;
       end
     end
 
-    // Events taken in one cycle have no observable order, so they must commute.
-    foreach (accepted_sources[first]) begin
-      foreach (accepted_sources[second]) begin
-        stat_event_t a;
-        stat_event_t b;
-        if (second <= first) continue;
-        a = offer[accepted_sources[first]];
-        b = offer[accepted_sources[second]];
-        if ((a.port == b.port) && (a.local_index == b.local_index) && !(additive(
-                a.kind
-            ) && additive(
-                b.kind
-            ))) begin
-          fail("two events on one Alloc-ID were accepted in one cycle in no defined order");
-        end
-      end
-    end
+    // Events taken in one cycle are queued with the bank's event first, which is the order of
+    // accepted_sources.
     // No waiting source is passed over more than once by each of the others.
     for (int source = 0; source < NUM_SOURCES; source++) begin
       if (accepted[source] || !bus_valid[source]) passed_over[source] = 0;

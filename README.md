@@ -207,7 +207,7 @@ says current where the unit's RTL has not changed since the figure was measured.
 | `sgn_sur` | 210,445 | 45 | +554.0 ps | +16.2 ps | `f3e9292`, before the colorless look-up was registered, slacks `1b3fb5c`, with 30% outside each port |
 | `sgn_grant` | 136,237 | 116 | +647.0 ps | +10.9 ps | current, with 30% outside each port |
 | `sgn_gtd` | 103,935 | 0 | +7.3 ps | +15.9 ps | current |
-| `sgn_stat` | 35,603 | 112 | -292.7 ps | +16.1 ps | current |
+| `sgn_stat` | 35,332 | 112 | +342.9 ps | +16.1 ps | current |
 | `sgn_regs` | 27,909 | 16 | +326.2 ps | +15.9 ps | current |
 | `sgn_pred` | 17,328 | 4 | +331.8 ps | -0.6 ps | current |
 | `sgn_seq` | 15,686 | 0 | -168.2 ps | +15.9 ps | current |
@@ -233,7 +233,7 @@ and its synthesis at that size, with the synthesis, layout and gate-level flows.
 
 ## Known issues
 
-- Paths that run from a unit input straight to an output remain in `sgn_cal`, `sgn_ctx`, `sgn_rpt`, `sgn_seq` and `sgn_stat` and in partitions of `sgn_cal`, `sgn_rpt` and `sgn_grant` (*Implementation notes*, Cuts), so those units and partitions fail WC setup under the cut budget until each path is registered on one side.
+- Paths that run from a unit input straight to an output remain in `sgn_cal`, `sgn_ctx`, `sgn_rpt` and `sgn_seq`, and in partitions of `sgn_cal`, `sgn_rpt` and `sgn_grant` (*Implementation notes*, Cuts), so those units and partitions fail WC setup under the cut budget until each path is registered on one side.
 - `make synth` has not timed the joined netlist, and `sgn_rpt` and `sgn_ctx` have no full-size timing of the current RTL, because `sgn_rpt` takes 89 processor-minutes, about 40 of them in ABC on its flat report buffer.
 - `sgn_cal` misses WC setup by 153.1 ps at its layout size (`make synth-unit UNIT=sgn_cal SGN_SIZE=cal` on `11dbc0e`, 258,505 cells, 137,496 of them in the 160-entry walked-node table), on a path of depth 60 from the engine mode (`mode`) to the node RAM enable of a bank, which has not been cut by a register.
 - `sgn_pred` misses BC hold by 0.6 ps into the write data of its note RAM in `make synth-unit`, because the macro's 50 ps hold at BC is longer than a flop's clock-to-output, so it needs the hold buffers of layout.
