@@ -83,21 +83,12 @@ listed from the small build's netlist, and each fails in its unit or partition.
      - ``indirect_port.req_port``, ``indirect_port.req_local``, ``stat.rsp_valid``, ``stat.rsp_data``
      - ``bytes.read_port``, ``bytes.read_local``, ``indirect_port.stat_valid``,
        ``indirect_port.stat_word`` (wired through)
-   * - ``sgn_gtd``
-     - ``node.hold_moves``
-     - ``insert.valid``, ``note.valid``, ``visit.valid``
-   * - ``sgn_pred``
-     - ``colorless.query_local``
-     - ``colorless.query_hit``
    * - ``sgn_rpt``
      - ``held.look_valid``, ``held.look_local``
      - ``held.hit``, ``held.records``
    * - ``sgn_seq``
      - ``ingest.busy``
      - ``tick.commit_valid``
-   * - ``sgn_stat``
-     - ``cal_port.valid``, ``ctx_port.valid``
-     - ``cal_port.ready``, ``ctx_port.ready``
    * - ``sgn_cal_due`` (``u_due``)
      - ``take``, ``take_port``, ``take_local``, ``hold_moves``
      - ``hit``, ``hit_node``, ``present``, ``lookup.hold_moves``
@@ -122,6 +113,18 @@ one gate, which keeps a port from taking a transfer in reset, and it has its own
 The register port from ``sgn_regs`` to ``sgn_stat`` is registered on the ``sgn_stat`` side, which
 returns the address hit with the read data a cycle after the access, and ``sgn_regs`` registers
 the read word before it merges the byte strobes of a partial write into it.
+The colorless look-up of ``sgn_pred`` answers a cycle after its query. The surplus write-back
+asks it about each visit record as the record lands from its RAM, and a small queue beside the
+record buffer keeps the answers until their records move on, so the write-back still takes one
+record a cycle.
+``sgn_gtd`` registers ``node.hold_moves`` before its fixed pass acts on it, and keeps
+``node.words_open`` high in the first cycle of a hold, because a move can still start in that
+cycle. A statistics read therefore starts a cycle later, and every move started before the pass
+saw the hold is counted in ``words_open``.
+``sgn_stat`` takes the event of each source into a flop of its own, so its ready depends only on
+that flop and the queue. The flops enter the queue in the order taken, the bank's event first
+when both came in one cycle. Either source alone still passes one event a cycle, and steady
+traffic from both alternates them.
 
 Only the joined netlist of ``make synth`` times a path across cuts whole, with the top's own port
 delays and no budget at the cuts. The layouts give each piece of a path against its half of the
