@@ -472,8 +472,11 @@ The rows marked ``plain`` in ``dv/tests/regress.txt`` (``activity_sparse``, the 
 because a coverage run costs two and a half times as much, and give no coverage data. The goal and
 the cover points are met without them.
 
-Every exclusion sits in ``dv/coverage/exclusions.vlt`` as a ``coverage_off`` line with its reason
-in the comment above it.
+The unreachable ``default:`` arm of each state machine is excluded in the RTL, between
+``/* verilator coverage_off */`` and ``/* verilator coverage_on */``, with its reason on the first
+of the two lines. ``make coverage`` fails if such a region holds anything but one ``default:`` arm,
+so an exclusion cannot come to cover another line when the file is edited. The testbench and the
+checkers are left out in ``dv/coverage/exclusions.vlt``, each line with its reason above it.
 
 Corner cases
 ------------

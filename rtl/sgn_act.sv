@@ -69,7 +69,9 @@ module sgn_act
         STATE_EVALUATE: state <= STATE_REQUEST;
         STATE_REQUEST:  if (to_send == '0 && awaited == '0) state <= STATE_DONE;
         STATE_DONE:     state <= STATE_IDLE;
+        /* verilator coverage_off */  // unreachable, the state is reset and loaded with named states only
         default:        state <= STATE_IDLE;
+        /* verilator coverage_on */
       endcase
     end
   end

@@ -103,7 +103,9 @@ module sgn_grant
         PHASE_DRAIN: if (drained) phase <= PHASE_SEAL;
         PHASE_SEAL:  if (seal_done) phase <= PHASE_DONE;
         PHASE_DONE:  phase <= PHASE_IDLE;
+        /* verilator coverage_off */  // unreachable, the state is reset and loaded with named states only
         default:     phase <= PHASE_IDLE;
+        /* verilator coverage_on */
       endcase
     end
   end

@@ -171,7 +171,9 @@ module sgn_gtd
             pass_state  <= PASS_IDLE;
           end
         end
+        /* verilator coverage_off */  // unreachable, the state is reset and loaded with named states only
         default: pass_state <= PASS_IDLE;
+        /* verilator coverage_on */
       endcase
     end
   end

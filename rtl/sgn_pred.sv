@@ -150,7 +150,9 @@ module sgn_pred
         STATE_COLLECT: if (job.demand_done) state <= STATE_PASS;
         STATE_PASS:    if (pass_empty) state <= STATE_DONE;
         STATE_DONE:    state <= STATE_COLLECT;
+        /* verilator coverage_off */  // unreachable, the state is reset and loaded with named states only
         default:       state <= STATE_COLLECT;
+        /* verilator coverage_on */
       endcase
     end
   end

@@ -464,7 +464,9 @@ module sgn_regs
             write_state <= WRITE_IDLE;
           end
         end
+        /* verilator coverage_off */  // unreachable, the state is reset and loaded with named states only
         default: write_state <= WRITE_IDLE;
+        /* verilator coverage_on */
       endcase
     end
   end
@@ -798,7 +800,9 @@ module sgn_regs
         READ_RESPONSE: begin
           if (s_axi_rready) read_state <= READ_IDLE;
         end
+        /* verilator coverage_off */  // unreachable, the state is reset and loaded with named states only
         default: read_state <= READ_IDLE;
+        /* verilator coverage_on */
       endcase
     end
   end

@@ -68,7 +68,9 @@ module sgn_regs_indirect
             state <= IND_IDLE;
           end
         end
+        /* verilator coverage_off */  // unreachable, the state is reset and loaded with named states only
         default: state <= IND_IDLE;
+        /* verilator coverage_on */
       endcase
     end
   end

@@ -241,7 +241,9 @@ module sgn_regs_shadow
           if (reject_ready) state <= COMMIT_HEAD_READ;
         end
         COMMIT_DONE: state <= COMMIT_IDLE;
+        /* verilator coverage_off */  // unreachable, the state is reset and loaded with named states only
         default: state <= COMMIT_IDLE;
+        /* verilator coverage_on */
       endcase
     end
   end

@@ -393,7 +393,9 @@ module sgn_rpt
             scan_state <= SCAN_IDLE;
           end
         end
+        /* verilator coverage_off */  // unreachable, the state is reset and loaded with named states only
         default: scan_state <= SCAN_IDLE;
+        /* verilator coverage_on */
       endcase
     end
   end

@@ -254,7 +254,9 @@ module sgn_seq
         if (walk_finished) serve_state_d = SERVE_IDLE;
         else if (walk.ready) serve_state_d = SERVE_WALK_WAIT;
       end
+      /* verilator coverage_off */  // unreachable, the state is reset and loaded with named states only
       default: serve_state_d = SERVE_IDLE;
+      /* verilator coverage_on */
     endcase
   end
 

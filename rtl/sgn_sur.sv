@@ -305,7 +305,9 @@ module sgn_sur
           end
         end
 
+        /* verilator coverage_off */  // unreachable, the state is reset and loaded with named states only
         default: phase <= PHASE_IDLE;
+        /* verilator coverage_on */
       endcase
     end
   end

@@ -190,7 +190,9 @@ module sgn_sur_fill
           if (share_valid && share_last) fill_state <= FILL_IDLE;
         end
 
+        /* verilator coverage_off */  // unreachable, the state is reset and loaded with named states only
         default: fill_state <= FILL_IDLE;
+        /* verilator coverage_on */
       endcase
     end
   end

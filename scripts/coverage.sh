@@ -17,10 +17,32 @@ command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverag
 # Every exclusion sits in a group of lines under a comment that gives its reason.
 unexplained=$(awk '
   /^\/\// { reason = 1 }
-  /^\s*$/ { reason = 0 }
+  /^[[:space:]]*$/ { reason = 0 }
   /^coverage_off/ && !reason { print FILENAME ":" FNR }' "$exclusions")
 if [ -n "$unexplained" ]; then
   echo "coverage: exclusions without a reason: $unexplained"
+  status=1
+fi
+
+# Unreachable default arms are excluded in the RTL. Each region must hold exactly one line, a
+# default arm, and its opening comment must give the reason.
+misplaced=$(awk '
+  FNR == 1 && open { print last ":" open }
+  FNR == 1 { open = 0; last = FILENAME }
+  /verilator coverage_off/ {
+    if (open || $0 !~ /\/\/ *[a-z]/) print FILENAME ":" FNR
+    open = FNR
+    next
+  }
+  /verilator coverage_on/ {
+    if (!open || FNR != open + 2) print FILENAME ":" FNR
+    open = 0
+    next
+  }
+  open && FNR == open + 1 && $0 !~ /^[[:space:]]*default[[:space:]]*:/ { print FILENAME ":" FNR }
+  END { if (open) print last ":" open }' rtl/*.sv)
+if [ -n "$misplaced" ]; then
+  echo "coverage: an RTL exclusion that is not one default arm with its reason: $misplaced"
   status=1
 fi
 
