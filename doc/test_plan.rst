@@ -489,10 +489,12 @@ coverage, and ``make coverage`` merges the data of that one regression with ``ve
 and lists every file under ``rtl/`` with its line and branch rate. The goal is 90% of lines and 90%
 of branches in every file, taken from the top-level tests or from the unit testbench, whichever
 gives the higher figure. Branches count Verilator's block points beside its if, else and case arms.
-The rows marked ``plain`` in ``dv/tests/regress.txt`` (``activity_sparse``, the four runs of
-``activity_fixed8``, ``fixed_eight_ports`` and ``ingest_eight_ports``) run on the plain build,
-because a coverage run costs two and a half times as much, and give no coverage data. The goal and
-the cover points are met without them.
+The rows marked ``plain`` in ``dv/tests/regress.txt`` run on the plain build, because a coverage
+run costs two and a half to three times as much, and give no coverage data. They are the long runs
+whose lines the other tests reach: the activity runs, the eight-port runs, ``fixed_512``,
+``min_grant_edge``, ``deadline_first``, the guarantee runs but ``fixed_guarantee``, the surplus
+runs of the headroom, saturation, fairness, window and random cases, the window runs and
+``ingest_random``. The goal and the cover points are met without them.
 
 The unreachable ``default:`` arm of each state machine is excluded in the RTL, between
 ``/* verilator coverage_off */`` and ``/* verilator coverage_on */``, with its reason on the first
