@@ -386,7 +386,8 @@ through these steps once per frame:
 4. Reports and usage records are applied as they arrive, and until the cutoff they all count for
    list *L*.
 5. At the cutoff, ``CUTOFF`` cycles after the cycle in which ``tick_valid`` is high, the port's
-   job is queued. A record taken in the cutoff cycle or later counts for the next list.
+   job is queued. A record taken in the cutoff cycle or later counts for the next list, and one
+   taken in the cycle before it counts for *L*.
 6. The job builds and seals list *L* into a free list buffer, and the list streams out.
 7. At the deadline, ``DEADLINE`` cycles after the tick, a job that has not sealed is late.
 
