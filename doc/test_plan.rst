@@ -338,6 +338,23 @@ Each top-level test runs on seed 1, and a few also on seed 2.
      - A best-effort Alloc-ID with ``SI_MIN`` 3 takes surplus in list 102 and is deactivated for
        105, so the walk finds its SImin event dead. 36 ticks 1,025 apart walk 36,864 slots, and
        the activation for list 37,015 must bring a poll, surplus in 37,016 and again in 37,019.
+   * - tick_behind_relink
+     - A best-effort Alloc-ID with ``SI_MIN`` 3 takes surplus and posts SImin events beside a fixed
+       Alloc-ID, and after ticks 100 to 103 a tick carries 102, so the walk covers the whole wheel
+       and relinks a live SImin event into a slot it has already read. The lists and counters of
+       the next fourteen frames, the SImin surplus included, must equal the model with every
+       checker on.
+   * - stall_reactivate
+     - An assured Alloc-ID is activated again as fixed with ``SI_MAX`` 1 for list 7 while
+       ``gnt_tready`` stays low from list 5, so lists 5 and 6 stream late and the jobs of lists 7 to
+       9 are skipped. A second stall lowers ``CAPACITY`` below ``GTD_BUDGET``. The lists, the
+       ``ERR_SKIP`` count and the 200 bytes granted in every list from 10 must equal the model with
+       every checker on.
+   * - tick_jump_wheel
+     - A non-assured Alloc-ID polled in list 101 has its next SImax event in frame 105, and the tick
+       after list 102 jumps ``WHEEL_SLOTS`` + 2 frames. The event must be walked as frame *L* in the
+       second walk of that tick, list *L* must poll it and one miss must be counted, as the model
+       says, with every checker on.
    * - node_service_stats
      - Fixed and non-reporting Alloc-IDs on four ports, served by the fixed pass every one to eight
        frames with report loops of 1 to 4 frames, and 28 watched Alloc-IDs whose statistics are read
