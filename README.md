@@ -248,6 +248,8 @@ and its synthesis at that size, with the synthesis, layout and gate-level flows.
 - A slot whose 512 SImax and 512 SImin events all fire walks in 2,053 cycles (`tb_cal`), longer than the 1,875-cycle walk lead, so such a job starts up to 178 cycles after its cutoff.
 - A relink of an SImin event costs 6 cycles where the specification's walk bound counts 4, so a slot of 512 relinked events would walk in about 3,088 cycles, found by reading the walk and not run.
 - An SImax event left due while the port's jobs are skipped for 32,768 walked slots reads as linked again, so its next service is dropped (`tb_cal_simax_skipped` fails on it) and a commit can unlink it from a list it has left. Writing every walked SImax node back as due would mend it at one more access per due event, which `activity_fixed8` has no room for.
+- A tick jump of more than `WHEEL_SLOTS` frames leaves an event of frame *L* - `WHEEL_SLOTS` in slot *L*'s list while it already reads as due, so a deactivation or activation of its Alloc-ID in that tick's commit writes the node without unlinking it, which can break the slot's list or hang its walk, found by reading the calendar and not run.
+- A tick numbered about 32,768 frames behind the last can give a relinked SImin event a stamp 32,768 or more slots ahead, so it reads as unlinked while linked and the next SImin insert links it into a second list, found by reading the walk and not run.
 - A modify of an SImax event carried in 32,768 consecutive jobs could place it about 32,768 frames out, where it would be lost, found by reading the calendar and not run.
 - The proofs but the seal's and the ledger's are bounded below the 63 cycles of one turn of the wheel plus `SI_MAX` (calendar 40 and 32, service chain 22, which covers the first job only), because their k-induction did not close within the stage's time.
 - The guarantee holds only under the admission rule of the specification, so `SI_MAX` below 3 or `RANGE` below 2 relies on `ERR_BUDGET` staying 0, and no guarantee test uses them.
@@ -263,6 +265,9 @@ and its synthesis at that size, with the synthesis, layout and gate-level flows.
 - When every contender of an ONU drops out of the water-fill, its reserved overhead goes to the leftover pass in round-robin order rather than by weight, because the ceiling search keeps it.
 - The layout size sets of `rtl/sgn_pkg.sv` repeat every size parameter, so a new parameter must be added to each set.
 - `make gate` has not run since the small build kept all 1,024 ONU-IDs. Its ledger burst table of 1,024 entries now maps onto register-file macros, for which the gate-level benches load no simulation model.
+- The reference model applies a record taken between a tick and the start of its commit after the commit, where the specification applies it before, which changes only a record of an Alloc-ID that the commit changes, and the tests allow the `ERR_DROPPED` count that follows.
+- A burst of records just before a cutoff delays the job's launch by the time the port's FIFO takes to drain, which neither headroom test measures (`headroom_simin` seals at 3,723 of 3,750 cycles with no record near its cutoffs).
+- The seal proof draws ONU-IDs from 0 to 15 and 512 to 527 only, because with every 10-bit ONU-ID free its induction did not close in seven minutes.
 - The report buffer's checker samples a proxy at entry close (writes pending for the port) rather than the word a write carries at the bank.
 
 ## Release
@@ -271,6 +276,7 @@ Release 1.0 has not been declared. A release has every feature of the requiremen
 data corruption or hang. These items stand between main and the release:
 
 - the SImax node left due by skipped jobs, which reads as linked again after 32,768 walked slots,
+- the calendar hazards of a tick jump past the wheel and of a tick 32,768 frames behind, found by reading,
 - `sgn_cal` meeting WC setup with its 160-entry walked-node table, and `make synth` completing, with the joined netlist timed at WC and BC,
 - every path from a unit or partition input straight to an output registered, so that each meets the cut budget,
 - `make pnr` of every unit, or of every partition of a unit too large to lay out whole,
