@@ -97,8 +97,8 @@ COV_BINARIES := $(BUILD)/cov/tb/Vtb_top $(foreach u,$(UNIT_TBS),$(BUILD)/cov/uni
 
 # REGRESSION AND COVERAGE
 # The regression runs once, on the coverage builds. Its logs go to $(BUILD)/logs, where the mutant
-# stage looks for the runs without a fault, and its data to $(BUILD)/cov/data for the report. The
-# coverage counters make a run about two and a half times as slow as on a plain build, so the rows
+# stage looks for the runs without a fault, and its data to $(BUILD)/cov/data for the report. A run
+# on a coverage build takes about twice the processor time of one on the plain build, so the rows
 # marked plain, long runs whose lines the other tests reach, run on the plain build and give no data.
 test: $(COV_BINARIES) $(BUILD)/tb/Vtb_top
 	rm -rf $(BUILD)/cov/data

@@ -467,10 +467,11 @@ coverage, and ``make coverage`` merges the data of that one regression with ``ve
 and lists every file under ``rtl/`` with its line and branch rate. The goal is 90% of lines and 90%
 of branches in every file, taken from the top-level tests or from the unit testbench, whichever
 gives the higher figure. Branches count Verilator's block points beside its if, else and case arms.
-The rows marked ``plain`` in ``dv/tests/regress.txt`` (``activity_sparse``, the four runs of
-``activity_fixed8``, ``fixed_eight_ports`` and ``ingest_eight_ports``) run on the plain build,
-because a coverage run costs two and a half times as much, and give no coverage data. The goal and
-the cover points are met without them.
+The rows marked ``plain`` in ``dv/tests/regress.txt`` run on the plain build and give no coverage
+data. A row is marked so when the data of the other rows gives every file the same line and branch
+figures without it and still reaches every cover point. The top-level coverage model is compiled
+at ``-O2`` and the plain one at ``-O1``, so a plain run takes between a third and two thirds of the
+processor time of a coverage run.
 
 The unreachable ``default:`` arm of each state machine is excluded in the RTL, between
 ``/* verilator coverage_off */`` and ``/* verilator coverage_on */``, with its reason on the first

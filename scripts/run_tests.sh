@@ -17,9 +17,9 @@ mkdir -p "$logs"
 rm -f "$logs/finished"
 trap 'touch "$logs/finished"' EXIT
 
-# Longest tests at their lengths in the list, by CPU time
-longest=(fixed_eight_ports surplus_random activity_sparse activity_fixed8 surplus_headroom ingest_eight_ports
-  ingest_random deadline_first min_grant_edge fixed_512)
+# Longest tests at their lengths in the list and on their builds, by CPU time
+longest=(fixed_eight_ports surplus_simin surplus_random activity_fixed8 activity_sparse window_sizes
+  window_full_frame ingest_eight_ports ingest_random surplus_headroom)
 
 # A log appears under its final name only once its run has ended, because the mutant stage can read
 # it while the regression still runs.
