@@ -216,6 +216,8 @@ GATE_WORK = $(SYN_WORK)/gate
 GATE_NETLIST = $(GATE_WORK)/results/asap7/sgn_top/base/1_2_yosys.v
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
              $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+# The RAM macros take models of our own, because those of the platform write the OR of old and new data.
+GATE_MACROS = $(wildcard dv/gate/fake*.sv)
 GATE_INCLUDES = dv/gate/sgn_gate_bench.svh dv/gate/sgn_gate_format.svh
 GATE_MODEL = $(wildcard dv/tb/sgn_tb_model*.svh) dv/tb/sgn_tb_types.svh dv/tb/sgn_tb_ledger.svh \
              dv/unit/common/sgn_grant_model.sv
@@ -244,9 +246,9 @@ $(GATE_RTL_TRAFFIC): $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(GATE_TRAFFI
 
 # The netlist build of the traffic bench comes last in make gate, because Verilator takes long over the
 # flat netlist, and the Icarus results should not wait for it.
-$(GATE_NETLIST_TRAFFIC): $(GATE_NETLIST) $(GATE_TRAFFIC_SOURCES)
+$(GATE_NETLIST_TRAFFIC): $(GATE_NETLIST) $(GATE_MACROS) $(GATE_TRAFFIC_SOURCES)
 	$(call verilate,$(GATE_WORK)/traffic,tb_gate_traffic,Vtb_gate_traffic,-Wno-lint -Wno-style -Wno-SPECIFYIGN \
-	  $(GATE_TRAFFIC_FLAGS) rtl/sgn_pkg.sv $(GATE_NETLIST) $(GATE_CELLS) $(GATE_TRAFFIC_TB))
+	  $(GATE_TRAFFIC_FLAGS) rtl/sgn_pkg.sv $(GATE_NETLIST) $(GATE_CELLS) $(GATE_MACROS) $(GATE_TRAFFIC_TB))
 
 gate-cases: $(GATE_GENERATOR)
 	$(GATE_GENERATOR) +stimulus=dv/tests/cases/gate_stimulus.hex +lists=dv/tests/cases/gate_lists.hex
@@ -264,7 +266,7 @@ gate: syn-setup $(GATE_GENERATOR) $(GATE_RTL_LISTS) $(GATE_RTL_TRAFFIC)
 	  { tail -30 $(GATE_WORK)/synth.log; exit 1; }
 	@for bench in tb_gate tb_gate_lists; do \
 	  iverilog -g2012 -DSGN_SMALL -Idv/gate -o $(GATE_WORK)/$$bench rtl/sgn_pkg.sv $(GATE_NETLIST) $(GATE_CELLS) \
-	    dv/gate/$$bench.sv > $(GATE_WORK)/$$bench.iverilog.log 2>&1 || \
+	    $(GATE_MACROS) dv/gate/$$bench.sv > $(GATE_WORK)/$$bench.iverilog.log 2>&1 || \
 	    { tail -30 $(GATE_WORK)/$$bench.iverilog.log; exit 1; }; \
 	done
 	@failed=0; \
