@@ -14,6 +14,7 @@ bind sgn_cal sgn_cal_chk u_cal_chk (
     .walk_first_frame(walk.first_frame),
     .walk_count(walk.count),
     .walk_done(walk.done),
+    .walk_slot_done(walk_slot_done),
     .inserts_pending(pending),
     .inserts_held(inserts_held),
     .inserts_queued(queued),
@@ -90,6 +91,7 @@ bind sgn_cal sgn_cal_chk u_cal_chk (
     .merge_ready(bytes.merge_ready),
     .relink_write(u_walk.relink_write),
     .relink_slot({u_walk.relink_word, u_walk.relink_lane}),
-    .fire_write(u_walk.fire_write),
+    .walk_relink(u_walk.relink),
+    .unlink_write(u_walk.unlink_write),
     .req(req)
 );

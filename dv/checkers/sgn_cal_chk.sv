@@ -25,6 +25,7 @@ module sgn_cal_chk
     input logic [       FRAME_W-1:0] walk_first_frame,
     input logic [     CATCHUP_W-1:0] walk_count,
     input logic                      walk_done,
+    input logic                      walk_slot_done,
     input logic [     NUM_PORTS-1:0] inserts_pending,
     input logic [     NUM_PORTS-1:0] inserts_held,
     input logic [     NUM_PORTS-1:0] inserts_queued,
@@ -98,12 +99,13 @@ module sgn_cal_chk
     input logic                           merge_ready,
     input logic                           relink_write,
     input logic     [         SLOT_W-1:0] relink_slot,
-    input logic                           fire_write,
+    input logic                           walk_relink,
+    input logic                           unlink_write,
     input ram_req_t                       req
 );
 
   // A slot costs three cycles to read and clear its word. Behind it an SImax event costs two
-  // cycles and an SImin event two, or six when it is relinked, because read data returns two
+  // cycles and an SImin event four, or six when it is relinked, because read data returns two
   // cycles after the request. A commit that unlinks from the middle of a list and places the
   // event again, with an old tail to rewrite, takes about 35 cycles.
   localparam int unsigned WALK_LIMIT = 3 * WHEEL_SLOTS + 8 * ALLOCS_PER_PORT + 16;
@@ -120,6 +122,7 @@ module sgn_cal_chk
   logic [PORT_W-1:0] walked_port;
   logic [SLOT_W-1:0] walked_slot;
   logic [CATCHUP_W-1:0] walked_count;
+  logic [CATCHUP_W-1:0] slots_done;  // slots of the open walk that are finished
 
   assign walk_accept   = walk_valid && walk_ready;
   assign commit_accept = commit_valid && commit_ready;
@@ -190,6 +193,11 @@ module sgn_cal_chk
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n || walk_accept) slots_done <= '0;
+    else if (walk_slot_done) slots_done <= slots_done + 1'b1;
+  end
+
   walk_done_after_accept :
   assert property (@(posedge clk) disable iff (!rst_n) walk_done |-> walk_open);
 
@@ -205,6 +213,10 @@ module sgn_cal_chk
 
   bits_before_walk_done :
   assert property (@(posedge clk) disable iff (!rst_n) walk_done |-> !bits_valid);
+
+  walk_slots_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_done |-> slots_done + CATCHUP_W'(walk_slot_done) == walked_count);
 
   walk_progress :
   assert property (@(posedge clk) disable iff (!rst_n) walk_cycles < WAIT_W'(WALK_LIMIT));
@@ -497,11 +509,16 @@ module sgn_cal_chk
                 || req.word[1].enable));
 
   // LISTS
-  // A walk empties its own slots and relinks SImin events only past its last frame, so a live
-  // head is never written into a slot that the walk has still to read.
+  // A walk empties its own slots in order and relinks an SImin event into the slot it is walking,
+  // one it has walked or one past its last, so a live head is never written into a slot that the
+  // walk has still to read. A walk of every slot has none past its last.
+  logic [31:0] relink_ahead;
+
+  assign relink_ahead = 32'(SLOT_W'(relink_slot - walked_slot));
+
   walk_relinks_outside_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-    walking && relink_write |-> (32'(SLOT_W'(relink_slot - walked_slot)) >= 32'(walked_count)));
+    walking && relink_write |-> relink_ahead <= 32'(slots_done) || relink_ahead >= 32'(walked_count));
 
   walk_stays_on_port :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -514,11 +531,28 @@ module sgn_cal_chk
 
   walk_writes_simin_only_to_relink_or_unlink :
   assert property (@(posedge clk) disable iff (!rst_n)
-    walking && req.min_node.enable && req.min_node.write |-> relink_write || fire_write);
+    walking && req.min_node.enable && req.min_node.write |-> relink_write || unlink_write);
 
-  walk_unlinks_fired_simin :
+  // Every SImin node that the walk reads leaves its list. Unless the walk links it again, it is
+  // written back unlinked in the cycle its data returns, fired or dead, so no stamp can make it
+  // read as linked again.
+  logic [1:0] min_read;
+  logic [1:0][LOCAL_W-1:0] min_read_local;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      min_read <= '0;
+    end else begin
+      min_read <= {min_read[0], walking && req.min_node.enable && !req.min_node.write};
+    end
+    min_read_local <= {min_read_local[0], req.min_node.addr};
+  end
+
+  walk_unlinks_every_simin :
   assert property (@(posedge clk) disable iff (!rst_n)
-    walking && fire_write |-> req.min_node.write && !req.min_node.data.linked);
+    walking && min_read[1] && !walk_relink
+      |-> req.min_node.enable && req.min_node.write && (req.min_node.port == walked_port)
+        && (req.min_node.addr == min_read_local[1]) && !req.min_node.data.linked);
 
   drain_links :
   assert property (@(posedge clk) disable iff (!rst_n)
