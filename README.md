@@ -262,7 +262,6 @@ and its synthesis at that size, with the synthesis, layout and gate-level flows.
 - The in-flight FIFOs of `sgn_gtd` and `sgn_pred` take no backpressure, because they rely on the context join's bound on accesses in flight (their checkers catch an overflow).
 - When every contender of an ONU drops out of the water-fill, its reserved overhead goes to the leftover pass in round-robin order rather than by weight, because the ceiling search keeps it.
 - The layout size sets of `rtl/sgn_pkg.sv` repeat every size parameter, so a new parameter must be added to each set.
-- `tb_gate_lists` fails on the netlist of the small build in `make gate` (Icarus from X), because from cycle 2,504 of the replay the allocation request of `u_sur` is unknown after unknown water-fill lane terms (`u_fill`) reached it. The replay passes on the RTL, and whether the cause is X pessimism or a lane read before it was written has not been found.
 - The report buffer's checker samples a proxy at entry close (writes pending for the port) rather than the word a write carries at the bank.
 
 ## Release
