@@ -264,7 +264,6 @@ and its synthesis at that size, with the synthesis, layout and gate-level flows.
 - The in-flight FIFOs of `sgn_gtd` and `sgn_pred` take no backpressure, because they rely on the context join's bound on accesses in flight (their checkers catch an overflow).
 - When every contender of an ONU drops out of the water-fill, its reserved overhead goes to the leftover pass in round-robin order rather than by weight, because the ceiling search keeps it.
 - The layout size sets of `rtl/sgn_pkg.sv` repeat every size parameter, so a new parameter must be added to each set.
-- `make gate` has not run since the small build kept all 1,024 ONU-IDs. Its ledger burst table of 1,024 entries now maps onto register-file macros, for which the gate-level benches load no simulation model.
 - The reference model applies a record taken between a tick and the start of its commit after the commit, where the specification applies it before, which changes only a record of an Alloc-ID that the commit changes, and the tests allow the `ERR_DROPPED` count that follows.
 - A burst of records just before a cutoff delays the job's launch by the time the port's FIFO takes to drain, which neither headroom test measures (`headroom_simin` seals at 3,723 of 3,750 cycles with no record near its cutoffs).
 - The seal proof draws ONU-IDs from 0 to 15 and 512 to 527 only, because with every 10-bit ONU-ID free its induction did not close in seven minutes.
