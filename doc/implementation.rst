@@ -446,10 +446,13 @@ they differ. ``make gate-cases`` writes them again. Three benches run:
   are ten times as long as those of the replay. The test library of ``tb_top`` does not elaborate
   at the small build, so the bench has a top of its own.
 
-``make gate`` fails when any run fails. It runs the traffic bench on seed 1, and the other seeds
-below were run from the same RTL build. Measured by ``make gate`` on ``8e593d6``, before the
-report-buffer write decode and take stage of ``sgn_rpt``, the note-data gating of ``sgn_pred``, the
-walk lead of ``sgn_seq``, and the node bytes of ``sgn_cal``, ``sgn_ctx`` and ``sgn_gtd``:
+``make gate`` fails when any run fails. It runs the traffic bench on seed 1. The small build keeps
+every ONU-ID, so the ledger's burst table of 1,024 entries maps onto 32 ``fakeregfile_32x46``
+macros, and the netlist benches load our own model of that macro from ``dv/gate``, because the
+platform's macro models merge a written word into the old one and its model of this shape does not
+parse. Measured
+by ``make gate`` on ``81bdeff``, before the colorless look-up of ``sgn_pred``, the statistics-read
+hold of ``sgn_gtd`` and the source flops of ``sgn_stat`` were registered:
 
 .. list-table::
    :header-rows: 1
@@ -458,20 +461,18 @@ walk lead of ``sgn_seq``, and the node bytes of ``sgn_cal``, ``sgn_ctx`` and ``s
    * - Run
      - Result
    * - Synthesis of the small build
-     - 455,846 cells, no RAM macro
+     - 524,040 cells (524,008 standard cells and 32 macros), 76,047 µm²
    * - ``tb_gate``, netlist, Icarus
-     - passes, every control output known from the first cycle after reset and every read as
-       expected
+     - passes, every control output known from the first cycle after reset
    * - ``tb_gate_lists``, netlist, Icarus
      - passes, 82 beats of 24 lists and 254 register accesses in 12,316 cycles
    * - ``tb_gate_lists``, RTL, Verilator
      - passes
    * - ``tb_gate_traffic``, RTL, Verilator
-     - passes on seeds 1 to 10 (seed 1 runs 160,725 cycles, 18 lists a port with 57 and 69 records,
-       and 259 register accesses)
+     - passes on seed 1 (160,826 cycles)
    * - ``tb_gate_traffic``, netlist, Verilator
-     - not measured, because Verilator had written no C++ for the flat netlist after 45 minutes
-       at 4.6 GB
+     - not finished, because Verilator had written no C++ for the flat netlist after 16 minutes
+       at 5.3 GB, when the run was stopped
 
 Proofs
 ------

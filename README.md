@@ -267,6 +267,7 @@ and its synthesis at that size, with the synthesis, layout and gate-level flows.
 - The reference model applies a record taken between a tick and the start of its commit after the commit, where the specification applies it before, which changes only a record of an Alloc-ID that the commit changes, and the tests allow the `ERR_DROPPED` count that follows.
 - A burst of records just before a cutoff delays the job's launch by the time the port's FIFO takes to drain, which neither headroom test measures (`headroom_simin` seals at 3,723 of 3,750 cycles with no record near its cutoffs).
 - The seal proof draws ONU-IDs from 0 to 15 and 512 to 527 only, because with every 10-bit ONU-ID free its induction did not close in seven minutes.
+- The water-fill lanes of `sgn_sur_fill` load their line and lane mask in every cycle, so a cycle without a read carries lanes never written, which made the `u_sur` request unknown in one netlist replay of `tb_gate_lists` before the last merge and can come back.
 - The report buffer's checker samples a proxy at entry close (writes pending for the port) rather than the word a write carries at the bank.
 
 ## Release
