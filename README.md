@@ -203,7 +203,7 @@ says current where the unit's RTL has not changed since the figure was measured.
 | unit | standard cells | RAM macros | WC setup slack | BC hold slack | design |
 | --- | ---: | ---: | ---: | ---: | --- |
 | `sgn_rpt` | 588,643 (before buffering) | 0 | not timed | not timed | current |
-| `sgn_cal` | 243,965 | 160 | +300.6 ps | +11.4 ps | `e7948ca`, before the node bytes, the 160-entry walked-node table and the SImin write-back, with 30% outside each port |
+| `sgn_cal` | 250,359 at its layout size | 136 | -276.5 ps (`inserts_held` to `walk.ready`, through the unit), +304.5 ps between its own flops | +6.5 ps | current, `make synth-unit UNIT=sgn_cal` at its layout size |
 | `sgn_ctx` | 213,512 | 160 | +204.9 ps | +3.4 ps | `1b3fb5c`, before the node bytes, with 30% outside each port (at its layout size the current RTL has -452.2 ps and +3.4 ps) |
 | `sgn_sur` | 210,445 | 45 | +554.0 ps | +16.2 ps | `f3e9292`, before the colorless look-up was registered, slacks `1b3fb5c`, with 30% outside each port |
 | `sgn_grant` | 136,237 | 116 | +647.0 ps | +10.9 ps | current, with 30% outside each port |
@@ -236,8 +236,7 @@ and its synthesis at that size, with the synthesis, layout and gate-level flows.
 
 - Paths that run from a unit input straight to an output remain in `sgn_cal`, `sgn_ctx`, `sgn_rpt` and `sgn_seq`, and in partitions of `sgn_cal`, `sgn_rpt` and `sgn_grant` (*Implementation notes*, Cuts), so those units and partitions fail WC setup under the cut budget until each path is registered on one side.
 - `make synth` has not timed the joined netlist, and `sgn_rpt` and `sgn_ctx` have no full-size timing of the current RTL, because `sgn_rpt` takes 89 processor-minutes, about 40 of them in ABC on its flat report buffer.
-- `sgn_cal` has not been timed since its walked-node table answers from flops. On `11dbc0e`, `make synth-unit UNIT=sgn_cal` (layout size, 258,505 cells, 137,496 of them in the table) missed WC setup by 153.1 ps on a path of depth 60 from the engine mode (`mode`) through the table's match to the node RAM enable of a bank, which a register now cuts.
-- Four outputs of `sgn_cal` are decoded in the cycle of the inputs they depend on (`walk.ready` and `commit.ready` from both requests and `inserts_held`, `walk.inserts_pending` from `inserts_held`, and the SImax-miss error pulse from `stat.ready`), so the cut budget of the SDC leaves these paths no time, found by reading and not timed.
+- Four outputs of `sgn_cal` are decoded in the cycle of the inputs they depend on (`walk.ready` and `commit.ready` from both requests and `inserts_held`, `walk.inserts_pending` from `inserts_held`, and the SImax-miss error pulse from `stat.ready`), so under the cut budget `make synth-unit UNIT=sgn_cal` misses WC setup by 276.5 ps on them, while its paths between its own flops pass by 304.5 ps.
 - `sgn_pred` misses BC hold by 0.6 ps into the write data of its note RAM in `make synth-unit`, because the macro's 50 ps hold at BC is longer than a flop's clock-to-output, so it needs the hold buffers of layout.
 - Layout passes for `sgn_act`, `sgn_pred` and `sgn_seq` only. `sgn_regs` was still in detailed routing on its 20% core (1,447 violations after two iterations) when this list was written, after its 40% core stopped with 6,754.
 - `sgn_stat` has no layout after two attempts: on a 40% core one buffer found no site in its macro array, and on a 30% core detailed routing ran out of the machine's memory at 21 GB (3,407 violations in the first iteration, +37.3 ps and +0.4 ps after global routing).
@@ -277,7 +276,7 @@ data corruption or hang. These items stand between main and the release:
 
 - the SImax node left due by skipped jobs, which reads as linked again after 32,768 walked slots,
 - the calendar hazards of a tick jump past the wheel and of a tick 32,768 frames behind, found by reading,
-- `sgn_cal` meeting WC setup with its 160-entry walked-node table, and `make synth` completing, with the joined netlist timed at WC and BC,
+- `make synth` completing, with the joined netlist timed at WC and BC,
 - every path from a unit or partition input straight to an output registered, so that each meets the cut budget,
 - `make pnr` of every unit, or of every partition of a unit too large to lay out whole,
 - the proofs but the seal's and the ledger's, which stay below one turn of the wheel plus `SI_MAX`.
