@@ -18,7 +18,7 @@ KNOWN_LINES = [
     r"unrouted nets \d+",
     r"power (WC|BC) [\d.e+-]+ W, activity \S+",
     r"worst (max|min) paths at (WC|BC): slack \(ps\), depth, start -> end",
-    r"all\s+-?[\d.]+\s+\d+\s+\S+ -> \S+",
+    r"(all|flops)\s+-?[\d.]+\s+\d+\s+\S+ -> \S+",
     r"",
 ]
 

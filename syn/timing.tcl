@@ -194,6 +194,13 @@ foreach corner $::env(CORNERS) {
     foreach path_end [find_timing_paths -path_delay $check -corner $corner -group_path_count 5] {
       puts $report "all [path_line $path_end]"
     }
+
+    # A path through the unit from port to port has no budget under the cut split, so the worst
+    # path between its own flops is printed apart and not hidden behind those.
+    foreach path_end [find_timing_paths -path_delay $check -corner $corner -from [all_registers] \
+                        -to [all_registers]] {
+      puts $report "flops [path_line $path_end]"
+    }
   }
 }
 close $report
