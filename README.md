@@ -122,8 +122,7 @@ on the plain build (`make build/tb/Vtb_top`, then `build/tb/Vtb_top +TEST=frame_
 ## Measured results
 
 Targets are the requirements' figures. `make test` figures are from the regression of the current
-design. `make long` ran on `215fe8e`, before the walk cleared fired SImin nodes and before commits
-went ahead of walks waiting for their lead.
+design. `make long` ran on `a389285`, whose RTL is the current design's.
 
 | quantity | measured | target | measured by |
 | --- | --- | --- | --- |
@@ -283,4 +282,4 @@ data corruption or hang. These items stand between main and the release:
 
 Met on the current design: the fixed-service accesses with no held state that grows with the loop
 delay or the cutoff, with `activity_fixed8` within its allowance at every loop delay and cutoff of
-the regression, `make long` passing on `215fe8e`, and `.ci/run` within 90 minutes on two processors.
+the regression, `make long` passing, and `.ci/run` within 90 minutes on two processors.
