@@ -140,8 +140,8 @@ design. `make long` ran on `a389285`, whose RTL is the current design's.
 | SRAM accesses, 5% reporting, every fixed SImax at 8, 64 port frames, `LOOP_DELAY` 4 | 23,127 (361.4 per port frame) | below 25,892 | `make test`, `activity_fixed8` seed 1 |
 | the same at `LOOP_DELAY` 2, at `LOOP_DELAY` 8, and at `CUTOFF` 30,000 (half the frame) | 358.3, 358.1 and 362.3 per port frame | below 400.4, 403.2 and 404.2 | `make test`, `activity_fixed8` seeds 2 to 4 |
 | engine clock enables off | 97.6% (`u_grant`) to 100% (`u_stat`) | at least 85% | `make test`, `activity_sparse` |
-| line and branch coverage per RTL file | 90% or more, lowest `sgn_regs_shadow.sv` at 92.1% of branches | 90% | `make coverage` |
-| continuous integration on 2 processors (`taskset -c 0,1`, fresh clone, empty HOME) | 87.1 min, 174 processor-minutes, on `42969e1`, not run since 38 more rows of the regression moved to the plain build | within 90 minutes | `.ci/run` |
+| line and branch coverage per RTL file, default arms excluded between `coverage_off` and `coverage_on` | 90% or more, lowest `sgn_regs_shadow.sv` at 92.1% of branches | 90% | `make coverage` in `.ci/run` on `b5462dd` |
+| continuous integration on 2 processors (`taskset -c 0,1`, fresh clone, empty HOME) | 69.7 min, 139 processor-minutes, on `b5462dd` | within 90 minutes | `.ci/run` |
 | continuous integration on 8 processors | 29.6 min, 232 processor-minutes, before the regression's runs were shortened | half an hour (aim) | `.ci/run` |
 
 The SRAM allowance is 4 per due or reporting Alloc-ID plus 64 per port frame, with 25.2 due or
