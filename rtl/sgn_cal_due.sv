@@ -88,7 +88,6 @@ module sgn_cal_due
     hit_node <= take_node;
   end
 
-
   // FREE ENTRY
   // The lowest free entry as a one-hot mask, found by a prefix OR so that the search is
   // logarithmic in the depth of the table.
