@@ -402,13 +402,17 @@ Simulation
 
 The end-to-end property is ``service_within_si_max`` in ``sgn_formal_service_chk``, bound into
 ``sgn_top``, and every top-level test runs it at full size. The checker keeps, per Alloc-ID, the
-list frame of its last service from the grant streams and its calendar deadline from the served
-inserts. It computes *k* from the context word written by each commit (``CTX_ACTIVATE``,
-``CTX_WRITE`` and the masked ``CTX_MERGE``) and the port registers, not from the booking that
-``sgn_regs`` sends, and it evaluates admission at the start of each job. At the last record of
-every list it fails when an Alloc-ID that is armed, not in the list and served ``SI_MAX`` or more
-frames ago is found. The link checkers run in the same tests at full size, so each link is also
-checked with every value range and with the real neighbours in place of the harness models.
+list frame of its last record from the grant streams, and per port whether the conditions of the
+guarantee in the interface specification hold. It reads them from the port registers, the active
+Alloc-IDs of the commits, ``ERR_SKIP`` and ``ERR_TICK`` of the sequencer and ``ERR_BUDGET`` of the
+calendar, and it follows the carry inserts. A port that has left the guarantee returns at the
+start of a job once the conditions hold, no SImax event of the port is carried and the job's list
+frame lies more than the port's longest ``SI_MAX`` past the first job that started with the
+conditions holding, the bound of every slot booked before. At the last record of every list built
+under the guarantee the property fails when an Alloc-ID that is armed, not in the list and served
+``SI_MAX`` or more frames ago is found. The link checkers run in the same tests at full size, so
+each link is also checked with every value range and with the real neighbours in place of the
+harness models.
 
 The fixed-pass checker pairs each context answer with the oldest access still open, because the
 registered join returns answers in order after a varying delay. Its ``service_access_order``

@@ -630,6 +630,12 @@ port, when in addition:
 
 Software therefore treats ``ERR_BUDGET`` as an admission fault.
 
+A port leaves the guarantee when one of these conditions fails. It returns once they all hold again,
+every slot booked before that has been walked and none of its SImax events is carried, and each
+Alloc-ID is then held to SImax from its activation or from its first record in a list built after
+the return. A port without active Alloc-IDs has nothing booked, so it returns as soon as the
+conditions hold.
+
 **Admission.** First fit keeps every slot within ``GTD_BUDGET`` only while each window still has a
 frame with room, and that depends on how software admits load. Software keeps these rules on every
 port. They count every active Alloc-ID, whatever its service type and whether it reports or not,
@@ -659,9 +665,8 @@ because each has an SImax event that books *k* at every placement.
   which keeps the gap within the new ``SI_MAX``.
 * The sum is kept with the register values in force, so a change of ``GRANULE``, ``MIN_GRANT``, an
   overhead or ``REPORT_BYTES`` is checked against it first. A booking keeps the *k* of its
-  placement, so after a change that raises *k* or lowers ``GTD_BUDGET``, the guarantee holds again
-  once every event of the port has been placed again, which takes up to the longest ``SI_MAX`` of
-  the port.
+  placement, so such a change, or one of ``GTD_BUDGET``, takes the port out of the guarantee until
+  the slots booked before it have been walked, which takes up to the longest ``SI_MAX`` of the port.
 
 These rules are not a bound for every sequence of commits. First fit can still find a whole window
 booked, for example when many Alloc-IDs are activated for one list frame on a loaded port, and

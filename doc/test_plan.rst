@@ -355,6 +355,23 @@ Each top-level test runs on seed 1, and a few also on seed 2.
        after list 102 jumps ``WHEEL_SLOTS`` + 2 frames. The event must be walked as frame *L* in the
        second walk of that tick, list *L* must poll it and one miss must be counted, as the model
        says, with every checker on.
+   * - capacity_stall
+     - A fixed Alloc-ID with ``SI_MAX`` 1 is granted in list 5 while ``gnt_tready`` stays low, and
+       ``CAPACITY`` drops below its grant and ``GTD_BUDGET`` before the job of list 6, so it is
+       refused from list 6 while lists 5 and 6 stream after the skipped jobs of 7 to 9.
+       ``CAPACITY`` is restored before list 15. The grants of both Alloc-IDs, worked by hand, the
+       skipped frames and two misses must equal the model, and the SImax checker must hold the
+       port to the guarantee only after its return.
+   * - overhead_stall
+     - Two fixed Alloc-IDs with ``SI_MAX`` 1 fill 1,900 of 2,000 bytes, and ``OVERHEAD1`` is raised
+       to 100 over their bookings while list 5 stalls, so the second is refused from list 6 until
+       the overhead is written back before list 15. The grants, worked by hand, the skipped frames,
+       two misses and no ``ERR_BUDGET`` must equal the model with every checker on.
+   * - records_windows
+     - 511 Alloc-IDs on one port with both quiet windows due in every job, one more than
+       ``MAX_RECORDS`` less the windows, placed so that 508 fixed and 3 assured events fall in
+       one frame. That list must hold 512 records with both windows and the third assured
+       Alloc-ID must be polled in the next list, with no miss, as the model says.
    * - node_service_stats
      - Fixed and non-reporting Alloc-IDs on four ports, served by the fixed pass every one to eight
        frames with report loops of 1 to 4 frames, and 28 watched Alloc-IDs whose statistics are read

@@ -266,7 +266,7 @@ and its synthesis at that size, with the synthesis, layout and gate-level flows.
 - A burst of records just before a cutoff delays the job's launch by the time the port's FIFO takes to drain, which neither headroom test measures (`headroom_simin` seals at 3,723 of 3,750 cycles with no record near its cutoffs).
 - The seal proof draws ONU-IDs from 0 to 15 and 512 to 527 only, because with every 10-bit ONU-ID free its induction did not close in seven minutes.
 - The water-fill lanes of `sgn_sur_fill` load their line and lane mask in every cycle, so a cycle without a read carries lanes never written, which made the `u_sur` request unknown in one netlist replay of `tb_gate_lists` before the last merge and can come back.
-- The SImax checker (`sgn_formal_service_chk`) disarms an Alloc-ID on a skipped job, a tick error or a job whose urgent events do not fit `CAPACITY`, but not on every condition of the guarantee in the specification (active Alloc-IDs per port against `MAX_RECORDS`, bookings made with older register values), so it could fire on legal input outside the guarantee.
+- The SImax checker (`sgn_formal_service_chk`) holds no Alloc-ID to `SI_MAX` while its port is outside the guarantee, so the rule that a miss needs urgent events that do not fit `CAPACITY` together is checked in `budget_overbook`, `deadline_first` and `surplus_random` only through the model's miss counts.
 - The report buffer's checker samples a proxy at entry close (writes pending for the port) rather than the word a write carries at the bank.
 
 ## Release
