@@ -39,6 +39,7 @@ package sgn_tb_pkg;
   `include "sgn_tb_node_bytes_tests.svh"
   `include "sgn_tb_cutoff_tests.svh"
   `include "sgn_tb_checker_tests.svh"
+  `include "sgn_tb_wrap_tests.svh"
 endpackage
 // verilator lint_on UNDRIVEN
 // verilator lint_on UNUSEDSIGNAL

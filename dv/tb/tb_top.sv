@@ -184,6 +184,7 @@ module tb_top;
         if (chosen == null) chosen = make_admit_test(name, env);
         if (chosen == null) chosen = make_cutoff_test(name, env);
         if (chosen == null) chosen = make_checker_case_test(name, env);
+        if (chosen == null) chosen = make_wrap_test(name, env);
         return chosen;
       end
     endcase
