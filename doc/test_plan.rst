@@ -355,6 +355,28 @@ Each top-level test runs on seed 1, and a few also on seed 2.
        after list 102 jumps ``WHEEL_SLOTS`` + 2 frames. The event must be walked as frame *L* in the
        second walk of that tick, list *L* must poll it and one miss must be counted, as the model
        says, with every checker on.
+   * - simax_skipped_wrap
+     - ``gnt_tready`` stays low from list 115, and five Alloc-IDs (urgent, fixed that can wait,
+       demand-served and two more) are walked due in skipped jobs. 34 tick jumps walk 34,816 slots,
+       one due Alloc-ID is modified and another deactivated in the commit that activates a new one
+       into its old slot. The first job after the stream resumes must serve every due event once,
+       each must return on its own interval, and a later modify and deactivation must leave the
+       lists equal to the model.
+   * - tick_jump_commit
+     - Three fixed Alloc-IDs served together are linked at frame *X* + 8, and the next tick starts
+       list *X* + 8 + ``WHEEL_SLOTS``, whose commit deactivates, activates again or modifies the
+       middle one. The neighbours must be served in that list and 8 frames later, the middle one
+       as its commit says, seven misses must be counted over the three jumps, and a last jump must
+       walk the wheel again without a hang.
+   * - tick_behind_simin
+     - Six best-effort Alloc-IDs with ``SI_MIN`` 3 each take surplus, and the next tick lies
+       30,719 to 33,789 frames behind, so the catch-up walk links the SImin event again or fires
+       it. Each is activated again and takes surplus, and the surplus of the next 13 lists and of
+       the lists after a jump round the wheel must follow the Calendar rules for one SImin event.
+   * - modify_carried_wrap
+     - A fixed Alloc-ID asks for twice ``CAPACITY`` and is carried through 34 jumps of
+       ``WHEEL_SLOTS`` frames. A modify that lowers ``AB_MIN`` moves the event into the slot of its
+       list, and it must be served there and every new ``OFFSET`` frames, with one miss in all.
    * - node_service_stats
      - Fixed and non-reporting Alloc-IDs on four ports, served by the fixed pass every one to eight
        frames with report loops of 1 to 4 frames, and 28 watched Alloc-IDs whose statistics are read
