@@ -18,13 +18,14 @@ module sgn_ctx
 );
 
   // CLIENTS
-  // Numbered in rank order.
-  localparam int unsigned NUM_CLIENTS = 4;
+  // Numbered in rank order. Node-byte merges rank right below the commits they belong to.
+  localparam int unsigned NUM_CLIENTS = 5;
   localparam int unsigned CLIENT_W = $clog2(NUM_CLIENTS);
   localparam logic [CLIENT_W-1:0] CLIENT_COMMIT = CLIENT_W'(0);
-  localparam logic [CLIENT_W-1:0] CLIENT_ENGINE = CLIENT_W'(1);
-  localparam logic [CLIENT_W-1:0] CLIENT_INGEST = CLIENT_W'(2);
-  localparam logic [CLIENT_W-1:0] CLIENT_INDIRECT = CLIENT_W'(3);
+  localparam logic [CLIENT_W-1:0] CLIENT_MERGE = CLIENT_W'(1);
+  localparam logic [CLIENT_W-1:0] CLIENT_ENGINE = CLIENT_W'(2);
+  localparam logic [CLIENT_W-1:0] CLIENT_INGEST = CLIENT_W'(3);
+  localparam logic [CLIENT_W-1:0] CLIENT_INDIRECT = CLIENT_W'(4);
 
   // An indirect request that has waited this many cycles outranks the other clients at its bank,
   // and is then taken within three more cycles.
@@ -36,6 +37,22 @@ module sgn_ctx
   localparam int unsigned EVENT_DEPTH = 8;
   localparam int unsigned EVENT_COUNT_W = $clog2(EVENT_DEPTH + 1);
 
+  typedef struct packed {
+    ctx_op_e op;
+    logic [PORT_W-1:0] port;
+    logic [LOCAL_W-1:0] local_index;
+    alloc_word_t wdata;
+    alloc_word_t mask;
+    tally_t tally;
+  } ctx_request_t;
+
+  typedef struct packed {
+    logic [PORT_W-1:0] port;
+    logic [LOCAL_W-1:0] local_index;
+    logic [NODE_BYTES_W-1:0] bytes;
+  } merge_request_t;
+
+  // Arbitration inputs and bank grants, one per client
   logic        [NUM_CLIENTS-1:0]              req_valid;
   logic        [NUM_CLIENTS-1:0]              req_ready;
   ctx_op_e     [NUM_CLIENTS-1:0]              req_op;
@@ -47,64 +64,179 @@ module sgn_ctx
   logic        [NUM_CLIENTS-1:0]              rsp_valid;
   alloc_word_t [NUM_CLIENTS-1:0]              rsp_word;
 
-  // The node bytes of a modify go in through the commit client while the shadow FIFO waits for
-  // the calendar, so they are ordered with the commit's own accesses. A statistics read that holds
-  // the calendar keeps new commit accesses out until its bank has taken it. An access offered
-  // before stays offered, and it belongs to another port, because the read waits for the commits
-  // of its own.
-  logic shadow_valid;
-  logic shadow_waiting;
-  alloc_word_t merge_wdata;
+  logic                                       sweeping;
+  logic                                       gated_clk;
 
-  assign shadow_valid = commit_port.req_valid && (!bytes.lock || shadow_waiting);
+  // SKID BUFFERS
+  // Every client port is ready from flops alone, so no path runs from a client through the
+  // arbitration back to a client. An op that its bank does not take in the cycle it is accepted
+  // waits in the skid entry of its port, and ready stays low until the bank has taken it. The
+  // entry then competes as the client's request would have, so the banks take ops in the same
+  // cycles as with the client holding it.
+  localparam int unsigned NUM_PORT_CLIENTS = 4;  // commit, engine, ingest and indirect ports
+
+  logic [NUM_PORT_CLIENTS-1:0] port_valid;
+  ctx_request_t [NUM_PORT_CLIENTS-1:0] port_request;
+  logic [NUM_PORT_CLIENTS-1:0] port_ready;
+  logic [NUM_PORT_CLIENTS-1:0][CLIENT_W-1:0] port_client;
+  logic [NUM_PORT_CLIENTS-1:0] skid_valid;
+  ctx_request_t [NUM_PORT_CLIENTS-1:0] skid_request;
+  logic [NUM_PORT_CLIENTS-1:0] candidate_valid;
+  ctx_request_t [NUM_PORT_CLIENTS-1:0] candidate;
+
+  assign port_client = {CLIENT_INDIRECT, CLIENT_INGEST, CLIENT_ENGINE, CLIENT_COMMIT};
+
+  assign port_valid[0] = commit_port.req_valid;
+  assign port_valid[1] = engine_port.req_valid;
+  assign port_valid[2] = ingest_port.req_valid;
+  assign port_valid[3] = indirect_port.req_valid;
+
+  assign port_request[0] = '{
+          op: commit_port.req_op,
+          port: commit_port.req_port,
+          local_index: commit_port.req_local,
+          wdata: commit_port.req_wdata,
+          mask: commit_port.req_mask,
+          tally: commit_port.req_tally
+      };
+  assign port_request[1] = '{
+          op: engine_port.req_op,
+          port: engine_port.req_port,
+          local_index: engine_port.req_local,
+          wdata: engine_port.req_wdata,
+          mask: engine_port.req_mask,
+          tally: engine_port.req_tally
+      };
+  assign port_request[2] = '{
+          op: ingest_port.req_op,
+          port: ingest_port.req_port,
+          local_index: ingest_port.req_local,
+          wdata: ingest_port.req_wdata,
+          mask: ingest_port.req_mask,
+          tally: ingest_port.req_tally
+      };
+  assign port_request[3] = '{
+          op: indirect_port.req_op,
+          port: indirect_port.req_port,
+          local_index: indirect_port.req_local,
+          wdata: indirect_port.req_wdata,
+          mask: indirect_port.req_mask,
+          tally: indirect_port.req_tally
+      };
+
+  for (genvar index = 0; index < NUM_PORT_CLIENTS; index++) begin : g_skid
+    logic taken;
+
+    assign port_ready[index] = init_done && !skid_valid[index];
+    assign candidate_valid[index] = skid_valid[index] || (port_valid[index] && port_ready[index]);
+    assign candidate[index] = skid_valid[index] ? skid_request[index] : port_request[index];
+    assign taken = req_ready[port_client[index]];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) skid_valid[index] <= 1'b0;
+      else if (skid_valid[index]) skid_valid[index] <= !taken;
+      else skid_valid[index] <= port_valid[index] && port_ready[index] && !taken;
+    end
+
+    always_ff @(posedge gated_clk) begin
+      if (!skid_valid[index]) skid_request[index] <= port_request[index];
+    end
+  end
+
+  assign commit_port.req_ready   = port_ready[0];
+  assign engine_port.req_ready   = port_ready[1];
+  assign ingest_port.req_ready   = port_ready[2];
+  assign indirect_port.req_ready = port_ready[3];
+
+  // COMMIT ACCESSES
+  // A statistics read that holds the calendar keeps new commit accesses out of the banks until
+  // its bank has taken it. An access that competed before the lock rose keeps competing, and it
+  // belongs to another port, because the read waits for the commits of its own.
+  logic commit_offered;
+  logic commit_eligible;
+
+  assign commit_eligible = candidate_valid[0] && (!bytes.lock || (skid_valid[0] && commit_offered));
 
   always_ff @(posedge clk) begin
-    if (!rst_n) shadow_waiting <= 1'b0;
-    else shadow_waiting <= shadow_valid && !req_ready[CLIENT_COMMIT];
+    if (!rst_n) commit_offered <= 1'b0;
+    else commit_offered <= commit_eligible;
   end
 
-  always_comb begin
-    merge_wdata = '0;
-    merge_wdata.delta.granted = DELTA_W'(bytes.merge_bytes);
-  end
-
-  assign req_valid[CLIENT_COMMIT] = shadow_valid || bytes.merge_valid;
-  assign req_op[CLIENT_COMMIT] = shadow_valid ? commit_port.req_op : CTX_NODE_BYTES;
-  assign req_port[CLIENT_COMMIT] = shadow_valid ? commit_port.req_port : bytes.merge_port;
-  assign req_local[CLIENT_COMMIT] = shadow_valid ? commit_port.req_local : bytes.merge_local;
-  assign req_wdata[CLIENT_COMMIT] = shadow_valid ? commit_port.req_wdata : merge_wdata;
-  assign req_mask[CLIENT_COMMIT] = shadow_valid ? commit_port.req_mask : '0;
-  assign req_tally[CLIENT_COMMIT] = shadow_valid ? commit_port.req_tally : '0;
-  assign commit_port.req_ready = req_ready[CLIENT_COMMIT] && shadow_valid;
-  assign bytes.merge_ready = req_ready[CLIENT_COMMIT] && !shadow_valid;
+  assign req_valid[CLIENT_COMMIT] = commit_eligible;
+  assign req_op[CLIENT_COMMIT] = candidate[0].op;
+  assign req_port[CLIENT_COMMIT] = candidate[0].port;
+  assign req_local[CLIENT_COMMIT] = candidate[0].local_index;
+  assign req_wdata[CLIENT_COMMIT] = candidate[0].wdata;
+  assign req_mask[CLIENT_COMMIT] = candidate[0].mask;
+  assign req_tally[CLIENT_COMMIT] = candidate[0].tally;
   assign commit_port.rsp_valid = rsp_valid[CLIENT_COMMIT];
   assign commit_port.rsp_word = rsp_word[CLIENT_COMMIT];
 
-  assign req_valid[CLIENT_ENGINE] = engine_port.req_valid;
-  assign req_op[CLIENT_ENGINE] = engine_port.req_op;
-  assign req_port[CLIENT_ENGINE] = engine_port.req_port;
-  assign req_local[CLIENT_ENGINE] = engine_port.req_local;
-  assign req_wdata[CLIENT_ENGINE] = engine_port.req_wdata;
-  assign req_mask[CLIENT_ENGINE] = engine_port.req_mask;
-  assign req_tally[CLIENT_ENGINE] = engine_port.req_tally;
-  assign engine_port.req_ready = req_ready[CLIENT_ENGINE];
+  // NODE-BYTE MERGES
+  // The node bytes of a modify reach the word while the shadow FIFO waits for the calendar, and
+  // they rank right below the commit accesses, so they are ordered with the commit's own.
+  logic merge_skid_valid;
+  merge_request_t merge_skid;
+  merge_request_t merge_incoming;
+  merge_request_t merge_candidate;
+  logic merge_ready;
+
+  assign merge_incoming = '{
+          port: bytes.merge_port,
+          local_index: bytes.merge_local,
+          bytes: bytes.merge_bytes
+      };
+  assign merge_ready = init_done && !merge_skid_valid;
+  assign merge_candidate = merge_skid_valid ? merge_skid : merge_incoming;
+  assign bytes.merge_ready = merge_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) merge_skid_valid <= 1'b0;
+    else if (merge_skid_valid) merge_skid_valid <= !req_ready[CLIENT_MERGE];
+    else merge_skid_valid <= bytes.merge_valid && merge_ready && !req_ready[CLIENT_MERGE];
+  end
+
+  always_ff @(posedge gated_clk) begin
+    if (!merge_skid_valid) merge_skid <= merge_incoming;
+  end
+
+  always_comb begin
+    req_wdata[CLIENT_MERGE] = '0;
+    req_wdata[CLIENT_MERGE].delta.granted = DELTA_W'(merge_candidate.bytes);
+  end
+
+  assign req_valid[CLIENT_MERGE] = merge_skid_valid || (bytes.merge_valid && merge_ready);
+  assign req_op[CLIENT_MERGE] = CTX_NODE_BYTES;
+  assign req_port[CLIENT_MERGE] = merge_candidate.port;
+  assign req_local[CLIENT_MERGE] = merge_candidate.local_index;
+  assign req_mask[CLIENT_MERGE] = '0;
+  assign req_tally[CLIENT_MERGE] = '0;
+
+  // ENGINE AND INGEST
+  assign req_valid[CLIENT_ENGINE] = candidate_valid[1];
+  assign req_op[CLIENT_ENGINE] = candidate[1].op;
+  assign req_port[CLIENT_ENGINE] = candidate[1].port;
+  assign req_local[CLIENT_ENGINE] = candidate[1].local_index;
+  assign req_wdata[CLIENT_ENGINE] = candidate[1].wdata;
+  assign req_mask[CLIENT_ENGINE] = candidate[1].mask;
+  assign req_tally[CLIENT_ENGINE] = candidate[1].tally;
   assign engine_port.rsp_valid = rsp_valid[CLIENT_ENGINE];
   assign engine_port.rsp_word = rsp_word[CLIENT_ENGINE];
 
-  assign req_valid[CLIENT_INGEST] = ingest_port.req_valid;
-  assign req_op[CLIENT_INGEST] = ingest_port.req_op;
-  assign req_port[CLIENT_INGEST] = ingest_port.req_port;
-  assign req_local[CLIENT_INGEST] = ingest_port.req_local;
-  assign req_wdata[CLIENT_INGEST] = ingest_port.req_wdata;
-  assign req_mask[CLIENT_INGEST] = ingest_port.req_mask;
-  assign req_tally[CLIENT_INGEST] = ingest_port.req_tally;
-  assign ingest_port.req_ready = req_ready[CLIENT_INGEST];
+  assign req_valid[CLIENT_INGEST] = candidate_valid[2];
+  assign req_op[CLIENT_INGEST] = candidate[2].op;
+  assign req_port[CLIENT_INGEST] = candidate[2].port;
+  assign req_local[CLIENT_INGEST] = candidate[2].local_index;
+  assign req_wdata[CLIENT_INGEST] = candidate[2].wdata;
+  assign req_mask[CLIENT_INGEST] = candidate[2].mask;
+  assign req_tally[CLIENT_INGEST] = candidate[2].tally;
   assign ingest_port.rsp_valid = rsp_valid[CLIENT_INGEST];
   assign ingest_port.rsp_word = rsp_word[CLIENT_INGEST];
 
   // STATISTICS READS
-  // A statistics read first asks the calendar for the bytes its SImax node owns, and goes to the
-  // bank with them once the calendar holds them still.
+  // A statistics read waits in the skid entry of the indirect port. It first asks the calendar
+  // for the bytes its SImax node owns, and goes to the bank with them once the calendar holds
+  // them still.
   typedef enum logic [1:0] {
     STAT_IDLE,
     STAT_ASK,
@@ -115,17 +247,20 @@ module sgn_ctx
   logic stat_read;
   logic [NODE_BYTES_W-1:0] node_bytes;
   alloc_word_t stat_wdata;
+  logic read_release;
 
-  assign stat_read = indirect_port.req_valid && (indirect_port.req_op == CTX_READ_STAT);
+  assign stat_read = candidate_valid[3] && (candidate[3].op == CTX_READ_STAT);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stat_state <= STAT_IDLE;
+      stat_state   <= STAT_IDLE;
+      read_release <= 1'b0;
     end else begin
+      read_release <= (stat_state == STAT_TAKE) && req_ready[CLIENT_INDIRECT];
       case (stat_state)
         STAT_IDLE: if (stat_read) stat_state <= STAT_ASK;
-        STAT_ASK: if (bytes.read_answer) stat_state <= STAT_TAKE;
-        default: if (req_ready[CLIENT_INDIRECT]) stat_state <= STAT_IDLE;
+        STAT_ASK:  if (bytes.read_answer) stat_state <= STAT_TAKE;
+        default:   if (req_ready[CLIENT_INDIRECT]) stat_state <= STAT_IDLE;
       endcase
     end
   end
@@ -139,25 +274,26 @@ module sgn_ctx
     stat_wdata.delta.granted = DELTA_W'(node_bytes);
   end
 
-  assign bytes.read_valid = stat_state == STAT_ASK;
-  assign bytes.read_port = indirect_port.req_port;
-  assign bytes.read_local = indirect_port.req_local;
-  assign bytes.read_release = (stat_state == STAT_TAKE) && req_ready[CLIENT_INDIRECT];
+  // The calendar is asked only while no commit access or merge waits in a skid entry, because
+  // the answer must come after every one of them that moves bytes of the word.
+  assign bytes.read_valid = (stat_state == STAT_ASK) && !skid_valid[0] && !merge_skid_valid;
+  assign bytes.read_port = skid_request[3].port;
+  assign bytes.read_local = skid_request[3].local_index;
+  assign bytes.read_release = read_release;
 
-  assign req_valid[CLIENT_INDIRECT] = indirect_port.req_valid &&
-      (!stat_read || (stat_state == STAT_TAKE));
-  assign req_op[CLIENT_INDIRECT] = indirect_port.req_op;
-  assign req_port[CLIENT_INDIRECT] = indirect_port.req_port;
-  assign req_local[CLIENT_INDIRECT] = indirect_port.req_local;
-  assign req_wdata[CLIENT_INDIRECT] = stat_read ? stat_wdata : indirect_port.req_wdata;
-  assign req_mask[CLIENT_INDIRECT] = indirect_port.req_mask;
-  assign req_tally[CLIENT_INDIRECT] = indirect_port.req_tally;
-  assign indirect_port.req_ready = req_ready[CLIENT_INDIRECT];
+  assign req_valid[CLIENT_INDIRECT] = candidate_valid[3] &&
+      ((candidate[3].op != CTX_READ_STAT) || (stat_state == STAT_TAKE));
+  assign req_op[CLIENT_INDIRECT] = candidate[3].op;
+  assign req_port[CLIENT_INDIRECT] = candidate[3].port;
+  assign req_local[CLIENT_INDIRECT] = candidate[3].local_index;
+  assign req_wdata[CLIENT_INDIRECT] = (candidate[3].op == CTX_READ_STAT) ? stat_wdata :
+      candidate[3].wdata;
+  assign req_mask[CLIENT_INDIRECT] = candidate[3].mask;
+  assign req_tally[CLIENT_INDIRECT] = candidate[3].tally;
   assign indirect_port.rsp_valid = rsp_valid[CLIENT_INDIRECT];
   assign indirect_port.rsp_word = rsp_word[CLIENT_INDIRECT];
 
   // INIT SWEEP
-  logic sweeping;
   logic [LOCAL_W-1:0] sweep_addr;
 
   always_ff @(posedge clk) begin
@@ -194,8 +330,7 @@ module sgn_ctx
   // BANK ARBITRATION
   // The bank takes its highest-ranked client or nobody. A winner held back by a pending write
   // keeps the bank idle rather than letting a lower client pass, so no client starves behind
-  // write-only traffic. Ready is combinational from the request fields through a few gate levels,
-  // and every other input of the decision is a flop, so clients must drive requests from flops.
+  // write-only traffic. The decision feeds only the bank stage and the skid entries.
   //
   // Ingest ranks below commits and jobs, which have a frame deadline, while a record can wait in
   // its input FIFO. It ranks above indirect reads, which have no deadline and are kept from
@@ -221,6 +356,8 @@ module sgn_ctx
         choice = CLIENT_INDIRECT;
       end else if (hit[CLIENT_COMMIT]) begin
         choice = CLIENT_COMMIT;
+      end else if (hit[CLIENT_MERGE]) begin
+        choice = CLIENT_MERGE;
       end else if (hit[CLIENT_ENGINE]) begin
         choice = CLIENT_ENGINE;
       end else if (hit[CLIENT_INGEST]) begin
@@ -248,13 +385,12 @@ module sgn_ctx
   end
 
   // CLOCK GATE
-  logic gated_clk;
   logic clock_enable;
   logic [NUM_PORTS-1:0] bank_busy;
   logic [NUM_PORTS-1:0] event_waiting;
 
-  assign clock_enable = !rst_n || sweeping || (|req_valid) || (|bank_busy) || (|event_waiting) ||
-      stat.rsp_valid;
+  assign clock_enable = !rst_n || sweeping || (|port_valid) || (|skid_valid) ||
+      bytes.merge_valid || merge_skid_valid || (|bank_busy) || (|event_waiting) || stat.rsp_valid;
 
   sgn_clock_gate u_clock_gate (
       .clk      (clk),
@@ -332,11 +468,12 @@ module sgn_ctx
 
   // WRITES ON THEIR WAY
   // The report buffer flushes an entry left behind by a job only once no commit or job write of
-  // the port can still take it out. Such a write is either offered to the bank or in its first
-  // stage, because the commit and the passes offer their last write before they report done. The
-  // report is registered, so it follows an offer by a cycle, which the hold of the port covers.
+  // the port can still take it out. Such a write is offered at a client port, waits in a skid
+  // entry or is in its bank's first stage, because the commit and the passes offer their last
+  // write before they report done. The report is registered, so it follows an offer by a cycle,
+  // which the hold of the port covers.
   localparam logic [NUM_CLIENTS-1:0] WRITING_CLIENTS = (NUM_CLIENTS'(1) << CLIENT_COMMIT) |
-      (NUM_CLIENTS'(1) << CLIENT_ENGINE);
+      (NUM_CLIENTS'(1) << CLIENT_MERGE) | (NUM_CLIENTS'(1) << CLIENT_ENGINE);
 
   function automatic logic op_may_write(input ctx_op_e op);
     return op inside {CTX_WRITE, CTX_ACTIVATE, CTX_MERGE, CTX_SUB_REQUEST, CTX_NODE_BYTES};
@@ -347,9 +484,16 @@ module sgn_ctx
   for (genvar bank = 0; bank < NUM_PORTS; bank++) begin : g_writing
     logic [NUM_CLIENTS-1:0] offered;
 
-    for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_offer
+    // A commit access kept out by the lock counts as well.
+    assign offered[CLIENT_COMMIT] = candidate_valid[0] && (candidate[0].port == PORT_W'(bank)) &&
+        op_may_write(
+        candidate[0].op
+    );
+    for (genvar client = 1; client < NUM_CLIENTS; client++) begin : g_offer
       assign offered[client] = req_valid[client] && (req_port[client] == PORT_W'(bank)) &&
-          op_may_write(req_op[client]);
+          op_may_write(
+          req_op[client]
+      );
     end
 
     always_ff @(posedge clk) begin
@@ -456,9 +600,23 @@ module sgn_ctx
   assign stat.local_index = chosen_event.local_index;
   assign stat.delta = chosen_event.delta;
 
-  // Only the indirect client reads statistics.
-  assign indirect_port.stat_valid = stat.rsp_valid;
-  assign indirect_port.stat_word = stat.rsp_data;
+  // STATISTICS ANSWERS
+  // Only the indirect client reads statistics. The answer is registered on its way through, so
+  // no path runs from sgn_stat through this unit to sgn_regs.
+  logic stat_answer_valid;
+  stat_word_t stat_answer;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) stat_answer_valid <= 1'b0;
+    else stat_answer_valid <= stat.rsp_valid;
+  end
+
+  always_ff @(posedge gated_clk) begin
+    if (stat.rsp_valid) stat_answer <= stat.rsp_data;
+  end
+
+  assign indirect_port.stat_valid = stat_answer_valid;
+  assign indirect_port.stat_word = stat_answer;
   assign commit_port.stat_valid = 1'b0;
   assign commit_port.stat_word = '0;
   assign engine_port.stat_valid = 1'b0;

@@ -29,15 +29,16 @@ module sgn_ctx_bank
     input  alloc_word_t               ram_rdata,
 
     // REPORT BUFFER
-    output logic                look_valid,
-    output logic  [LOCAL_W-1:0] look_local,
-    output logic                look_read,
-    output logic                look_write,
+    // The buffer answers a lookup in the cycle after it.
+    output logic                    look_valid,
+    output logic  [    LOCAL_W-1:0] look_local,
+    output logic                    look_read,
+    output logic                    look_write,
     output logic  [NUM_CLIENTS-1:0] look_client,
-    input  logic                held_hit,
-    input  held_t               held,
-    output logic                fold_report_dropped,
-    output logic                fold_usage_dropped,
+    input  logic                    held_hit,
+    input  held_t                   held,
+    output logic                    fold_report_dropped,
+    output logic                    fold_usage_dropped,
 
     // RESPONSE
     output logic        [NUM_CLIENTS-1:0] rsp_client,
@@ -127,8 +128,8 @@ module sgn_ctx_bank
   alloc_word_t s4_rsp;
   logic s2_near;  // the op one ahead writes this word
   logic s2_far;  // the op two ahead writes this word
+  logic s2_reads;
   logic s2_hit;  // records of this Alloc-ID are held in the report buffer
-  held_t s2_held;
   logic s3_near;
   logic s3_report_dropped;
   logic s3_usage_dropped;
@@ -164,8 +165,7 @@ module sgn_ctx_bank
       s2_tally <= s1_tally;
       s2_near  <= near_hit;
       s2_far   <= far_hit;
-      s2_hit   <= held_hit && s1_reads;
-      s2_held  <= held;
+      s2_reads <= s1_reads;
     end
 
     if (s2_valid) begin
@@ -197,9 +197,10 @@ module sgn_ctx_bank
   alloc_word_t records_word;
 
   assign stored_word = s2_far ? s4_new : ram_rdata;
+  assign s2_hit = s2_valid && s2_reads && held_hit;
 
   always_comb begin
-    records_word = held_apply(stored_word, s2_held, folded_report_dropped, folded_usage_dropped);
+    records_word = held_apply(stored_word, held, folded_report_dropped, folded_usage_dropped);
     folded_word  = s2_hit ? records_word : stored_word;
   end
 
@@ -211,7 +212,7 @@ module sgn_ctx_bank
   assign fold_report_dropped = s3_valid && s3_report_dropped;
   assign fold_usage_dropped = s3_valid && s3_usage_dropped;
 
-  assign s1_reads  = s1_valid && op_reads(s1_tag.op);
+  assign s1_reads = s1_valid && op_reads(s1_tag.op);
   assign s1_writes = s1_valid && op_writes(s1_tag.op);
 
   // FORWARDING

@@ -102,22 +102,36 @@ module sgn_rpt_held
   );
 
   // BANK LOOKUP
+  // The answer is registered, so a lookup reaches no output of the buffer in its own cycle. An
+  // entry that a write takes out leaves at the lookup, and the answer carries its records on.
   entry_mask_t [NUM_PORTS-1:0] look_hits;
+  logic [NUM_PORTS-1:0] look_found;
+  held_t [NUM_PORTS-1:0] look_records;
   logic [NUM_PORTS-1:0] look_release;
   entry_index_t [NUM_PORTS-1:0] look_index;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      held_t found;
-      found = '0;
+      look_records[p] = '0;
       for (int i = 0; i < int'(HELD_ENTRIES); i++) begin
         look_hits[p][i] = entry_valid[p][i] && (entry_local[p][i] == banks.look_local[p]);
-        if (look_hits[p][i]) found = found | entry_held[p][i];
+        if (look_hits[p][i]) look_records[p] = look_records[p] | entry_held[p][i];
       end
-      banks.hit[p] = banks.look_valid[p] && (look_hits[p] != '0);
-      banks.records[p] = found;
-      look_index[p] = index_of(look_hits[p]);
-      look_release[p] = banks.hit[p] && banks.look_write[p];
+      look_found[p]   = banks.look_valid[p] && (look_hits[p] != '0);
+      look_index[p]   = index_of(look_hits[p]);
+      look_release[p] = look_found[p] && banks.look_write[p];
+    end
+  end
+
+  // On the free clock, because the gate may close in the cycle after a lookup.
+  always_ff @(posedge clk) begin
+    if (!rst_n) banks.hit <= '0;
+    else banks.hit <= look_found;
+  end
+
+  always_ff @(posedge gated_clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (look_found[p]) banks.records[p] <= look_records[p];
     end
   end
 
@@ -136,7 +150,7 @@ module sgn_rpt_held
       look2_valid <= '0;
       look3_valid <= '0;
     end else begin
-      look2_valid <= banks.hit & banks.look_read;
+      look2_valid <= look_found & banks.look_read;
       look3_valid <= look2_valid;
     end
   end

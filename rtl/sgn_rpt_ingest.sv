@@ -179,6 +179,32 @@ module sgn_rpt_ingest
 
   assign pop_done = put_valid || alloc_take;
 
+  // WRITE IN SGN_CTX
+  // An accepted write that its bank could not take at once waits in sgn_ctx, which keeps ready low
+  // until the cycle after the bank has taken it.
+  logic write_waiting_q;
+  logic [PORT_W-1:0] waiting_port_q;
+  logic [LOCAL_W-1:0] waiting_local_q;
+  logic write_taken;
+
+  assign write_taken = write_waiting_q && ctx.req_ready;
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      write_waiting_q <= 1'b0;
+    end else begin
+      write_waiting_q <= (ctx_accept && (ctx_op_q == CTX_WRITE)) ||
+          (write_waiting_q && !ctx.req_ready);
+    end
+  end
+
+  always_ff @(posedge gated_clk) begin
+    if (ctx_accept) begin
+      waiting_port_q  <= ctx_port_q;
+      waiting_local_q <= ctx_local_q;
+    end
+  end
+
   // REPORT BUFFER
   // A record joins its Alloc-ID's entry when the entry lacks a record of its kind, or takes a free
   // entry. Otherwise it is applied at once, and its read also applies the entry, which then
@@ -193,8 +219,10 @@ module sgn_rpt_ingest
   logic pop_fold;  // the read of the record applies an entry, so the word is written back
 
   always_comb begin
-    recent_match = ctx_valid_q && (ctx_op_q == CTX_WRITE) && (ctx_port_q == pop_port) &&
-        (ctx_local_q == pop_record.local_index);
+    recent_match = (ctx_valid_q && (ctx_op_q == CTX_WRITE) && (ctx_port_q == pop_port) &&
+                    (ctx_local_q == pop_record.local_index)) ||
+        (write_waiting_q && (waiting_port_q == pop_port) &&
+         (waiting_local_q == pop_record.local_index));
     in_flight_match = 1'b0;
     for (int i = 0; i < ENTRIES; i++) begin
       in_flight_match = in_flight_match || (entry_valid[i] && !entry_record[i].foreign &&
@@ -224,36 +252,38 @@ module sgn_rpt_ingest
 
   always_ff @(posedge gated_clk) begin
     if (!rst_n) recent_valid_q <= '0;
-    else
-      recent_valid_q <= {recent_valid_q[RECENT_WRITES-2:0], ctx_accept && (ctx_op_q == CTX_WRITE)};
+    else recent_valid_q <= {recent_valid_q[RECENT_WRITES-2:0], write_taken};
   end
 
   always_ff @(posedge gated_clk) begin
-    recent_port_q  <= {recent_port_q[RECENT_WRITES-2:0], ctx_port_q};
-    recent_local_q <= {recent_local_q[RECENT_WRITES-2:0], ctx_local_q};
+    recent_port_q  <= {recent_port_q[RECENT_WRITES-2:0], waiting_port_q};
+    recent_local_q <= {recent_local_q[RECENT_WRITES-2:0], waiting_local_q};
   end
 
   // CONTEXT RESPONSES
-  // Responses come back a fixed number of cycles after the accept, so a shift line of entry
-  // indices names the entry of each.
-  logic [CTX_RSP_LATENCY-1:0] tag_valid_q;
-  entry_index_t [CTX_RSP_LATENCY-1:0] tag_entry_q;
+  // Responses come back in request order, so a FIFO of entry indices names the entry of each.
   entry_index_t response_entry;
   judge_t response_judge;
+  logic tag_pending;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic tag_room;  // read by the bound checker
+  logic [ENTRY_COUNT_W-1:0] tag_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always_ff @(posedge gated_clk) begin
-    if (!rst_n) begin
-      tag_valid_q <= '0;
-    end else begin
-      tag_valid_q <= {tag_valid_q[CTX_RSP_LATENCY-2:0], ctx_accept && (ctx_op_q == CTX_READ)};
-    end
-  end
-
-  always_ff @(posedge gated_clk) begin
-    tag_entry_q <= {tag_entry_q[CTX_RSP_LATENCY-2:0], ctx_entry_q};
-  end
-
-  assign response_entry = tag_entry_q[CTX_RSP_LATENCY-1];
+  sgn_fifo #(
+      .DEPTH(ENTRIES),
+      .WIDTH(ENTRY_W)
+  ) u_tag_fifo (
+      .clk       (gated_clk),
+      .rst_n     (rst_n),
+      .push_valid(ctx_accept && (ctx_op_q == CTX_READ)),
+      .push_ready(tag_room),
+      .push_data (ctx_entry_q),
+      .pop_valid (tag_pending),
+      .pop_ready (ctx.rsp_valid),
+      .pop_data  (response_entry),
+      .count     (tag_count)
+  );
 
   // Only the fields that a record is judged by are kept
   /* verilator lint_off UNUSEDSIGNAL */
@@ -648,13 +678,15 @@ module sgn_rpt_ingest
       end
       ingest.busy[p] = in_entries || take_busy[p] ||
           (ctx_valid_q && (ctx_op_q == CTX_WRITE) && (ctx_port_q == PORT_W'(p))) ||
+          (write_waiting_q && (waiting_port_q == PORT_W'(p))) ||
           (bits_valid_q && (bits_port_q == PORT_W'(p)));
     end
   end
 
   // CLOCK GATE
   assign gate_enable = !rst_n || take_active || (|recent_valid_q) || (|drop_pulse) ||
-      (entry_count_q != '0) || ctx_valid_q || (|tag_valid_q) || c_valid_q || count_valid_q ||
+      (entry_count_q != '0) || ctx_valid_q || write_waiting_q || tag_pending || c_valid_q ||
+      count_valid_q ||
       report_valid_q || rate_busy || bits_valid_q || (err_q != '0);
 
   sgn_clock_gate u_clock_gate (

@@ -29,8 +29,9 @@ module sgn_ctx_bank_chk
   held_never_forwarded :
   assert property (@(posedge clk) disable iff (!rst_n) s2_valid && s2_hit |-> !s2_near && !s2_far);
 
-  hit_only_on_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n) held_hit |-> look_valid);
+  // The buffer answers a lookup in the next cycle.
+  hit_only_after_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) held_hit |-> $past(look_valid));
 
   drops_only_after_hit :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,8 +1,10 @@
 module sgn_ctx_chk
   import sgn_pkg::*;
 #(
-    parameter int unsigned NUM_CLIENTS = 4,
-    parameter int unsigned INDIRECT = 3,
+    parameter int unsigned NUM_CLIENTS = 5,
+    parameter int unsigned INDIRECT = 4,
+    parameter int unsigned MERGE = 1,
+    parameter int unsigned NUM_PORT_CLIENTS = 4,
     parameter int unsigned WAIT_LIMIT = 16
 ) (
     input logic clk,
@@ -19,6 +21,16 @@ module sgn_ctx_chk
     input alloc_word_t [NUM_CLIENTS-1:0]              req_mask,
     input tally_t      [NUM_CLIENTS-1:0]              req_tally,
     input logic        [NUM_CLIENTS-1:0]              rsp_valid,
+
+    // CLIENT PORTS
+    input logic [NUM_PORT_CLIENTS-1:0] port_valid,
+    input logic [NUM_PORT_CLIENTS-1:0] port_ready,
+    input logic [NUM_PORT_CLIENTS-1:0] skid_valid,
+    input logic                        merge_valid,
+    input logic                        merge_ready,
+    input logic                        merge_skid_valid,
+    input logic                        stat_rsp_valid,
+    input logic                        indirect_stat_valid,
 
     // BANKS
     input logic                                  sweeping,
@@ -101,6 +113,29 @@ module sgn_ctx_chk
     response_exact :
     assert property (@(posedge clk) rsp_valid[client] == (rst_n && rsp_due[CTX_RSP_LATENCY-1]));
   end
+
+  // SKID ENTRIES
+  // A port takes a request only into an empty skid entry, and the entry leaves only through its
+  // bank, so nothing accepted is lost or taken twice.
+  for (genvar index = 0; index < NUM_PORT_CLIENTS; index++) begin : g_port
+    ready_only_when_empty :
+    assert property (@(posedge clk) disable iff (!rst_n) skid_valid[index] |-> !port_ready[index]);
+
+    ready_after_init :
+    assert property (@(posedge clk) port_ready[index] |-> rst_n && init_done);
+  end
+
+  merge_ready_only_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_skid_valid |-> !merge_ready);
+
+  merge_waits_in_skid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merge_valid && merge_ready && !req_ready[MERGE] |=> merge_skid_valid);
+
+  stat_answer_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) indirect_stat_valid == $past(
+      stat_rsp_valid
+  ));
 
   // INDIRECT PROGRESS
   logic [STALL_W-1:0] indirect_stall;

@@ -25,15 +25,17 @@ module sgn_rpt_ingest_chk
     input logic           [      LOCAL_W-1:0]             alloc_local,
 
     // CONTEXT CHANNEL
-    input logic                              ctx_valid,
-    input logic                              ctx_ready,
-    input ctx_op_e                           ctx_op,
-    input logic        [         PORT_W-1:0] ctx_port,
-    input logic        [        LOCAL_W-1:0] ctx_local,
-    input alloc_word_t                       ctx_wdata,
-    input logic        [        ENTRY_W-1:0] ctx_entry,
-    input logic                              ctx_rsp_valid,
-    input logic        [CTX_RSP_LATENCY-1:0] tag_valid,
+    input logic                      ctx_valid,
+    input logic                      ctx_ready,
+    input ctx_op_e                   ctx_op,
+    input logic        [ PORT_W-1:0] ctx_port,
+    input logic        [LOCAL_W-1:0] ctx_local,
+    input alloc_word_t               ctx_wdata,
+    input logic        [ENTRY_W-1:0] ctx_entry,
+    input logic                      ctx_rsp_valid,
+    input logic                      tag_pending,
+    input logic                      tag_push,
+    input logic                      tag_room,
 
     // BITMAP AND ERRORS
     input logic                     bits_valid,
@@ -91,8 +93,10 @@ module sgn_rpt_ingest_chk
   ));
 
   ctx_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ctx_rsp_valid == tag_valid[CTX_RSP_LATENCY-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_rsp_valid |-> tag_pending);
+
+  ctx_tag_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_push |-> tag_room);
 
   entries_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) int'(entry_count) <= ENTRIES);

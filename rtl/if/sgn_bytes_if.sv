@@ -10,7 +10,7 @@ interface sgn_bytes_if;
   logic [LOCAL_W-1:0] read_local;
   logic read_answer;  // one pulse, with the bytes
   logic [NODE_BYTES_W-1:0] read_bytes;
-  logic read_release;  // one pulse when the bank takes the read
+  logic read_release;  // one pulse in the cycle after the bank takes the read
   logic lock;  // the calendar holds a read's bytes, commits may not touch a word
 
   // A modify moves the node bytes into the word through the commit client.

@@ -11,8 +11,10 @@ interface sgn_ctx_if;
   alloc_word_t req_mask;  // CTX_MERGE only
   tally_t req_tally;  // CTX_WRITE, CTX_MERGE and CTX_SUB_REQUEST
 
-  // Response CTX_RSP_LATENCY cycles after the accepted request, for every op but CTX_WRITE and
-  // CTX_NODE_BYTES.
+  // Ready comes from flops of sgn_ctx. An accepted request that its bank cannot take at once
+  // waits in sgn_ctx, and ready stays low from the next cycle until the cycle after the bank has
+  // taken it. Every op but CTX_WRITE and CTX_NODE_BYTES is answered CTX_RSP_LATENCY cycles after
+  // its bank takes it, so the answers of one client come back in request order.
   logic rsp_valid;
   alloc_word_t rsp_word;
 

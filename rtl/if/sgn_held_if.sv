@@ -3,8 +3,8 @@ interface sgn_held_if;
   import sgn_pkg::*;
   import sgn_rpt_pkg::*;
 
-  // An op in the first bank stage names its Alloc-ID. The entry comes back in the same cycle, and
-  // an op that writes the word takes the entry out of the buffer.
+  // An op in the first bank stage names its Alloc-ID. The entry comes back in the next cycle, and
+  // an op that writes the word takes the entry out of the buffer at the lookup.
   logic  [NUM_PORTS-1:0]              look_valid;
   logic  [NUM_PORTS-1:0][LOCAL_W-1:0] look_local;
   logic  [NUM_PORTS-1:0]              look_read;

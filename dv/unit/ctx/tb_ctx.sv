@@ -18,6 +18,18 @@ package tb_ctx_pkg;
   localparam int CLIENT_INGEST = 2;
   localparam int CLIENT_INDIRECT = 3;
   localparam int NUM_OPS = 7;
+
+  // The node-byte merges of the calendar take a bank slot of their own, ranked right below the
+  // commit client.
+  localparam int CLIENT_MERGE = NUM_CLIENTS;
+  localparam int NUM_SLOTS = NUM_CLIENTS + 1;
+  localparam int RANK[NUM_SLOTS] = '{
+      CLIENT_COMMIT,
+      CLIENT_MERGE,
+      CLIENT_ENGINE,
+      CLIENT_INGEST,
+      CLIENT_INDIRECT
+  };
   localparam int EVENT_DEPTH = 8;  // statistics events a bank holds
   localparam int INDIRECT_WAIT_LIMIT = 16;  // cycles before a waiting indirect request outranks
   localparam int HISTORY = 5;
@@ -467,6 +479,20 @@ package tb_ctx_pkg;
     ctx_expect expected[NUM_CLIENTS][$];
     bit accepted[NUM_CLIENTS];
 
+    // Skid entries of the client ports and of the merges: an accepted request that its bank did
+    // not take in the cycle of the handshake waits there, and the port is not ready meanwhile.
+    bit skid_valid[NUM_SLOTS];
+    ctx_item skid_item[NUM_SLOTS];
+    bit commit_offered;  // the commit access in the skid entry competed before
+
+    // Statistics read: asking the calendar, then taking its bank
+    bit stat_ask;
+    bit release_due;
+    bit read_valid;
+    int read_port;
+    int read_local;
+    bit read_release;
+
     // Calendar side of the node bytes, as the testbench drives it. A statistics read goes to its
     // bank from the cycle after the answer, and the lock keeps new commit accesses out.
     bit lock;
@@ -474,7 +500,6 @@ package tb_ctx_pkg;
     longint read_bytes;
     bit stat_take;
     longint stat_bytes;
-    bit commit_waiting;
     bit merge_valid;
     bit merge_ready;
     ctx_item merge_item;
@@ -492,6 +517,8 @@ package tb_ctx_pkg;
     bit other_stat_valid;
     bit answer_valid;  // as driven to the design in this cycle
     stat_word_t answer_data;
+    bit answer_valid_before;
+    stat_word_t answer_data_before;
     stat_answer_t answers[$];
     stat_word_t counters[NUM_PORTS][int];
     int stat_delay_max;
@@ -524,7 +551,8 @@ package tb_ctx_pkg;
     int max_indirect_stall;
 
     // Coverage
-    int op_count[NUM_CLIENTS][NUM_OPS];
+    int op_count[NUM_CLIENTS][NUM_OPS];  // merges counted with the commit client
+    int skid_waits[NUM_SLOTS];
     int near_forward;
     int far_forward;
     int after_write;
@@ -575,6 +603,8 @@ package tb_ctx_pkg;
         accept_count[client] = 0;
         for (int op = 0; op < NUM_OPS; op++) op_count[client][op] = 0;
       end
+      foreach (skid_waits[slot]) skid_waits[slot] = 0;
+      clear_skids();
       near_forward = 0;
       far_forward = 0;
       after_write = 0;
@@ -603,6 +633,20 @@ package tb_ctx_pkg;
       writing_offered = 0;
       writing_looked_up = 0;
       foreach (offered_before[bank]) offered_before[bank] = 1'b0;
+    endfunction
+
+    function void clear_skids();
+      foreach (skid_valid[slot]) skid_valid[slot] = 1'b0;
+      commit_offered = 1'b0;
+      stat_ask = 1'b0;
+      stat_take = 1'b0;
+      release_due = 1'b0;
+      answer_valid_before = 1'b0;
+    endfunction
+
+    function bit skids_empty();
+      foreach (skid_valid[slot]) if (skid_valid[slot]) return 1'b0;
+      return 1'b1;
     endfunction
 
     function void clear_history();
@@ -721,11 +765,10 @@ package tb_ctx_pkg;
 
     // Called in the middle of every cycle, when the handshake signals have settled.
     function void step(longint cycle, bit rst_n, bit init_done);
-      bit expect_accept  [NUM_CLIENTS];
-      bit eff_valid[NUM_CLIENTS];
-      ctx_item eff_request[NUM_CLIENTS];
-      bit shadow_offered;
-      bit merging;
+      bit expect_accept[NUM_SLOTS];
+      bit eff_valid[NUM_SLOTS];
+      bit present_valid[NUM_SLOTS];  // competing or kept out by the lock
+      ctx_item eff_request[NUM_SLOTS];
       bit any_valid;
       int accepted_banks;
 
@@ -749,8 +792,7 @@ package tb_ctx_pkg;
         model.clear();
         clear_history();
         clear_events();
-        stat_take = 1'b0;
-        commit_waiting = 1'b0;
+        clear_skids();
         merge_accepted = 1'b0;
         if (merge_ready) fail("node-byte merge taken in reset");
         indirect_wait = 0;
@@ -792,31 +834,72 @@ package tb_ctx_pkg;
         end
       end
 
-      // EFFECTIVE REQUESTS
-      // A statistics read reaches its bank once the calendar has answered it, and a commit access
-      // not offered before waits while the calendar holds a read's bytes. A node-byte merge takes
-      // the commit client when the shadow FIFO offers nothing.
-      eff_valid = '{default: 0};
+      // CLIENT PORTS
+      // Every port is ready from flops: while its skid entry holds nothing and the sweep is over.
       for (int client = 0; client < NUM_CLIENTS; client++) begin
-        eff_valid[client] = monitors[client].valid;
-        eff_request[client] = monitors[client].request;
+        bit expected_ready;
+        expected_ready = init_done && !skid_valid[client];
+        if (monitors[client].ready != expected_ready) begin
+          fail_client(client, $sformatf(
+                      "port ready %0b in cycle %0d, expected %0b",
+                      monitors[client].ready,
+                      cycle,
+                      expected_ready
+                      ));
+        end
+      end
+      if (merge_ready != (init_done && !skid_valid[CLIENT_MERGE])) begin
+        fail($sformatf(
+             "node-byte merge ready %0b in cycle %0d, expected %0b",
+             merge_ready,
+             cycle,
+             init_done && !skid_valid[CLIENT_MERGE]
+             ));
+      end
+
+      // STATISTICS READ TO THE CALENDAR
+      // The calendar is asked only while no commit access or merge waits in a skid entry, and
+      // the release follows the bank's take by a cycle.
+      if (read_valid != (stat_ask && !skid_valid[CLIENT_COMMIT] && !skid_valid[CLIENT_MERGE])) begin
+        fail($sformatf("statistics read valid %0b in cycle %0d", read_valid, cycle));
+      end
+      if (read_valid && ((read_port != skid_item[CLIENT_INDIRECT].bank) ||
+                         (read_local != skid_item[CLIENT_INDIRECT].local_index))) begin
+        fail("statistics read names another Alloc-ID than the waiting request");
+      end
+      if (read_release != release_due) begin
+        fail($sformatf("statistics read release %0b in cycle %0d", read_release, cycle));
+      end
+
+      // EFFECTIVE REQUESTS
+      // A skid entry competes first, or else the request accepted in this cycle. A statistics
+      // read reaches its bank once the calendar has answered it, and a commit access that has
+      // not competed before waits while the calendar holds a read's bytes.
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        eff_valid[slot]   = 1'b0;
+        eff_request[slot] = null;
+        if (skid_valid[slot]) begin
+          eff_valid[slot]   = 1'b1;
+          eff_request[slot] = skid_item[slot];
+        end else if ((slot < NUM_CLIENTS) && monitors[slot].valid && monitors[slot].ready) begin
+          eff_valid[slot]   = 1'b1;
+          eff_request[slot] = monitors[slot].request;
+        end else if ((slot == CLIENT_MERGE) && merge_valid && merge_ready) begin
+          eff_valid[slot]   = 1'b1;
+          eff_request[slot] = merge_item;
+        end
+        present_valid[slot] = eff_valid[slot];
       end
       if (eff_valid[CLIENT_INDIRECT] && (eff_request[CLIENT_INDIRECT].op == CTX_READ_STAT) &&
           !stat_take)
         eff_valid[CLIENT_INDIRECT] = 1'b0;
-      if (eff_valid[CLIENT_COMMIT] && lock && !commit_waiting) begin
+      if (eff_valid[CLIENT_COMMIT] && lock && !(skid_valid[CLIENT_COMMIT] && commit_offered)) begin
         eff_valid[CLIENT_COMMIT] = 1'b0;
         masked_commits++;
       end
-      shadow_offered = eff_valid[CLIENT_COMMIT];
-      merging = merge_valid && !shadow_offered;
-      if (merging) begin
-        eff_valid[CLIENT_COMMIT] = 1'b1;
-        eff_request[CLIENT_COMMIT] = merge_item;
-      end
 
       // ARBITRATION
-      for (int client = 0; client < NUM_CLIENTS; client++) expect_accept[client] = 1'b0;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) expect_accept[slot] = 1'b0;
       for (int bank = 0; bank < NUM_PORTS; bank++) begin
         int winner;
         bit reads;
@@ -825,8 +908,9 @@ package tb_ctx_pkg;
           && ((indirect_wait == INDIRECT_WAIT_LIMIT) || stat_take)) begin
           winner = CLIENT_INDIRECT;
         end else begin
-          for (int client = NUM_CLIENTS - 1; client >= 0; client--) begin
-            if (eff_valid[client] && (eff_request[client].bank == bank)) winner = client;
+          for (int rank = NUM_SLOTS - 1; rank >= 0; rank--) begin
+            if (eff_valid[RANK[rank]] && (eff_request[RANK[rank]].bank == bank))
+              winner = RANK[rank];
           end
         end
         if (winner >= 0) begin
@@ -848,34 +932,22 @@ package tb_ctx_pkg;
         end
       end
 
-      for (int client = 0; client < NUM_CLIENTS; client++) begin
-        bit expected_ready;
-        expected_ready = expect_accept[client] && !((client == CLIENT_COMMIT) && merging);
-        if (monitors[client].valid && (monitors[client].ready != expected_ready)) begin
-          string request;
-          request = monitors[client].request.describe();
-          fail_client(client, $sformatf(
-                      "ready %0b in cycle %0d for %s", monitors[client].ready, cycle, request));
-        end
-      end
-      if (merge_ready != (merging && expect_accept[CLIENT_COMMIT])) begin
-        fail($sformatf("node-byte merge ready %0b in cycle %0d, expected %0b", merge_ready, cycle,
-                       merging && expect_accept[CLIENT_COMMIT]));
-      end
-
       // WRITES ON THEIR WAY
-      // A commit or engine op that may write was offered in the cycle before, or was in the bank's
-      // first stage then, having been taken two cycles ago.
+      // A commit, merge or engine op that may write was offered or waiting in the cycle before,
+      // or was in the bank's first stage then, having been taken two cycles ago.
       for (int bank = 0; bank < NUM_PORTS; bank++) begin
         bit offered;
         bit looked_up;
-        offered = 1'b0;
-        for (int client = CLIENT_COMMIT; client <= CLIENT_ENGINE; client++) begin
-          offered |= eff_valid[client] && (eff_request[client].bank == bank) &&
-              op_writes(eff_request[client].op);
+        offered = present_valid[CLIENT_COMMIT] && (eff_request[CLIENT_COMMIT].bank == bank) &&
+            op_writes(eff_request[CLIENT_COMMIT].op);
+        foreach (eff_valid[slot]) begin
+          if ((slot == CLIENT_MERGE) || (slot == CLIENT_ENGINE))
+            offered |= eff_valid[slot] && (eff_request[slot].bank == bank) && op_writes(
+                eff_request[slot].op
+            );
         end
         looked_up = history[bank][1].valid && history[bank][1].writes &&
-            (history[bank][1].client inside {CLIENT_COMMIT, CLIENT_ENGINE});
+            (history[bank][1].client inside {CLIENT_COMMIT, CLIENT_MERGE, CLIENT_ENGINE});
         if (writing[bank] != (offered_before[bank] || looked_up)) begin
           fail($sformatf("bank %0d reported writing %0b in cycle %0d, expected %0b", bank,
                          writing[bank], cycle, offered_before[bank] || looked_up));
@@ -892,8 +964,11 @@ package tb_ctx_pkg;
         if (history[bank][3].valid && history[bank][3].emits) event_count[bank]++;
         if (event_count[bank] > EVENT_DEPTH) fail($sformatf("bank %0d holds too many events", bank));
       end
-      if ((indirect_stat_valid != answer_valid) || (answer_valid && (indirect_stat_word != answer_data)))
-        fail("statistics answer not passed to the indirect client");
+      if ((indirect_stat_valid != answer_valid_before) ||
+          (answer_valid_before && (indirect_stat_word != answer_data_before)))
+        fail("statistics answer not passed to the indirect client a cycle later");
+      answer_valid_before = answer_valid;
+      answer_data_before  = answer_data;
       if (other_stat_valid) fail("statistics answer passed to a client that sends no reads");
 
       // ACCEPTED OPS
@@ -903,8 +978,11 @@ package tb_ctx_pkg;
       end
 
       accepted_banks = 0;
-      merge_accepted = merging && merge_ready;
+      merge_accepted = merge_valid && merge_ready;
       for (int client = 0; client < NUM_CLIENTS; client++) begin
+        accepted[client] = monitors[client].valid && monitors[client].ready;
+      end
+      for (int client = 0; client < NUM_SLOTS; client++) begin
         ctx_item    request;
         ctx_word_t  answer;
         bit         responds;
@@ -912,9 +990,10 @@ package tb_ctx_pkg;
         stat_kind_e event_kind;
         delta_t     event_delta;
         longint     node_bytes;
-        accepted[client] = monitors[client].valid && monitors[client].ready;
-        if (!(accepted[client] || ((client == CLIENT_COMMIT) && merge_accepted))) continue;
+        int         row;
+        if (!expect_accept[client]) continue;
         request = eff_request[client];
+        row = (client == CLIENT_MERGE) ? CLIENT_COMMIT : client;
         accepted_banks++;
 
         if (history[request.bank][0].valid) begin
@@ -955,7 +1034,6 @@ package tb_ctx_pkg;
         node_bytes = 0;
         if ((client == CLIENT_INDIRECT) && (request.op == CTX_READ_STAT)) begin
           node_bytes = stat_bytes;
-          stat_take = 1'b0;
           if (node_bytes != 0) stat_reads_with_bytes++;
         end
         count_merge(request);
@@ -977,7 +1055,9 @@ package tb_ctx_pkg;
           expected_events[request.bank].push_back(
               '{kind: event_kind, local_index: request.local_index, delta: event_delta});
         end
-        if (responds) begin
+        if (responds && (client == CLIENT_MERGE))
+          fail("a node-byte merge was answered by the model");
+        if (responds && (client != CLIENT_MERGE)) begin
           ctx_expect entry;
           entry = new();
           entry.due = cycle + longint'(CTX_RSP_LATENCY);
@@ -997,11 +1077,13 @@ package tb_ctx_pkg;
         history[request.bank][0].client = client;
         history[request.bank][0].local_index = request.local_index;
 
-        op_count[client][int'(request.op)]++;
+        op_count[row][int'(request.op)]++;
         if ((client == CLIENT_INDIRECT) && (indirect_wait == INDIRECT_WAIT_LIMIT)) urgent_accepts++;
-        if (accept_count[client] == 0) first_accept[client] = cycle;
-        last_accept[client] = cycle;
-        accept_count[client]++;
+        if (client != CLIENT_MERGE) begin
+          if (accept_count[client] == 0) first_accept[client] = cycle;
+          last_accept[client] = cycle;
+          accept_count[client]++;
+        end
       end
       if (accepted_banks > 1) multi_bank_cycles++;
       if (accepted_banks > 0) begin
@@ -1009,15 +1091,32 @@ package tb_ctx_pkg;
         last_any_accept = cycle;
       end
 
+      // SKID ENTRIES
+      release_due = stat_take && expect_accept[CLIENT_INDIRECT];
+      commit_offered = eff_valid[CLIENT_COMMIT] && !expect_accept[CLIENT_COMMIT];
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (skid_valid[slot]) begin
+          if (expect_accept[slot]) skid_valid[slot] = 1'b0;
+        end else if (present_valid[slot] && !expect_accept[slot]) begin
+          skid_valid[slot] = 1'b1;
+          skid_item[slot]  = eff_request[slot];
+        end
+        if (skid_valid[slot]) skid_waits[slot]++;
+      end
+
       // CALENDAR HANDSHAKES
-      commit_waiting = shadow_offered && !(monitors[CLIENT_COMMIT].valid && monitors[CLIENT_COMMIT].ready);
-      if (read_answer) begin
+      if (stat_take && expect_accept[CLIENT_INDIRECT]) stat_take = 1'b0;
+      if (stat_ask && read_answer) begin
+        stat_ask   = 1'b0;
         stat_take  = 1'b1;
         stat_bytes = read_bytes;
       end
+      if (!stat_ask && !stat_take && present_valid[CLIENT_INDIRECT] &&
+          (eff_request[CLIENT_INDIRECT].op == CTX_READ_STAT) && !release_due)
+        stat_ask = 1'b1;
 
       // INDIRECT WAIT
-      if (eff_valid[CLIENT_INDIRECT] && !monitors[CLIENT_INDIRECT].ready) begin
+      if (eff_valid[CLIENT_INDIRECT] && !expect_accept[CLIENT_INDIRECT]) begin
         if (indirect_wait < INDIRECT_WAIT_LIMIT) indirect_wait++;
         if (init_done) indirect_stall++;
         if (indirect_stall > max_indirect_stall) max_indirect_stall = indirect_stall;
@@ -1195,6 +1294,10 @@ module tb_ctx;
     merge_release = bytes.merge_valid && bytes.merge_ready;
     read_released = bytes.read_release;
     if (scoreboard != null) begin
+      scoreboard.read_valid = bytes.read_valid;
+      scoreboard.read_port = int'(bytes.read_port);
+      scoreboard.read_local = int'(bytes.read_local);
+      scoreboard.read_release = bytes.read_release;
       scoreboard.lock = bytes.lock;
       scoreboard.read_answer = bytes.read_answer;
       scoreboard.read_bytes = longint'(bytes.read_bytes);
@@ -1216,18 +1319,27 @@ module tb_ctx;
   end
 
   // REPORT BUFFER
-  // Lookups see the entries made by the test until a write takes them out. A read that finds one
-  // must report the records the model dropped two cycles later.
+  // Lookups see the entries made by the test until a write takes them out, and the answer comes
+  // in the next cycle. A read that finds one must report the records the model dropped two cycles
+  // after the lookup.
   bit buffer_valid[NUM_PORTS][ALLOCS_PER_PORT];
   held_t buffer_records[NUM_PORTS][ALLOCS_PER_PORT];
   bit [1:0] fold_due[NUM_PORTS];
   bit [1:0] fold_report[NUM_PORTS];
   bit [1:0] fold_usage[NUM_PORTS];
+  logic [NUM_PORTS-1:0] look_found;
 
   always_comb begin
     for (int bank = 0; bank < NUM_PORTS; bank++) begin
-      held.hit[bank] = held.look_valid[bank] && buffer_valid[bank][held.look_local[bank]];
-      held.records[bank] = buffer_records[bank][held.look_local[bank]];
+      look_found[bank] = held.look_valid[bank] && buffer_valid[bank][held.look_local[bank]];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int bank = 0; bank < NUM_PORTS; bank++) begin
+      held.hit[bank] <= rst_n && look_found[bank];
+      held.records[bank] <= look_found[bank] ? buffer_records[bank][held.look_local[bank]] :
+          held_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
     end
   end
 
@@ -1243,11 +1355,11 @@ module tb_ctx;
       fold_due[bank][1] <= fold_due[bank][0];
       fold_report[bank][1] <= fold_report[bank][0];
       fold_usage[bank][1] <= fold_usage[bank][0];
-      fold_due[bank][0] <= rst_n && held.hit[bank] && held.look_read[bank];
+      fold_due[bank][0] <= rst_n && look_found[bank] && held.look_read[bank];
       if (scoreboard != null) begin
         fold_report[bank][0] <= scoreboard.held_report_dropped[bank][held.look_local[bank]];
-        fold_usage[bank][0] <= scoreboard.held_usage_dropped[bank][held.look_local[bank]];
-        if (rst_n && held.hit[bank]) begin
+        fold_usage[bank][0]  <= scoreboard.held_usage_dropped[bank][held.look_local[bank]];
+        if (rst_n && look_found[bank]) begin
           if (held.look_read[bank]) scoreboard.held_folds++;
           if (held.look_write[bank]) begin
             buffer_valid[bank][held.look_local[bank]] <= 1'b0;
@@ -1334,7 +1446,7 @@ module tb_ctx;
     for (int client = 0; client < NUM_CLIENTS; client++) begin
       if (!generators[client].done() || drivers[client].busy()) return 1'b0;
     end
-    return 1'b1;
+    return scoreboard.skids_empty();
   endfunction
 
   task automatic run_until_done();
@@ -1599,6 +1711,13 @@ module tb_ctx;
   task automatic node_traffic(int cycles);
     merge_percent = 30;
     random_traffic(cycles, 1'b1);
+
+    // A slow statistics sink holds merges back in their skid entry as well.
+    stat_ready_percent = 5;
+    scoreboard.stat_delay_max = 20;
+    random_traffic(cycles / 4, 1'b1);
+    stat_ready_percent = 100;
+    scoreboard.stat_delay_max = 3;
     merge_percent = 0;
     drain();
   endtask
@@ -1677,6 +1796,14 @@ module tb_ctx;
              scoreboard.writing_offered, scoreboard.writing_looked_up);
     if ((scoreboard.writing_offered < 100) || (scoreboard.writing_looked_up < 100))
       fail("too few writes reported on their way to a bank");
+    $display(
+        "tb_ctx: cycles in skid entries: commit %0d, merge %0d, engine %0d, ingest %0d, indirect %0d",
+        scoreboard.skid_waits[CLIENT_COMMIT], scoreboard.skid_waits[CLIENT_MERGE],
+        scoreboard.skid_waits[CLIENT_ENGINE], scoreboard.skid_waits[CLIENT_INGEST],
+        scoreboard.skid_waits[CLIENT_INDIRECT]);
+    foreach (scoreboard.skid_waits[slot]) begin
+      if (scoreboard.skid_waits[slot] < 20) fail("too few requests waiting in a skid entry");
+    end
   endtask
 
   // TEST SEQUENCE

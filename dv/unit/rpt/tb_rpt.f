@@ -8,6 +8,7 @@ rtl/if/sgn_ffs_if.sv
 rtl/if/sgn_err_if.sv
 rtl/if/sgn_ingest_if.sv
 rtl/sgn_clock_gate.sv
+rtl/sgn_fifo.sv
 rtl/sgn_rpt_fifo.sv
 rtl/sgn_rpt_rate.sv
 rtl/sgn_rpt_take.sv
@@ -15,6 +16,8 @@ rtl/sgn_rpt_ingest.sv
 rtl/sgn_rpt_held.sv
 rtl/sgn_rpt_bitmap.sv
 rtl/sgn_rpt.sv
+dv/checkers/sgn_fifo_chk.sv
+dv/checkers/sgn_fifo_bind.sv
 dv/checkers/sgn_rpt_chk.sv
 dv/checkers/sgn_rpt_bind.sv
 dv/checkers/sgn_rpt_fifo_chk.sv

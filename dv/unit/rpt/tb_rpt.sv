@@ -519,8 +519,8 @@ module tb_rpt;
       held.look_local[p] = bench_look_valid[p] ? bench_look_local[p] : ingest_look_local[p];
       held.look_read[p]  = bench_look_valid[p] ? bench_look_read[p] : !ingest_look_write[p];
       held.look_write[p] = bench_look_valid[p] ? bench_look_write[p] : ingest_look_write[p];
-      held.fold_report_dropped[p] = drop_line_valid[p][1] && drop_line_report[p][1];
-      held.fold_usage_dropped[p] = drop_line_valid[p][1] && drop_line_usage[p][1];
+      held.fold_report_dropped[p] = drop_line_valid[p][0] && drop_line_report[p][0];
+      held.fold_usage_dropped[p] = drop_line_valid[p][0] && drop_line_usage[p][0];
       held.writing[p] = bench_writing[p];
     end
   end
@@ -528,6 +528,13 @@ module tb_rpt;
   // The word that the emulated job or commit read in its last lookup
   alloc_word_t bench_word[NUM_PORTS];
   logic [NUM_PORTS-1:0] bench_found;
+
+  // Lookups of the cycle before, whose answers the buffer gives now
+  logic [NUM_PORTS-1:0] look_q_valid;
+  logic [NUM_PORTS-1:0] look_q_bench;
+  logic [NUM_PORTS-1:0] look_q_read;
+  logic [NUM_PORTS-1:0][LOCAL_W-1:0] look_q_local;
+  alloc_word_t look_q_base[NUM_PORTS];
 
   // CONTEXT STORE
   // Reads see every write accepted before them, which is what the forwarding of sgn_ctx gives.
@@ -549,30 +556,33 @@ module tb_rpt;
       ctx_line[stage] <= ctx_line[stage-1];
     end
 
-    // Lookups of this cycle
+    // Lookups of the cycle before, with the answers of this cycle
     for (int p = 0; p < NUM_PORTS; p++) begin
       logic found;
       logic report_dropped;
       logic usage_dropped;
-      alloc_word_t base;
       alloc_word_t folded;
-      found = rst_n && held.hit[p] && held.look_read[p];
+      found = rst_n && held.hit[p] && look_q_read[p];
       report_dropped = 1'b0;
       usage_dropped = 1'b0;
-      base = bench_look_valid[p] ? stored_word(p, bench_look_local[p]) : ctx_line[0];
-      folded = base;
+      folded = look_q_base[p];
       if (found) begin
-        folded = held_applied(p, held.look_local[p], base, held.records[p], report_dropped,
+        folded = held_applied(p, look_q_local[p], look_q_base[p], held.records[p], report_dropped,
                               usage_dropped);
         held_folds++;
         held_drops += longint'(report_dropped) + longint'(usage_dropped);
       end
-      if (bench_look_valid[p]) begin
-        bench_word[p] = folded;
+      if (look_q_bench[p]) begin
+        bench_word[p]  = folded;
         bench_found[p] = found;
-      end else if (ingest_look_valid[p] && !ingest_look_write[p]) begin
-        ctx_line[1] <= folded;
+      end else if (look_q_valid[p] && look_q_read[p]) begin
+        ctx_line[2] <= folded;
       end
+      look_q_valid[p] <= held.look_valid[p];
+      look_q_bench[p] <= bench_look_valid[p];
+      look_q_read[p] <= held.look_read[p];
+      look_q_local[p] <= held.look_local[p];
+      look_q_base[p] <= bench_look_valid[p] ? stored_word(p, bench_look_local[p]) : ctx_line[0];
       drop_line_valid[p] <= {drop_line_valid[p][0], found};
       drop_line_report[p] <= {drop_line_report[p][0], report_dropped};
       drop_line_usage[p] <= {drop_line_usage[p][0], usage_dropped};
@@ -744,6 +754,7 @@ module tb_rpt;
     bench_look_write[port] = write;
     @(negedge clk);
     bench_look_valid[port] = 1'b0;
+    @(negedge clk);
   endtask
 
   task automatic set_bits(int unsigned port, int unsigned local_index, logic set, map_mask_t maps);
