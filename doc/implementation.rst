@@ -76,16 +76,9 @@ listed from the small build's netlist, and each fails in its unit or partition.
    * - ``sgn_cal``
      - ``commit.valid``, ``commit.port``, ``walk.valid``, ``walk.port``, ``inserts_held``
      - ``commit.ready``, ``walk.ready``, ``walk.inserts_pending``
-   * - ``sgn_ctx``
-     - requests of the four client ports, ``bytes.merge_valid``, ``bytes.lock``
-     - ``req_ready`` of every client, ``bytes.merge_ready``, ``bytes.read_release``
-   * - ``sgn_ctx``
-     - ``indirect_port.req_port``, ``indirect_port.req_local``, ``stat.rsp_valid``, ``stat.rsp_data``
-     - ``bytes.read_port``, ``bytes.read_local``, ``indirect_port.stat_valid``,
-       ``indirect_port.stat_word`` (wired through)
    * - ``sgn_rpt``
-     - ``held.look_valid``, ``held.look_local``
-     - ``held.hit``, ``held.records``
+     - ``ingest.job_hold``, ``ingest.job_cut``, ``ingest.commit_hold``, ``ingest.commit_cut``
+     - ``ingest.busy``
    * - ``sgn_seq``
      - ``ingest.busy``
      - ``tick.commit_valid``
@@ -96,8 +89,8 @@ listed from the small build's netlist, and each fails in its unit or partition.
      - ``op_valid``, ``op``, ``due_hit``
      - ``busy``, ``due_take``, ``req``
    * - ``sgn_rpt_held`` (``u_held``)
-     - the query and look-up inputs, ``banks.writing``, ``port_held``
-     - the query and look-up answers, ``orphan_valid``
+     - the query inputs, ``banks.writing``, ``port_held``
+     - the query answers, ``orphan_valid``
    * - ``sgn_rpt_ingest`` (``u_ingest``)
      - the query answers of ``u_held``, ``ctx.req_ready``, ``ingest.hold``
      - ``close_valid``, ``put_valid``, ``orphan_take``, ``orphan_port``
@@ -121,6 +114,15 @@ record a cycle.
 ``node.words_open`` high in the first cycle of a hold, because a move can still start in that
 cycle. A statistics read therefore starts a cycle later, and every move started before the pass
 saw the hold is counted in ``words_open``.
+Every client port of ``sgn_ctx``, and the node-byte merges of the calendar as a client of their
+own, has a skid entry and is ready while that entry is empty. A request that its bank does not
+take in the cycle of the handshake waits in the entry and competes there as the client's held
+request did, so the banks take ops in the same cycles, and ready stays low until the cycle after
+the bank has taken it. Ingest tells from that ready when a write of its own has reached the bank.
+A statistics read waits in the indirect entry, which names its Alloc-ID to the calendar, the
+calendar's release follows the bank's take by a cycle, and the answer of ``sgn_stat`` is
+registered on its way to ``sgn_regs``. The report buffer answers a bank's lookup a cycle later,
+in the stage where the bank applies the records.
 ``sgn_stat`` takes the event of each source into a flop of its own, so its ready depends only on
 that flop and the queue. The flops enter the queue in the order taken, the bank's event first
 when both came in one cycle. Either source alone still passes one event a cycle, and steady
