@@ -126,7 +126,7 @@ design. `make long` ran on `a389285`, whose RTL is the current design's.
 
 | quantity | measured | target | measured by |
 | --- | --- | --- | --- |
-| cutoff to seal, 512 reporting Alloc-IDs and 512 records on each of 8 ports, worst job | 2,996 cycles | 3,750 cycles | `make test`, `surplus_headroom` |
+| cutoff to seal, 512 reporting Alloc-IDs and 512 records on each of 8 ports, worst job | 3,065 cycles | 3,750 cycles | `make test`, `surplus_headroom` |
 | cutoff to seal, 512 non-assured Alloc-IDs all granted surplus under SImin 2 to 9 | 3,723 cycles | 3,750 cycles | `make test`, `headroom_simin` |
 | cutoff to seal, 512 due fixed Alloc-IDs on one port | 1,562 cycles | 3,750 cycles | `make test`, `fixed_512` |
 | surplus phase of 512 contenders, worst job over seeds 1 and 2 | 1,953 cycles | 2,000 cycles (its budget within the 3,750) | `make test`, `tb_sur` |
@@ -136,9 +136,9 @@ design. `make long` ran on `a389285`, whose RTL is the current design's.
 | SImax misses and over-budget placements, 2,020 lists of reporting and fixed load admitted at 90% by the rule | 0 and 0 | 0 misses | `make long`, `ingest_guarantee` (200 frames in `make test`) |
 | SImax misses, every phase on 8 ports at 90% admitted load with surplus, 2,000 frames on seeds 1 and 2 | 0 | 0 over 2,000 frames | `make long`, `surplus_random` (100 frames in `make test`) |
 | SImax misses, due events of one list at twice `CAPACITY` with the urgent ones fitting | 0 on seeds 1 and 2 | 0 | `make test`, `deadline_first` |
-| SRAM accesses, 5% reporting, fixed SImax 16 to 512, 64 port frames | 5,044 (78.8 per port frame) | below 10,544 | `make test`, `activity_sparse` |
-| SRAM accesses, 5% reporting, every fixed SImax at 8, 64 port frames, `LOOP_DELAY` 4 | 23,127 (361.4 per port frame) | below 25,892 | `make test`, `activity_fixed8` seed 1 |
-| the same at `LOOP_DELAY` 2, at `LOOP_DELAY` 8, and at `CUTOFF` 30,000 (half the frame) | 358.3, 358.1 and 362.3 per port frame | below 400.4, 403.2 and 404.2 | `make test`, `activity_fixed8` seeds 2 to 4 |
+| SRAM accesses, 5% reporting, fixed SImax 16 to 512, 64 port frames | 5,031 (78.6 per port frame) | below 10,544 | `make test`, `activity_sparse` |
+| SRAM accesses, 5% reporting, every fixed SImax at 8, 64 port frames, `LOOP_DELAY` 4 | 23,124 (361.3 per port frame) | below 25,892 | `make test`, `activity_fixed8` seed 1 |
+| the same at `LOOP_DELAY` 2, at `LOOP_DELAY` 8, and at `CUTOFF` 30,000 (half the frame) | 358.3, 358.0 and 362.2 per port frame | below 400.4, 403.2 and 404.2 | `make test`, `activity_fixed8` seeds 2 to 4 |
 | engine clock enables off | 97.6% (`u_grant`) to 100% (`u_stat`) | at least 85% | `make test`, `activity_sparse` |
 | line and branch coverage per RTL file, default arms excluded between `coverage_off` and `coverage_on` | 90% or more, lowest `sgn_regs_shadow.sv` at 92.1% of branches | 90% | `make coverage` in `.ci/run` on `b5462dd` |
 | continuous integration on 2 processors (`taskset -c 0,1`, fresh clone, empty HOME) | 69.7 min, 139 processor-minutes, on `b5462dd` | within 90 minutes | `.ci/run` |
