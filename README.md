@@ -126,7 +126,7 @@ design. `make long` ran on `a389285`, whose RTL is the current design's.
 
 | quantity | measured | target | measured by |
 | --- | --- | --- | --- |
-| cutoff to seal, 512 reporting Alloc-IDs and 512 records on each of 8 ports, worst job | 2,996 cycles | 3,750 cycles | `make test`, `surplus_headroom` |
+| cutoff to seal, 512 reporting Alloc-IDs and 512 records on each of 8 ports, worst job | 3,065 cycles | 3,750 cycles | `make test`, `surplus_headroom` |
 | cutoff to seal, 512 non-assured Alloc-IDs all granted surplus under SImin 2 to 9 | 3,723 cycles | 3,750 cycles | `make test`, `headroom_simin` |
 | cutoff to seal, 512 due fixed Alloc-IDs on one port | 1,562 cycles | 3,750 cycles | `make test`, `fixed_512` |
 | surplus phase of 512 contenders, worst job over seeds 1 and 2 | 1,953 cycles | 2,000 cycles (its budget within the 3,750) | `make test`, `tb_sur` |
@@ -136,9 +136,9 @@ design. `make long` ran on `a389285`, whose RTL is the current design's.
 | SImax misses and over-budget placements, 2,020 lists of reporting and fixed load admitted at 90% by the rule | 0 and 0 | 0 misses | `make long`, `ingest_guarantee` (200 frames in `make test`) |
 | SImax misses, every phase on 8 ports at 90% admitted load with surplus, 2,000 frames on seeds 1 and 2 | 0 | 0 over 2,000 frames | `make long`, `surplus_random` (100 frames in `make test`) |
 | SImax misses, due events of one list at twice `CAPACITY` with the urgent ones fitting | 0 on seeds 1 and 2 | 0 | `make test`, `deadline_first` |
-| SRAM accesses, 5% reporting, fixed SImax 16 to 512, 64 port frames | 5,044 (78.8 per port frame) | below 10,544 | `make test`, `activity_sparse` |
-| SRAM accesses, 5% reporting, every fixed SImax at 8, 64 port frames, `LOOP_DELAY` 4 | 23,127 (361.4 per port frame) | below 25,892 | `make test`, `activity_fixed8` seed 1 |
-| the same at `LOOP_DELAY` 2, at `LOOP_DELAY` 8, and at `CUTOFF` 30,000 (half the frame) | 358.3, 358.1 and 362.3 per port frame | below 400.4, 403.2 and 404.2 | `make test`, `activity_fixed8` seeds 2 to 4 |
+| SRAM accesses, 5% reporting, fixed SImax 16 to 512, 64 port frames | 5,031 (78.6 per port frame) | below 10,544 | `make test`, `activity_sparse` |
+| SRAM accesses, 5% reporting, every fixed SImax at 8, 64 port frames, `LOOP_DELAY` 4 | 23,124 (361.3 per port frame) | below 25,892 | `make test`, `activity_fixed8` seed 1 |
+| the same at `LOOP_DELAY` 2, at `LOOP_DELAY` 8, and at `CUTOFF` 30,000 (half the frame) | 358.3, 358.0 and 362.2 per port frame | below 400.4, 403.2 and 404.2 | `make test`, `activity_fixed8` seeds 2 to 4 |
 | engine clock enables off | 97.6% (`u_grant`) to 100% (`u_stat`) | at least 85% | `make test`, `activity_sparse` |
 | line and branch coverage per RTL file, default arms excluded between `coverage_off` and `coverage_on` | 90% or more, lowest `sgn_regs_shadow.sv` at 92.1% of branches | 90% | `make coverage` in `.ci/run` on `b5462dd` |
 | continuous integration on 2 processors (`taskset -c 0,1`, fresh clone, empty HOME) | 69.7 min, 139 processor-minutes, on `b5462dd` | within 90 minutes | `.ci/run` |
@@ -203,7 +203,7 @@ says current where the unit's RTL has not changed since the figure was measured.
 | --- | ---: | ---: | ---: | ---: | --- |
 | `sgn_rpt` | 588,643 (before buffering) | 0 | not timed | not timed | current |
 | `sgn_cal` | 250,359 at its layout size | 136 | -276.5 ps (`inserts_held` to `walk.ready`, through the unit), +304.5 ps between its own flops | +6.5 ps | current, `make synth-unit UNIT=sgn_cal` at its layout size |
-| `sgn_ctx` | 213,512 | 160 | +204.9 ps | +3.4 ps | `1b3fb5c`, before the node bytes, with 30% outside each port (at its layout size the current RTL has -452.2 ps and +3.4 ps) |
+| `sgn_ctx` | 213,512 | 160 | +204.9 ps | +3.4 ps | `1b3fb5c`, before the node bytes, with 30% outside each port (at its layout size the current RTL has -99.7 ps and +15.9 ps, `make synth-unit UNIT=sgn_ctx`) |
 | `sgn_sur` | 210,445 | 45 | +554.0 ps | +16.2 ps | `f3e9292`, before the colorless look-up was registered, slacks `1b3fb5c`, with 30% outside each port |
 | `sgn_grant` | 136,237 | 116 | +647.0 ps | +10.9 ps | current, with 30% outside each port |
 | `sgn_gtd` | 103,935 | 0 | +7.3 ps | +15.9 ps | current |
@@ -234,7 +234,8 @@ and its synthesis at that size, with the synthesis, layout and gate-level flows.
 
 ## Known issues
 
-- Paths that run from a unit input straight to an output remain in `sgn_cal`, `sgn_ctx`, `sgn_rpt` and `sgn_seq`, and in partitions of `sgn_cal`, `sgn_rpt` and `sgn_grant` (*Implementation notes*, Cuts), so those units and partitions fail WC setup under the cut budget until each path is registered on one side.
+- Paths that run from a unit input straight to an output remain in `sgn_cal`, `sgn_rpt` and `sgn_seq`, and in partitions of `sgn_cal`, `sgn_rpt` and `sgn_grant` (*Implementation notes*, Cuts), so those units and partitions fail WC setup under the cut budget until each path is registered on one side.
+- The report buffer answers a lookup from a flop, and the bank of `sgn_ctx` applies the records to the word read from its RAM in the stage that receives the answer, so at its layout size `make synth-unit UNIT=sgn_ctx` misses WC setup by 99.7 ps from `held.records` through that step (depth 27) into `s3_old`, with half the period taken outside the port.
 - `make synth` has not timed the joined netlist, and `sgn_rpt` and `sgn_ctx` have no full-size timing of the current RTL, because `sgn_rpt` takes 89 processor-minutes, about 40 of them in ABC on its flat report buffer.
 - Four outputs of `sgn_cal` are decoded in the cycle of the inputs they depend on (`walk.ready` and `commit.ready` from both requests and `inserts_held`, `walk.inserts_pending` from `inserts_held`, and the SImax-miss error pulse from `stat.ready`), so under the cut budget `make synth-unit UNIT=sgn_cal` misses WC setup by 276.5 ps on them, while its paths between its own flops pass by 304.5 ps.
 - Under the cut budget, layout passes for `sgn_act` only. `sgn_seq` misses WC setup by 267.7 ps on its through-path from `ingest.busy` to `tick.commit_valid`, and `sgn_pred` misses BC hold by 5.6 ps from `note.entry` into its note RAM, whose 50 ps macro hold the flow's hold repair did not cover (`make pnr`). `sgn_regs` was still in detailed routing on its 20% core (1,447 violations after two iterations) when it was last laid out, with 30% outside each port, after its 40% core stopped with 6,754.
