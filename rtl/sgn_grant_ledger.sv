@@ -221,8 +221,17 @@ module sgn_grant_ledger
   logic order_ram_write;
 
   // ACCEPT
-  // Ready is masked by the reset because the phase is unknown until the first edge of a reset.
-  assign alloc.req_ready = open && rst_n;
+  // Ready comes from a flop that follows the start and drops a cycle after the open phase ends,
+  // which is harmless because no pass asks once the passes are done. It is masked by the reset
+  // because the flop is unknown until the first edge of a reset.
+  logic open_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) open_q <= 1'b0;
+    else open_q <= start || (open_q && open);
+  end
+
+  assign alloc.req_ready = open_q && rst_n;
   assign accepted = alloc.req_valid && alloc.req_ready;
 
   always_ff @(posedge clk) begin

@@ -104,8 +104,12 @@ module sgn_grant_chk
   assert property (@(posedge clk) disable iff (!rst_n) job_sealed |=> !job_sealed);
 
   // LEDGER CHANNEL
+  // Ready lasts a cycle past the open phase, so a request must come in that phase alone.
   ready_only_open :
-  assert property (@(posedge clk) req_ready |-> rst_n && open);
+  assert property (@(posedge clk) req_ready |-> rst_n && (open || $past(open)));
+
+  request_only_open :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> open);
 
   request_kind :
   assert property (@(posedge clk) disable iff (!rst_n) accepted |-> req_kind != REC_EMPTY);
