@@ -86,6 +86,9 @@ listed from the small build's netlist, and each fails in its unit or partition.
    * - ``sgn_rpt``
      - ``held.look_valid``, ``held.look_local``
      - ``held.hit``, ``held.records``
+   * - ``sgn_rpt``
+     - ``ingest.job_hold``, ``ingest.job_cut``, ``ingest.commit_hold``, ``ingest.commit_cut``
+     - ``ingest.busy``
    * - ``sgn_seq``
      - ``ingest.busy``
      - ``tick.commit_valid``
@@ -96,17 +99,11 @@ listed from the small build's netlist, and each fails in its unit or partition.
      - ``op_valid``, ``op``, ``due_hit``
      - ``busy``, ``due_take``, ``req``
    * - ``sgn_rpt_held`` (``u_held``)
-     - the query and look-up inputs, ``banks.writing``, ``port_held``
-     - the query and look-up answers, ``orphan_valid``
+     - ``banks.look_valid``, ``banks.look_local``
+     - ``banks.hit``, ``banks.records``
    * - ``sgn_rpt_ingest`` (``u_ingest``)
-     - the query answers of ``u_held``, ``ctx.req_ready``, ``ingest.hold``
-     - ``close_valid``, ``put_valid``, ``orphan_take``, ``orphan_port``
-   * - ``sgn_rpt_take`` (``u_ingest/u_take``)
-     - ``hold``, ``orphan_valid``, ``rpt_valid``, ``usg_valid``, ``pop_done``
-     - ``active``, ``orphan_take``, ``orphan_port``
-   * - ``sgn_grant_ledger`` (``u_ledger``)
-     - ``open``
-     - ``alloc.req_ready``
+     - the holds of ``ingest``
+     - ``ingest.busy``
 
 The reset is left out of this list. It reaches the valid and ready outputs of most units through
 one gate, which keeps a port from taking a transfer in reset, and it has its own input delay.
@@ -125,6 +122,34 @@ saw the hold is counted in ``words_open``.
 that flop and the queue. The flops enter the queue in the order taken, the bank's event first
 when both came in one cycle. Either source alone still passes one event a cycle, and steady
 traffic from both alternates them.
+
+The busy flags of the ingest stay decoded from the holds, because a job may launch in the first
+cycle of its hold and must then see the records taken before it. A flop on either side would
+either miss those records or count the records held back by the hold, which never leave.
+
+The report buffer and the ingest meet at registers on both sides, and the ingest still decides one
+record a cycle:
+
+* ``u_held`` answers for two keys, the record in the apply stage of the ingest and the record that
+  follows it there, and registers both answers. Each answer gives the buffer as the actions of its
+  own cycle leave it, without an entry that a bank write takes out in that cycle. The ingest picks
+  the answer of the record that is in the stage now.
+* The ingest registers its put and close, so they reach the buffer a cycle after the decision. The
+  next record sees the registered action by comparing keys, including the free entry that a new
+  put takes. An entry removed by a write of the ingest between answer and action is covered by the
+  window of recent writes, which already kept a record of that Alloc-ID out of the buffer.
+* The take of an entry left behind is registered too. The buffer offers such an entry only if no
+  commit or job write was reported in the cycle before, and the take stage takes it only once the
+  port has been free of holds for two cycles, and not in the cycle after it took one of that port.
+  The buffer then closes the entry if it still holds that Alloc-ID.
+* Drops of held records reach the ingest as a count per port and cycle from a flop of the buffer.
+  The ingest keeps the backlog and flags one drop a cycle when the classify stage flags none.
+
+The take stage (``u_take``) is laid out with the rest of ``u_ingest``, because its pick of the next
+record follows the apply decision in the same cycle, and every signal between the two would
+otherwise cross ``u_ingest`` as a wire with no budget. ``sgn_grant_ledger`` raises
+``alloc.req_ready`` from a flop set by the start of the job, which lags the open phase by a cycle
+at its end only, when no pass asks.
 
 Only the joined netlist of ``make synth`` times a path across cuts whole, with the top's own port
 delays and no budget at the cuts. The layouts give each piece of a path against its half of the
@@ -356,7 +381,7 @@ fails in its partition.
    * - Unit
      - Instances laid out alone
    * - ``sgn_rpt``
-     - ``u_ingest``, ``u_ingest/u_take``, ``u_held``
+     - ``u_ingest``, ``u_held``
    * - ``sgn_cal``
      - ``u_due``, ``u_queue.u_fifo``, ``u_place``
    * - ``sgn_grant``

@@ -38,12 +38,14 @@ module sgn_rpt
 
   logic [PORT_W-1:0] query_port;
   logic [LOCAL_W-1:0] query_local;
-  logic query_hit;
-  logic query_closed;
-  logic query_report_held;
-  logic query_usage_held;
-  logic query_free;
+  logic [PORT_W-1:0] next_port;
+  logic [LOCAL_W-1:0] next_local;
+  held_answer_t query_answer;
+  held_answer_t next_answer;
+  logic [PORT_W-1:0] action_port;
+  logic [LOCAL_W-1:0] action_local;
   logic put_valid;
+  logic put_new;
   logic put_report;
   logic [REPORT_W-1:0] put_bytes;
   logic [BYTES_W-1:0] put_idle;
@@ -52,81 +54,90 @@ module sgn_rpt
   logic close_valid;
   logic [NUM_PORTS-1:0] orphan_valid;
   logic [NUM_PORTS-1:0][LOCAL_W-1:0] orphan_local;
+  logic [NUM_PORTS-1:0][HELD_W-1:0] orphan_entry;
   logic orphan_take;
   logic [PORT_W-1:0] orphan_port;
-  logic [NUM_PORTS-1:0] drop_blocked;
-  logic [NUM_PORTS-1:0] drop_pulse;
+  logic [HELD_W-1:0] orphan_taken_entry;
+  logic [LOCAL_W-1:0] orphan_taken_local;
+  logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] drop_count;
   logic scan_pending;
 
   sgn_rpt_ingest u_ingest (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cfg              (cfg),
-      .rpt_valid        (rpt_valid),
-      .rpt_ready        (rpt_ready),
-      .rpt_alloc_id     (rpt_alloc_id),
-      .rpt_bytes        (rpt_bytes),
-      .rpt_frame        (rpt_frame),
-      .usg_valid        (usg_valid),
-      .usg_ready        (usg_ready),
-      .usg_alloc_id     (usg_alloc_id),
-      .usg_used_bytes   (usg_used_bytes),
-      .usg_idle_bytes   (usg_idle_bytes),
-      .usg_frame        (usg_frame),
-      .ingest           (ingest),
-      .ctx              (ctx),
-      .err              (err),
-      .bits             (ingest_bits.source),
-      .query_port       (query_port),
-      .query_local      (query_local),
-      .query_hit        (query_hit),
-      .query_closed     (query_closed),
-      .query_report_held(query_report_held),
-      .query_usage_held (query_usage_held),
-      .query_free       (query_free),
-      .put_valid        (put_valid),
-      .put_report       (put_report),
-      .put_bytes        (put_bytes),
-      .put_idle         (put_idle),
-      .put_frame        (put_frame),
-      .put_rate_step    (put_rate_step),
-      .close_valid      (close_valid),
-      .orphan_valid     (orphan_valid),
-      .orphan_local     (orphan_local),
-      .orphan_take      (orphan_take),
-      .orphan_port      (orphan_port),
-      .drop_blocked     (drop_blocked),
-      .drop_pulse       (drop_pulse)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg               (cfg),
+      .rpt_valid         (rpt_valid),
+      .rpt_ready         (rpt_ready),
+      .rpt_alloc_id      (rpt_alloc_id),
+      .rpt_bytes         (rpt_bytes),
+      .rpt_frame         (rpt_frame),
+      .usg_valid         (usg_valid),
+      .usg_ready         (usg_ready),
+      .usg_alloc_id      (usg_alloc_id),
+      .usg_used_bytes    (usg_used_bytes),
+      .usg_idle_bytes    (usg_idle_bytes),
+      .usg_frame         (usg_frame),
+      .ingest            (ingest),
+      .ctx               (ctx),
+      .err               (err),
+      .bits              (ingest_bits.source),
+      .query_port        (query_port),
+      .query_local       (query_local),
+      .next_port         (next_port),
+      .next_local        (next_local),
+      .query_answer      (query_answer),
+      .next_answer       (next_answer),
+      .action_port       (action_port),
+      .action_local      (action_local),
+      .put_valid         (put_valid),
+      .put_new           (put_new),
+      .put_report        (put_report),
+      .put_bytes         (put_bytes),
+      .put_idle          (put_idle),
+      .put_frame         (put_frame),
+      .put_rate_step     (put_rate_step),
+      .close_valid       (close_valid),
+      .orphan_valid      (orphan_valid),
+      .orphan_local      (orphan_local),
+      .orphan_entry      (orphan_entry),
+      .orphan_take       (orphan_take),
+      .orphan_port       (orphan_port),
+      .orphan_taken_entry(orphan_taken_entry),
+      .orphan_taken_local(orphan_taken_local),
+      .drop_count        (drop_count)
   );
 
   // REPORT BUFFER
   sgn_rpt_held u_held (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .banks            (held),
-      .query_port       (query_port),
-      .query_local      (query_local),
-      .query_hit        (query_hit),
-      .query_closed     (query_closed),
-      .query_report_held(query_report_held),
-      .query_usage_held (query_usage_held),
-      .query_free       (query_free),
-      .put_valid        (put_valid),
-      .put_report       (put_report),
-      .put_bytes        (put_bytes),
-      .put_idle         (put_idle),
-      .put_frame        (put_frame),
-      .put_rate_step    (put_rate_step),
-      .close_valid      (close_valid),
-      .port_held        (ingest.job_hold | ingest.commit_hold),
-      .orphan_valid     (orphan_valid),
-      .orphan_local     (orphan_local),
-      .orphan_take      (orphan_take),
-      .orphan_port      (orphan_port),
-      .scan_valid       (scan_pending),
-      .scan_port        (ffs.port),
-      .drop_blocked     (drop_blocked),
-      .drop_pulse       (drop_pulse)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .banks             (held),
+      .query_port        (query_port),
+      .query_local       (query_local),
+      .next_port         (next_port),
+      .next_local        (next_local),
+      .query_answer      (query_answer),
+      .next_answer       (next_answer),
+      .action_port       (action_port),
+      .action_local      (action_local),
+      .put_valid         (put_valid),
+      .put_new           (put_new),
+      .put_report        (put_report),
+      .put_bytes         (put_bytes),
+      .put_idle          (put_idle),
+      .put_frame         (put_frame),
+      .put_rate_step     (put_rate_step),
+      .close_valid       (close_valid),
+      .orphan_valid      (orphan_valid),
+      .orphan_local      (orphan_local),
+      .orphan_entry      (orphan_entry),
+      .orphan_take       (orphan_take),
+      .orphan_port       (orphan_port),
+      .orphan_taken_entry(orphan_taken_entry),
+      .orphan_taken_local(orphan_taken_local),
+      .scan_valid        (scan_pending),
+      .scan_port         (ffs.port),
+      .drop_count        (drop_count)
   );
 
   // GEOMETRY
@@ -279,8 +290,8 @@ module sgn_rpt
       if (scan_pending) pending[ffs.port] <= '0;
       if (put_valid) begin
         position_t position;
-        position = position_of(query_local);
-        pending[query_port][position.word][position.bit_index] <= 1'b1;
+        position = position_of(action_local);
+        pending[action_port][position.word][position.bit_index] <= 1'b1;
       end
     end
   end

@@ -9,41 +9,44 @@ module sgn_rpt_held
     sgn_held_if.buffer banks,
 
     // INGEST QUERY
-    input  logic [ PORT_W-1:0] query_port,
-    input  logic [LOCAL_W-1:0] query_local,
-    output logic               query_hit,
-    output logic               query_closed,
-    output logic               query_report_held,
-    output logic               query_usage_held,
-    output logic               query_free,
+    // The answers are registered and give the buffer as this cycle's actions leave it.
+    input  logic         [ PORT_W-1:0] query_port,    // the record in the put stage
+    input  logic         [LOCAL_W-1:0] query_local,
+    input  logic         [ PORT_W-1:0] next_port,     // the record that follows it there
+    input  logic         [LOCAL_W-1:0] next_local,
+    output held_answer_t               query_answer,
+    output held_answer_t               next_answer,
 
     // INGEST ACTIONS
-    input logic                put_valid,      // the record joins the entry found, or a free one
+    input logic [  PORT_W-1:0] action_port,
+    input logic [ LOCAL_W-1:0] action_local,
+    input logic                put_valid,      // the record joins the entry of its Alloc-ID
+    input logic                put_new,        // or takes a free one
     input logic                put_report,
     input logic [REPORT_W-1:0] put_bytes,
     input logic [ BYTES_W-1:0] put_idle,
     input logic [ FRAME_W-1:0] put_frame,
     input logic [ BYTES_W-1:0] put_rate_step,
-    input logic                close_valid,    // the entry found is applied by the record's access
+    input logic                close_valid,    // the entry is applied by the record's access
 
     // ORPHANS
-    // Entries still held after the demand scan of their port, once the port is free again.
-    input  logic [NUM_PORTS-1:0]              port_held,
+    // Entries still held after the demand scan of their port, once no write of the port is on
+    // its way. The ingest checks the holds itself.
     output logic [NUM_PORTS-1:0]              orphan_valid,
     output logic [NUM_PORTS-1:0][LOCAL_W-1:0] orphan_local,
+    output logic [NUM_PORTS-1:0][ HELD_W-1:0] orphan_entry,
     input  logic                              orphan_take,
     input  logic [   PORT_W-1:0]              orphan_port,
+    input  logic [   HELD_W-1:0]              orphan_taken_entry,
+    input  logic [  LOCAL_W-1:0]              orphan_taken_local,
 
     // DEMAND SCAN
     input logic              scan_valid,
     input logic [PORT_W-1:0] scan_port,
 
     // DROPS
-    input  logic [NUM_PORTS-1:0] drop_blocked,  // the port flags a drop of its own this cycle
-    output logic [NUM_PORTS-1:0] drop_pulse
+    output logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] drop_count  // found in the last cycle
 );
-
-  localparam int unsigned BACKLOG_W = 6;
 
   typedef logic [HELD_ENTRIES-1:0] entry_mask_t;
   typedef logic [HELD_W-1:0] entry_index_t;
@@ -64,11 +67,12 @@ module sgn_rpt_held
     return bits & ~below;
   endfunction
 
-  function automatic logic [NUM_PORTS-1:0] bits_nonzero(
-      input logic [NUM_PORTS-1:0][BACKLOG_W-1:0] counts);
-    logic [NUM_PORTS-1:0] result;
-    for (int p = 0; p < NUM_PORTS; p++) result[p] = counts[p] != '0;
-    return result;
+  function automatic logic two_or_more(input entry_mask_t bits);
+    return (bits & (bits - entry_mask_t'(1))) != '0;
+  endfunction
+
+  function automatic logic three_or_more(input entry_mask_t bits);
+    return two_or_more(bits & (bits - entry_mask_t'(1)));
   endfunction
 
   // ENTRIES
@@ -85,13 +89,12 @@ module sgn_rpt_held
   logic gated_clk;
   logic [NUM_PORTS-1:0] look2_valid;
   logic [NUM_PORTS-1:0] look3_valid;
-  logic [NUM_PORTS-1:0][BACKLOG_W-1:0] backlog;
 
   always_comb begin
     gate_enable = !rst_n || put_valid || close_valid || orphan_take || scan_valid;
     for (int p = 0; p < NUM_PORTS; p++) begin
       gate_enable = gate_enable || (banks.look_valid[p] && (entry_valid[p] != '0)) ||
-          look2_valid[p] || look3_valid[p] || (backlog[p] != '0);
+          look2_valid[p] || look3_valid[p] || (drop_count[p] != '0);
     end
   end
 
@@ -159,43 +162,121 @@ module sgn_rpt_held
     end
   end
 
-  // INGEST QUERY
-  entry_mask_t  query_hits;
-  entry_mask_t  query_free_one;
-  entry_mask_t  query_reports;
-  entry_mask_t  query_usages;
-  entry_index_t query_index;
+  // RECORD HALVES
+  entry_mask_t [NUM_PORTS-1:0] has_report;
+  entry_mask_t [NUM_PORTS-1:0] has_usage;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int i = 0; i < int'(HELD_ENTRIES); i++) begin
+        has_report[p][i] = entry_held[p][i].has_report;
+        has_usage[p][i]  = entry_held[p][i].has_usage;
+      end
+    end
+  end
+
+  // INGEST ACTIONS
+  entry_mask_t  action_hits;
+  entry_mask_t  free_one;
+  entry_index_t action_index;
   entry_index_t free_index;
+  logic         action_report_held;
+  logic         action_usage_held;
 
   always_comb begin
     for (int i = 0; i < int'(HELD_ENTRIES); i++) begin
-      query_hits[i] = entry_valid[query_port][i] && (entry_local[query_port][i] == query_local);
-      query_reports[i] = entry_held[query_port][i].has_report;
-      query_usages[i] = entry_held[query_port][i].has_usage;
+      action_hits[i] = entry_valid[action_port][i] && (entry_local[action_port][i] == action_local);
     end
-    query_index = index_of(query_hits);
-    query_hit = query_hits != '0;
-    query_closed = |(query_hits & entry_closed[query_port]);
-    query_report_held = |(query_hits & query_reports);
-    query_usage_held = |(query_hits & query_usages);
-    query_free_one = lowest(~entry_valid[query_port]);
-    query_free = query_free_one != '0;
-    free_index = index_of(query_free_one);
+    action_index = index_of(action_hits);
+    action_report_held = |(action_hits & has_report[action_port]);
+    action_usage_held = |(action_hits & has_usage[action_port]);
+    free_one = lowest(~entry_valid[action_port]);
+    free_index = index_of(free_one);
   end
 
   // ORPHANS
-  // The last write-backs of a job can still be on their way to the bank when the hold drops. An
-  // entry counts as left behind only while the bank reports no such write, because a flush read
-  // ahead of the write-back would write the old word over it.
+  // The last write-backs of a job can still be on their way to the bank when the hold drops, and
+  // a flush read ahead of one would write the old word over it. An entry counts as left behind
+  // only while the bank reported no such write in the cycle before, and the ingest takes it only
+  // once the port has been free for two cycles, because the hold covers the cycle after a write.
   entry_mask_t [NUM_PORTS-1:0] orphan_one;
+  entry_mask_t orphan_closing;
+  logic [NUM_PORTS-1:0] writing_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) writing_q <= '1;
+    else writing_q <= banks.writing;
+  end
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       orphan_one[p]   = lowest(entry_valid[p] & entry_visited[p] & ~entry_closed[p]);
-      orphan_valid[p] = (orphan_one[p] != '0) && !port_held[p] && !banks.writing[p];
-      orphan_local[p] = entry_local[p][index_of(orphan_one[p])];
+      orphan_valid[p] = (orphan_one[p] != '0) && !writing_q[p];
+      orphan_entry[p] = index_of(orphan_one[p]);
+      orphan_local[p] = entry_local[p][orphan_entry[p]];
     end
   end
+
+  // A taken orphan closes its entry a cycle later, if the entry still holds that Alloc-ID.
+  always_comb begin
+    orphan_closing = '0;
+    orphan_closing[orphan_taken_entry] = orphan_take &&
+        entry_valid[orphan_port][orphan_taken_entry] &&
+        (entry_local[orphan_port][orphan_taken_entry] == orphan_taken_local);
+  end
+
+  // ANSWERS
+  // An entry that a bank write takes out in this cycle is left out. A put that makes a new entry
+  // elsewhere in the port takes a free one, so the answer counts one free entry less.
+  localparam int unsigned KEYS = 2;
+
+  logic [KEYS-1:0][PORT_W-1:0] key_port;
+  logic [KEYS-1:0][LOCAL_W-1:0] key_local;
+  held_answer_t [KEYS-1:0] answer_d;
+  held_answer_t [KEYS-1:0] answer_q;
+
+  assign key_port  = {next_port, query_port};
+  assign key_local = {next_local, query_local};
+
+  always_comb begin
+    for (int k = 0; k < int'(KEYS); k++) begin
+      entry_mask_t hits;
+      entry_mask_t closing;
+      entry_mask_t empty;
+      logic same_port;
+      logic put_here;
+      logic put_beside;
+
+      for (int i = 0; i < int'(HELD_ENTRIES); i++) begin
+        hits[i] = entry_valid[key_port[k]][i] &&
+            (entry_local[key_port[k]][i] == key_local[k]) &&
+            !(look_release[key_port[k]] && look_hits[key_port[k]][i]);
+      end
+      same_port = action_port == key_port[k];
+      closing   = entry_closed[key_port[k]];
+      if (close_valid && same_port) closing = closing | action_hits;
+      if (orphan_port == key_port[k]) closing = closing | orphan_closing;
+      put_here = put_valid && same_port && (action_local == key_local[k]);
+      put_beside = put_valid && put_new && same_port && (action_local != key_local[k]);
+      empty = ~entry_valid[key_port[k]];
+
+      answer_d[k].hit = (hits != '0) || put_here;
+      answer_d[k].closed = |(hits & closing);
+      answer_d[k].report_held = |(hits & has_report[key_port[k]]) || (put_here && put_report);
+      answer_d[k].usage_held = |(hits & has_usage[key_port[k]]) || (put_here && !put_report);
+      answer_d[k].free = put_beside ? two_or_more(empty) : (empty != '0);
+      answer_d[k].free_two = put_beside ? three_or_more(empty) : two_or_more(empty);
+    end
+  end
+
+  // The answers run on the free clock, because the keys move while the buffer is idle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) answer_q <= '0;
+    else answer_q <= answer_d;
+  end
+
+  assign query_answer = answer_q[0];
+  assign next_answer  = answer_q[1];
 
   // ENTRY SELECT
   // Every entry decodes its own write enables from the one-hot masks, because a write through a
@@ -205,11 +286,9 @@ module sgn_rpt_held
   entry_index_t put_index;
   /* verilator lint_on UNUSEDSIGNAL */
   entry_mask_t  put_one;
-  entry_mask_t  orphan_taken_one;
 
-  assign put_index = query_hit ? query_index : free_index;
-  assign put_one = query_hit ? query_hits : query_free_one;
-  assign orphan_taken_one = orphan_one[orphan_port];
+  assign put_index = put_new ? free_index : action_index;
+  assign put_one   = put_new ? free_one : action_hits;
 
   // ENTRY DATA
   // A record fills its own half of the entry. A new entry clears the other half, and a report
@@ -218,14 +297,14 @@ module sgn_rpt_held
   logic  put_usage_half;
   held_t put_held;
 
-  assign put_report_half = put_report || !query_hit;
-  assign put_usage_half  = !put_report || !query_hit;
+  assign put_report_half = put_report || put_new;
+  assign put_usage_half  = !put_report || put_new;
 
   always_comb begin
     put_held = '0;
-    put_held.has_report = put_report || (query_hit && query_report_held);
-    put_held.has_usage = !put_report || (query_hit && query_usage_held);
-    put_held.report_last = put_report && query_hit && query_usage_held;
+    put_held.has_report = put_report || (!put_new && action_report_held);
+    put_held.has_usage = !put_report || (!put_new && action_usage_held);
+    put_held.report_last = put_report && !put_new && action_usage_held;
     if (put_report) begin
       put_held.report_bytes = put_bytes;
       put_held.report_frame = put_frame;
@@ -243,8 +322,8 @@ module sgn_rpt_held
     logic port_orphan;
     logic port_scan;
 
-    assign port_put = put_valid && (query_port == PORT_W'(p));
-    assign port_close = close_valid && (query_port == PORT_W'(p));
+    assign port_put = put_valid && (action_port == PORT_W'(p));
+    assign port_close = close_valid && (action_port == PORT_W'(p));
     assign port_orphan = orphan_take && (orphan_port == PORT_W'(p));
     assign port_scan = scan_valid && (scan_port == PORT_W'(p));
 
@@ -267,8 +346,8 @@ module sgn_rpt_held
             entry_report_dropped[p][i] <= 1'b0;
             entry_usage_dropped[p][i] <= 1'b0;
           end
-          if (port_close && query_hits[i]) entry_closed[p][i] <= 1'b1;
-          if (port_orphan && orphan_taken_one[i]) entry_closed[p][i] <= 1'b1;
+          if (port_close && action_hits[i]) entry_closed[p][i] <= 1'b1;
+          if (port_orphan && orphan_closing[i]) entry_closed[p][i] <= 1'b1;
 
           if (port_scan) entry_visited[p][i] <= entry_visited[p][i] || entry_valid[p][i];
 
@@ -283,7 +362,7 @@ module sgn_rpt_held
       // ENTRY FIELDS
       always_ff @(posedge gated_clk) begin
         if (put) begin
-          entry_local[p][i] <= query_local;
+          entry_local[p][i] <= action_local;
           entry_held[p][i].has_report <= put_held.has_report;
           entry_held[p][i].report_last <= put_held.report_last;
           entry_held[p][i].has_usage <= put_held.has_usage;
@@ -303,29 +382,26 @@ module sgn_rpt_held
   end
 
   // DROPS
-  // A release and a read that writes can each bring two drops in one cycle, and the port flags one
-  // drop per cycle, so the count waits here.
+  // A release and a read that writes can each bring two drops in one cycle. The ingest counts
+  // them and flags one per cycle.
   always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
-      backlog <= '0;
+      drop_count <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        logic [BACKLOG_W-1:0] added;
+        logic [DROP_COUNT_W-1:0] added;
         added = '0;
         if (look_release[p] && !banks.look_read[p]) begin
-          added = added + BACKLOG_W'(entry_report_dropped[p][look_index[p]]) +
-              BACKLOG_W'(entry_usage_dropped[p][look_index[p]]);
+          added = added + DROP_COUNT_W'(entry_report_dropped[p][look_index[p]]) +
+              DROP_COUNT_W'(entry_usage_dropped[p][look_index[p]]);
         end
         if (look3_valid[p] && look3_emit[p]) begin
-          added = added + BACKLOG_W'(banks.fold_report_dropped[p]) +
-              BACKLOG_W'(banks.fold_usage_dropped[p]);
+          added = added + DROP_COUNT_W'(banks.fold_report_dropped[p]) +
+              DROP_COUNT_W'(banks.fold_usage_dropped[p]);
         end
-        backlog[p] <= backlog[p] + added - BACKLOG_W'(drop_pulse[p]);
+        drop_count[p] <= added;
       end
     end
   end
-
-  assign drop_pulse = ~drop_blocked & {NUM_PORTS{rst_n}} & bits_nonzero(backlog);
-
 
 endmodule

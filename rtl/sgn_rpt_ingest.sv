@@ -29,30 +29,35 @@ module sgn_rpt_ingest
     sgn_bitmap_if.source bits,
 
     // REPORT BUFFER
-    output logic [   PORT_W-1:0]              query_port,
-    output logic [  LOCAL_W-1:0]              query_local,
-    input  logic                              query_hit,
-    input  logic                              query_closed,
-    input  logic                              query_report_held,
-    input  logic                              query_usage_held,
-    input  logic                              query_free,
-    output logic                              put_valid,
-    output logic                              put_report,
-    output logic [ REPORT_W-1:0]              put_bytes,
-    output logic [  BYTES_W-1:0]              put_idle,
-    output logic [  FRAME_W-1:0]              put_frame,
-    output logic [  BYTES_W-1:0]              put_rate_step,
-    output logic                              close_valid,
-    input  logic [NUM_PORTS-1:0]              orphan_valid,
-    input  logic [NUM_PORTS-1:0][LOCAL_W-1:0] orphan_local,
-    output logic                              orphan_take,
-    output logic [   PORT_W-1:0]              orphan_port,
-    output logic [NUM_PORTS-1:0]              drop_blocked,
-    input  logic [NUM_PORTS-1:0]              drop_pulse
+    output logic         [   PORT_W-1:0]                   query_port,
+    output logic         [  LOCAL_W-1:0]                   query_local,
+    output logic         [   PORT_W-1:0]                   next_port,
+    output logic         [  LOCAL_W-1:0]                   next_local,
+    input  held_answer_t                                   query_answer,
+    input  held_answer_t                                   next_answer,
+    output logic         [   PORT_W-1:0]                   action_port,
+    output logic         [  LOCAL_W-1:0]                   action_local,
+    output logic                                           put_valid,
+    output logic                                           put_new,
+    output logic                                           put_report,
+    output logic         [ REPORT_W-1:0]                   put_bytes,
+    output logic         [  BYTES_W-1:0]                   put_idle,
+    output logic         [  FRAME_W-1:0]                   put_frame,
+    output logic         [  BYTES_W-1:0]                   put_rate_step,
+    output logic                                           close_valid,
+    input  logic         [NUM_PORTS-1:0]                   orphan_valid,
+    input  logic         [NUM_PORTS-1:0][     LOCAL_W-1:0] orphan_local,
+    input  logic         [NUM_PORTS-1:0][      HELD_W-1:0] orphan_entry,
+    output logic                                           orphan_take,
+    output logic         [   PORT_W-1:0]                   orphan_port,
+    output logic         [   HELD_W-1:0]                   orphan_taken_entry,
+    output logic         [  LOCAL_W-1:0]                   orphan_taken_local,
+    input  logic         [NUM_PORTS-1:0][DROP_COUNT_W-1:0] drop_count
 );
 
   localparam map_mask_t NONZERO_NA_MASK = map_mask_t'(1) << MAP_NONZERO_NA;
   localparam map_mask_t NONZERO_BE_MASK = map_mask_t'(1) << MAP_NONZERO_BE;
+  localparam int unsigned BACKLOG_W = 6;
 
   typedef logic [ENTRY_W-1:0] entry_index_t;
 
@@ -67,41 +72,49 @@ module sgn_rpt_ingest
   logic [NUM_PORTS-1:0] take_busy;
   logic take_active;
   logic pop_valid;
+  logic pop_new;
   logic [PORT_W-1:0] pop_port;
   ingest_record_t pop_record;
+  logic [BYTES_W-1:0] pop_rate_step;
   logic pop_done;
 
   sgn_rpt_take u_take (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .gated_clk     (gated_clk),
-      .cfg           (cfg),
-      .rpt_valid     (rpt_valid),
-      .rpt_ready     (rpt_ready),
-      .rpt_alloc_id  (rpt_alloc_id),
-      .rpt_bytes     (rpt_bytes),
-      .rpt_frame     (rpt_frame),
-      .usg_valid     (usg_valid),
-      .usg_ready     (usg_ready),
-      .usg_alloc_id  (usg_alloc_id),
-      .usg_used_bytes(usg_used_bytes),
-      .usg_idle_bytes(usg_idle_bytes),
-      .usg_frame     (usg_frame),
-      .job_hold      (ingest.job_hold),
-      .job_cut       (ingest.job_cut),
-      .commit_hold   (ingest.commit_hold),
-      .commit_cut    (ingest.commit_cut),
-      .orphan_valid  (orphan_valid),
-      .orphan_local  (orphan_local),
-      .orphan_take   (orphan_take),
-      .orphan_port   (orphan_port),
-      .busy          (take_busy),
-      .active        (take_active),
-      .pop_valid     (pop_valid),
-      .pop_port      (pop_port),
-      .pop_record    (pop_record),
-      .pop_rate_step (put_rate_step),
-      .pop_done      (pop_done)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .gated_clk         (gated_clk),
+      .cfg               (cfg),
+      .rpt_valid         (rpt_valid),
+      .rpt_ready         (rpt_ready),
+      .rpt_alloc_id      (rpt_alloc_id),
+      .rpt_bytes         (rpt_bytes),
+      .rpt_frame         (rpt_frame),
+      .usg_valid         (usg_valid),
+      .usg_ready         (usg_ready),
+      .usg_alloc_id      (usg_alloc_id),
+      .usg_used_bytes    (usg_used_bytes),
+      .usg_idle_bytes    (usg_idle_bytes),
+      .usg_frame         (usg_frame),
+      .job_hold          (ingest.job_hold),
+      .job_cut           (ingest.job_cut),
+      .commit_hold       (ingest.commit_hold),
+      .commit_cut        (ingest.commit_cut),
+      .busy              (take_busy),
+      .active            (take_active),
+      .orphan_valid      (orphan_valid),
+      .orphan_local      (orphan_local),
+      .orphan_entry      (orphan_entry),
+      .orphan_take       (orphan_take),
+      .orphan_port       (orphan_port),
+      .orphan_taken_entry(orphan_taken_entry),
+      .orphan_taken_local(orphan_taken_local),
+      .next_port         (next_port),
+      .next_local        (next_local),
+      .pop_valid         (pop_valid),
+      .pop_new           (pop_new),
+      .pop_port          (pop_port),
+      .pop_record        (pop_record),
+      .pop_rate_step     (pop_rate_step),
+      .pop_done          (pop_done)
   );
 
 
@@ -157,6 +170,7 @@ module sgn_rpt_ingest
   logic retire_go;
   logic retire_write;
   logic alloc_take;
+  logic put_now;  // the record joins the report buffer
 
   always_comb begin
     parent_match = '0;
@@ -172,18 +186,29 @@ module sgn_rpt_ingest
       if (parent_match[i]) parent_index = parent_index | ENTRY_W'(i);
     end
     parent_found = (|parent_match) && !pop_record.foreign;
-    needs_read = !pop_record.foreign && !parent_found && !put_valid;
-    alloc_take = pop_valid && !put_valid && (entry_count_q != ENTRY_COUNT_W'(ENTRIES)) &&
+    needs_read = !pop_record.foreign && !parent_found && !put_now;
+    alloc_take = pop_valid && !put_now && (entry_count_q != ENTRY_COUNT_W'(ENTRIES)) &&
         (!needs_read || (ctx_loadable && !retire_write));
   end
 
-  assign pop_done = put_valid || alloc_take;
+  assign pop_done = put_now || alloc_take;
 
   // REPORT BUFFER
   // A record joins its Alloc-ID's entry when the entry lacks a record of its kind, or takes a free
   // entry. Otherwise it is applied at once, and its read also applies the entry, which then
   // takes no more records. A write of this unit that may not have reached the bank yet
   // has not taken the entry out, so a record of that Alloc-ID is applied at once too.
+  logic close_now;
+  logic put_q;
+  logic close_q;
+  logic put_new_q;
+  logic put_report_q;
+  logic [PORT_W-1:0] action_port_q;
+  logic [LOCAL_W-1:0] action_local_q;
+  logic [REPORT_W-1:0] put_bytes_q;
+  logic [BYTES_W-1:0] put_idle_q;
+  logic [FRAME_W-1:0] put_frame_q;
+  logic [BYTES_W-1:0] put_rate_step_q;
   logic [RECENT_WRITES-1:0] recent_valid_q;
   logic [RECENT_WRITES-1:0][PORT_W-1:0] recent_port_q;
   logic [RECENT_WRITES-1:0][LOCAL_W-1:0] recent_local_q;
@@ -207,20 +232,77 @@ module sgn_rpt_ingest
     end
   end
 
-  assign query_port = pop_port;
+  // The answer was registered in the last cycle and misses the put or close that reaches the
+  // buffer in this one, so the key of that action is compared here. The take of an orphan is
+  // handled the same way.
+  held_answer_t answer;
+  logic action_same;
+  logic orphan_same;
+  logic query_hit;
+  logic query_closed;
+  logic query_report_held;
+  logic query_usage_held;
+  logic query_free;
+
+  assign query_port  = pop_port;
   assign query_local = pop_record.local_index;
+
+  always_comb begin
+    answer = pop_new ? next_answer : query_answer;
+    action_same = (action_port_q == pop_port) && (action_local_q == pop_record.local_index);
+    orphan_same = orphan_take && (orphan_port == pop_port) &&
+        (orphan_taken_local == pop_record.local_index);
+
+    query_hit = answer.hit || (put_q && action_same);
+    query_closed = answer.closed || (close_q && action_same) || orphan_same;
+    query_report_held = answer.report_held || (put_q && action_same && put_report_q);
+    query_usage_held = answer.usage_held || (put_q && action_same && !put_report_q);
+    if (put_q && put_new_q && (action_port_q == pop_port) && !action_same)
+      query_free = answer.free_two;
+    else query_free = answer.free;
+  end
+
   assign slot_taken = pop_record.report ? query_report_held : query_usage_held;
 
-  assign put_valid = pop_valid && !pop_record.foreign && !pop_record.flush &&
+  assign put_now = pop_valid && !pop_record.foreign && !pop_record.flush &&
       !in_flight_match && !recent_match &&
       (query_hit ? (!query_closed && !slot_taken) : query_free);
-  assign put_report = pop_record.report;
-  assign put_bytes = pop_record.bytes;
-  assign put_idle = pop_record.idle_bytes;
-  assign put_frame = pop_record.frame;
-
   assign pop_fold = pop_record.flush || (query_hit && !pop_record.foreign);
-  assign close_valid = alloc_take && needs_read && query_hit && !query_closed;
+  assign close_now = alloc_take && needs_read && query_hit && !query_closed;
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      put_q   <= 1'b0;
+      close_q <= 1'b0;
+    end else begin
+      put_q   <= put_now;
+      close_q <= close_now;
+    end
+  end
+
+  always_ff @(posedge gated_clk) begin
+    if (put_now || close_now) begin
+      action_port_q   <= pop_port;
+      action_local_q  <= pop_record.local_index;
+      put_new_q       <= !query_hit;
+      put_report_q    <= pop_record.report;
+      put_bytes_q     <= pop_record.bytes;
+      put_idle_q      <= pop_record.idle_bytes;
+      put_frame_q     <= pop_record.frame;
+      put_rate_step_q <= pop_rate_step;
+    end
+  end
+
+  assign action_port = action_port_q;
+  assign action_local = action_local_q;
+  assign put_valid = put_q;
+  assign put_new = put_new_q;
+  assign put_report = put_report_q;
+  assign put_bytes = put_bytes_q;
+  assign put_idle = put_idle_q;
+  assign put_frame = put_frame_q;
+  assign put_rate_step = put_rate_step_q;
+  assign close_valid = close_q;
 
   always_ff @(posedge gated_clk) begin
     if (!rst_n) recent_valid_q <= '0;
@@ -554,11 +636,32 @@ module sgn_rpt_ingest
   assign bits.local_index = bits_local_q;
   assign bits.maps = bits_maps_q;
 
+  // HELD DROPS
+  // Drops of held records come as counts from the report buffer and leave one per cycle, in the
+  // cycles that the classify stage leaves free.
+  logic [NUM_PORTS-1:0][BACKLOG_W-1:0] backlog_q;
+  logic [NUM_PORTS-1:0] held_drop_q;
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      backlog_q   <= '0;
+      held_drop_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        logic classify_drop;
+        logic flagged;
+        classify_drop = c_advance && (c_port_q == PORT_W'(p)) && (c_action_q == ACT_DROPPED);
+        flagged = (backlog_q[p] != '0) && !classify_drop;
+        held_drop_q[p] <= flagged;
+        backlog_q[p]   <= backlog_q[p] + BACKLOG_W'(drop_count[p]) - BACKLOG_W'(flagged);
+      end
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      drop_blocked[p] = err_q[p][ERR_DROPPED];
       err.pulse[p] = err_q[p];
-      err.pulse[p][ERR_DROPPED] = err_q[p][ERR_DROPPED] || drop_pulse[p];
+      err.pulse[p][ERR_DROPPED] = err_q[p][ERR_DROPPED] || held_drop_q[p];
     end
   end
 
@@ -646,16 +749,17 @@ module sgn_rpt_ingest
       for (int i = 0; i < ENTRIES; i++) begin
         in_entries = in_entries || (entry_valid[i] && (entry_port[i] == PORT_W'(p)));
       end
-      ingest.busy[p] = in_entries || take_busy[p] ||
+      ingest.busy[p] = in_entries || take_busy[p] || (put_q && (action_port_q == PORT_W'(p))) ||
           (ctx_valid_q && (ctx_op_q == CTX_WRITE) && (ctx_port_q == PORT_W'(p))) ||
           (bits_valid_q && (bits_port_q == PORT_W'(p)));
     end
   end
 
   // CLOCK GATE
-  assign gate_enable = !rst_n || take_active || (|recent_valid_q) || (|drop_pulse) ||
-      (entry_count_q != '0) || ctx_valid_q || (|tag_valid_q) || c_valid_q || count_valid_q ||
-      report_valid_q || rate_busy || bits_valid_q || (err_q != '0);
+  assign gate_enable = !rst_n || take_active || put_q || close_q || (|recent_valid_q) ||
+      (drop_count != '0) || (backlog_q != '0) || (held_drop_q != '0) || (entry_count_q != '0) ||
+      ctx_valid_q || (|tag_valid_q) || c_valid_q || count_valid_q || report_valid_q || rate_busy ||
+      bits_valid_q || (err_q != '0);
 
   sgn_clock_gate u_clock_gate (
       .clk      (clk),

@@ -16,6 +16,7 @@ package sgn_rpt_pkg;
   localparam int unsigned HELD_ENTRIES = (ALLOCS_PER_PORT < 32) ? ALLOCS_PER_PORT : 32;  // per port
   localparam int unsigned HELD_W = $clog2(HELD_ENTRIES);
   localparam int unsigned RECENT_WRITES = 5;  // ingest writes that may still meet a new record
+  localparam int unsigned DROP_COUNT_W = 3;  // drops of held records found in one cycle, up to 4
 
   // RECORDS
   typedef struct packed {
@@ -48,6 +49,16 @@ package sgn_rpt_pkg;
     logic [FRAME_W-1:0] usage_frame;
     logic [BYTES_W-1:0] rate_step;  // the new rate when idle, else the granule it grows by
   } held_t;
+
+  // Report buffer seen from the put stage of ingest, for one Alloc-ID
+  typedef struct packed {
+    logic hit;
+    logic closed;
+    logic report_held;
+    logic usage_held;
+    logic free;  // at least one entry of the port is free
+    logic free_two;  // at least two are
+  } held_answer_t;
 
   // OUTCOMES
   typedef enum logic [2:0] {

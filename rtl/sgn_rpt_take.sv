@@ -29,26 +29,41 @@ module sgn_rpt_take
     input logic [NUM_PORTS-1:0] job_cut,
     input logic [NUM_PORTS-1:0] commit_hold,
     input logic [NUM_PORTS-1:0] commit_cut,
-    input logic [NUM_PORTS-1:0] orphan_valid,
-    input logic [NUM_PORTS-1:0][LOCAL_W-1:0] orphan_local,
-    output logic orphan_take,
-    output logic [PORT_W-1:0] orphan_port,
     output logic [NUM_PORTS-1:0] busy,  // a record taken before a hold is not through
     output logic active,  // a record arrives or waits in a stage
 
+    // ORPHANS
+    // A take is registered, and the report buffer closes the entry a cycle later.
+    input  logic [NUM_PORTS-1:0]              orphan_valid,
+    input  logic [NUM_PORTS-1:0][LOCAL_W-1:0] orphan_local,
+    input  logic [NUM_PORTS-1:0][ HELD_W-1:0] orphan_entry,
+    output logic                              orphan_take,
+    output logic [   PORT_W-1:0]              orphan_port,
+    output logic [   HELD_W-1:0]              orphan_taken_entry,
+    output logic [  LOCAL_W-1:0]              orphan_taken_local,
+
     // RECORD TAKEN
-    output logic                         pop_valid,
-    output logic           [ PORT_W-1:0] pop_port,
-    output ingest_record_t               pop_record,
-    output logic           [BYTES_W-1:0] pop_rate_step,
-    input  logic                         pop_done
+    output logic [PORT_W-1:0] next_port,  // the record that follows into the pop stage
+    output logic [LOCAL_W-1:0] next_local,
+    output logic pop_valid,
+    output logic pop_new,  // taken into the pop stage in the last cycle
+    output logic [PORT_W-1:0] pop_port,
+    output ingest_record_t pop_record,
+    output logic [BYTES_W-1:0] pop_rate_step,
+    input logic pop_done
 );
 
   logic accepting_q;
+  logic [NUM_PORTS-1:0] held_q;  // the port was held in the last cycle
 
   always_ff @(posedge clk) begin
-    if (!rst_n) accepting_q <= 1'b0;
-    else accepting_q <= cfg.init_done;
+    if (!rst_n) begin
+      accepting_q <= 1'b0;
+      held_q <= '1;
+    end else begin
+      accepting_q <= cfg.init_done;
+      held_q <= job_hold | commit_hold;
+    end
   end
 
   // INPUT FIFOS
@@ -90,7 +105,14 @@ module sgn_rpt_take
   end
 
   // TAKE
-  // A port's next record is its FIFO head, or a flush of an entry left behind by its last job.
+  // A port's next record is its FIFO head, or a flush of an entry left behind by its last job. An
+  // orphan is taken once the port has been free for two cycles, and not again in the cycle
+  // before the buffer closes the entry of the last one.
+  logic [NUM_PORTS-1:0] orphan_ready;
+  logic orphan_take_q;
+  logic [PORT_W-1:0] orphan_port_q;
+  logic [HELD_W-1:0] orphan_entry_q;
+  logic [LOCAL_W-1:0] orphan_local_q;
   logic take_valid_q;
   logic [PORT_W-1:0] take_port_q;
   ingest_record_t take_record_q;
@@ -107,18 +129,23 @@ module sgn_rpt_take
   assign pop_advance  = !pop_valid_q || pop_done;
 
   always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      orphan_ready[p] = orphan_valid[p] && !job_hold[p] && !commit_hold[p] && !held_q[p] &&
+          !(orphan_take_q && (orphan_port_q == PORT_W'(p)));
+    end
+
     pick_found = 1'b0;
     pick_port  = take_pointer_q;
     for (int offset = 0; offset < NUM_PORTS; offset++) begin
       int unsigned index;
       index = int'(take_pointer_q) + offset;
       if (index >= NUM_PORTS) index -= NUM_PORTS;
-      if (!pick_found && (head_open[index] || orphan_valid[index])) begin
+      if (!pick_found && (head_open[index] || orphan_ready[index])) begin
         pick_found = 1'b1;
         pick_port  = PORT_W'(index);
       end
     end
-    pick_orphan = orphan_valid[pick_port];
+    pick_orphan = orphan_ready[pick_port];
 
     pick_record = head[pick_port];
     if (pick_orphan) begin
@@ -132,20 +159,34 @@ module sgn_rpt_take
     end
   end
 
-  assign orphan_take = take_advance && pick_found && pick_orphan;
-  assign orphan_port = pick_port;
-
   always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
       take_valid_q   <= 1'b0;
       take_pointer_q <= '0;
-    end else if (take_advance) begin
-      take_valid_q <= pick_found;
-      if (pick_found) begin
-        take_pointer_q <= (int'(pick_port) == NUM_PORTS - 1) ? '0 : pick_port + PORT_W'(1);
+      orphan_take_q  <= 1'b0;
+    end else begin
+      if (take_advance) begin
+        take_valid_q <= pick_found;
+        if (pick_found) begin
+          take_pointer_q <= (int'(pick_port) == NUM_PORTS - 1) ? '0 : pick_port + PORT_W'(1);
+        end
       end
+      orphan_take_q <= take_advance && pick_found && pick_orphan;
     end
   end
+
+  always_ff @(posedge gated_clk) begin
+    if (take_advance && pick_found && pick_orphan) begin
+      orphan_port_q  <= pick_port;
+      orphan_entry_q <= orphan_entry[pick_port];
+      orphan_local_q <= orphan_local[pick_port];
+    end
+  end
+
+  assign orphan_take = orphan_take_q;
+  assign orphan_port = orphan_port_q;
+  assign orphan_taken_entry = orphan_entry_q;
+  assign orphan_taken_local = orphan_local_q;
 
   always_ff @(posedge gated_clk) begin
     if (take_advance && pick_found) begin
@@ -168,7 +209,11 @@ module sgn_rpt_take
   assign take_recip = RECIP[cfg.port_cfg[take_port_q].loop_delay];
   assign take_used  = take_record_q.bytes[BYTES_W-1:0];
 
+  assign next_port  = take_port_q;
+  assign next_local = take_record_q.local_index;
+
   // POP
+  logic pop_new_q;
   logic [PORT_W-1:0] pop_port_q;
   ingest_record_t pop_record_q;
   logic [BYTES_W+LOW_W-1:0] pop_low_q;
@@ -176,8 +221,13 @@ module sgn_rpt_take
   logic [MAX_GRANULE_LOG:0] pop_granule_q;
 
   always_ff @(posedge gated_clk) begin
-    if (!rst_n) pop_valid_q <= 1'b0;
-    else if (pop_advance) pop_valid_q <= take_valid_q;
+    if (!rst_n) begin
+      pop_valid_q <= 1'b0;
+      pop_new_q   <= 1'b0;
+    end else begin
+      if (pop_advance) pop_valid_q <= take_valid_q;
+      pop_new_q <= pop_advance && take_valid_q;
+    end
   end
 
   always_ff @(posedge gated_clk) begin
@@ -200,6 +250,7 @@ module sgn_rpt_take
 
   // RECORD TAKEN
   assign pop_valid = pop_valid_q;
+  assign pop_new = pop_new_q;
   assign pop_port = pop_port_q;
   assign pop_record = pop_record_q;
   assign pop_rate_step = (pop_record_q.idle_bytes != '0) ? BYTES_W'(pop_product[PRODUCT_W-1:16]) :
@@ -216,7 +267,7 @@ module sgn_rpt_take
 
   // The FIFOs are clocked in a cut cycle and in the cycle after a push, so that their fence
   // counts are right when the clock has been off.
-  assign active = (|push_any) || (|head_open) || (|orphan_valid) || take_valid_q || pop_valid_q ||
-      (|job_cut) || (|commit_cut) || (|settling);
+  assign active = (|push_any) || (|head_open) || (|orphan_ready) || orphan_take_q || take_valid_q ||
+      pop_valid_q || (|job_cut) || (|commit_cut) || (|settling);
 
 endmodule

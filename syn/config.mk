@@ -126,8 +126,9 @@ endif
 
 # PARTITIONS
 # syn/flow.mk lays out each of these instances alone, and the rest of the unit with them cut out, at
-# the unit's layout size. Each partition should stay near or below 30,000 cells.
-SGN_PARTITIONS.sgn_rpt = u_ingest u_ingest/u_take u_held
+# the unit's layout size. Each partition should stay near or below 30,000 cells. The take stage of
+# sgn_rpt stays in u_ingest, because it answers the apply stage of the ingest within the cycle.
+SGN_PARTITIONS.sgn_rpt = u_ingest u_held
 SGN_PARTITIONS.sgn_cal = u_due u_queue.u_fifo u_place
 SGN_PARTITIONS.sgn_grant = u_ledger
 SGN_PARTITIONS.sgn_gtd = u_post.u_post_low u_post.u_post_high u_post.u_pending_low u_post.u_pending_high u_word_fifo

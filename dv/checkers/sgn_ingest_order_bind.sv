@@ -14,7 +14,7 @@ bind sgn_top sgn_ingest_order_chk u_ingest_order_chk (
     .commit_valid   (tick.commit_valid),
     .commit_port    (tick.commit_port),
     .put_valid      (u_rpt.u_ingest.put_valid),
-    .pop_port       (u_rpt.u_ingest.pop_port),
+    .put_port       (u_rpt.u_ingest.action_port),
     .retire_go      (u_rpt.u_ingest.retire_go),
     .retire_port    (u_rpt.u_ingest.entry_port[u_rpt.u_ingest.retire_q]),
     .retire_flush   (u_rpt.u_ingest.entry_record[u_rpt.u_ingest.retire_q].flush),

@@ -23,7 +23,7 @@ module sgn_ingest_order_chk
 
     // INGEST
     input logic              put_valid,
-    input logic [PORT_W-1:0] pop_port,
+    input logic [PORT_W-1:0] put_port,
     input logic              retire_go,
     input logic [PORT_W-1:0] retire_port,
     input logic              retire_flush,
@@ -59,7 +59,7 @@ module sgn_ingest_order_chk
         taken_q[p] <= taken_q[p] + int'(rpt_valid[p] && rpt_ready[p]) +
             int'(usg_valid[p] && usg_ready[p]);
         taken_prev_q[p] <= taken_q[p];
-        applied_q[p] <= applied_q[p] + int'(put_valid && (pop_port == PORT_W'(p))) +
+        applied_q[p] <= applied_q[p] + int'(put_valid && (put_port == PORT_W'(p))) +
             int'(retire_go && !retire_flush && (retire_port == PORT_W'(p)));
         if (queue_push[p]) job_mark_q[p] <= taken_q[p];
         if (commit_hold && !commit_hold_q && (serve_port == PORT_W'(p)))

@@ -28,7 +28,7 @@ bind sgn_rpt sgn_rpt_chk u_rpt_chk (
     .hit_local   (ffs.hit_local),
     .hit_maps    (ffs.hit_maps),
     .put_valid   (put_valid),
-    .put_port    (query_port),
-    .put_local   (query_local),
+    .put_port    (action_port),
+    .put_local   (action_local),
     .clock_enable(gate_enable)
 );

@@ -2,36 +2,32 @@
 module sgn_rpt_held_chk
   import sgn_pkg::*;
   import sgn_rpt_pkg::*;
-#(
-    parameter int unsigned BACKLOG_W = 6
-) (
+(
     input logic clk,
     input logic rst_n,
 
     input logic [   NUM_PORTS-1:0][HELD_ENTRIES-1:0] entry_valid,
+    input logic [   NUM_PORTS-1:0][HELD_ENTRIES-1:0] entry_closed,
     input logic [   NUM_PORTS-1:0][HELD_ENTRIES-1:0] look_hits,
     input logic [   NUM_PORTS-1:0]                   look_release,
     input logic [   NUM_PORTS-1:0][      HELD_W-1:0] look_index,
-    input logic [HELD_ENTRIES-1:0]                   query_hits,
-    input logic [      PORT_W-1:0]                   query_port,
-    input logic                                      query_hit,
-    input logic                                      query_closed,
+    input logic [HELD_ENTRIES-1:0]                   action_hits,
+    input logic [HELD_ENTRIES-1:0]                   free_one,
+    input logic [      PORT_W-1:0]                   action_port,
     input logic                                      put_valid,
+    input logic                                      put_new,
     input logic [      HELD_W-1:0]                   put_index,
     input logic                                      close_valid,
-    input logic [   NUM_PORTS-1:0]                   port_held,
     input logic [   NUM_PORTS-1:0]                   writing,
-    input logic [   NUM_PORTS-1:0]                   orphan_valid,
     input logic                                      orphan_take,
     input logic [      PORT_W-1:0]                   orphan_port,
-    input logic [   NUM_PORTS-1:0][   BACKLOG_W-1:0] backlog,
-    input logic [   NUM_PORTS-1:0]                   drop_pulse,
+    input logic [   NUM_PORTS-1:0][DROP_COUNT_W-1:0] drop_count,
     input logic                                      clock_enable
 );
 
   // ONE ENTRY PER ALLOC-ID
-  query_one_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(query_hits));
+  action_one_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(action_hits));
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     look_one_entry :
@@ -40,39 +36,49 @@ module sgn_rpt_held_chk
     // A record joins an entry only while no write of its word can take the entry out.
     no_put_and_release :
     assert property (@(posedge clk) disable iff (!rst_n)
-      put_valid && query_port == PORT_W'(p) && look_release[p] |-> look_index[p] != put_index);
+      put_valid && action_port == PORT_W'(p) && look_release[p] |-> look_index[p] != put_index);
 
-    backlog_room :
-    assert property (@(posedge clk) disable iff (!rst_n) int'(backlog[p]) <= (1 << BACKLOG_W) - 5);
+    drops_counted :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(drop_count[p]) <= 4);
 
     drops_clocked :
-    assert property (@(posedge clk) disable iff (!rst_n) backlog[p] != '0 |-> clock_enable);
-
-    drop_pulse_counted :
-    assert property (@(posedge clk) disable iff (!rst_n) drop_pulse[p] |-> backlog[p] != '0);
+    assert property (@(posedge clk) disable iff (!rst_n) drop_count[p] != '0 |-> clock_enable);
   end
 
   // INGEST ACTIONS
+  // The ingest decides a put or close a cycle before it reaches the buffer, from the answers and
+  // the action ahead of it, so the buffer must still agree with that decision.
+  put_where_decided :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    put_valid |-> (put_new ? (action_hits == '0 && free_one != '0) : action_hits != '0));
+
   put_into_open_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) put_valid && query_hit |-> !query_closed);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    put_valid && !put_new |-> (action_hits & entry_closed[action_port]) == '0);
 
   close_on_hit :
-  assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> query_hit && !query_closed);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    close_valid |-> action_hits != '0 && (action_hits & entry_closed[action_port]) == '0);
+
+  // A flush read must not go ahead of a commit or job write of the port still on its way.
+  logic [NUM_PORTS-1:0] writing_1;
+
+  always_ff @(posedge clk) writing_1 <= writing;
 
   orphan_taken_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    orphan_take |-> orphan_valid[orphan_port] && !port_held[orphan_port] && !writing[orphan_port]);
+    orphan_take |-> !writing[orphan_port] && !writing_1[orphan_port]);
 
   // A commit or job write still on its way to the bank would take a new entry out without
   // applying it, so the sequencer must have let every such write reach the bank before it lets
   // the port's records in.
   put_after_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) put_valid |-> !writing[query_port]);
+  assert property (@(posedge clk) disable iff (!rst_n) put_valid |-> !writing[action_port]);
 
   // A record applied at once by its read-modify-write takes the entry along, and a commit or job
   // write still on its way could write an older copy of the word over both.
   close_after_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> !writing[query_port]);
+  assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> !writing[action_port]);
 
   put_or_close :
   assert property (@(posedge clk) disable iff (!rst_n) !(put_valid && close_valid));

@@ -2,7 +2,9 @@
 module sgn_rpt_ingest_chk
   import sgn_pkg::*;
   import sgn_rpt_pkg::*;
-(
+#(
+    parameter int unsigned BACKLOG_W = 6
+) (
     input logic clk,
     input logic rst_n,
 
@@ -39,6 +41,11 @@ module sgn_rpt_ingest_chk
     input logic                     bits_valid,
     input logic     [   PORT_W-1:0] bits_port,
     input err_vec_t [NUM_PORTS-1:0] err_pulse,
+    input logic     [NUM_PORTS-1:0][BACKLOG_W-1:0] backlog,
+
+    // ORPHANS
+    input logic              orphan_take,
+    input logic [PORT_W-1:0] orphan_port,
 
     input logic [NUM_PORTS-1:0] push_any,
     input logic                 clock_enable
@@ -130,6 +137,29 @@ module sgn_rpt_ingest_chk
         busy[p]
     ));
   end
+
+  // HELD DROPS
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_drops
+    backlog_room :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(backlog[p]) <= (1 << BACKLOG_W) - 5);
+
+    drops_clocked :
+    assert property (@(posedge clk) disable iff (!rst_n) backlog[p] != '0 |-> clock_enable);
+  end
+
+  // ORPHANS
+  // The take is registered, so the port was free in the cycle of the pick and the one before.
+  logic [NUM_PORTS-1:0] free_1;
+  logic [NUM_PORTS-1:0] free_2;
+
+  always_ff @(posedge clk) begin
+    free_1 <= ~(job_hold | commit_hold);
+    free_2 <= free_1;
+  end
+
+  orphan_of_free_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    orphan_take |-> free_1[orphan_port] && free_2[orphan_port]);
 
   nothing_first_cycle :
   assert property (@(posedge clk) rst_n && !$past(rst_n) |-> push_any == '0);

@@ -974,7 +974,8 @@ module tb_rpt;
       logic pending;
       @(posedge clk);
       pending = (ingest.busy != '0) || (rpt_valid != '0) || (usg_valid != '0) || (hold != '0) ||
-          (u_dut.u_held.backlog != '0);
+          (u_dut.u_held.drop_count != '0) || (u_dut.u_ingest.backlog_q != '0) ||
+          (u_dut.u_ingest.held_drop_q != '0);
       for (int p = 0; p < NUM_PORTS; p++) begin
         pending = pending ||
             ((u_dut.u_held.entry_valid[p] & u_dut.u_held.entry_visited[p]) != '0);
