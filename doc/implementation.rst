@@ -393,6 +393,10 @@ fails in its partition.
 ``make partitions PNR_UNITS=<unit>`` writes the partition netlists alone, to size them before a
 layout. ``PNR_UNITS`` may name a partition (``make pnr PNR_UNITS=sgn_gtd_rest``).
 
+At its layout size, ``make partitions PNR_UNITS=sgn_rpt`` gives 45,957 cells for ``u_held``, 59,549
+for ``u_ingest`` (16,123 of them in its take stage) and 46,973 for the rest of ``sgn_rpt``. All
+three are above the 30,000 cells that route in about an hour.
+
 Results
 ^^^^^^^
 

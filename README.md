@@ -235,6 +235,7 @@ and its synthesis at that size, with the synthesis, layout and gate-level flows.
 ## Known issues
 
 - Paths that run from a unit input straight to an output remain in `sgn_cal`, `sgn_ctx`, `sgn_rpt` and `sgn_seq`, and in partitions of `sgn_cal` and `sgn_rpt` (*Implementation notes*, Cuts), so those units and partitions fail WC setup under the cut budget until each path is registered on one side.
+- The partitions of `sgn_rpt` have 45,957 to 59,549 cells at its layout size (`make partitions PNR_UNITS=sgn_rpt`), above the 30,000 that route in about an hour, because the take stage now stays in `u_ingest` and the report buffer alone has 45,957.
 - The rest of `sgn_rpt` (`sgn_rpt_rest`) carries every net between `u_ingest` and `u_held` from an input port to an output port, which the cut budget leaves no time, because the partitions are cut as siblings.
 - `make synth` has not timed the joined netlist, and `sgn_rpt` and `sgn_ctx` have no full-size timing of the current RTL, because `sgn_rpt` takes 89 processor-minutes, about 40 of them in ABC on its flat report buffer.
 - Four outputs of `sgn_cal` are decoded in the cycle of the inputs they depend on (`walk.ready` and `commit.ready` from both requests and `inserts_held`, `walk.inserts_pending` from `inserts_held`, and the SImax-miss error pulse from `stat.ready`), so under the cut budget `make synth-unit UNIT=sgn_cal` misses WC setup by 276.5 ps on them, while its paths between its own flops pass by 304.5 ps.
