@@ -442,6 +442,7 @@ module sgn_ctx
         .look_client        (bank_look_client[bank]),
         .held_hit           (held.hit[bank]),
         .held               (held.records[bank]),
+        .held_sums          (held.sums[bank]),
         .fold_report_dropped(held.fold_report_dropped[bank]),
         .fold_usage_dropped (held.fold_usage_dropped[bank]),
         .rsp_client         (bank_rsp_client[bank]),

@@ -30,15 +30,16 @@ module sgn_ctx_bank
 
     // REPORT BUFFER
     // The buffer answers a lookup in the cycle after it.
-    output logic                    look_valid,
-    output logic  [    LOCAL_W-1:0] look_local,
-    output logic                    look_read,
-    output logic                    look_write,
-    output logic  [NUM_CLIENTS-1:0] look_client,
-    input  logic                    held_hit,
-    input  held_t                   held,
-    output logic                    fold_report_dropped,
-    output logic                    fold_usage_dropped,
+    output logic                         look_valid,
+    output logic       [    LOCAL_W-1:0] look_local,
+    output logic                         look_read,
+    output logic                         look_write,
+    output logic       [NUM_CLIENTS-1:0] look_client,
+    input  logic                         held_hit,
+    input  held_t                        held,
+    input  held_sums_t                   held_sums,
+    output logic                         fold_report_dropped,
+    output logic                         fold_usage_dropped,
 
     // RESPONSE
     output logic        [NUM_CLIENTS-1:0] rsp_client,
@@ -200,8 +201,9 @@ module sgn_ctx_bank
   assign s2_hit = s2_valid && s2_reads && held_hit;
 
   always_comb begin
-    records_word = held_apply(stored_word, held, folded_report_dropped, folded_usage_dropped);
-    folded_word  = s2_hit ? records_word : stored_word;
+    records_word =
+        held_apply(stored_word, held, held_sums, folded_report_dropped, folded_usage_dropped);
+    folded_word = s2_hit ? records_word : stored_word;
   end
 
   assign look_valid = s1_valid;

@@ -135,6 +135,21 @@ module sgn_rpt_held
     end
   end
 
+  // The sums are formed behind the answer flop, in the half period that this side of the cut owns.
+  // Ahead of the flop they would follow the entry match, and in the bank the input delay.
+  held_sums_t [NUM_PORTS-1:0] answer_sums;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      answer_sums[p].usage = (BYTES_W + 1)'(banks.records[p].used) +
+          (BYTES_W + 1)'(banks.records[p].idle);
+      answer_sums[p].report_usage = (REPORT_W + 1)'(banks.records[p].report_bytes) +
+          (REPORT_W + 1)'(answer_sums[p].usage);
+    end
+  end
+
+  assign banks.sums = answer_sums;
+
   // The drop flags of a read come back two stages later. A read that also writes the word has
   // taken the entry out, so its flags are counted at once, and a plain read leaves them in the
   // entry for the write that will take it out.

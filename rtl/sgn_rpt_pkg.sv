@@ -49,6 +49,12 @@ package sgn_rpt_pkg;
     logic [BYTES_W-1:0] rate_step;  // the new rate when idle, else the granule it grows by
   } held_t;
 
+  // Sums of the held records, formed by the buffer behind its answer flop
+  typedef struct packed {
+    logic [BYTES_W:0] usage;  // used plus idle bytes
+    logic [REPORT_W:0] report_usage;  // report bytes plus the usage sum
+  } held_sums_t;
+
   // OUTCOMES
   typedef enum logic [2:0] {
     ACT_MALFORMED = 3'd0,  // another port's Alloc-ID
@@ -78,13 +84,12 @@ package sgn_rpt_pkg;
 
   // The held records in the order taken, each judged by the word the one before it left. The
   // report that follows a usage record is sized against the outstanding bytes that the usage
-  // record left, computed beside them rather than after them, so the path from the RAM holds one
-  // adder.
+  // record left, computed beside them rather than after them. The sums of the records come from
+  // the buffer, so every path from the records to the word holds one adder.
   function automatic alloc_word_t held_apply(input alloc_word_t word, input held_t held,
-                                             output logic report_dropped,
+                                             input held_sums_t sums, output logic report_dropped,
                                              output logic usage_dropped);
     alloc_word_t result;
-    tally_t tally;
     logic active;
     logic usage_early;
     logic usage_accepted;
@@ -93,13 +98,14 @@ package sgn_rpt_pkg;
     logic context_drop;
     logic report_drop;
     logic report_accepted;
-    logic [BYTES_W:0] usage_sum;
     logic [OUTSTANDING_W-1:0] outstanding_after;
     logic [OUTSTANDING_W-1:0] after_difference;
     logic [REPORT_W-1:0] first_request;
     logic [REPORT_W-1:0] last_request;
-    logic [BYTES_W+1:0] grown;
-    logic [BYTES_W+1:0] candidate;
+    logic [BYTES_W+1:0] rate_base;
+    logic [BYTES_W+1:0] headroom;
+    logic [BYTES_W-1:0] candidate;
+    logic capped;
 
     active = word.context_word.active;
     usage_early =
@@ -109,20 +115,29 @@ package sgn_rpt_pkg;
     guard_after = word.request_word.guard && !usage_accepted;
 
     // Usage record
-    usage_sum = (BYTES_W + 1)'(held.used) + (BYTES_W + 1)'(held.idle);
-    outstanding_after = word.outstanding - OUTSTANDING_W'(usage_sum);
-    tally = '0;
-    tally.used = held.used;
-    tally.idle = held.idle;
-    result = usage_counted ? add_tally(word, tally) : word;
+    outstanding_after = word.outstanding - OUTSTANDING_W'(sums.usage);
+    result = word;
+    if (usage_counted) begin
+      result.outstanding = outstanding_after;
+      result.delta.used  = word.delta.used + DELTA_W'(held.used);
+      result.delta.idle  = word.delta.idle + DELTA_W'(held.idle);
+    end
     result.request_word.guard = guard_after;
 
-    grown = (BYTES_W + 2)'(word.request_word.rate) + (BYTES_W + 2)'(word.request_word.rate >> 1) +
-        (BYTES_W + 2)'(held.rate_step);
-    candidate = (held.idle != '0) ? (BYTES_W + 2)'(held.rate_step) : grown;
-    if (usage_accepted && (usage_sum != '0)) begin
-      result.request_word.rate = (candidate > (BYTES_W + 2)'(word.context_word.pred_cap)) ?
-          word.context_word.pred_cap : BYTES_W'(candidate);
+    // The grown rate meets the cap when the rate step passes the headroom that the word's own
+    // part leaves below it, so the step goes through one comparator and not an adder as well.
+    rate_base = (BYTES_W + 2)'(word.request_word.rate) +
+        (BYTES_W + 2)'(word.request_word.rate >> 1);
+    headroom = (BYTES_W + 2)'(word.context_word.pred_cap) - rate_base;
+    if (held.idle != '0) begin
+      candidate = held.rate_step;
+      capped = held.rate_step > word.context_word.pred_cap;
+    end else begin
+      candidate = rate_base[BYTES_W-1:0] + held.rate_step;
+      capped = headroom[BYTES_W+1] || (held.rate_step > headroom[BYTES_W-1:0]);
+    end
+    if (usage_accepted && (sums.usage != '0)) begin
+      result.request_word.rate = capped ? word.context_word.pred_cap : candidate;
       if (!word.context_word.reporting && (word.context_word.service != SVC_FIXED)) begin
         result.request_word.queue_empty = held.idle != '0;
         result.request_word.request = (held.idle != '0) ? '0 : '1;
@@ -133,8 +148,7 @@ package sgn_rpt_pkg;
     context_drop = !active || (word.context_word.service == SVC_FIXED) ||
         !word.context_word.reporting;
     first_request = reported_request(held.report_bytes, word.outstanding);
-    after_difference = OUTSTANDING_W'(held.report_bytes) + OUTSTANDING_W'(usage_sum) -
-        word.outstanding;
+    after_difference = OUTSTANDING_W'(sums.report_usage) - word.outstanding;
     if (!usage_counted) last_request = first_request;
     else if (outstanding_after[OUTSTANDING_W-1]) last_request = held.report_bytes;
     else if (after_difference[OUTSTANDING_W-1]) last_request = '0;

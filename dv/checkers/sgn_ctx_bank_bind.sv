@@ -18,5 +18,7 @@ bind sgn_ctx_bank sgn_ctx_bank_chk u_ctx_bank_chk (
     .updated_granted  (updated.delta.granted),
     .event_granted    (event_delta_next.granted),
     .look_valid       (look_valid),
-    .held_hit         (held_hit)
+    .held_hit         (held_hit),
+    .held             (held),
+    .held_sums        (held_sums)
 );

@@ -1,6 +1,7 @@
 // Assertions on the held records and the node bytes applied in a word bank.
 module sgn_ctx_bank_chk
   import sgn_pkg::*;
+  import sgn_rpt_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -21,7 +22,9 @@ module sgn_ctx_bank_chk
     input logic [DELTA_W-1:0] updated_granted,
     input logic [DELTA_W-1:0] event_granted,
     input logic look_valid,
-    input logic held_hit
+    input logic held_hit,
+    input held_t held,
+    input held_sums_t held_sums
 );
 
   // A write of the word ahead in the pipeline took the entry out at its own lookup, so held
@@ -32,6 +35,17 @@ module sgn_ctx_bank_chk
   // The buffer answers a lookup in the next cycle.
   hit_only_after_lookup :
   assert property (@(posedge clk) disable iff (!rst_n) held_hit |-> $past(look_valid));
+
+  // The sums that come with an answer are those of its records.
+  logic [ BYTES_W:0] usage_sum;
+  logic [REPORT_W:0] report_usage_sum;
+
+  assign usage_sum = (BYTES_W + 1)'(held.used) + (BYTES_W + 1)'(held.idle);
+  assign report_usage_sum = (REPORT_W + 1)'(held.report_bytes) + (REPORT_W + 1)'(usage_sum);
+
+  held_sums_of_records :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s2_hit |-> (held_sums.usage == usage_sum) && (held_sums.report_usage == report_usage_sum));
 
   drops_only_after_hit :
   assert property (@(posedge clk) disable iff (!rst_n)

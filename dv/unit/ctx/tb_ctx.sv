@@ -5,6 +5,7 @@
 package tb_ctx_pkg;
   import sgn_pkg::*;
   import sgn_rpt_pkg::held_t;
+  import sgn_rpt_pkg::held_sums_t;
   import sgn_unit_pkg::fail;
 
   `include "sgn_ctx_model.sv"
@@ -201,7 +202,42 @@ package tb_ctx_pkg;
     held.usage_frame = FRAME_W'(base + $urandom_range(4, 0) - 2);
     held.rate_step = (held.idle != 0) ? BYTES_W'($urandom_range(40000, 0)) :
         BYTES_W'(1 << $urandom_range(4, 0));
+
+    // Often a rate that lands next to the cap, mostly one grown from the word's own rate
+    if ($urandom_range(1, 0) == 0) begin
+      longint cap_step;
+      if ($urandom_range(3, 0) != 0) held.idle = '0;
+      cap_step = longint'(word.context_word.pred_cap) + longint'($urandom_range(2, 0)) - 1;
+      if (held.idle == 0) begin
+        cap_step = cap_step - longint'(word.request_word.rate) -
+            longint'(word.request_word.rate >> 1);
+      end
+      if (cap_step >= 0 && cap_step < (64'd1 << BYTES_W)) held.rate_step = BYTES_W'(cap_step);
+    end
     return held;
+  endfunction
+
+  // An accepted usage record whose new rate lies within a byte of the cap
+  function automatic bit rate_near_cap(ctx_word_t word, held_t held, bit usage_dropped);
+    longint estimate;
+    if (!held.has_usage || usage_dropped || !word.context_word.active) return 1'b0;
+    if (held.used == 0 && held.idle == 0) return 1'b0;
+    if (held.idle != 0) estimate = longint'(held.rate_step);
+    else
+      estimate = longint'(word.request_word.rate) + longint'(word.request_word.rate >> 1) +
+          longint'(held.rate_step);
+    estimate = estimate - longint'(word.context_word.pred_cap);
+    return estimate >= -1 && estimate <= 1;
+  endfunction
+
+  // The sums that the buffer sends with the records
+  function automatic held_sums_t held_sums(held_t held);
+    held_sums_t sums;
+    longint usage;
+    usage = longint'(held.used) + longint'(held.idle);
+    sums.usage = (BYTES_W + 1)'(usage);
+    sums.report_usage = (REPORT_W + 1)'(longint'(held.report_bytes) + usage);
+    return sums;
   endfunction
 
   // TRANSACTION
@@ -536,6 +572,7 @@ package tb_ctx_pkg;
     bit held_report_dropped[NUM_PORTS][ALLOCS_PER_PORT];
     bit held_usage_dropped[NUM_PORTS][ALLOCS_PER_PORT];
     int held_made;
+    int held_at_cap;
     int held_folds;
     int held_releases;
     int held_drops;
@@ -621,6 +658,7 @@ package tb_ctx_pkg;
       first_cycle_requests = 0;
       responses_checked = 0;
       held_made = 0;
+      held_at_cap = 0;
       held_folds = 0;
       held_releases = 0;
       held_drops = 0;
@@ -660,6 +698,7 @@ package tb_ctx_pkg;
     // makes one only while no write of the word is in flight.
     function bit hold_records(int bank, int local_index);
       ctx_word_t word;
+      ctx_word_t applied;
       held_t held;
       bit report_dropped;
       bit usage_dropped;
@@ -669,7 +708,9 @@ package tb_ctx_pkg;
       end
       word = model.peek(bank, local_index);
       held = random_held(word);
-      word = held_applied(word, held, report_dropped, usage_dropped);
+      applied = held_applied(word, held, report_dropped, usage_dropped);
+      held_at_cap += int'(rate_near_cap(word, held, usage_dropped));
+      word = applied;
       model.poke(bank, local_index, word);
       held_valid[bank][local_index] = 1'b1;
       held_records[bank][local_index] = held;
@@ -1135,6 +1176,7 @@ endpackage
 module tb_ctx;
   import sgn_pkg::*;
   import sgn_rpt_pkg::held_t;
+  import sgn_rpt_pkg::held_sums_t;
   import tb_ctx_pkg::*;
   import sgn_unit_pkg::fail;
 
@@ -1340,6 +1382,8 @@ module tb_ctx;
       held.hit[bank] <= rst_n && look_found[bank];
       held.records[bank] <= look_found[bank] ? buffer_records[bank][held.look_local[bank]] :
           held_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
+      held.sums[bank] <= look_found[bank] ? held_sums(buffer_records[bank][held.look_local[bank]]) :
+          held_sums_t'({$urandom(), $urandom()});
     end
   end
 
@@ -1872,6 +1916,8 @@ module tb_ctx;
              scoreboard.held_made, scoreboard.held_folds, scoreboard.held_releases, scoreboard.held_drops);
     if (scoreboard.held_made < 100 || scoreboard.held_releases < 50 || scoreboard.held_drops < 20)
       fail("too few held entries, releases or dropped records");
+    $display("tb_ctx: %0d held usage records set a rate within a byte of its cap",
+             scoreboard.held_at_cap);
     check_node_coverage();
     $display("tb_ctx: %0d responses checked, %0d resets under traffic",
              scoreboard.responses_checked, scoreboard.traffic_resets);

@@ -563,6 +563,15 @@ module tb_rpt;
       logic usage_dropped;
       alloc_word_t folded;
       found = rst_n && held.hit[p] && look_q_read[p];
+      if (rst_n && held.hit[p]) begin
+        longint usage;
+        usage = longint'(held.records[p].used) + longint'(held.records[p].idle);
+        if (longint'(held.sums[p].usage) != usage ||
+            longint'(held.sums[p].report_usage) != longint'(held.records[p].report_bytes) + usage)
+          fail($sformatf("port %0d answered sums %0d and %0d for used %0d, idle %0d, report %0d", p,
+                         held.sums[p].usage, held.sums[p].report_usage, held.records[p].used,
+                         held.records[p].idle, held.records[p].report_bytes));
+      end
       report_dropped = 1'b0;
       usage_dropped = 1'b0;
       folded = look_q_base[p];
