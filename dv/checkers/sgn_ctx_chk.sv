@@ -132,9 +132,10 @@ module sgn_ctx_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     merge_valid && merge_ready && !req_ready[MERGE] |=> merge_skid_valid);
 
+  // The reset clears the answer flop, whatever the statistics side offered in that cycle.
   stat_answer_registered :
   assert property (@(posedge clk) disable iff (!rst_n) indirect_stat_valid == $past(
-      stat_rsp_valid
+      stat_rsp_valid && rst_n
   ));
 
   // INDIRECT PROGRESS
