@@ -122,7 +122,9 @@ the bank has taken it. Ingest tells from that ready when a write of its own has 
 A statistics read waits in the indirect entry, which names its Alloc-ID to the calendar, the
 calendar's release follows the bank's take by a cycle, and the answer of ``sgn_stat`` is
 registered on its way to ``sgn_regs``. The report buffer answers a bank's lookup a cycle later,
-in the stage where the bank applies the records.
+in the stage where the bank applies the records. Behind its answer flop it adds the used and idle
+bytes, and the report bytes to that sum, and sends both with the records, so each path from the
+answer into the bank passes one adder after the input delay.
 ``sgn_stat`` takes the event of each source into a flop of its own, so its ready depends only on
 that flop and the queue. The flops enter the queue in the order taken, the bank's event first
 when both came in one cycle. Either source alone still passes one event a cycle, and steady

@@ -203,7 +203,7 @@ says current where the unit's RTL has not changed since the figure was measured.
 | --- | ---: | ---: | ---: | ---: | --- |
 | `sgn_rpt` | 588,643 (before buffering) | 0 | not timed | not timed | current |
 | `sgn_cal` | 250,359 at its layout size | 136 | -276.5 ps (`inserts_held` to `walk.ready`, through the unit), +304.5 ps between its own flops | +6.5 ps | current, `make synth-unit UNIT=sgn_cal` at its layout size |
-| `sgn_ctx` | 213,512 | 160 | +204.9 ps | +3.4 ps | `1b3fb5c`, before the node bytes, with 30% outside each port (at its layout size the current RTL has -99.7 ps and +15.9 ps, `make synth-unit UNIT=sgn_ctx`) |
+| `sgn_ctx` | 213,512 | 160 | +204.9 ps | +3.4 ps | `1b3fb5c`, before the node bytes, with 30% outside each port (at its layout size `42a631d`, the current RTL, has +132.7 ps and +15.9 ps, `make synth-unit UNIT=sgn_ctx`) |
 | `sgn_sur` | 210,445 | 45 | +554.0 ps | +16.2 ps | `f3e9292`, before the colorless look-up was registered, slacks `1b3fb5c`, with 30% outside each port |
 | `sgn_grant` | 136,237 | 116 | +647.0 ps | +10.9 ps | current, with 30% outside each port |
 | `sgn_gtd` | 103,935 | 0 | +7.3 ps | +15.9 ps | current |
@@ -235,7 +235,6 @@ and its synthesis at that size, with the synthesis, layout and gate-level flows.
 ## Known issues
 
 - Paths that run from a unit input straight to an output remain in `sgn_cal`, `sgn_rpt` and `sgn_seq`, and in partitions of `sgn_cal`, `sgn_rpt` and `sgn_grant` (*Implementation notes*, Cuts), so those units and partitions fail WC setup under the cut budget until each path is registered on one side.
-- The report buffer answers a lookup from a flop, and the bank of `sgn_ctx` applies the records to the word read from its RAM in the stage that receives the answer, so at its layout size `make synth-unit UNIT=sgn_ctx` misses WC setup by 99.7 ps from `held.records` through that step (depth 27) into `s3_old`, with half the period taken outside the port.
 - `make synth` has not timed the joined netlist, and `sgn_rpt` and `sgn_ctx` have no full-size timing of the current RTL, because `sgn_rpt` takes 89 processor-minutes, about 40 of them in ABC on its flat report buffer.
 - Four outputs of `sgn_cal` are decoded in the cycle of the inputs they depend on (`walk.ready` and `commit.ready` from both requests and `inserts_held`, `walk.inserts_pending` from `inserts_held`, and the SImax-miss error pulse from `stat.ready`), so under the cut budget `make synth-unit UNIT=sgn_cal` misses WC setup by 276.5 ps on them, while its paths between its own flops pass by 304.5 ps.
 - Under the cut budget, layout passes for `sgn_act` only. `sgn_seq` misses WC setup by 267.7 ps on its through-path from `ingest.busy` to `tick.commit_valid`, and `sgn_pred` misses BC hold by 5.6 ps from `note.entry` into its note RAM, whose 50 ps macro hold the flow's hold repair did not cover (`make pnr`). `sgn_regs` was still in detailed routing on its 20% core (1,447 violations after two iterations) when it was last laid out, with 30% outside each port, after its 40% core stopped with 6,754.
