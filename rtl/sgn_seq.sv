@@ -214,13 +214,16 @@ module sgn_seq
   // A hold starts in the cycle after the cutoff or after the commit is picked, and keeps back the
   // records taken from that decision on. The commit or job starts once busy shows that every record
   // taken before it has been applied, including those that were still in the FIFO.
+  // The commit request goes out in the cycle after busy is seen low, which keeps busy off
+  // commit_valid. Nothing of a held port raises busy again.
   logic commit_hold;
   logic commit_go;
+  logic commit_clear_q;  // busy was low in the last cycle, in SERVE_COMMIT
   logic commit_cut_q;
   logic [NUM_PORTS-1:0] job_cut_q;
 
   assign commit_hold = (serve_state_q == SERVE_COMMIT) || (serve_state_q == SERVE_COMMIT_WAIT);
-  assign commit_go   = (serve_state_q == SERVE_COMMIT) && !ingest.busy[serve_port_q];
+  assign commit_go   = (serve_state_q == SERVE_COMMIT) && commit_clear_q;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -275,9 +278,11 @@ module sgn_seq
       serve_last_q    <= '0;
       serve_count_q   <= '0;
       taken_q         <= 1'b0;
+      commit_clear_q  <= 1'b0;
       commit_cut_q    <= 1'b0;
     end else begin
       taken_q <= serve_state_q == SERVE_PREPARE;
+      commit_clear_q <= (serve_state_q == SERVE_COMMIT) && !ingest.busy[serve_port_q];
       commit_cut_q <= (serve_state_d == SERVE_COMMIT) && !commit_hold;
       serve_state_q <= serve_state_d;
       if ((serve_state_q == SERVE_IDLE) && pick_found) begin

@@ -193,10 +193,15 @@ module sgn_seq_chk
 
   // INGEST HOLD
   // A commit or a job starts only on a held port whose records taken before the hold are all
-  // applied, and the hold stays up until the commit is done or the list is sealed.
+  // applied, and the hold stays up until the commit is done or the list is sealed. The commit
+  // request follows the cycle that found them applied.
+  logic [NUM_PORTS-1:0] applied_before;  // held ports with every earlier record applied, last cycle
+
+  always_ff @(posedge clk) applied_before <= ingest_hold & ~ingest_busy;
+
   commit_on_idle_port :
   assert property (@(posedge clk) disable iff (!rst_n)
-    commit_valid |-> ingest_hold[commit_port] && !ingest_busy[commit_port]);
+    commit_valid |-> ingest_hold[commit_port] && applied_before[commit_port]);
 
   launch_on_idle_port :
   assert property (@(posedge clk) disable iff (!rst_n)
