@@ -40,6 +40,8 @@ module sgn_cal
   logic read_eligible;
   logic walk_start;
   logic commit_start;
+  logic walk_taken;
+  logic commit_taken;
   logic read_start;
   logic read_waiting;
   logic preempt;
@@ -47,7 +49,6 @@ module sgn_cal
   logic drain_stop;
   logic drain_issue;
   logic keep_wait;
-  logic hold_moves;
   logic [NODE_BYTES_W-1:0] keep_bytes;
 
   logic clock_enable;
@@ -145,11 +146,25 @@ module sgn_cal
   assign drain_issue = (mode == MODE_DRAIN) && !drain_stop && queue_head_valid && due_looked
       && place_ready && drain_room && !keep_wait;
 
-  assign walk.ready = walk_start;
-  assign commit.ready = commit_start;
+  // A walk or commit starts in the cycle it is taken, and its ready follows a cycle later from a
+  // flop, which keeps the request off its own ready. The source holds the request until then, and
+  // the mode has left MODE_IDLE, so the request is not taken twice. The sequencer adds the inserts
+  // held in the join itself, for the same reason.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_taken   <= 1'b0;
+      commit_taken <= 1'b0;
+    end else begin
+      walk_taken   <= walk_start;
+      commit_taken <= commit_start;
+    end
+  end
+
+  assign walk.ready = rst_n && walk_taken;
+  assign commit.ready = rst_n && commit_taken;
   assign walk.done = walk_done;
   assign commit.done = commit_done;
-  assign walk.inserts_pending = pending;
+  assign walk.inserts_pending = queued;
   assign sweep = mode == MODE_INIT;
   assign init_done = rst_n && (mode != MODE_INIT);
 
@@ -354,25 +369,33 @@ module sgn_cal
   // been linked by then. Those of a skipped job read their nodes again. A commit forgets the entry
   // of its Alloc-ID, so its re-insert and the fixed pass read what the commit wrote.
   sgn_cal_due u_due (
-      .clk            (clk),
-      .engine_clk     (engine_clk),
-      .rst_n          (rst_n),
-      .fill           (due_fill),
-      .fill_port      (walk_port),
-      .fill_local     (due_fill_local),
-      .fill_node      (rsp.node),
-      .drop_port      (walk_start),
-      .drop_port_index(walk.port),
-      .forget         (commit_start),
-      .forget_port    (commit.port),
-      .forget_local   (commit.local_index),
-      .take           (due_take),
-      .take_port      (due_port),
-      .take_local     (due_local),
-      .present        (due_present),
-      .hit_node       (due_node),
-      .hold_moves     (hold_moves),
-      .lookup         (node)
+      .clk                     (clk),
+      .engine_clk              (engine_clk),
+      .rst_n                   (rst_n),
+      .fill                    (due_fill),
+      .fill_port               (walk_port),
+      .fill_local              (due_fill_local),
+      .fill_node               (rsp.node),
+      .drop_port               (walk_start),
+      .drop_port_index         (walk.port),
+      .forget                  (commit_start),
+      .forget_port             (commit.port),
+      .forget_local            (commit.local_index),
+      .take                    (due_take),
+      .take_port               (due_port),
+      .take_local              (due_local),
+      .present                 (due_present),
+      .hit_node                (due_node),
+      .lookup_req_valid        (node.req_valid),
+      .lookup_req_port         (node.req_port),
+      .lookup_req_local        (node.req_local),
+      .lookup_rsp_valid        (node.rsp_valid),
+      .lookup_rsp_hit          (node.rsp_hit),
+      .lookup_rsp_fixed_service(node.rsp_fixed_service),
+      .lookup_rsp_service      (node.rsp_service),
+      .lookup_rsp_si_max       (node.rsp_si_max),
+      .lookup_rsp_offset       (node.rsp_offset),
+      .lookup_rsp_range        (node.rsp_range)
   );
 
   assign due_hit   = due_take && due_present;
@@ -415,8 +438,8 @@ module sgn_cal
   assign read_eligible = bytes.read_valid && read_waiting && !pending[bytes.read_port]
       && !node.words_open && !bytes.committing[bytes.read_port];
 
-  // Decoded from flops alone, because it passes through the walked-node table to the fixed pass.
-  assign hold_moves = read_waiting || (mode == MODE_READ);
+  // Decoded from flops alone, because it goes on to the fixed pass.
+  assign node.hold_moves = read_waiting || (mode == MODE_READ);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -624,10 +647,24 @@ module sgn_cal
   assign stat.delta = '0;
 
   // ERRORS
+  // The miss is flagged a cycle after the statistics unit takes it, so that its ready does not
+  // run on into the error counters.
+  logic [NUM_PORTS-1:0] miss_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      miss_taken <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        miss_taken[port] <= miss_pop && (stat.port == PORT_W'(port));
+      end
+    end
+  end
+
   always_comb begin
     err.pulse = '0;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      err.pulse[port][ERR_MISS]   = miss_pop && (stat.port == PORT_W'(port));
+      err.pulse[port][ERR_MISS]   = miss_taken[port];
       err.pulse[port][ERR_QUEUE]  = overflow[port];
       err.pulse[port][ERR_BUDGET] = place_over_budget && (place_retire_port == PORT_W'(port));
     end

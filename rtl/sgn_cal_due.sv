@@ -28,8 +28,16 @@ module sgn_cal_due
     output node_t               hit_node,
 
     // LOOKUP BY THE FIXED PASS
-    input logic        hold_moves,  // a statistics read waits
-    sgn_node_if.server lookup
+    input  logic                        lookup_req_valid,
+    input  logic          [ PORT_W-1:0] lookup_req_port,
+    input  logic          [LOCAL_W-1:0] lookup_req_local,
+    output logic                        lookup_rsp_valid,
+    output logic                        lookup_rsp_hit,
+    output node_service_t               lookup_rsp_fixed_service,
+    output service_e                    lookup_rsp_service,
+    output logic          [   SI_W-1:0] lookup_rsp_si_max,
+    output logic          [   SI_W-1:0] lookup_rsp_offset,
+    output logic          [RANGE_W-1:0] lookup_rsp_range
 );
 
   localparam int unsigned DEPTH = DUE_DEPTH;
@@ -75,10 +83,9 @@ module sgn_cal_due
 
   assign take_present = take_match != '0;
 
-  // Every output of the table comes from a flop, apart from the hold that only passes through. The
-  // answer to a take lookup is therefore a cycle old, and the caller takes an entry only while the
-  // key and the table are those of the cycle before. The entry is cleared through the match of its
-  // own cycle.
+  // Every output of the table comes from a flop. The answer to a take lookup is therefore a cycle
+  // old, and the caller takes an entry only while the key and the table are those of the cycle
+  // before. The entry is cleared through the match of its own cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) present <= 1'b0;
     else present <= take_present;
@@ -146,15 +153,15 @@ module sgn_cal_due
       lookup_valid <= 1'b0;
       answer_valid <= 1'b0;
     end else begin
-      lookup_valid <= lookup.req_valid;
+      lookup_valid <= lookup_req_valid;
       answer_valid <= lookup_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (lookup.req_valid) begin
-      lookup_port  <= lookup.req_port;
-      lookup_local <= lookup.req_local;
+    if (lookup_req_valid) begin
+      lookup_port  <= lookup_req_port;
+      lookup_local <= lookup_req_local;
     end
   end
 
@@ -182,13 +189,12 @@ module sgn_cal_due
     end
   end
 
-  assign lookup.rsp_valid = answer_valid;
-  assign lookup.rsp_hit = answer_valid && answer_hit;
-  assign lookup.rsp_fixed_service = answer.fixed_service;
-  assign lookup.rsp_service = answer.service;
-  assign lookup.rsp_si_max = answer.si_max;
-  assign lookup.rsp_offset = answer.offset;
-  assign lookup.rsp_range = answer.range;
-  assign lookup.hold_moves = hold_moves;
+  assign lookup_rsp_valid = answer_valid;
+  assign lookup_rsp_hit = answer_valid && answer_hit;
+  assign lookup_rsp_fixed_service = answer.fixed_service;
+  assign lookup_rsp_service = answer.service;
+  assign lookup_rsp_si_max = answer.si_max;
+  assign lookup_rsp_offset = answer.offset;
+  assign lookup_rsp_range = answer.range;
 
 endmodule

@@ -9,6 +9,7 @@ module sgn_seq
 
     input logic [NUM_PORTS-1:0]              tick_valid,
     input logic [NUM_PORTS-1:0][FRAME_W-1:0] tick_frame,
+    input logic [NUM_PORTS-1:0]              inserts_held, // inserts of the port still in the join
 
     sgn_tick_if.sequencer   tick,
     sgn_ingest_if.sequencer ingest,
@@ -116,6 +117,7 @@ module sgn_seq
   logic [NUM_PORTS-1:0]                serve_eligible;
   logic [NUM_PORTS-1:0]                commit_eligible;
   logic [NUM_PORTS-1:0]                walk_eligible;
+  logic [NUM_PORTS-1:0]                inserts_pending;
   logic [NUM_PORTS-1:0]                lead_reached;
   logic [NUM_PORTS-1:0]                walk_due;
   logic [NUM_PORTS-1:0]                walk_parked;  // left for its lead or other commits
@@ -162,6 +164,9 @@ module sgn_seq
   // A waiting walk goes at its lead, or at once when its port's job or a newer tick waits for it.
   // Commits go ahead of every walk of another port, including the walk that would follow a commit
   // at once, so a commit waits for at most one service in progress and one commit of each port.
+  // An insert is pending from the join to its placement, with the calendar's count from its queue.
+  assign inserts_pending = walk.inserts_pending | inserts_held;
+
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       logic [CYCLE_W:0] lead_age;
@@ -172,9 +177,9 @@ module sgn_seq
       walk_due[p] = walk_waiting_q[p] && lead_reached[p];
       walk_parked[p] = commit_finished && (serve_count_q != '0) && !walk_now &&
           (serve_port_q == PORT_W'(p));
-      commit_eligible[p] = !walk.inserts_pending[p] && work_pending_q[p] && !walk_waiting_q[p] &&
+      commit_eligible[p] = !inserts_pending[p] && work_pending_q[p] && !walk_waiting_q[p] &&
           (!job_outstanding_q[p] || !job_walked_q[p]);
-      walk_eligible[p] = !walk.inserts_pending[p] && walk_due[p];
+      walk_eligible[p] = !inserts_pending[p] && walk_due[p];
     end
     serve_eligible = (commit_eligible != '0) ? commit_eligible : walk_eligible;
 

@@ -170,16 +170,17 @@ module sgn_top
 
   // SEQUENCER
   sgn_seq u_seq (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cfg       (cfg.user),
-      .tick_valid(tick_valid),
-      .tick_frame(tick_frame),
-      .tick      (tick.sequencer),
-      .ingest    (ingest.sequencer),
-      .walk      (walk.source),
-      .job       (job.sequencer),
-      .err       (seq_err.source)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg.user),
+      .tick_valid  (tick_valid),
+      .tick_frame  (tick_frame),
+      .inserts_held(inserts_held),
+      .tick        (tick.sequencer),
+      .ingest      (ingest.sequencer),
+      .walk        (walk.source),
+      .job         (job.sequencer),
+      .err         (seq_err.source)
   );
 
   // CALENDAR

@@ -9,6 +9,7 @@ bind sgn_cal sgn_cal_chk u_cal_chk (
     .draining(mode == MODE_DRAIN),
     .walk_valid(walk.valid),
     .walk_ready(walk.ready),
+    .walk_start(walk_start),
     .walk_payload({walk.port, walk.first_frame, walk.count}),
     .walk_port(walk.port),
     .walk_first_frame(walk.first_frame),
@@ -23,6 +24,7 @@ bind sgn_cal sgn_cal_chk u_cal_chk (
     .insert_entry(push_entry),
     .commit_valid(commit.valid),
     .commit_ready(commit.ready),
+    .commit_start(commit_start),
     .commit_payload({
       commit.op,
       commit.port,

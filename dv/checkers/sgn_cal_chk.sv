@@ -20,6 +20,7 @@ module sgn_cal_chk
     // WALK
     input logic                      walk_valid,
     input logic                      walk_ready,
+    input logic                      walk_start,
     input logic [WALK_PAYLOAD_W-1:0] walk_payload,
     input logic [        PORT_W-1:0] walk_port,
     input logic [       FRAME_W-1:0] walk_first_frame,
@@ -38,6 +39,7 @@ module sgn_cal_chk
     // COMMIT
     input logic                        commit_valid,
     input logic                        commit_ready,
+    input logic                        commit_start,
     input logic [COMMIT_PAYLOAD_W-1:0] commit_payload,
     input logic [          PORT_W-1:0] commit_port,
     input logic                        commit_done,
@@ -124,8 +126,9 @@ module sgn_cal_chk
   logic [CATCHUP_W-1:0] walked_count;
   logic [CATCHUP_W-1:0] slots_done;  // slots of the open walk that are finished
 
-  assign walk_accept   = walk_valid && walk_ready;
-  assign commit_accept = commit_valid && commit_ready;
+  // A request is taken in the cycle it starts, and ready follows in the next
+  assign walk_accept   = walk_start;
+  assign commit_accept = commit_start;
 
   // A commit that counts a miss waits for the statistics queue, so those cycles do not count.
   assign stat_stalled  = stat_valid && !stat_ready;
@@ -154,6 +157,19 @@ module sgn_cal_chk
     stat_valid && !stat_ready |=> stat_valid && $stable(
       stat_payload
   ));
+
+  walk_ready_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_ready == $past(walk_start));
+
+  walk_taken_once :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_start |-> walk_valid && !walk_ready);
+
+  commit_ready_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_ready == $past(commit_start));
+
+  commit_taken_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_start |-> commit_valid && !commit_ready);
 
   ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !walk_ready && !insert_ready && !commit_ready);

@@ -7,8 +7,7 @@ module sgn_formal_cal_chk
     input logic rst_n,
 
     // WALK
-    input logic                 walk_valid,
-    input logic                 walk_ready,
+    input logic                 walk_start,
     input logic [   PORT_W-1:0] walk_port,
     input logic [  FRAME_W-1:0] walk_first_frame,
     input logic [CATCHUP_W-1:0] walk_count,
@@ -25,8 +24,7 @@ module sgn_formal_cal_chk
     input logic         [   SI_W-1:0] insert_offset,
 
     // COMMIT
-    input logic                     commit_valid,
-    input logic                     commit_ready,
+    input logic                     commit_start,
     input commit_op_e               commit_op,
     input logic       [ PORT_W-1:0] commit_port,
     input logic       [LOCAL_W-1:0] commit_local,
@@ -75,9 +73,10 @@ module sgn_formal_cal_chk
   logic [FRAME_W-1:0] walk_next[NUM_PORTS];  // frame after the last one walked
   logic walk_gap;
 
-  assign walk_accept = walk_valid && walk_ready;
+  // The calendar takes a walk or commit in the cycle it starts it, a cycle ahead of its ready.
+  assign walk_accept = walk_start;
   assign insert_accept = insert_valid && insert_ready;
-  assign commit_accept = commit_valid && commit_ready;
+  assign commit_accept = commit_start;
   assign due_mark = bits_valid && bits_set
       && (bits_maps[MAP_DUE_CARRY] || bits_maps[MAP_DUE_FIXED] || bits_maps[MAP_DUE_OTHER]);
   assign mark_linked = event_state[bits_port][bits_local] == EVENT_LINKED;

@@ -3,7 +3,7 @@ interface sgn_commit_if;
   import sgn_pkg::*;
 
   logic valid;
-  logic ready;
+  logic ready;  // a cycle after the calendar has started the commit
   commit_op_e op;
   logic [PORT_W-1:0] port;
   logic [LOCAL_W-1:0] local_index;

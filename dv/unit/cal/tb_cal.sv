@@ -129,6 +129,7 @@ module tb_cal;
   sgn_err_if err ();
 
   logic [NUM_PORTS-1:0] inserts_held;
+  logic [NUM_PORTS-1:0] inserts_pending;  // as the sequencer sees them, with the join's
   logic hold_channel;  // holds the join's output back from the calendar
 
   sgn_insert_mux u_join (
@@ -140,6 +141,7 @@ module tb_cal;
       .held      (inserts_held)
   );
 
+  assign inserts_pending = walk.inserts_pending | inserts_held;
   assign surplus.valid = 1'b0;
   assign insert.valid = joined.valid && !hold_channel;
   assign joined.ready = insert.ready && !hold_channel;
@@ -216,14 +218,16 @@ module tb_cal;
   end
 
   // MONITORS
-  // Everything is sampled in mid-cycle, after the inputs of the cycle have settled.
+  // Everything is sampled in mid-cycle, after the inputs of the cycle have settled. ERR_MISS
+  // follows the statistics handshake of its miss by a cycle.
+  bit [NUM_PORTS-1:0] misses_taken;
+
   function automatic void check_errors();
     for (int port = 0; port < NUM_PORTS; port++) begin
-      bit handshake;
-      handshake = stat.valid && stat.ready && (int'(stat.port) == port);
-      if (err.pulse[port][ERR_MISS] != handshake) begin
-        fail($sformatf("ERR_MISS pulse of port %0d does not match the statistics event", port));
+      if (err.pulse[port][ERR_MISS] != misses_taken[port]) begin
+        fail($sformatf("ERR_MISS pulse of port %0d does not follow the statistics event", port));
       end
+      misses_taken[port] = stat.valid && stat.ready && (int'(stat.port) == port);
       if (err.pulse[port][ERR_QUEUE]) queue_errors[port]++;
       if (err.pulse[port][ERR_BUDGET]) budget_errors[port]++;
       for (int cause = 0; cause < NUM_ERRS; cause++) begin
@@ -260,6 +264,8 @@ module tb_cal;
       end
       check_errors();
       if (stat.valid && stat.ready) check_miss();
+    end else begin
+      misses_taken = '0;
     end
   end
 
@@ -349,7 +355,7 @@ module tb_cal;
   // Due and random Alloc-IDs of a port that has no insert on its way.
   task automatic lookup_port(int port, int due[$]);
     int indices[$];
-    if (port_queued(port) || walk.inserts_pending[port]) return;
+    if (port_queued(port) || inserts_pending[port]) return;
     model.drained(port);
     indices = due;
     for (int extra = 0; extra < LOOKUP_EXTRA; extra++) begin
@@ -398,8 +404,8 @@ module tb_cal;
     if (u_dut.u_place.issue && ((u_dut.u_place.word_read & u_dut.u_place.word_cached) != '0)) begin
       cached_words++;
     end
-    if (walk.valid && walk.inserts_pending[walk.port]) walk_drain_waits++;
-    if (commit.valid && walk.inserts_pending[commit.port]) commit_drain_waits++;
+    if (walk.valid && inserts_pending[walk.port]) walk_drain_waits++;
+    if (commit.valid && inserts_pending[commit.port]) commit_drain_waits++;
     if ((commit.valid && inserts_held[commit.port]) || (walk.valid && inserts_held[walk.port])) begin
       held_waits++;
     end
@@ -485,7 +491,7 @@ module tb_cal;
     int waited;
     wait_port_posted(port);
     waited = 0;
-    while (walk.inserts_pending[port]) begin
+    while (inserts_pending[port]) begin
       @(posedge clk);
       waited++;
       if (waited > OP_TIMEOUT) fail($sformatf("inserts of port %0d never drained", port));
@@ -592,7 +598,7 @@ module tb_cal;
   task automatic wait_quiet();
     int waited;
     waited = 0;
-    while ((insert_items.size() != 0) || (walk.inserts_pending != '0) || stat.valid) begin
+    while ((insert_items.size() != 0) || (inserts_pending != '0) || stat.valid) begin
       @(posedge clk);
       waited++;
       if (waited > 4 * OP_TIMEOUT) fail("inserts or misses never drained");
@@ -794,7 +800,7 @@ module tb_cal;
       waited++;
       if (waited > OP_TIMEOUT) fail("walk never accepted");
     end while (!walk.ready);
-    accepted_at = cycle;
+    accepted_at = cycle - 1;  // the walk started a cycle ahead of its ready
     model.walk(port, first_frame, count, fires);
     check_model();
     settle();
