@@ -64,7 +64,8 @@ close to half a period, so a smaller share for either side would fail them.
 A path that runs from an input of a unit straight to one of its outputs is left no time and fails
 in that unit. Such a path crosses two cuts, and unit by unit it would otherwise pass while the
 joined path misses the clock. Each one must be registered on one side. The paths below remain,
-listed from the small build's netlist, and each fails in its unit or partition.
+and each fails in its unit or partition. The part of a unit outside its partitions is named after
+the unit (``sgn_cal_rest``).
 
 .. list-table::
    :header-rows: 1
@@ -73,9 +74,17 @@ listed from the small build's netlist, and each fails in its unit or partition.
    * - Unit or partition
      - From
      - To
-   * - ``sgn_cal``
-     - ``commit.valid``, ``commit.port``, ``walk.valid``, ``walk.port``, ``inserts_held``
-     - ``commit.ready``, ``walk.ready``, ``walk.inserts_pending``
+   * - ``sgn_cal_rest``
+     - ``walk.valid``, ``walk.port``, ``commit.valid``, ``commit.port``, ``inserts_held``
+     - ``drop_port`` and ``forget`` of ``u_due``
+   * - ``sgn_cal_rest``
+     - the queue head, ``present`` and ``hit_node`` of ``u_due``, ``op_ready`` and
+       ``miss_pending`` of ``u_place``
+     - ``take_port`` and ``take_local`` of ``u_due``, ``op_valid``, ``op`` and ``due_hit`` of
+       ``u_place``
+   * - ``sgn_cal_rest``
+     - ``push_ready`` of ``u_queue.u_fifo``, ``over_budget`` and ``retire_port`` of ``u_place``
+     - ``push_valid`` of ``u_queue.u_fifo``, ``insert.ready``, ``err.pulse``
    * - ``sgn_ctx``
      - requests of the four client ports, ``bytes.merge_valid``, ``bytes.lock``
      - ``req_ready`` of every client, ``bytes.merge_ready``, ``bytes.read_release``
@@ -86,12 +95,6 @@ listed from the small build's netlist, and each fails in its unit or partition.
    * - ``sgn_rpt``
      - ``held.look_valid``, ``held.look_local``
      - ``held.hit``, ``held.records``
-   * - ``sgn_seq``
-     - ``ingest.busy``
-     - ``tick.commit_valid``
-   * - ``sgn_cal_due`` (``u_due``)
-     - ``take``, ``take_port``, ``take_local``, ``hold_moves``
-     - ``hit``, ``hit_node``, ``present``, ``lookup.hold_moves``
    * - ``sgn_cal_place`` (``u_place``)
      - ``op_valid``, ``op``, ``due_hit``
      - ``busy``, ``due_take``, ``req``
@@ -107,6 +110,10 @@ listed from the small build's netlist, and each fails in its unit or partition.
    * - ``sgn_grant_ledger`` (``u_ledger``)
      - ``open``
      - ``alloc.req_ready``
+
+Nets that pass without logic from one partition of ``sgn_cal`` to another, or from a port of
+``sgn_cal`` to a partition (``due_take`` into ``u_due``, ``walk.port`` into ``u_due``), also run
+from port to port of ``sgn_cal_rest``.
 
 The reset is left out of this list. It reaches the valid and ready outputs of most units through
 one gate, which keeps a port from taking a transfer in reset, and it has its own input delay.
@@ -125,6 +132,15 @@ saw the hold is counted in ``words_open``.
 that flop and the queue. The flops enter the queue in the order taken, the bank's event first
 when both came in one cycle. Either source alone still passes one event a cycle, and steady
 traffic from both alternates them.
+
+``sgn_seq`` raises ``tick.commit_valid`` in the cycle after it finds ``ingest.busy`` low, so a
+commit starts a cycle later than the records require. The calendar starts a walk or a commit in
+the cycle it takes the request and raises ``walk.ready`` or ``commit.ready`` from a flop in the
+next cycle, while the source still holds the request. ``walk.inserts_pending`` covers the inserts
+in the calendar's queue and placement only, and ``sgn_seq`` adds those that the insert join still
+holds from ``inserts_held``. The SImax-miss pulse of ``sgn_cal`` follows its statistics handshake by
+a cycle. The walked-node table answers the fixed pass on ports of its own, and ``sgn_cal`` drives
+``node.hold_moves`` from its own flops beside it.
 
 Only the joined netlist of ``make synth`` times a path across cuts whole, with the top's own port
 delays and no budget at the cuts. The layouts give each piece of a path against its half of the
@@ -172,8 +188,8 @@ alone by ``make synth-unit UNIT=<unit> SGN_SIZE=full``. Paths of note in those r
   node RAM enable of a bank (``node_enable``). The table now registers the answer of its take
   lookup, and the drain issues the queue head only once that answer is the head's own, a cycle
   after the key, which the every-third-cycle issue of the placement hides. A statistics read looks
-  a cycle later for the same reason. Every output of ``u_due`` but the fixed pass's hold, which is
-  decoded from flops, now comes from a flop. The current RTL has not been timed.
+  a cycle later for the same reason. Every output of ``u_due`` now comes from a flop. The current
+  RTL has not been timed.
 * ``sgn_grant`` (``e7948ca``, the same RTL at ``215fe8e``). None of its worst paths runs through the
   ledger front.
 * ``sgn_pred`` (``e7948ca``, the same RTL at ``215fe8e``). It misses BC hold by 0.6 ps from

@@ -49,7 +49,7 @@ The passes of a job run one after another, and four joins (`sgn_ctx_mux`, `sgn_i
 `sgn_bitmap_mux` and `sgn_alloc_mux`) put them on one context port, insert channel, bitmap channel
 and ledger channel. No combinational path runs through a join. Some units still answer a request
 in the cycle it arrives, so a path from one unit's flop can run through another unit into a third
-(`commit.valid` of `sgn_regs` through the walk handshake of `sgn_cal` into `sgn_seq`). The SDC gives
+(a request of the context join through the arbitration of `sgn_ctx` to its ready). The SDC gives
 each side of a unit or partition boundary half the period, so such a path fails the timing of the
 unit it runs through, and the known issues list those that remain.
 
@@ -202,7 +202,7 @@ says current where the unit's RTL has not changed since the figure was measured.
 | unit | standard cells | RAM macros | WC setup slack | BC hold slack | design |
 | --- | ---: | ---: | ---: | ---: | --- |
 | `sgn_rpt` | 588,643 (before buffering) | 0 | not timed | not timed | current |
-| `sgn_cal` | 250,359 at its layout size | 136 | -276.5 ps (`inserts_held` to `walk.ready`, through the unit), +304.5 ps between its own flops | +6.5 ps | current, `make synth-unit UNIT=sgn_cal` at its layout size |
+| `sgn_cal` | 250,359 at its layout size | 136 | -276.5 ps (`inserts_held` to `walk.ready`, through the unit), +304.5 ps between its own flops | +6.5 ps | `e0b8413`, before its handshakes were registered, `make synth-unit UNIT=sgn_cal` at its layout size |
 | `sgn_ctx` | 213,512 | 160 | +204.9 ps | +3.4 ps | `1b3fb5c`, before the node bytes, with 30% outside each port (at its layout size the current RTL has -452.2 ps and +3.4 ps) |
 | `sgn_sur` | 210,445 | 45 | +554.0 ps | +16.2 ps | `f3e9292`, before the colorless look-up was registered, slacks `1b3fb5c`, with 30% outside each port |
 | `sgn_grant` | 136,237 | 116 | +647.0 ps | +10.9 ps | current, with 30% outside each port |
@@ -210,7 +210,7 @@ says current where the unit's RTL has not changed since the figure was measured.
 | `sgn_stat` | 35,332 | 112 | +342.9 ps | +16.1 ps | current |
 | `sgn_regs` | 27,909 | 16 | +326.2 ps | +15.9 ps | current |
 | `sgn_pred` | 17,328 | 4 | +331.8 ps | -0.6 ps | current |
-| `sgn_seq` | 15,686 | 0 | -168.2 ps | +15.9 ps | current |
+| `sgn_seq` | 15,424 | 0 | -45.1 ps (`job.sealed` into the job queue) | +15.9 ps | current |
 | `sgn_act` | 5,146 | 0 | +599.2 ps | +30.3 ps | current |
 | top and joins | 11,976 (with buffers) | 0 | not timed alone | not timed alone | `1b3fb5c`, before the node-byte wiring |
 
@@ -222,7 +222,7 @@ routing and the violations where detailed routing stopped. The design column rea
 | --- | --- | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: | --- |
 | `sgn_act` | full | 5,210 | 693.6 µm² | 16.1% | +404.1 ps | +50.2 ps | 0 | 0 | not measured (1.070 mW at the flow's default activity) | current |
 | `sgn_pred` | full | 16,810 and 4 macros | 3,815.1 µm² | 30.7% | +160.9 ps | -5.6 ps (`note.entry` into the note RAM) | 0 | 0 | not measured | current |
-| `sgn_seq` | full | 15,462 | 2,041.1 µm² | 31.6% | -267.7 ps (`ingest.busy` to `tick.commit_valid`, through the unit) | +21.6 ps | 0 | 0 | not measured | current |
+| `sgn_seq` | full | 15,462 | 2,041.1 µm² | 31.6% | -267.7 ps (`ingest.busy` to `tick.commit_valid`, through the unit) | +21.6 ps | 0 | 0 | not measured | `e0b8413`, before `tick.commit_valid` was registered |
 | `sgn_regs` | full | 29,979 and 16 macros | | 21.7% | +169.7 ps | +14.0 ps | 1,447 after the second iteration, still routing | | not measured | `a4c97c3`, before the address hit of `sgn_stat` was registered, 20% core with fenced macros |
 | `sgn_stat` | full | 37,407 and 112 macros | | 32.0% | +37.3 ps | +0.4 ps | stopped, 3,407 in the first iteration | | not measured | `a4c97c3`, before the address hit was registered, 30% core |
 
@@ -234,10 +234,10 @@ and its synthesis at that size, with the synthesis, layout and gate-level flows.
 
 ## Known issues
 
-- Paths that run from a unit input straight to an output remain in `sgn_cal`, `sgn_ctx`, `sgn_rpt` and `sgn_seq`, and in partitions of `sgn_cal`, `sgn_rpt` and `sgn_grant` (*Implementation notes*, Cuts), so those units and partitions fail WC setup under the cut budget until each path is registered on one side.
+- Paths that run from a unit input straight to an output remain in `sgn_ctx` and `sgn_rpt`, and in partitions of `sgn_cal`, `sgn_rpt` and `sgn_grant` (*Implementation notes*, Cuts), so those units and partitions fail WC setup under the cut budget until each path is registered on one side.
 - `make synth` has not timed the joined netlist, and `sgn_rpt` and `sgn_ctx` have no full-size timing of the current RTL, because `sgn_rpt` takes 89 processor-minutes, about 40 of them in ABC on its flat report buffer.
-- Four outputs of `sgn_cal` are decoded in the cycle of the inputs they depend on (`walk.ready` and `commit.ready` from both requests and `inserts_held`, `walk.inserts_pending` from `inserts_held`, and the SImax-miss error pulse from `stat.ready`), so under the cut budget `make synth-unit UNIT=sgn_cal` misses WC setup by 276.5 ps on them, while its paths between its own flops pass by 304.5 ps.
-- Under the cut budget, layout passes for `sgn_act` only. `sgn_seq` misses WC setup by 267.7 ps on its through-path from `ingest.busy` to `tick.commit_valid`, and `sgn_pred` misses BC hold by 5.6 ps from `note.entry` into its note RAM, whose 50 ps macro hold the flow's hold repair did not cover (`make pnr`). `sgn_regs` was still in detailed routing on its 20% core (1,447 violations after two iterations) when it was last laid out, with 30% outside each port, after its 40% core stopped with 6,754.
+- Under the cut budget, layout passes for `sgn_act` only. `sgn_seq` missed WC setup by 267.7 ps at `e0b8413` on its path from `ingest.busy` to `tick.commit_valid`, which the current RTL registers, and has not been laid out since. `sgn_pred` misses BC hold by 5.6 ps from `note.entry` into its note RAM, whose 50 ps macro hold the flow's hold repair did not cover (`make pnr`). `sgn_regs` was still in detailed routing on its 20% core (1,447 violations after two iterations) when it was last laid out, with 30% outside each port, after its 40% core stopped with 6,754.
+- `sgn_seq` misses WC setup by 45.1 ps in `make synth-unit UNIT=sgn_seq` on the path from `job.sealed` through the cutoff of the same cycle into the job queue, 30 cells behind the half period that its input takes.
 - `sgn_stat` has no layout after two attempts: on a 40% core one buffer found no site in its macro array, and on a 30% core detailed routing ran out of the machine's memory at 21 GB (3,407 violations in the first iteration, +37.3 ps and +0.4 ps after global routing).
 - `sgn_ctx` has no layout, because its 30% core left 417 µm of edge for 4,971 connected pins that need 597 µm, and its 15% core with fenced macros has not been run to the end.
 - `sgn_rpt`, `sgn_cal`, `sgn_grant`, `sgn_sur` and the partitions of `sgn_gtd` have not been laid out, and the walked-node table of `sgn_cal` alone has 137,496 cells, past what one partition routes.
