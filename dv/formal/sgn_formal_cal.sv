@@ -105,8 +105,9 @@ module sgn_formal_cal
   logic insert_accept;
   logic commit_open;
 
-  assign walk_accept = walk.valid && walk.ready;
-  assign commit_accept = commit.valid && commit.ready;
+  // The calendar takes a walk or commit in the cycle it starts it, a cycle ahead of its ready.
+  assign walk_accept = u_cal.walk_start;
+  assign commit_accept = u_cal.commit_start;
   assign insert_accept = insert.valid && insert.ready;
 
   // The first frame sits just below the wrap of the frame number, so every run crosses it.
