@@ -128,7 +128,9 @@ long: $(BUILD)/tb/Vtb_top
 # pointer while every other run passed.
 elab:
 	@mkdir -p $(BUILD)
-	$(call stage_time,elab) BUILD=$(BUILD) YOSYS_MAX_THREADS=1 $(YOSYS) -q -l $(BUILD)/elab.log -c syn/elab.tcl
+	$(call stage_time,elab) BUILD=$(BUILD) YOSYS_MAX_THREADS=1 SGN_UNITS="$(SYN_UNITS)" \
+	  $(foreach unit,$(SGN_PARTITIONED),SGN_PARTITIONS_$(unit)="$(call sgn_instances,$(unit))") \
+	  $(YOSYS) -q -l $(BUILD)/elab.log -c syn/elab.tcl
 
 # MUTANTS
 # The unit copies are coverage builds that start from the compiler cache that the regression's

@@ -63,8 +63,14 @@ close to half a period, so a smaller share for either side would fail them.
 
 A path that runs from an input of a unit straight to one of its outputs is left no time and fails
 in that unit. Such a path crosses two cuts, and unit by unit it would otherwise pass while the
-joined path misses the clock. Each one must be registered on one side. The paths below remain,
-listed from the small build's netlist, and each fails in its unit or partition.
+joined path misses the clock. Each one must be registered on one side. The paths below remain at
+full size.
+
+``make elab`` keeps the hierarchy, cuts out every unit of ``make synth``, every partition and the
+rest of each partitioned unit as ``make pnr`` does, and lists each input port whose logic reaches an
+output port without passing a flop, a RAM macro or the clock gate. It fails on a path that
+``syn/through_paths.txt`` does not list under a comment giving its reason, and on a listed path that
+it no longer finds, so a registered path must leave the list.
 
 .. list-table::
    :header-rows: 1
@@ -76,8 +82,11 @@ listed from the small build's netlist, and each fails in its unit or partition.
    * - ``sgn_cal``
      - ``commit.valid``, ``commit.port``, ``walk.valid``, ``walk.port``, ``inserts_held``
      - ``commit.ready``, ``walk.ready``, ``walk.inserts_pending``
+   * - ``sgn_cal``
+     - ``stat.ready``
+     - ``err.pulse`` (the SImax-miss pulse)
    * - ``sgn_ctx``
-     - requests of the four client ports, ``bytes.merge_valid``, ``bytes.lock``
+     - requests of the four client ports, ``bytes.merge_valid``, ``bytes.merge_port``, ``bytes.lock``
      - ``req_ready`` of every client, ``bytes.merge_ready``, ``bytes.read_release``
    * - ``sgn_ctx``
      - ``indirect_port.req_port``, ``indirect_port.req_local``, ``stat.rsp_valid``, ``stat.rsp_data``
@@ -86,27 +95,57 @@ listed from the small build's netlist, and each fails in its unit or partition.
    * - ``sgn_rpt``
      - ``held.look_valid``, ``held.look_local``
      - ``held.hit``, ``held.records``
+   * - ``sgn_rpt``
+     - ``ingest.job_hold``, ``ingest.job_cut``, ``ingest.commit_hold``, ``ingest.commit_cut``
+     - ``ingest.busy``
    * - ``sgn_seq``
      - ``ingest.busy``
      - ``tick.commit_valid``
    * - ``sgn_cal_due`` (``u_due``)
-     - ``take``, ``take_port``, ``take_local``, ``hold_moves``
-     - ``hit``, ``hit_node``, ``present``, ``lookup.hold_moves``
+     - ``hold_moves``
+     - ``lookup.hold_moves`` (wired through)
    * - ``sgn_cal_place`` (``u_place``)
      - ``op_valid``, ``op``, ``due_hit``
      - ``busy``, ``due_take``, ``req``
+   * - ``sgn_cal_rest``
+     - the requests and ``inserts_held`` as in ``sgn_cal``, ``stat.ready``, ``insert.valid``, the
+       queue's head, count and push ready, ``u_due.present``, ``u_due.hit_node``, ``u_place.due_take``, ``u_place.op_ready``,
+       ``u_place.miss_pending``, ``u_place.over_budget``, ``u_place.retire_port``
+     - the outputs as in ``sgn_cal``, ``err.pulse``, ``insert.ready``, the queue's push valid and pop
+       ready, ``u_due.drop_port``, ``u_due.forget``, ``u_due.take_port``, ``u_due.take_local``,
+       ``u_place.op_valid``, ``u_place.op``, ``u_place.due_hit``
    * - ``sgn_rpt_held`` (``u_held``)
-     - the query and look-up inputs, ``banks.writing``, ``port_held``
-     - the query and look-up answers, ``orphan_valid``
+     - the query and look-up inputs, ``banks.writing``, ``port_held``, ``drop_blocked``
+     - the query and look-up answers, ``orphan_valid``, ``drop_pulse``
    * - ``sgn_rpt_ingest`` (``u_ingest``)
-     - the query answers of ``u_held``, ``ctx.req_ready``, ``ingest.hold``
-     - ``close_valid``, ``put_valid``, ``orphan_take``, ``orphan_port``
-   * - ``sgn_rpt_take`` (``u_ingest/u_take``)
-     - ``hold``, ``orphan_valid``, ``rpt_valid``, ``usg_valid``, ``pop_done``
-     - ``active``, ``orphan_take``, ``orphan_port``
+     - the query answers of ``u_held``, ``ctx.req_ready``, the pop outputs of ``u_take``,
+       ``u_take.busy``, ``drop_pulse``
+     - ``close_valid``, ``put_valid``, ``u_take.pop_done``, ``ingest.busy``, ``err.pulse``
+   * - ``sgn_rpt_ingest_take`` (``u_ingest/u_take``)
+     - ``job_hold``, ``job_cut``, ``commit_hold``, ``commit_cut``, ``orphan_valid``, ``rpt_valid``,
+       ``usg_valid``, ``pop_done``
+     - ``active``, ``busy``, ``orphan_take``, ``orphan_port``
+   * - ``sgn_rpt_rest``
+     - ``ffs.demand``, ``ffs.start_valid``, ``ingest.job_hold``, ``ingest.commit_hold``
+     - ``u_held.scan_valid``, ``u_held.port_held``
    * - ``sgn_grant_ledger`` (``u_ledger``)
      - ``open``
      - ``alloc.req_ready``
+   * - ``sgn_grant_rest``
+     - ``u_ledger.burst_count``, ``u_ledger.chain_next``, ``u_ledger.window_count``,
+       ``job.start``, ``job.port``, ``cfg.port_cfg``
+     - ``u_ledger.order_read``, ``u_ledger.chain_index``, ``u_ledger.chain_read``,
+       ``u_ledger.chain_follow``, ``u_ledger.start``, ``u_ledger.start_capacity``
+   * - ``sgn_gtd_rest``
+     - the heads of the posting and pending FIFOs, ``alloc.req_ready``, ``insert.ready``,
+       ``note.ready``, ``visit.ready``, ``ctx.rsp_valid``
+     - the pops and pushes of those FIFOs and of ``u_word_fifo``, the allocation, insert, note and
+       visit requests
+
+Each rest, and ``sgn_rpt_ingest`` around ``u_take``, also carries wires from a port straight to a
+pin of a partition cut from it, or from one partition's pin to another's (159 in all, in the list).
+The cut budget leaves them no time either, and a flop cannot remove a wire, so these partitions fail
+on them until their ports are budgeted apart.
 
 The reset is left out of this list. It reaches the valid and ready outputs of most units through
 one gate, which keeps a port from taking a transfer in reset, and it has its own input delay.

@@ -7,9 +7,10 @@ set build [expr {[info exists ::env(BUILD)] ? $::env(BUILD) : "build"}]
 
 # FRONT END
 # read_slang defines SYNTHESIS, so the RAM wrappers map onto the ASAP7 macros. Their pins follow the
-# platform's Liberty views and are declared here as black boxes.
+# platform's Liberty views and are declared here as black boxes. The hierarchy is kept, so that the
+# units and partitions can be cut apart, and flattened for the checks of the whole.
 read_verilog -lib syn/asap7_bb.v
-read_slang --top sgn_top {*}$sources
+read_slang --keep-hierarchy --top sgn_top {*}$sources
 
 hierarchy -check -top sgn_top
 yosys proc
@@ -35,8 +36,13 @@ if {$undriven > 0} {
 }
 
 opt_clean
+design -save elab
 
 # DRIVERS, LOOPS AND LATCHES
 # check -assert fails on multiple drivers and combinational loops. No latch is intended anywhere.
+flatten
 check -assert
 select -assert-none {*/t:$dlatch} {*/t:$adlatch} {*/t:$dlatchsr}
+
+# PATHS ACROSS CUTS
+source syn/cuts.tcl

@@ -105,7 +105,7 @@ make lint test elab coverage formal mutants
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size build and the small build (`SGN_SMALL`: 2 ports of 4 Alloc-IDs, an 8-slot wheel) |
 | `make test` | runs `dv/tests/regress.txt` with assertions on, from random initial state on fixed seeds, on coverage builds except the rows marked `plain`, and a test in `dv/tests/known_failures.txt` does not fail the run |
-| `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
+| `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net, or on a path from a unit or partition input straight to an output that `syn/through_paths.txt` does not list |
 | `make coverage` | checks every RTL file against 90% of lines and branches, at the top level or in its unit testbench, and the test plan's cover points |
 | `make formal` | runs the proofs of `dv/formal/` at the small build, `FORMAL_JOBS` tasks at a time |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its tests until one kills it |
@@ -234,7 +234,8 @@ and its synthesis at that size, with the synthesis, layout and gate-level flows.
 
 ## Known issues
 
-- Paths that run from a unit input straight to an output remain in `sgn_cal`, `sgn_ctx`, `sgn_rpt` and `sgn_seq`, and in partitions of `sgn_cal`, `sgn_rpt` and `sgn_grant` (*Implementation notes*, Cuts), so those units and partitions fail WC setup under the cut budget until each path is registered on one side.
+- Paths that run from a unit input straight to an output remain in `sgn_cal`, `sgn_ctx`, `sgn_rpt` and `sgn_seq`, and in partitions of `sgn_cal`, `sgn_rpt`, `sgn_grant` and `sgn_gtd` (`syn/through_paths.txt`, *Implementation notes*, Cuts), so those units and partitions fail WC setup under the cut budget until each path is registered on one side.
+- The rest of each partitioned unit, and `sgn_rpt_ingest` around `u_take`, carry 159 wires from a port straight to a partition pin, which the cut budget leaves no time and no flop can remove, so their layouts fail setup on them until such ports are budgeted apart.
 - `make synth` has not timed the joined netlist, and `sgn_rpt` and `sgn_ctx` have no full-size timing of the current RTL, because `sgn_rpt` takes 89 processor-minutes, about 40 of them in ABC on its flat report buffer.
 - Four outputs of `sgn_cal` are decoded in the cycle of the inputs they depend on (`walk.ready` and `commit.ready` from both requests and `inserts_held`, `walk.inserts_pending` from `inserts_held`, and the SImax-miss error pulse from `stat.ready`), so under the cut budget `make synth-unit UNIT=sgn_cal` misses WC setup by 276.5 ps on them, while its paths between its own flops pass by 304.5 ps.
 - Under the cut budget, layout passes for `sgn_act` only. `sgn_seq` misses WC setup by 267.7 ps on its through-path from `ingest.busy` to `tick.commit_valid`, and `sgn_pred` misses BC hold by 5.6 ps from `note.entry` into its note RAM, whose 50 ps macro hold the flow's hold repair did not cover (`make pnr`). `sgn_regs` was still in detailed routing on its 20% core (1,447 violations after two iterations) when it was last laid out, with 30% outside each port, after its 40% core stopped with 6,754.
