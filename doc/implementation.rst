@@ -181,7 +181,12 @@ Synthesis
   (``syn/unit_blackboxes.tcl``).
 * Each unit netlist is renamed to the module that the top instantiates, and the netlists are
   joined.
-* ``syn/timing.tcl`` times the joined netlist at WC and BC, so every path between units is timed.
+* ``syn/timing.tcl`` reads the joined netlist once, with the SDC of the top, and times it at WC
+  and BC. The port delays then apply to the top's own ports, and no cut between units is budgeted,
+  so every path between units is timed whole. It gives the slack before and after buffering and
+  resizing.
+
+``make synth-join`` repeats the last two steps on the netlists already made.
 
 A part that has finished is not run again unless its sources change. We split the run this way
 because one synthesis of the whole maps the units one after another and takes hours.

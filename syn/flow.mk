@@ -30,24 +30,35 @@ SYN_GLUE_WORK = $(SYN_WORK)/glue
 SYN_UNIT_NETLIST = $(SYN_UNIT_WORK)/results/asap7/$(1)/base/1_2_yosys.v
 SYN_GLUE_NETLIST = $(SYN_GLUE_WORK)/results/asap7/sgn_top/base/1_2_yosys.v
 SYN_JOINED = $(SYN_WORK)/joined
+SYN_JOINED_RESULTS = $(SYN_WORK)/results/asap7/sgn_top/base
 
+.PHONY: synth-join
 synth: syn-setup
-	@rm -f $(SYN_WORK)/sgn_top_synth.txt
-	@mkdir -p $(SYN_UNIT_WORK) $(SYN_GLUE_WORK) $(SYN_JOINED)
+	@rm -f $(SYN_WORK)/sgn_top_joined.txt
+	@mkdir -p $(SYN_UNIT_WORK) $(SYN_GLUE_WORK)
 	@date +%s > $(SYN_WORK)/sgn_top_synth.start
 	$(MAKE) --no-print-directory -j$(SYN_JOBS) synth-parts
+	$(MAKE) --no-print-directory synth-join
+	@echo "wall time $$(( ($$(date +%s) - $$(cat $(SYN_WORK)/sgn_top_synth.start)) / 60 )) min" >> $(SYN_WORK)/sgn_top_joined.txt
+	@cat $(SYN_WORK)/sgn_top_joined.txt
+
+# The joined netlist is read once, by the timing script itself, with the SDC of the top, whose port
+# delays then apply to the top's ports alone and no cut between units is budgeted. The flow's own
+# synthesis step would copy the netlist and write a database of 1.7 million cells only for the
+# timing step to read it again. make synth-join alone times the netlists already on disk.
+synth-join: syn-setup
+	@rm -f $(SYN_WORK)/sgn_top_joined.txt
+	@mkdir -p $(SYN_JOINED) $(SYN_JOINED_RESULTS)
 	@for unit in $(SYN_UNITS); do \
 	  sed "s/^module $$unit(/module \\\\$$unit\$$sgn_top.u_$${unit#sgn_} (/" $(call SYN_UNIT_NETLIST,$$unit) \
 	    > $(SYN_JOINED)/$$unit.v; \
 	  grep -qF "module \\$$unit\$$sgn_top.u_$${unit#sgn_} (" $(SYN_JOINED)/$$unit.v || \
 	    { echo "synth: no module $$unit in its netlist"; exit 1; }; \
 	done
-	$(SYN_FLOW) DESIGN_NAME=sgn_top SYNTH_NETLIST_FILES="$(SYN_GLUE_NETLIST) $(foreach unit,$(SYN_UNITS),$(SYN_JOINED)/$(unit).v)" \
-	  synth > $(SYN_WORK)/sgn_top_synth.log 2>&1 || { tail -30 $(SYN_WORK)/sgn_top_synth.log; exit 1; }
-	$(SYN_FLOW) DESIGN_NAME=sgn_top $(call SYN_TIMING,synth) > $(SYN_WORK)/sgn_top_timing.log 2>&1 || \
+	cat $(SYN_GLUE_NETLIST) $(foreach unit,$(SYN_UNITS),$(SYN_JOINED)/$(unit).v) > $(SYN_JOINED_RESULTS)/1_2_yosys.v
+	cp syn/constraints.sdc $(SYN_JOINED_RESULTS)/1_2_yosys.sdc
+	$(SYN_FLOW) DESIGN_NAME=sgn_top $(call SYN_TIMING,joined) > $(SYN_WORK)/sgn_top_timing.log 2>&1 || \
 	  { tail -30 $(SYN_WORK)/sgn_top_timing.log; exit 1; }
-	@echo "wall time $$(( ($$(date +%s) - $$(cat $(SYN_WORK)/sgn_top_synth.start)) / 60 )) min" >> $(SYN_WORK)/sgn_top_synth.txt
-	@cat $(SYN_WORK)/sgn_top_synth.txt
 
 .PHONY: synth-parts $(addprefix synth-part-,$(SYN_UNITS)) synth-part-glue
 synth-parts: $(addprefix synth-part-,$(SYN_UNITS)) synth-part-glue

@@ -112,6 +112,7 @@ make lint test elab coverage formal mutants
 | `make long` | runs the full-length measurements of `dv/tests/regress_long.txt`: 2,000 frames of `surplus_random` on seeds 1 and 2 and of `fixed_guarantee` and `ingest_guarantee` on seed 1, and 1,000 frames of `surplus_fairness` |
 | `make synth` | synthesizes every unit and the top apart at full size, joins the netlists and times them at WC and BC |
 | `make synth-unit UNIT=<unit>` | synthesizes and times one unit, with half the period on each side of its interface ports |
+| `make synth-join` | joins the netlists of the last `make synth` and times them again at WC and BC |
 | `make pnr` | lays out each unit of `PNR_UNITS` with the OpenROAD flow and prints the layout table |
 | `make power` | reads the activity of `surplus_saturation` into the power report of each unit laid out at full size |
 | `make gate` | synthesizes the small build and runs the gate-level benches on the netlist and the RTL |
