@@ -181,10 +181,10 @@ Synthesis
   (``syn/unit_blackboxes.tcl``).
 * Each unit netlist is renamed to the module that the top instantiates, and the netlists are
   joined.
-* ``syn/timing.tcl`` reads the joined netlist once, with the SDC of the top, and times it at WC
-  and BC. The port delays then apply to the top's own ports, and no cut between units is budgeted,
-  so every path between units is timed whole. It gives the slack before and after buffering and
-  resizing.
+* ``syn/joined.tcl`` reads the joined netlist once in OpenSTA, with the SDC of the top, and times
+  it at WC and BC. The port delays then apply to the top's own ports, and no cut between units is
+  budgeted, so every path between units is timed whole. OpenROAD would first build a database of
+  the netlist, which took over 10 GB, so the slack is taken before buffering and resizing.
 
 ``make synth-join`` repeats the last two steps on the netlists already made.
 

@@ -30,7 +30,6 @@ SYN_GLUE_WORK = $(SYN_WORK)/glue
 SYN_UNIT_NETLIST = $(SYN_UNIT_WORK)/results/asap7/$(1)/base/1_2_yosys.v
 SYN_GLUE_NETLIST = $(SYN_GLUE_WORK)/results/asap7/sgn_top/base/1_2_yosys.v
 SYN_JOINED = $(SYN_WORK)/joined
-SYN_JOINED_RESULTS = $(SYN_WORK)/results/asap7/sgn_top/base
 
 .PHONY: synth-join
 synth: syn-setup
@@ -42,23 +41,25 @@ synth: syn-setup
 	@echo "wall time $$(( ($$(date +%s) - $$(cat $(SYN_WORK)/sgn_top_synth.start)) / 60 )) min" >> $(SYN_WORK)/sgn_top_joined.txt
 	@cat $(SYN_WORK)/sgn_top_joined.txt
 
-# The joined netlist is read once, by the timing script itself, with the SDC of the top, whose port
-# delays then apply to the top's ports alone and no cut between units is budgeted. The flow's own
-# synthesis step would copy the netlist and write a database of 1.7 million cells only for the
-# timing step to read it again. make synth-join alone times the netlists already on disk.
+# The joined netlist is read once by OpenSTA with the SDC of the top, whose port delays then apply to
+# the top's ports alone, so no cut between units is budgeted. OpenROAD would first build a database
+# of the netlist, which took over 10 GB before timing, so the slack is taken before buffering and
+# resizing. make synth-join alone times the netlists already on disk.
+STA ?= sta
+
 synth-join: syn-setup
 	@rm -f $(SYN_WORK)/sgn_top_joined.txt
-	@mkdir -p $(SYN_JOINED) $(SYN_JOINED_RESULTS)
+	@mkdir -p $(SYN_JOINED)
 	@for unit in $(SYN_UNITS); do \
 	  sed "s/^module $$unit(/module \\\\$$unit\$$sgn_top.u_$${unit#sgn_} (/" $(call SYN_UNIT_NETLIST,$$unit) \
 	    > $(SYN_JOINED)/$$unit.v; \
 	  grep -qF "module \\$$unit\$$sgn_top.u_$${unit#sgn_} (" $(SYN_JOINED)/$$unit.v || \
 	    { echo "synth: no module $$unit in its netlist"; exit 1; }; \
 	done
-	cat $(SYN_GLUE_NETLIST) $(foreach unit,$(SYN_UNITS),$(SYN_JOINED)/$(unit).v) > $(SYN_JOINED_RESULTS)/1_2_yosys.v
-	cp syn/constraints.sdc $(SYN_JOINED_RESULTS)/1_2_yosys.sdc
-	$(SYN_FLOW) DESIGN_NAME=sgn_top $(call SYN_TIMING,joined) > $(SYN_WORK)/sgn_top_timing.log 2>&1 || \
-	  { tail -30 $(SYN_WORK)/sgn_top_timing.log; exit 1; }
+	cat $(SYN_GLUE_NETLIST) $(foreach unit,$(SYN_UNITS),$(SYN_JOINED)/$(unit).v) > $(SYN_JOINED)/sgn_top.v
+	$(SYN_FLOW) DESIGN_NAME=sgn_top OPENROAD_EXE=$$(command -v $(STA)) SGN_JOINED_NETLIST=$(SYN_JOINED)/sgn_top.v \
+	  SGN_JOINED_REPORT=$(SYN_WORK)/sgn_top_joined.txt RUN_SCRIPT=$(abspath syn/joined.tcl) RUN_LOG_NAME_STEM=sgn_joined \
+	  run > $(SYN_WORK)/sgn_top_timing.log 2>&1 || { tail -30 $(SYN_WORK)/sgn_top_timing.log; exit 1; }
 
 .PHONY: synth-parts $(addprefix synth-part-,$(SYN_UNITS)) synth-part-glue
 synth-parts: $(addprefix synth-part-,$(SYN_UNITS)) synth-part-glue

@@ -4,23 +4,15 @@ set design $::env(DESIGN_NAME)
 set stage $::env(SGN_STAGE)
 
 # DESIGN
-# The joined netlist of make synth is read as Verilog, because a database of it would be written only
-# to be read back here.
-set unplaced [expr {$stage in {synth joined}}]
-if {$stage eq "joined"} {
-  load_design 1_2_yosys.v 1_2_yosys.sdc
-} elseif {$stage eq "synth"} {
+if {$stage eq "synth"} {
   load_design 1_synth.odb 1_synth.sdc
+  # rst_n drives every flop on one unbuffered net until placement buffers it. Its paths are timed after
+  # layout, so they would only hide the data paths here.
+  set_false_path -from [get_ports rst_n]
 } else {
   load_design 6_final.odb 6_final.sdc
   set_propagated_clock [all_clocks]
   read_spef $::env(RESULTS_DIR)/6_final.spef
-}
-
-# rst_n drives every flop on one unbuffered net until placement buffers it. Its paths are timed after
-# layout, so they would only hide the data paths here.
-if {$unplaced} {
-  set_false_path -from [get_ports rst_n]
 }
 
 # PORT DELAYS
@@ -124,7 +116,7 @@ foreach unit [lsort [dict keys $units]] {
 # because the repair of the joined netlist takes longest.
 # The reset net is left out of the repair, because its paths are not timed here and buffering its
 # fanout, every flop of the design, only adds to the longest step of the joined netlist.
-if {$unplaced} {
+if {$stage eq "synth"} {
   puts $report "\nbefore buffering and resizing"
   foreach corner $::env(CORNERS) {
     puts $report [format "%-6s  %16.1f  %15.1f" $corner \
@@ -183,7 +175,7 @@ if {$stage eq "final"} {
 
 # WORST PATHS
 set unit_ends {}
-if {$unplaced && $design eq "sgn_top"} {
+if {$stage eq "synth" && $design eq "sgn_top"} {
   foreach unit [lsort [dict keys $units]] {
     set ends [get_cells -quiet [list $unit/* $unit.*]]
     if {$unit ne $design && [llength $ends] > 0} {
