@@ -197,13 +197,20 @@ interface ports take the cut budget (*Cuts* below). The hold figures at those po
 of the full design. A unit with a layout size is built at that size unless ``SGN_SIZE=full`` is
 given.
 
-``make synth`` has not completed. On ``e7948ca`` its part for ``sgn_rpt`` ended with 588,643 cells
-before buffering, 156,914 of them in the report buffer (``u_held``), after 89 processor-minutes. ABC
-took 79 of them, about 40 on the flat report buffer. The other parts and the joined timing were
-then stopped, so no path between units has been timed. The RTL of ``sgn_rpt`` is the same at
-``215fe8e``. Since that run ``syn/config.mk`` maps ``sgn_rpt`` with the flow's area script, which maps each
-module once instead of repeating its resynthesis five times, and ``make synth`` has not been run
-again.
+On ``e0b8413`` the parts of ``make synth`` took 60 processor-minutes, 21 of them for ``sgn_rpt``
+with the flow's area script and 20 for ``sgn_cal``, and the joined timing took 5 processor-minutes
+and 8.3 GB. The joined netlist has 1,814,228 cells and 741 RAM macros before buffering. Its worst
+paths are these:
+
+* WC setup, -7.1 ps. The path starts at an indirect-space flop of ``sgn_regs``, crosses the request
+  arbiter of ``sgn_ctx`` (its listed through-path from the indirect port to the ingest port's ready)
+  and the ingest of ``sgn_rpt`` (from ``ctx.req_ready`` to ``u_take.pop_done``), and ends at the
+  count of a take FIFO, at depth 49. Every other unit ends its worst path with positive slack.
+* BC hold, -2.3 ps. A word flop of a ``sgn_cal`` bank drives its word RAM directly, and the macro
+  needs 50 ps of hold, which the hold repair of layout must provide.
+
+No buffer is added and no cell resized in the joined timing, so a net of high fanout keeps the slew
+of its driver there. BC setup has +1,039.2 ps and WC hold +29.2 ps.
 
 The README's synthesis table gives the cells of each part of ``make synth``, with each unit timed
 alone by ``make synth-unit UNIT=<unit> SGN_SIZE=full``. Paths of note in those runs:

@@ -194,26 +194,29 @@ reaches.
 | `service_grant_fits` | 8 | pass | 16 s |
 | `service_grant_listed` | 24 | pass | 75 s |
 
-Synthesis gives the cells of each unit's part of `make synth` at full size, with the unit timed
-alone by `make synth-unit UNIT=<unit> SGN_SIZE=full`. Slacks are after buffering and resizing, with
-half the period on each side of the unit's interface ports, unless the last column says they were
-measured with 30% of the period outside each port. The last column names the commit measured, or
-says current where the unit's RTL has not changed since the figure was measured.
+Synthesis gives the cells of each unit's part of `make synth` on `e0b8413`, before buffering. The
+slacks of a unit are those of `make synth-unit UNIT=<unit> SGN_SIZE=full`, the unit timed alone
+after buffering and resizing with half the period on each side of its interface ports, unless the
+last column says they were measured with 30% of the period outside each port. The last column names
+the commit of those slacks, or says current where the unit's RTL has not changed since. The joined
+netlist is timed whole by `make synth`, with the top's own port delays and no budget at the cuts,
+before buffering and resizing.
 
 | unit | standard cells | RAM macros | WC setup slack | BC hold slack | design |
 | --- | ---: | ---: | ---: | ---: | --- |
-| `sgn_rpt` | 588,643 (before buffering) | 0 | not timed | not timed | current |
-| `sgn_cal` | 250,359 at its layout size | 136 | -276.5 ps (`inserts_held` to `walk.ready`, through the unit), +304.5 ps between its own flops | +6.5 ps | current, `make synth-unit UNIT=sgn_cal` at its layout size |
-| `sgn_ctx` | 213,512 | 160 | +204.9 ps | +3.4 ps | `1b3fb5c`, before the node bytes, with 30% outside each port (at its layout size the current RTL has -452.2 ps and +3.4 ps) |
-| `sgn_sur` | 210,445 | 45 | +554.0 ps | +16.2 ps | `f3e9292`, before the colorless look-up was registered, slacks `1b3fb5c`, with 30% outside each port |
+| `sgn_rpt` | 739,817 | 0 | not timed alone | not timed alone | current |
+| `sgn_cal` | 291,837 | 288 | -276.5 ps (`inserts_held` to `walk.ready`, through the unit), +304.5 ps between its own flops | +6.5 ps | current, `make synth-unit UNIT=sgn_cal` at its layout size (250,359 cells and 136 macros) |
+| `sgn_ctx` | 218,569 | 160 | +204.9 ps | +3.4 ps | `1b3fb5c`, before the node bytes, with 30% outside each port (at its layout size the current RTL has -452.2 ps and +3.4 ps) |
+| `sgn_sur` | 210,534 | 45 | +554.0 ps | +16.2 ps | `1b3fb5c`, before the colorless look-up was registered, with 30% outside each port |
 | `sgn_grant` | 136,237 | 116 | +647.0 ps | +10.9 ps | current, with 30% outside each port |
 | `sgn_gtd` | 103,935 | 0 | +7.3 ps | +15.9 ps | current |
 | `sgn_stat` | 35,332 | 112 | +342.9 ps | +16.1 ps | current |
 | `sgn_regs` | 27,909 | 16 | +326.2 ps | +15.9 ps | current |
 | `sgn_pred` | 17,328 | 4 | +331.8 ps | -0.6 ps | current |
-| `sgn_seq` | 15,686 | 0 | -168.2 ps | +15.9 ps | current |
+| `sgn_seq` | 15,376 | 0 | -168.2 ps | +15.9 ps | current |
 | `sgn_act` | 5,146 | 0 | +599.2 ps | +30.3 ps | current |
-| top and joins | 11,976 (with buffers) | 0 | not timed alone | not timed alone | `1b3fb5c`, before the node-byte wiring |
+| top and joins | 12,208 | 0 | not timed alone | not timed alone | |
+| joined netlist | 1,814,228 | 741 | -7.1 ps (an indirect-space flop of `sgn_regs` through the request arbiter of `sgn_ctx` and the ingest of `sgn_rpt` into the count of a take FIFO, depth 49) | -2.3 ps (a word flop of a `sgn_cal` bank straight into its word RAM) | `e0b8413`, `make synth`, 60 processor-minutes for the parts and 5 for the joined timing |
 
 Layout by `make pnr PNR_UNITS=<unit>` at 2,083 ps, WC and BC after routing, and power by
 `make power` from `surplus_saturation`. A layout that stopped gives its figures after global
@@ -237,7 +240,7 @@ and its synthesis at that size, with the synthesis, layout and gate-level flows.
 
 - Paths that run from a unit input straight to an output remain in `sgn_cal`, `sgn_ctx`, `sgn_rpt` and `sgn_seq`, and in partitions of `sgn_cal`, `sgn_rpt`, `sgn_grant` and `sgn_gtd` (`syn/through_paths.txt`, *Implementation notes*, Cuts), so those units and partitions fail WC setup under the cut budget until each path is registered on one side.
 - The rest of each partitioned unit, and `sgn_rpt_ingest` around `u_take`, carry 159 wires from a port straight to a partition pin, which the cut budget leaves no time and no flop can remove, so their layouts fail setup on them until such ports are budgeted apart.
-- `make synth` has not timed the joined netlist, and `sgn_rpt` and `sgn_ctx` have no full-size timing of the current RTL, because `sgn_rpt` takes 89 processor-minutes, about 40 of them in ABC on its flat report buffer.
+- The joined netlist of `make synth` is timed before buffering and resizing only, because OpenROAD held 10 GB of it before timing. It misses WC setup by 7.1 ps on a path from `sgn_regs` through the listed through-paths of `sgn_ctx` and of the ingest of `sgn_rpt`, and BC hold by 2.3 ps into a word RAM of `sgn_cal`, whose 50 ps macro hold the hold repair of layout must cover. `sgn_rpt` has not been timed alone, and `sgn_ctx` has no full-size timing of the current RTL alone.
 - Four outputs of `sgn_cal` are decoded in the cycle of the inputs they depend on (`walk.ready` and `commit.ready` from both requests and `inserts_held`, `walk.inserts_pending` from `inserts_held`, and the SImax-miss error pulse from `stat.ready`), so under the cut budget `make synth-unit UNIT=sgn_cal` misses WC setup by 276.5 ps on them, while its paths between its own flops pass by 304.5 ps.
 - Under the cut budget, layout passes for `sgn_act` only. `sgn_seq` misses WC setup by 267.7 ps on its through-path from `ingest.busy` to `tick.commit_valid`, and `sgn_pred` misses BC hold by 5.6 ps from `note.entry` into its note RAM, whose 50 ps macro hold the flow's hold repair did not cover (`make pnr`). `sgn_regs` was still in detailed routing on its 20% core (1,447 violations after two iterations) when it was last laid out, with 30% outside each port, after its 40% core stopped with 6,754.
 - `sgn_stat` has no layout after two attempts: on a 40% core one buffer found no site in its macro array, and on a 30% core detailed routing ran out of the machine's memory at 21 GB (3,407 violations in the first iteration, +37.3 ps and +0.4 ps after global routing).
@@ -278,7 +281,7 @@ data corruption or hang. These items stand between main and the release:
 
 - the SImax node left due by skipped jobs, which reads as linked again after 32,768 walked slots,
 - the calendar hazards of a tick jump past the wheel and of a tick 32,768 frames behind, found by reading,
-- `make synth` completing, with the joined netlist timed at WC and BC,
+- the joined netlist of `make synth` meeting WC setup, which it misses by 7.1 ps before buffering,
 - every path from a unit or partition input straight to an output registered, so that each meets the cut budget,
 - `make pnr` of every unit, or of every partition of a unit too large to lay out whole,
 - the proofs but the seal's and the ledger's, which stay below one turn of the wheel plus `SI_MAX`.
