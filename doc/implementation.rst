@@ -63,9 +63,14 @@ close to half a period, so a smaller share for either side would fail them.
 
 A path that runs from an input of a unit straight to one of its outputs is left no time and fails
 in that unit. Such a path crosses two cuts, and unit by unit it would otherwise pass while the
-joined path misses the clock. Each one must be registered on one side. The paths below remain,
-and each fails in its unit or partition. The part of a unit outside its partitions is named after
-the unit (``sgn_cal_rest``).
+joined path misses the clock. Each one must be registered on one side. The paths below remain at
+full size.
+
+``make elab`` keeps the hierarchy, cuts out every unit of ``make synth``, every partition and the
+rest of each partitioned unit as ``make pnr`` does, and lists each input port whose logic reaches an
+output port without passing a flop, a RAM macro or the clock gate. It fails on a path that
+``syn/through_paths.txt`` does not list under a comment giving its reason, and on a listed path that
+it no longer finds, so a registered path must leave the list.
 
 .. list-table::
    :header-rows: 1
@@ -181,7 +186,12 @@ Synthesis
   (``syn/unit_blackboxes.tcl``).
 * Each unit netlist is renamed to the module that the top instantiates, and the netlists are
   joined.
-* ``syn/timing.tcl`` times the joined netlist at WC and BC, so every path between units is timed.
+* ``syn/joined.tcl`` reads the joined netlist once in OpenSTA, with the SDC of the top, and times
+  it at WC and BC. The port delays then apply to the top's own ports, and no cut between units is
+  budgeted, so every path between units is timed whole. OpenROAD would first build a database of
+  the netlist, which took over 10 GB, so the slack is taken before buffering and resizing.
+
+``make synth-join`` repeats the last two steps on the netlists already made.
 
 A part that has finished is not run again unless its sources change. We split the run this way
 because one synthesis of the whole maps the units one after another and takes hours.
@@ -192,13 +202,20 @@ interface ports take the cut budget (*Cuts* below). The hold figures at those po
 of the full design. A unit with a layout size is built at that size unless ``SGN_SIZE=full`` is
 given.
 
-``make synth`` has not completed. On ``e7948ca`` its part for ``sgn_rpt`` ended with 588,643 cells
-before buffering, 156,914 of them in the report buffer (``u_held``), after 89 processor-minutes. ABC
-took 79 of them, about 40 on the flat report buffer. The other parts and the joined timing were
-then stopped, so no path between units has been timed. The RTL of ``sgn_rpt`` is the same at
-``215fe8e``. Since that run ``syn/config.mk`` maps ``sgn_rpt`` with the flow's area script, which maps each
-module once instead of repeating its resynthesis five times, and ``make synth`` has not been run
-again.
+On ``e0b8413`` the parts of ``make synth`` took 60 processor-minutes, 21 of them for ``sgn_rpt``
+with the flow's area script and 20 for ``sgn_cal``, and the joined timing took 5 processor-minutes
+and 8.3 GB. The joined netlist has 1,814,228 cells and 741 RAM macros before buffering. Its worst
+paths are these:
+
+* WC setup, -7.1 ps. The path starts at an indirect-space flop of ``sgn_regs``, crosses the request
+  arbiter of ``sgn_ctx`` (its listed through-path from the indirect port to the ingest port's ready)
+  and the ingest of ``sgn_rpt`` (from ``ctx.req_ready`` to ``u_take.pop_done``), and ends at the
+  count of a take FIFO, at depth 49. Every other unit ends its worst path with positive slack.
+* BC hold, -2.3 ps. A word flop of a ``sgn_cal`` bank drives its word RAM directly, and the macro
+  needs 50 ps of hold, which the hold repair of layout must provide.
+
+No buffer is added and no cell resized in the joined timing, so a net of high fanout keeps the slew
+of its driver there. BC setup has +1,039.2 ps and WC hold +29.2 ps.
 
 The README's synthesis table gives the cells of each part of ``make synth``, with each unit timed
 alone by ``make synth-unit UNIT=<unit> SGN_SIZE=full``. Paths of note in those runs:
