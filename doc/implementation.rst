@@ -63,8 +63,7 @@ close to half a period, so a smaller share for either side would fail them.
 
 A path that runs from an input of a unit straight to one of its outputs is left no time and fails
 in that unit. Such a path crosses two cuts, and unit by unit it would otherwise pass while the
-joined path misses the clock. Each one must be registered on one side. The paths below remain at
-full size.
+joined path misses the clock. Each one must be registered on one side.
 
 ``make elab`` keeps the hierarchy, cuts out every unit of ``make synth``, every partition and the
 rest of each partitioned unit as ``make pnr`` does, and lists each input port whose logic reaches an
@@ -72,37 +71,35 @@ output port without passing a flop, a RAM macro or the clock gate. It fails on a
 ``syn/through_paths.txt`` does not list under a comment giving its reason, and on a listed path that
 it no longer finds, so a registered path must leave the list.
 
+Every unit but ``sgn_rpt`` is now free of such paths. What remains, with the reasons in the list:
+
 .. list-table::
    :header-rows: 1
-   :widths: 25 40 35
+   :widths: 25 75
 
    * - Unit or partition
-     - From
-     - To
-   * - ``sgn_rpt``
-     - ``ingest.job_hold``, ``ingest.job_cut``, ``ingest.commit_hold``, ``ingest.commit_cut``
-     - ``ingest.busy``
-   * - ``sgn_cal_rest``
-     - ``walk.valid``, ``walk.port``, ``commit.valid``, ``commit.port``, ``inserts_held``
-     - ``drop_port`` and ``forget`` of ``u_due``
-   * - ``sgn_cal_rest``
-     - the queue head, ``present`` and ``hit_node`` of ``u_due``, ``op_ready`` and
-       ``miss_pending`` of ``u_place``
-     - ``take_port`` and ``take_local`` of ``u_due``, ``op_valid``, ``op`` and ``due_hit`` of
-       ``u_place``
-   * - ``sgn_cal_rest``
-     - ``push_ready`` of ``u_queue.u_fifo``, ``over_budget`` and ``retire_port`` of ``u_place``
-     - ``push_valid`` of ``u_queue.u_fifo``, ``insert.ready``, ``err.pulse``
+     - Paths
+   * - ``sgn_rpt``, ``sgn_rpt_ingest`` (``u_ingest``)
+     - ``ingest.job_hold``, ``job_cut``, ``commit_hold`` and ``commit_cut`` to ``ingest.busy``. A job
+       may launch in the first cycle of its hold and must then see the records taken before it.
    * - ``sgn_cal_place`` (``u_place``)
-     - ``op_valid``, ``op``, ``due_hit``
-     - ``busy``, ``due_take``, ``req``
-   * - ``sgn_rpt_ingest`` (``u_ingest``)
-     - the holds of ``ingest``
-     - ``ingest.busy``
+     - ``op_valid``, ``op`` and ``due_hit`` to ``busy``, ``due_take`` and ``req``, because the
+       placement issues its RAM reads in the cycle an op arrives.
+   * - ``sgn_cal_rest``
+     - the drain between the insert queue, the walked-node table and the placement, the queue's push
+       handshake, the budget and retire pulses into ``err.pulse``, and the requests into
+       ``drop_port`` and ``forget`` of ``u_due``
+   * - ``sgn_grant_rest``
+     - the ledger's counts to its order and chain reads, and the job port to its start
+   * - ``sgn_gtd_rest``
+     - the heads of the posting and pending FIFOs to their pops and to the allocation, insert, note
+       and visit requests
+   * - ``sgn_rpt_rest``
+     - the find-first-set start to the demand scan of ``u_held``
 
-Nets that pass without logic from one partition of ``sgn_cal`` to another, or from a port of
-``sgn_cal`` to a partition (``due_take`` into ``u_due``, ``walk.port`` into ``u_due``), also run
-from port to port of ``sgn_cal_rest``.
+Each rest also carries wires from a port straight to a pin of a partition cut from it, or from one
+partition's pin to another's. The cut budget leaves them no time either, and a flop cannot remove a
+wire, so these partitions fail on them until their ports are budgeted apart.
 
 The reset is left out of this list. It reaches the valid and ready outputs of most units through
 one gate, which keeps a port from taking a transfer in reset, and it has its own input delay.
