@@ -42,6 +42,13 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# HOLD REPAIR
+# Hold is repaired to 20 ps rather than to zero. The RAM macros need 50 ps of hold at BC, so a short
+# path into their data pins is held up by its wires alone, and the extracted wires after routing came
+# out faster than the estimate that repair sees. sgn_pred went from +2.1 ps after global routing to
+# -5.6 ps at its note RAM.
+export HOLD_SLACK_MARGIN = 20
+
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
