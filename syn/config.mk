@@ -91,13 +91,15 @@ ifneq ($(filter sgn_regs sgn_ctx,$(DESIGN_NAME)),)
   export PRE_MACRO_PLACE_TCL = $(SGN_SYN_DIR)/macros.tcl
   export SGN_MACRO_INSET = 12
 endif
-# The 112 macros of sgn_stat were packed at the 4 um spacing of a 2 um halo, where the row halo of
-# the platform leaves no site, and detailed placement found no site within reach for a buffer that
-# repair had put inside the array. A 4 um halo leaves 4 um of rows between macros, and a 30% core
-# holds the wider array at about the macro density that the 40% core had.
+# The 112 macros of sgn_stat take 91% of its synthesized area. Placed by the macro placer on a 30%
+# core, they left so much empty core that detailed routing ran out of memory, and on a 40% core at
+# the 4 um spacing of a 2 um halo detailed placement found no site for a buffer that repair had put
+# inside the array. Its macros are stacked in columns instead (syn/macros.tcl), with channels of
+# rows between their pin sides, on a 50% core.
 ifneq ($(filter sgn_stat,$(DESIGN_NAME)),)
-  export CORE_UTILIZATION = 30
-  export SGN_MACRO_HALO = 4
+  export CORE_UTILIZATION = 50
+  export PRE_MACRO_PLACE_TCL = $(SGN_SYN_DIR)/macros.tcl
+  export SGN_MACRO_CHANNEL = 8
 endif
 # The rest of sgn_gtd carries the ports of every FIFO cut from it as well as the unit's own, so its
 # core is sized by the pins. It had 6,463 ports for 13,711 cells before u_post was kept as a module
