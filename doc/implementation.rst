@@ -196,6 +196,13 @@ a missing report, a missing or repeated section, a line it cannot parse, an unro
 DRC violation or a negative slack at either corner. ``make pnr-report`` prints the table again from
 the reports on disk.
 
+The flow repairs hold after clock tree synthesis and again after global routing, each time against
+wires estimated from the placement or the global routes. We repair to a margin of 20 ps rather than
+to zero. The RAM macros need 50 ps of hold at BC, more than a flop's clock-to-output, so a short path
+into their data pins depends on its wires, and the extracted wires after routing are faster than the
+estimate. The note RAM data pins of ``sgn_pred`` went from +2.1 ps after global routing to -5.6 ps
+after routing when hold was repaired to zero.
+
 Cores
 ^^^^^
 
@@ -217,8 +224,10 @@ slots of a 40% core gets a larger core, so that its pins have perimeter to sprea
      - 15%
    * - ``sgn_regs``, ``sgn_grant_rest``
      - 20%
-   * - ``sgn_pred``, ``sgn_seq``, ``sgn_stat``
+   * - ``sgn_pred``, ``sgn_seq``
      - 30%
+   * - ``sgn_stat``
+     - 50%
    * - every other unit or partition
      - 40%
 
@@ -229,10 +238,17 @@ The macros of ``sgn_regs`` and ``sgn_ctx`` are therefore given a fence 12 µm in
 left and right edges but still puts some against the top and bottom, which leaves 570 µm of free
 edge. ``sgn_ctx`` has 4,971 connected pins, which need 597 µm, and a 15% core.
 
-The 112 macros of ``sgn_stat`` take a halo of 4 µm rather than 2 µm, on a 30% core. At 2 µm the
-macros sit 4 µm apart, and the platform cuts the rows for 2 µm around each macro, so no cell can be
-placed between them. A buffer that repair placed inside the array then found no site within the
-displacement limit of detailed placement.
+The 112 macros of ``sgn_stat`` make up 91% of its synthesized area. Placed by the macro placer on a
+30% core with a 4 µm halo, they left most of the core empty, and detailed routing ran out of memory.
+On a 40% core with a 2 µm halo the macros sat 4 µm apart, where the platform's 2 µm row halo leaves
+no site, and a buffer that repair placed inside the array found none within reach. The macros of
+``sgn_stat`` are therefore placed by ``syn/macros.tcl`` before the macro placer runs, on a 50% core.
+Every platform macro has its pins on one edge, so the script stacks the macros of one master in
+columns from the left edge of the core and stands the columns back to back in mirrored pairs. A
+channel of 8 µm lies between the pin edges of neighbouring pairs, and 4 µm of it holds rows. The
+cells fill the channels and the part of the core right of the last column. The 17 columns take
+216.7 µm of the 267.0 µm core, and the rows left after the macro halos hold 42% of the core's
+sites.
 
 Pins
 ^^^^
