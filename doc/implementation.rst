@@ -408,10 +408,13 @@ stopped. Beyond that table, from ``make pnr PNR_UNITS=<unit>``:
   M2 at cell pins, and its routing had not finished when these notes were written.
 * ``sgn_stat`` (``215fe8e``) has 37,407 cells and 112 macros after synthesis. On a 40% core with a
   2 µm macro halo it stopped in detailed placement, because one buffer inside the macro array found
-  no site. On its 30% core with a 4 µm halo it was placed and globally routed without overflow, with
-  32.0% utilisation, +37.3 ps of setup and +0.4 ps of hold slack as the flow estimates them after
-  global routing. Its detailed routing stopped at 40% of the first iteration, with 3,407
-  violations, when the router held 21 GB.
+  no site. On a 30% core with a 4 µm halo its detailed routing stopped at 40% of the first
+  iteration, with 3,407 violations, when the router held 21 GB. With its macros in columns on a
+  50% core (``76fab8d``) it was placed and globally routed without overflow, with 43,040 cells,
+  51.9% utilisation, +19.8 ps of setup and +20.3 ps of hold slack as the flow estimates them after
+  global routing. Clock tree synthesis put in 2,806 hold buffers against a clock skew of 461 ps
+  across the macro array. Its detailed routing held 15.4 GB at 30% of the first iteration,
+  with 2,599 violations, and was stopped there.
 * ``sgn_ctx`` (``215fe8e``) stopped at pin placement on its 30% core, where ``syn/pins.tcl`` found
   417 µm of free edge for 4,971 connected pins that need 597 µm.
 * ``sgn_sur`` has been synthesized at its layout size but not laid out. ``sgn_rpt``, ``sgn_cal``

@@ -224,13 +224,14 @@ routing and the violations where detailed routing stopped. The design column rea
 | `sgn_pred` | full | 16,908 and 4 macros | 3,822.3 µm² | 30.8% | +167.1 ps | +12.2 ps | 0 | 0 | not measured | `78c4cb9`, hold repaired to 20 ps |
 | `sgn_seq` | full | 15,462 | 2,041.1 µm² | 31.6% | -267.7 ps (`ingest.busy` to `tick.commit_valid`, through the unit) | +21.6 ps | 0 | 0 | not measured | current |
 | `sgn_regs` | full | 29,979 and 16 macros | | 21.7% | +169.7 ps | +14.0 ps | 1,447 after the second iteration, still routing | | not measured | `a4c97c3`, before the address hit of `sgn_stat` was registered, 20% core with fenced macros |
-| `sgn_stat` | full | 37,407 and 112 macros | | 32.0% | +37.3 ps | +0.4 ps | stopped, 3,407 in the first iteration | | not measured | `a4c97c3`, before the address hit was registered, 30% core |
+| `sgn_stat` | full | 43,040 and 112 macros | | 51.9% | +19.8 ps | +20.3 ps | stopped at 30% of the first iteration with 2,599, the router at 15.4 GB | | not measured | `76fab8d`, macros in columns on a 50% core |
 
 `sgn_act`, `sgn_pred` and `sgn_seq` were laid out with half the period on each side of their
-ports. `sgn_regs` and `sgn_stat` were laid out with 30% of the period outside each port, which
-left 1.4 periods to a path across a unit boundary, so their slacks do not bound such paths. No other unit or partition
-has been laid out. The *Implementation notes* give the size set of each large unit, its partitions
-and its synthesis at that size, with the synthesis, layout and gate-level flows.
+ports, as was the last attempt at `sgn_stat`. `sgn_regs` was laid out with 30% of the period
+outside each port, which left 1.4 periods to a path across a unit boundary, so its slacks do not
+bound such paths. No other unit or partition has been laid out. The *Implementation notes* give
+the size set of each large unit, its partitions and its synthesis at that size, with the synthesis,
+layout and gate-level flows.
 
 ## Known issues
 
@@ -238,7 +239,7 @@ and its synthesis at that size, with the synthesis, layout and gate-level flows.
 - `make synth` has not timed the joined netlist, and `sgn_rpt` and `sgn_ctx` have no full-size timing of the current RTL, because `sgn_rpt` takes 89 processor-minutes, about 40 of them in ABC on its flat report buffer.
 - Four outputs of `sgn_cal` are decoded in the cycle of the inputs they depend on (`walk.ready` and `commit.ready` from both requests and `inserts_held`, `walk.inserts_pending` from `inserts_held`, and the SImax-miss error pulse from `stat.ready`), so under the cut budget `make synth-unit UNIT=sgn_cal` misses WC setup by 276.5 ps on them, while its paths between its own flops pass by 304.5 ps.
 - Under the cut budget, layout passes for `sgn_act` and `sgn_pred` only. `sgn_seq` misses WC setup by 267.7 ps on its through-path from `ingest.busy` to `tick.commit_valid` (`make pnr`). `sgn_regs` was still in detailed routing on its 20% core (1,447 violations after two iterations) when it was last laid out, with 30% outside each port, after its 40% core stopped with 6,754.
-- `sgn_stat` has no layout after two attempts: on a 40% core one buffer found no site in its macro array, and on a 30% core detailed routing ran out of the machine's memory at 21 GB (3,407 violations in the first iteration, +37.3 ps and +0.4 ps after global routing).
+- `sgn_stat` has no layout after three attempts. On a 40% core one buffer found no site in its macro array, on a 30% core detailed routing ran out of the machine's memory at 21 GB at 40% of its first iteration, and on a 50% core with its macros in columns it held 15.4 GB at 30% of the first iteration (2,599 violations) and was stopped to leave the memory to another layout (`make pnr`). Its 47,582 nets include 2,862 hold buffers behind a clock skew of 496 ps across the macro array, and `u_err` (15,918 cells) has not yet been tried as a partition.
 - `sgn_ctx` has no layout, because its 30% core left 417 µm of edge for 4,971 connected pins that need 597 µm, and its 15% core with fenced macros has not been run to the end.
 - `sgn_rpt`, `sgn_cal`, `sgn_grant`, `sgn_sur` and the partitions of `sgn_gtd` have not been laid out, and the walked-node table of `sgn_cal` alone has 137,496 cells, past what one partition routes.
 - Power has been read for `sgn_act` alone, because `make power` needs a unit laid out at full size.
