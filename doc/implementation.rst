@@ -226,7 +226,7 @@ slots of a 40% core gets a larger core, so that its pins have perimeter to sprea
      - 20%
    * - ``sgn_pred``, ``sgn_seq``
      - 30%
-   * - ``sgn_stat``
+   * - ``sgn_stat_rest``
      - 50%
    * - every other unit or partition
      - 40%
@@ -241,14 +241,17 @@ edge. ``sgn_ctx`` has 4,971 connected pins, which need 597 µm, and a 15% core.
 The 112 macros of ``sgn_stat`` make up 91% of its synthesized area. Placed by the macro placer on a
 30% core with a 4 µm halo, they left most of the core empty, and detailed routing ran out of memory.
 On a 40% core with a 2 µm halo the macros sat 4 µm apart, where the platform's 2 µm row halo leaves
-no site, and a buffer that repair placed inside the array found none within reach. The macros of
-``sgn_stat`` are therefore placed by ``syn/macros.tcl`` before the macro placer runs, on a 50% core.
+no site, and a buffer that repair placed inside the array found none within reach. The rest of
+``sgn_stat``, which holds every macro, therefore has them placed by ``syn/macros.tcl`` before the
+macro placer runs, on a 50% core.
 Every platform macro has its pins on one edge, so the script stacks the macros of one master in
 columns from the left edge of the core and stands the columns back to back in mirrored pairs. A
 channel of 8 µm lies between the pin edges of neighbouring pairs, and 4 µm of it holds rows. The
-cells fill the channels and the part of the core right of the last column. The 17 columns take
-216.7 µm of the 267.0 µm core, and the rows left after the macro halos hold 42% of the core's
-sites.
+cells fill the channels and the part of the core right of the last column. For the whole unit the
+17 columns took 216.7 µm of the 267.0 µm core, and the rows left after the macro halos held 42% of
+the core's sites. Laid out whole on that floorplan, the unit still took 15.4 GB in the first third
+of its first routing iteration, so its error registers (``u_err``, 15,918 cells) form a partition
+of their own.
 
 Pins
 ^^^^
@@ -365,6 +368,12 @@ flattened into the unit first, so its own logic goes with the rest. Every partit
 budget of the SDC on its ports, like a unit, so a path through a cut instance from pin to pin
 fails in its partition.
 
+A cut instance whose pin is wired straight to a port of the unit would leave the rest with a net
+from one port to another and no cell. Such a net holds no logic of the rest, and its path would be
+timed against both cut budgets at once, so ``syn/partition.tcl`` drops its output port, and its input
+port when nothing else reads it. The neighbour and the cut instance then meet directly. The rest of
+``sgn_stat`` loses 25 such ports, every port of ``u_err`` but its clock and reset.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 80
@@ -377,6 +386,8 @@ fails in its partition.
      - ``u_due``, ``u_queue.u_fifo``, ``u_place``
    * - ``sgn_grant``
      - ``u_ledger``
+   * - ``sgn_stat``
+     - ``u_err``
    * - ``sgn_gtd``
      - ``u_post.u_post_low``, ``u_post.u_post_high``, ``u_post.u_pending_low``,
        ``u_post.u_pending_high``, ``u_word_fifo``

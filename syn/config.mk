@@ -92,11 +92,12 @@ ifneq ($(filter sgn_regs sgn_ctx,$(DESIGN_NAME)),)
   export SGN_MACRO_INSET = 12
 endif
 # The 112 macros of sgn_stat take 91% of its synthesized area. Placed by the macro placer on a 30%
-# core, they left so much empty core that detailed routing ran out of memory, and on a 40% core at
-# the 4 um spacing of a 2 um halo detailed placement found no site for a buffer that repair had put
-# inside the array. Its macros are stacked in columns instead (syn/macros.tcl), with channels of
-# rows between their pin sides, on a 50% core.
-ifneq ($(filter sgn_stat,$(DESIGN_NAME)),)
+# core, they left most of the core empty, and on a 40% core at the 4 um spacing of a 2 um halo
+# detailed placement found no site for a buffer that repair had put inside the array. The rest of
+# the unit, which holds every macro, has them stacked in columns instead (syn/macros.tcl), with
+# channels of rows between their pin sides, on a 50% core. Whole, the unit took 15 GB in the first
+# third of its first routing iteration, so its error registers (u_err) are laid out apart.
+ifneq ($(filter sgn_stat_rest,$(DESIGN_NAME)),)
   export CORE_UTILIZATION = 50
   export PRE_MACRO_PLACE_TCL = $(SGN_SYN_DIR)/macros.tcl
   export SGN_MACRO_CHANNEL = 8
@@ -139,4 +140,5 @@ endif
 SGN_PARTITIONS.sgn_rpt = u_ingest u_ingest/u_take u_held
 SGN_PARTITIONS.sgn_cal = u_due u_queue.u_fifo u_place
 SGN_PARTITIONS.sgn_grant = u_ledger
+SGN_PARTITIONS.sgn_stat = u_err
 SGN_PARTITIONS.sgn_gtd = u_post.u_post_low u_post.u_post_high u_post.u_pending_low u_post.u_pending_high u_word_fifo

@@ -88,3 +88,59 @@ foreach instance $cuts {
 hierarchy -top $module
 yosys rename $module $name
 write_verilog -noattr $::env(SGN_PARTITION_NETLIST)
+
+# FEED-THROUGHS
+# A net that joins an input port straight to an output port carries no logic of the partition, and
+# its path would be timed against both cut budgets at once. Its output port is dropped, and so is the
+# input port when nothing else reads it, because the neighbour and the cut instance then connect
+# directly. The written netlist is edited, because yosys keeps such a net as two port wires joined by
+# an assignment. A port that is read only there appears in the port list and in its port and wire
+# declarations.
+set handle [open $::env(SGN_PARTITION_NETLIST)]
+set text [read $handle]
+close $handle
+set start [string first "\nmodule $name\(" $text]
+set end [string first "\nendmodule" $text $start]
+set body [string range $text $start $end]
+set identifier {(\\\S+ |[A-Za-z_][A-Za-z0-9_$]*)}
+set inputs [regexp -all -inline -line "^  input (?:\\\[\[0-9:\]+\\\] )?$identifier;" $body]
+set outputs [regexp -all -inline -line "^  output (?:\\\[\[0-9:\]+\\\] )?$identifier;" $body]
+set input_names [dict create]
+foreach {line port} $inputs {
+  dict set input_names [string trimright $port] 1
+}
+set output_names [dict create]
+foreach {line port} $outputs {
+  dict set output_names [string trimright $port] 1
+}
+proc uses {body port} {
+  if {[string index $port 0] eq "\\"} {
+    return [regexp -all -- "[string map {\\ \\\\ . \\. \[ \\\[ \] \\\] $ \\$} $port] " $body]
+  }
+  return [regexp -all -- "\[^A-Za-z0-9_$.\\\\\]$port\[^A-Za-z0-9_$\]" $body]
+}
+set dropped {}
+foreach {line target source} [regexp -all -inline -line "^  assign $identifier = $identifier;\n" $body] {
+  set target [string trimright $target]
+  set source [string trimright $source]
+  if {[dict exists $output_names $target] && [dict exists $input_names $source] &&
+      [uses $body $target] == 4} {
+    set body [string map [list $line ""] $body]
+    lappend dropped $target
+  }
+}
+foreach port [dict keys $input_names] {
+  if {[uses $body $port] == 3} {
+    lappend dropped $port
+  }
+}
+foreach port $dropped {
+  set pattern [string map {\\ \\\\ . \\. \[ \\\[ \] \\\] $ \\$} $port]
+  regsub -all -line "^  (?:input|output|wire) (?:\\\[\[0-9:\]+\\\] )?$pattern ?;\n" $body "" body
+  regsub "(\[(,\]\\s*)$pattern\\s*,\\s*" $body {\1} body
+  regsub ",\\s*$pattern\\s*\\)" $body ")" body
+}
+set handle [open $::env(SGN_PARTITION_NETLIST) w]
+puts -nonewline $handle "[string range $text 0 [expr {$start - 1}]]$body[string range $text [expr {$end + 1}] end]"
+close $handle
+puts "partition: $name drops [llength $dropped] feed-through ports"
