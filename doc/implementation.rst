@@ -249,6 +249,13 @@ a missing report, a missing or repeated section, a line it cannot parse, an unro
 DRC violation or a negative slack at either corner. ``make pnr-report`` prints the table again from
 the reports on disk.
 
+The flow repairs hold after clock tree synthesis and again after global routing, each time against
+wires estimated from the placement or the global routes. We repair to a margin of 20 ps rather than
+to zero. The RAM macros need 50 ps of hold at BC, more than a flop's clock-to-output, so a short path
+into their data pins depends on its wires, and the extracted wires after routing are faster than the
+estimate. The note RAM data pins of ``sgn_pred`` went from +2.1 ps after global routing to -5.6 ps
+after routing when hold was repaired to zero.
+
 Cores
 ^^^^^
 
@@ -270,8 +277,10 @@ slots of a 40% core gets a larger core, so that its pins have perimeter to sprea
      - 15%
    * - ``sgn_regs``, ``sgn_grant_rest``
      - 20%
-   * - ``sgn_pred``, ``sgn_seq``, ``sgn_stat``
+   * - ``sgn_pred``, ``sgn_seq``
      - 30%
+   * - ``sgn_stat_rest``
+     - 50%
    * - every other unit or partition
      - 40%
 
@@ -282,10 +291,20 @@ The macros of ``sgn_regs`` and ``sgn_ctx`` are therefore given a fence 12 µm in
 left and right edges but still puts some against the top and bottom, which leaves 570 µm of free
 edge. ``sgn_ctx`` has 4,971 connected pins, which need 597 µm, and a 15% core.
 
-The 112 macros of ``sgn_stat`` take a halo of 4 µm rather than 2 µm, on a 30% core. At 2 µm the
-macros sit 4 µm apart, and the platform cuts the rows for 2 µm around each macro, so no cell can be
-placed between them. A buffer that repair placed inside the array then found no site within the
-displacement limit of detailed placement.
+The 112 macros of ``sgn_stat`` make up 91% of its synthesized area. Placed by the macro placer on a
+30% core with a 4 µm halo, they left most of the core empty, and detailed routing ran out of memory.
+On a 40% core with a 2 µm halo the macros sat 4 µm apart, where the platform's 2 µm row halo leaves
+no site, and a buffer that repair placed inside the array found none within reach. The rest of
+``sgn_stat``, which holds every macro, therefore has them placed by ``syn/macros.tcl`` before the
+macro placer runs, on a 50% core.
+Every platform macro has its pins on one edge, so the script stacks the macros of one master in
+columns from the left edge of the core and stands the columns back to back in mirrored pairs. A
+channel of 8 µm lies between the pin edges of neighbouring pairs, and 4 µm of it holds rows. The
+cells fill the channels and the part of the core right of the last column. For the whole unit the
+17 columns took 216.7 µm of the 267.0 µm core, and the rows left after the macro halos held 42% of
+the core's sites. Laid out whole on that floorplan, the unit still took 15.4 GB in the first third
+of its first routing iteration, so its error registers (``u_err``, 15,918 cells) form a partition
+of their own.
 
 Pins
 ^^^^
@@ -402,6 +421,12 @@ flattened into the unit first, so its own logic goes with the rest. Every partit
 budget of the SDC on its ports, like a unit, so a path through a cut instance from pin to pin
 fails in its partition.
 
+A cut instance whose pin is wired straight to a port of the unit would leave the rest with a net
+from one port to another and no cell. Such a net holds no logic of the rest, and its path would be
+timed against both cut budgets at once, so ``syn/partition.tcl`` drops its output port, and its input
+port when nothing else reads it. The neighbour and the cut instance then meet directly. The rest of
+``sgn_stat`` loses 25 such ports, every port of ``u_err`` but its clock and reset.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 80
@@ -414,6 +439,8 @@ fails in its partition.
      - ``u_due``, ``u_queue.u_fifo``, ``u_place``
    * - ``sgn_grant``
      - ``u_ledger``
+   * - ``sgn_stat``
+     - ``u_err``
    * - ``sgn_gtd``
      - ``u_post.u_post_low``, ``u_post.u_post_high``, ``u_post.u_pending_low``,
        ``u_post.u_pending_high``, ``u_word_fifo``
@@ -449,10 +476,13 @@ stopped. Beyond that table, from ``make pnr PNR_UNITS=<unit>``:
   M2 at cell pins, and its routing had not finished when these notes were written.
 * ``sgn_stat`` (``215fe8e``) has 37,407 cells and 112 macros after synthesis. On a 40% core with a
   2 µm macro halo it stopped in detailed placement, because one buffer inside the macro array found
-  no site. On its 30% core with a 4 µm halo it was placed and globally routed without overflow, with
-  32.0% utilisation, +37.3 ps of setup and +0.4 ps of hold slack as the flow estimates them after
-  global routing. Its detailed routing stopped at 40% of the first iteration, with 3,407
-  violations, when the router held 21 GB.
+  no site. On a 30% core with a 4 µm halo its detailed routing stopped at 40% of the first
+  iteration, with 3,407 violations, when the router held 21 GB. With its macros in columns on a
+  50% core (``76fab8d``) it was placed and globally routed without overflow, with 43,040 cells,
+  51.9% utilisation, +19.8 ps of setup and +20.3 ps of hold slack as the flow estimates them after
+  global routing. Clock tree synthesis put in 2,806 hold buffers against a clock skew of 461 ps
+  across the macro array. Its detailed routing held 15.4 GB at 30% of the first iteration,
+  with 2,599 violations, and was stopped there.
 * ``sgn_ctx`` (``215fe8e``) stopped at pin placement on its 30% core, where ``syn/pins.tcl`` found
   417 µm of free edge for 4,971 connected pins that need 597 µm.
 * ``sgn_sur`` has been synthesized at its layout size but not laid out. ``sgn_rpt``, ``sgn_cal``

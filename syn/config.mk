@@ -42,6 +42,13 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# HOLD REPAIR
+# Hold is repaired to 20 ps rather than to zero. The RAM macros need 50 ps of hold at BC, so a short
+# path into their data pins is held up by its wires alone, and the extracted wires after routing came
+# out faster than the estimate that repair sees. sgn_pred went from +2.1 ps after global routing to
+# -5.6 ps at its note RAM.
+export HOLD_SLACK_MARGIN = 20
+
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
@@ -84,13 +91,16 @@ ifneq ($(filter sgn_regs sgn_ctx,$(DESIGN_NAME)),)
   export PRE_MACRO_PLACE_TCL = $(SGN_SYN_DIR)/macros.tcl
   export SGN_MACRO_INSET = 12
 endif
-# The 112 macros of sgn_stat were packed at the 4 um spacing of a 2 um halo, where the row halo of
-# the platform leaves no site, and detailed placement found no site within reach for a buffer that
-# repair had put inside the array. A 4 um halo leaves 4 um of rows between macros, and a 30% core
-# holds the wider array at about the macro density that the 40% core had.
-ifneq ($(filter sgn_stat,$(DESIGN_NAME)),)
-  export CORE_UTILIZATION = 30
-  export SGN_MACRO_HALO = 4
+# The 112 macros of sgn_stat take 91% of its synthesized area. Placed by the macro placer on a 30%
+# core, they left most of the core empty, and on a 40% core at the 4 um spacing of a 2 um halo
+# detailed placement found no site for a buffer that repair had put inside the array. The rest of
+# the unit, which holds every macro, has them stacked in columns instead (syn/macros.tcl), with
+# channels of rows between their pin sides, on a 50% core. Whole, the unit took 15 GB in the first
+# third of its first routing iteration, so its error registers (u_err) are laid out apart.
+ifneq ($(filter sgn_stat_rest,$(DESIGN_NAME)),)
+  export CORE_UTILIZATION = 50
+  export PRE_MACRO_PLACE_TCL = $(SGN_SYN_DIR)/macros.tcl
+  export SGN_MACRO_CHANNEL = 8
 endif
 # The rest of sgn_gtd carries the ports of every FIFO cut from it as well as the unit's own, so its
 # core is sized by the pins. It had 6,463 ports for 13,711 cells before u_post was kept as a module
@@ -131,4 +141,5 @@ endif
 SGN_PARTITIONS.sgn_rpt = u_ingest u_held
 SGN_PARTITIONS.sgn_cal = u_due u_queue.u_fifo u_place
 SGN_PARTITIONS.sgn_grant = u_ledger
+SGN_PARTITIONS.sgn_stat = u_err
 SGN_PARTITIONS.sgn_gtd = u_post.u_post_low u_post.u_post_high u_post.u_pending_low u_post.u_pending_high u_word_fifo

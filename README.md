@@ -225,16 +225,17 @@ routing and the violations where detailed routing stopped. The design column rea
 | unit | size | cells | area | utilisation | WC setup slack | BC hold slack | DRC | unrouted nets | power at WC | design |
 | --- | --- | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: | --- |
 | `sgn_act` | full | 5,210 | 693.6 µm² | 16.1% | +404.1 ps | +50.2 ps | 0 | 0 | not measured (1.070 mW at the flow's default activity) | current |
-| `sgn_pred` | full | 16,810 and 4 macros | 3,815.1 µm² | 30.7% | +160.9 ps | -5.6 ps (`note.entry` into the note RAM) | 0 | 0 | not measured | current |
+| `sgn_pred` | full | 16,908 and 4 macros | 3,822.3 µm² | 30.8% | +167.1 ps | +12.2 ps | 0 | 0 | not measured | `78c4cb9`, hold repaired to 20 ps |
 | `sgn_seq` | full | 15,462 | 2,041.1 µm² | 31.6% | -267.7 ps (`ingest.busy` to `tick.commit_valid`, through the unit) | +21.6 ps | 0 | 0 | not measured | `e0b8413`, before `tick.commit_valid` was registered |
 | `sgn_regs` | full | 29,979 and 16 macros | | 21.7% | +169.7 ps | +14.0 ps | 1,447 after the second iteration, still routing | | not measured | `a4c97c3`, before the address hit of `sgn_stat` was registered, 20% core with fenced macros |
-| `sgn_stat` | full | 37,407 and 112 macros | | 32.0% | +37.3 ps | +0.4 ps | stopped, 3,407 in the first iteration | | not measured | `a4c97c3`, before the address hit was registered, 30% core |
+| `sgn_stat` | full | 43,040 and 112 macros | | 51.9% | +19.8 ps | +20.3 ps | stopped at 30% of the first iteration with 2,599, the router at 15.4 GB | | not measured | `76fab8d`, macros in columns on a 50% core |
 
 `sgn_act`, `sgn_pred` and `sgn_seq` were laid out with half the period on each side of their
-ports. `sgn_regs` and `sgn_stat` were laid out with 30% of the period outside each port, which
-left 1.4 periods to a path across a unit boundary, so their slacks do not bound such paths. No other unit or partition
-has been laid out. The *Implementation notes* give the size set of each large unit, its partitions
-and its synthesis at that size, with the synthesis, layout and gate-level flows.
+ports, as was the last attempt at `sgn_stat`. `sgn_regs` was laid out with 30% of the period
+outside each port, which left 1.4 periods to a path across a unit boundary, so its slacks do not
+bound such paths. No other unit or partition has been laid out. The *Implementation notes* give
+the size set of each large unit, its partitions and its synthesis at that size, with the synthesis,
+layout and gate-level flows.
 
 ## Known issues
 
@@ -243,9 +244,9 @@ and its synthesis at that size, with the synthesis, layout and gate-level flows.
 - The joined netlist of `make synth` is timed before buffering and resizing only, because OpenROAD held 10 GB of it before timing. It misses WC setup by 7.1 ps on a path from `sgn_regs` through the listed through-paths of `sgn_ctx` and of the ingest of `sgn_rpt`, and BC hold by 2.3 ps into a word RAM of `sgn_cal`, whose 50 ps macro hold the hold repair of layout must cover. `sgn_rpt` has not been timed alone, and `sgn_ctx` has no full-size timing of the current RTL alone.
 - The partitions of `sgn_rpt` have 45,957 to 59,549 cells at its layout size (`make partitions PNR_UNITS=sgn_rpt`), above the 30,000 that route in about an hour, because the take stage now stays in `u_ingest` and the report buffer alone has 45,957.
 - The rest of `sgn_rpt` (`sgn_rpt_rest`) carries every net between `u_ingest` and `u_held` from an input port to an output port, which the cut budget leaves no time, because the partitions are cut as siblings.
-- Under the cut budget, layout passes for `sgn_act` only. `sgn_seq` missed WC setup by 267.7 ps at `e0b8413` on its path from `ingest.busy` to `tick.commit_valid`, which the current RTL registers, and has not been laid out since. `sgn_pred` misses BC hold by 5.6 ps from `note.entry` into its note RAM, whose 50 ps macro hold the flow's hold repair did not cover (`make pnr`). `sgn_regs` was still in detailed routing on its 20% core (1,447 violations after two iterations) when it was last laid out, with 30% outside each port, after its 40% core stopped with 6,754.
+- Under the cut budget, layout passes for `sgn_act` and `sgn_pred` only. `sgn_seq` missed WC setup by 267.7 ps at `e0b8413` on its path from `ingest.busy` to `tick.commit_valid`, which the current RTL registers, and has not been laid out since. `sgn_regs` was still in detailed routing on its 20% core (1,447 violations after two iterations) when it was last laid out, with 30% outside each port, after its 40% core stopped with 6,754.
 - `sgn_seq` misses WC setup by 45.1 ps in `make synth-unit UNIT=sgn_seq` on the path from `job.sealed` through the cutoff of the same cycle into the job queue, 30 cells behind the half period that its input takes.
-- `sgn_stat` has no layout after two attempts: on a 40% core one buffer found no site in its macro array, and on a 30% core detailed routing ran out of the machine's memory at 21 GB (3,407 violations in the first iteration, +37.3 ps and +0.4 ps after global routing).
+- `sgn_stat` has no layout after three attempts. On a 40% core one buffer found no site in its macro array, on a 30% core detailed routing ran out of the machine's memory at 21 GB at 40% of its first iteration, and on a 50% core with its macros in columns it held 15.4 GB at 30% of the first iteration (2,599 violations) and was stopped to leave the memory to another layout (`make pnr`). Its 47,582 nets include 2,862 hold buffers behind a clock skew of 496 ps across the macro array. Its error registers (`u_err`, 15,918 cells) are now a partition of their own, and neither `sgn_stat_err` nor `sgn_stat_rest` has been laid out.
 - `sgn_ctx` has no layout, because its 30% core left 417 µm of edge for 4,971 connected pins that need 597 µm, and its 15% core with fenced macros has not been run to the end.
 - `sgn_rpt`, `sgn_cal`, `sgn_grant`, `sgn_sur` and the partitions of `sgn_gtd` have not been laid out, and the walked-node table of `sgn_cal` alone has 137,496 cells, past what one partition routes.
 - Power has been read for `sgn_act` alone, because `make power` needs a unit laid out at full size.
