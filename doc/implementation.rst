@@ -97,9 +97,8 @@ Every unit but ``sgn_rpt`` is now free of such paths. What remains, with the rea
    * - ``sgn_rpt_rest``
      - the find-first-set start to the demand scan of ``u_held``
 
-Each rest also carries wires from a port straight to a pin of a partition cut from it, or from one
-partition's pin to another's. The cut budget leaves them no time either, and a flop cannot remove a
-wire, so these partitions fail on them until their ports are budgeted apart.
+A port of a partition that only copies one of its input ports is dropped by ``syn/partition.tcl``,
+so the net joins the neighbours outside the partition, and the check does not count it.
 
 The reset is left out of this list. It reaches the valid and ready outputs of most units through
 one gate, which keeps a port from taking a transfer in reset, and it has its own input delay.

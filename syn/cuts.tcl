@@ -64,7 +64,7 @@ proc build_region {unit path instances} {
 # Flops, RAM macros and the clock gate end every path, so they are removed with their outputs left
 # undriven. Only logic reached from a data input can carry a path, and the rest is dropped before
 # the remainder is mapped to gates and written as BLIF, one net a gate.
-proc through_paths {name file} {
+proc through_paths {name file partition} {
   flatten
   memory_map
   foreach box [tee -q -s result.string select -list-mod =A:blackbox] {
@@ -81,9 +81,15 @@ proc through_paths {name file} {
   set drivers [dict create]
   set sources [dict create]
   set outputs {}
+  set copies [dict create]
+  set last ""
   set handle [open $file]
   foreach line [split [read $handle] "\n"] {
     set words [regexp -all -inline {\S+} $line]
+    if {$last ne "" && $words eq {1 1}} {
+      dict set copies $last 1
+    }
+    set last ""
     switch -- [lindex $words 0] {
       .inputs {
         foreach bit [lrange $words 1 end] {
@@ -96,6 +102,9 @@ proc through_paths {name file} {
       }
       .names {
         dict set drivers [lindex $words end] [lrange $words 1 end-1]
+        if {[llength $words] == 3} {
+          set last [lindex $words end]
+        }
       }
       .subckt - .gate - .latch {
         error "cuts: $name keeps a cell that is not a gate: $line"
@@ -141,6 +150,14 @@ proc through_paths {name file} {
       dict set sources $net [lsort -unique $ports]
       set stack [lrange $stack 0 end-1]
     }
+    # syn/partition.tcl drops a partition's port that only copies an input port, so the net joins
+    # its neighbours outside the partition and is no path of it.
+    if {$partition && [dict exists $copies $output]} {
+      set input [lindex [dict get $drivers $output] 0]
+      if {![dict exists $drivers $input] && [llength [dict get $sources $input]] == 1} {
+        continue
+      }
+    }
     regsub {\[\d+\]$} $output {} port
     foreach source [dict get $sources $output] {
       dict set paths "$name $source $port" 1
@@ -153,7 +170,7 @@ set found {}
 foreach region $regions {
   lassign $region name unit path instances
   build_region $unit $path $instances
-  lappend found {*}[through_paths $name $build/cuts_$name.blif]
+  lappend found {*}[through_paths $name $build/cuts_$name.blif [expr {$name ne $unit}]]
 }
 set found [lsort $found]
 set handle [open $build/through_paths.txt w]

@@ -240,10 +240,8 @@ layout and gate-level flows.
 ## Known issues
 
 - Paths that run from a unit input straight to an output remain in `sgn_rpt`, and in partitions of `sgn_cal` and `sgn_rpt` (*Implementation notes*, Cuts), so those units and partitions fail WC setup under the cut budget until each path is registered on one side.
-- The rest of each partitioned unit, and `sgn_rpt_ingest` around `u_take`, carry 159 wires from a port straight to a partition pin, which the cut budget leaves no time and no flop can remove, so their layouts fail setup on them until such ports are budgeted apart.
 - The joined netlist of `make synth` is timed before buffering and resizing only, because OpenROAD held 10 GB of it before timing. It misses WC setup by 7.1 ps on a path from `sgn_regs` through the listed through-paths of `sgn_ctx` and of the ingest of `sgn_rpt`, and BC hold by 2.3 ps into a word RAM of `sgn_cal`, whose 50 ps macro hold the hold repair of layout must cover. `sgn_rpt` has not been timed alone, and `sgn_ctx` has no full-size timing of the current RTL alone.
 - The partitions of `sgn_rpt` have 45,957 to 59,549 cells at its layout size (`make partitions PNR_UNITS=sgn_rpt`), above the 30,000 that route in about an hour, because the take stage now stays in `u_ingest` and the report buffer alone has 45,957.
-- The rest of `sgn_rpt` (`sgn_rpt_rest`) carries every net between `u_ingest` and `u_held` from an input port to an output port, which the cut budget leaves no time, because the partitions are cut as siblings.
 - Under the cut budget, layout passes for `sgn_act` and `sgn_pred` only. `sgn_seq` missed WC setup by 267.7 ps at `e0b8413` on its path from `ingest.busy` to `tick.commit_valid`, which the current RTL registers, and has not been laid out since. `sgn_regs` was still in detailed routing on its 20% core (1,447 violations after two iterations) when it was last laid out, with 30% outside each port, after its 40% core stopped with 6,754.
 - `sgn_seq` misses WC setup by 45.1 ps in `make synth-unit UNIT=sgn_seq` on the path from `job.sealed` through the cutoff of the same cycle into the job queue, 30 cells behind the half period that its input takes.
 - `sgn_stat` has no layout after three attempts. On a 40% core one buffer found no site in its macro array, on a 30% core detailed routing ran out of the machine's memory at 21 GB at 40% of its first iteration, and on a 50% core with its macros in columns it held 15.4 GB at 30% of the first iteration (2,599 violations) and was stopped to leave the memory to another layout (`make pnr`). Its 47,582 nets include 2,862 hold buffers behind a clock skew of 496 ps across the macro array. Its error registers (`u_err`, 15,918 cells) are now a partition of their own, and neither `sgn_stat_err` nor `sgn_stat_rest` has been laid out.
