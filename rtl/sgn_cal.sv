@@ -111,8 +111,9 @@ module sgn_cal
   logic [LOCAL_W-1:0] read_local;
 
   logic [NUM_PORTS-1:0][BYTES_W-1:0] budget;
-  logic [NUM_PORTS-1:0][STAMP_W-1:0] walked;  // slots walked per port
+  wheel_t [NUM_PORTS-1:0] wheel;
   logic walk_slot_done;
+  logic [SLOT_W-1:0] walk_slot;
 
   // MISSES
   typedef struct packed {
@@ -309,7 +310,7 @@ module sgn_cal
       .clk         (engine_clk),
       .rst_n       (rst_n),
       .budget      (budget),
-      .walked      (walked),
+      .wheel       (wheel),
       .op_valid    (place_valid),
       .op_ready    (place_ready),
       .op          (place_op),
@@ -339,8 +340,9 @@ module sgn_cal
       .done       (walk_done),
       .req        (walk_req),
       .rsp        (rsp),
-      .walked     (walked[walk_port]),
+      .wheel      (wheel[walk_port]),
       .slot_done  (walk_slot_done),
+      .visit_slot (walk_slot),
       .bits_valid (walk_bits_valid),
       .bits_local (walk_bits_local),
       .bits_maps  (walk_bits_maps),
@@ -488,7 +490,7 @@ module sgn_cal
       .merge_bytes        (bytes.merge_bytes),
       .req                (commit_req),
       .rsp                (rsp),
-      .walked             (walked),
+      .wheel              (wheel),
       .place_valid        (commit_place_valid),
       .place_ready        (place_ready),
       .place_op           (commit_place_op),
@@ -502,12 +504,12 @@ module sgn_cal
       .local_index        (commit_local)
   );
 
-  // SLOT COUNTS
+  // WALK POSITIONS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      walked <= '0;
+      wheel <= '0;
     end else if (walk_slot_done) begin
-      walked[walk_port] <= walked[walk_port] + 1'b1;
+      wheel[walk_port] <= visit(wheel[walk_port], walk_slot);
     end
   end
 

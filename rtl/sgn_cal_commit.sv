@@ -27,9 +27,9 @@ module sgn_cal_commit
     output logic [NODE_BYTES_W-1:0] merge_bytes,
 
     // RAMS
-    output ram_req_t                              req,
-    input  ram_rsp_t                              rsp,
-    input  logic     [NUM_PORTS-1:0][STAMP_W-1:0] walked,
+    output ram_req_t                 req,
+    input  ram_rsp_t                 rsp,
+    input  wheel_t   [NUM_PORTS-1:0] wheel,
 
     // PLACEMENT
     output logic      place_valid,
@@ -126,7 +126,8 @@ module sgn_cal_commit
   assign retier = (op == COMMIT_MODIFY) && min_pending && (min_node.service != service);
   assign moves = (op == COMMIT_MODIFY) && (node.state != NODE_IDLE);
   assign move_frame = frame_max(frame_add(node.prev_service, offset), list_frame);
-  assign own_frame = list_frame - FRAME_W'(1) + FRAME_W'(node.stamp - walked[port]);
+  // A placement takes only the slot of its base when it books one candidate.
+  assign own_frame = {list_frame[FRAME_W-1:SLOT_W], node.slot};
   assign node_word = word_of(node.slot);
   assign node_lane = lane_of(node.slot);
 
@@ -215,9 +216,9 @@ module sgn_cal_commit
     end
     if (state == COMMIT_LOOK) begin
       node        <= rsp.node;
-      node.state  <= node_state(rsp.node, walked[port]);
+      node.state  <= node_state(rsp.node, wheel[port]);
       min_node    <= rsp.min_node;
-      min_pending <= min_linked(rsp.min_node, walked[port]);
+      min_pending <= min_linked(rsp.min_node, wheel[port]);
     end
     if (state == COMMIT_TAKE) slot_word <= rsp.word[bank_of(node_word)];
   end
@@ -284,11 +285,10 @@ module sgn_cal_commit
   // RAM REQUESTS
   node_t stored;
 
-  // A node is stored linked, so one that is due keeps the stamp it was walked at. A modify that
-  // leaves the event in place still rewrites the node, because the fixed pass serves from it.
+  // A modify that leaves the event in place still rewrites the node, because the fixed pass serves
+  // from it. A due node is stored as due, so its stamp no longer counts.
   always_comb begin
     stored = node;
-    stored.state = (node.state == NODE_IDLE) ? NODE_IDLE : NODE_LINKED;
     stored.fixed_like = fixed_like;
     stored.service = service;
     stored.fixed_service = fixed_service;

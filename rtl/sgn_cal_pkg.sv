@@ -56,13 +56,29 @@ package sgn_cal_pkg;
   } insert_entry_t;
 
   // NODES
-  // Each port counts the slots it has walked, modulo 2^16, and a linked node keeps the count at
-  // which the walk finds it. The walk writes no node, so a linked event whose stamp has been
-  // reached is due. The count keeps rising when the frame number jumps back, where a stamp in
-  // frames would leave events that were walked before the jump looking linked. NODE_DUE is never
-  // stored and only names that case once a node has been read.
+  // Each port counts the slots its walks pass, modulo 2^16, and a linked node keeps the count at
+  // which the walk next reaches its slot. The walk writes no SImax node, so a linked event whose
+  // stamp has been reached is due. The count keeps rising when the frame number jumps back, where
+  // a stamp in frames would leave events that were walked before the jump looking linked.
   localparam int unsigned STAMP_W = FRAME_W;
 
+  // Age in counts at which the scrub writes a due node back as due, far short of the 2^15 at
+  // which its stamp would compare as ahead again.
+  localparam logic [STAMP_W-1:0] SCRUB_AGE = STAMP_W'(1) << (STAMP_W - 2);
+
+  // Walk position of a port. A visit that is not the slot after the last one raises the count by
+  // the slots it passed over as well. Their linked nodes then hold stamps one turn short until the
+  // walk comes round to them, and the debt fields name those stamps.
+  typedef struct packed {
+    logic started;  // walked since reset
+    logic [SLOT_W-1:0] slot;  // slot of the last visit
+    logic [STAMP_W-1:0] count;  // count of the last visit
+    logic debt;
+    logic [STAMP_W-1:0] debt_base;  // count before the visit that passed slots over
+    logic [SLOT_W-1:0] debt_slots;  // slots it passed over
+  } wheel_t;
+
+  // A node is stored idle or linked, and due once the scrub has written it back.
   typedef enum logic [1:0] {
     NODE_IDLE = 2'd0,
     NODE_LINKED = 2'd1,
@@ -77,7 +93,7 @@ package sgn_cal_pkg;
     service_e service;
     node_service_t fixed_service;  // what the fixed pass serves from the node
     logic [SLOT_W-1:0] slot;
-    logic [STAMP_W-1:0] stamp;  // slot count of the walk that finds the event
+    logic [STAMP_W-1:0] stamp;  // count of the visit that finds the event
     logic [FRAME_W-1:0] prev_service;
     logic [FRAME_W-1:0] deadline;
     logic [BYTES_W-1:0] booked;
@@ -196,17 +212,56 @@ package sgn_cal_pkg;
     return frame + FRAME_W'(frames);
   endfunction
 
-  // State of a node read when its port has walked walked slots. An event left due for 2^15 slots
-  // reads as linked again. The next job serves or carries every due event, so only jobs skipped
-  // for that long leave one.
-  function automatic node_state_e node_state(input node_t node, input logic [STAMP_W-1:0] walked);
-    if (node.state == NODE_IDLE) return NODE_IDLE;
-    return frame_at_or_before(node.stamp, walked) ? NODE_DUE : NODE_LINKED;
+  // Slots from one slot on to another, 1 to WHEEL_SLOTS, so a slot is a whole turn from itself.
+  function automatic logic [STAMP_W-1:0] slot_distance(input logic [SLOT_W-1:0] to,
+                                                       input logic [SLOT_W-1:0] from);
+    return STAMP_W'(SLOT_W'(to - from - 1'b1)) + 1'b1;
+  endfunction
+
+  // Position after a visit of a slot. A debt is settled once the count has come a turn past the
+  // last slot passed over.
+  function automatic wheel_t visit(input wheel_t wheel, input logic [SLOT_W-1:0] slot);
+    wheel_t next;
+    logic [STAMP_W-1:0] step;
+    step = wheel.started ? slot_distance(slot, wheel.slot) : STAMP_W'(1);
+    next = wheel;
+    next.started = 1'b1;
+    next.slot = slot;
+    next.count = wheel.count + step;
+    if (step != STAMP_W'(1)) begin
+      next.debt = 1'b1;
+      next.debt_base = wheel.count;
+      next.debt_slots = SLOT_W'(step - 1'b1);
+    end else if (next.count - wheel.debt_base
+                 >= STAMP_W'(wheel.debt_slots) + STAMP_W'(WHEEL_SLOTS)) begin
+      next.debt = 1'b0;
+    end
+    return next;
+  endfunction
+
+  // The walk has reached a stamp. A stamp that the last jump passed over is reached a turn later.
+  function automatic logic stamp_reached(input wheel_t wheel, input logic [STAMP_W-1:0] stamp);
+    logic [STAMP_W-1:0] past_base;
+    logic [STAMP_W-1:0] behind;
+    past_base = stamp - wheel.debt_base;
+    behind = wheel.count - stamp;
+    if (wheel.debt && (past_base != '0) && (past_base <= STAMP_W'(wheel.debt_slots))
+        && (behind < STAMP_W'(WHEEL_SLOTS))) begin
+      return 1'b0;
+    end
+    return frame_at_or_before(stamp, wheel.count);
+  endfunction
+
+  // A node is linked at most a turn ahead of the walk, and a due one is written back as due
+  // before its stamp is 2^15 behind, so the state holds however long the port has walked.
+  function automatic node_state_e node_state(input node_t node, input wheel_t wheel);
+    if (node.state != NODE_LINKED) return node.state;
+    return stamp_reached(wheel, node.stamp) ? NODE_DUE : NODE_LINKED;
   endfunction
 
   // An SImin event still waits in a slot that the port has not walked.
-  function automatic logic min_linked(input min_node_t node, input logic [STAMP_W-1:0] walked);
-    return node.linked && !frame_at_or_before(node.stamp, walked);
+  function automatic logic min_linked(input min_node_t node, input wheel_t wheel);
+    return node.linked && !stamp_reached(wheel, node.stamp);
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

@@ -7,7 +7,7 @@ module sgn_cal_place
     input logic rst_n,
 
     input logic [NUM_PORTS-1:0][BYTES_W-1:0] budget,
-    input logic [NUM_PORTS-1:0][STAMP_W-1:0] walked,
+    input wheel_t [NUM_PORTS-1:0] wheel,
 
     // OPERATIONS
     input  logic      op_valid,
@@ -63,8 +63,8 @@ module sgn_cal_place
   logic                                          read_due;
   node_t                                         read_due_node;
   place_op_t                                     read_op;
-  logic        [   STAMP_W-1:0]                  read_walked;
-  logic        [   STAMP_W-1:0]                  read_stamp;
+  wheel_t                                        read_wheel;
+  logic        [    SLOT_W-1:0]                  read_from;  // before the first walk
   logic                                          read_book;
   logic                                          read_over_budget;
   logic        [   BYTES_W-1:0]                  read_limit;
@@ -75,8 +75,8 @@ module sgn_cal_place
   logic                                          take_due;
   node_t                                         take_due_node;
   place_op_t                                     take_op;
-  logic        [   STAMP_W-1:0]                  take_walked;
-  logic        [   STAMP_W-1:0]                  take_stamp;
+  wheel_t                                        take_wheel;
+  logic        [    SLOT_W-1:0]                  take_from;
   logic                                          take_book;
   logic                                          take_over_budget;
   logic        [   BYTES_W-1:0]                  take_limit;
@@ -84,8 +84,8 @@ module sgn_cal_place
 
   logic                                          s1_valid;
   place_op_t                                     s1_op;
-  logic        [   STAMP_W-1:0]                  s1_walked;
-  logic        [   STAMP_W-1:0]                  s1_stamp;
+  wheel_t                                        s1_wheel;
+  logic        [    SLOT_W-1:0]                  s1_from;
   logic                                          s1_book;  // placement books its slot
   logic                                          s1_over_budget;
   logic        [   BYTES_W-1:0]                  s1_limit;
@@ -94,7 +94,8 @@ module sgn_cal_place
   slot_word_t  [WORD_BANKS-1:0]                  s1_words;
 
   logic                                          s2_valid;
-  logic        [   STAMP_W-1:0]                  s2_stamp;  // stamp of the first candidate
+  logic        [   STAMP_W-1:0]                  s2_count;
+  logic        [    SLOT_W-1:0]                  s2_from;  // slot walked last
   place_kind_e                                   s2_kind;
   logic        [    PORT_W-1:0]                  s2_port;
   logic        [   LOCAL_W-1:0]                  s2_local;
@@ -175,7 +176,9 @@ module sgn_cal_place
   // nodes had no room for it.
   assign due_take = issue && ((op.kind == PLACE_SERVED) || (op.kind == PLACE_CARRY));
 
-  // A job's inserts follow the walk of their list frame, and a commit comes before it.
+  // A stamp counts the slots from the port's last visit to the slot linked, so it is never more
+  // than a turn ahead. A port that has not walked since reset walks the list frame of a commit
+  // next and has walked that of an insert.
   assign walked_frame = (op.kind == PLACE_COMMIT) ? op.list_frame - 1'b1 : op.list_frame;
   assign base_word = word_of(slot_of(op.base));
   assign next_word = base_word + 1'b1;
@@ -212,8 +215,8 @@ module sgn_cal_place
       read_op <= op;
       read_due <= due_hit;
       read_due_node <= due_node;
-      read_walked <= walked[op.port];
-      read_stamp <= walked[op.port] + STAMP_W'(op.base - walked_frame);
+      read_wheel <= wheel[op.port];
+      read_from <= slot_of(walked_frame);
       read_book <= (op.kind == PLACE_SERVED) || (op.kind == PLACE_COMMIT);
       read_addr <= word_addr;
       {read_over_budget, read_limit} <= {1'b0, budget[op.port]} - {1'b0, op.booking};
@@ -222,8 +225,8 @@ module sgn_cal_place
       take_op <= read_op;
       take_due <= read_due;
       take_due_node <= read_due_node;
-      take_walked <= read_walked;
-      take_stamp <= read_stamp;
+      take_wheel <= read_wheel;
+      take_from <= read_from;
       take_book <= read_book;
       take_addr <= read_addr;
       take_over_budget <= read_over_budget;
@@ -274,13 +277,13 @@ module sgn_cal_place
   always_ff @(posedge clk) begin
     if (take_valid) begin
       s1_op <= take_op;
-      s1_walked <= take_walked;
-      s1_stamp <= take_stamp;
+      s1_wheel <= take_wheel;
+      s1_from <= take_from;
       s1_book <= take_book;
       s1_over_budget <= take_over_budget;
       s1_limit <= take_limit;
       s1_node <= take_node;
-      s1_node.state <= node_state(take_node, take_walked);
+      s1_node.state <= node_state(take_node, take_wheel);
       s1_min_node <= forward_min_node ? written_min_data : rsp.min_node;
       for (int unsigned bank = 0; bank < WORD_BANKS; bank++) begin
         if (forward_cache[bank]) s1_words[bank] <= cache_data;
@@ -334,7 +337,7 @@ module sgn_cal_place
       PLACE_SI_MIN: apply = s1_min_node.active;
       default: apply = 1'b1;
     endcase
-    min_update = (s1_op.kind == PLACE_SI_MIN) && min_linked(s1_min_node, s1_walked);
+    min_update = (s1_op.kind == PLACE_SI_MIN) && min_linked(s1_min_node, s1_wheel);
     carry_miss = (s1_op.kind == PLACE_CARRY) && apply && !s1_node.missed &&
         frame_at_or_before(s1_node.deadline, s1_op.list_frame);
 
@@ -354,7 +357,8 @@ module sgn_cal_place
   always_ff @(posedge clk) begin
     if (s1_valid) begin
       s2_kind       <= s1_op.kind;
-      s2_stamp      <= s1_stamp;
+      s2_count      <= s1_wheel.count;
+      s2_from       <= s1_wheel.started ? s1_wheel.slot : s1_from;
       s2_port       <= s1_op.port;
       s2_local      <= s1_op.local_index;
       s2_base       <= s1_op.base;
@@ -457,7 +461,7 @@ module sgn_cal_place
       default:      ;
     endcase
     node_new.slot  = chosen_slot;
-    node_new.stamp = s2_stamp + STAMP_W'(pick);
+    node_new.stamp = s2_count + slot_distance(chosen_slot, s2_from);
     node_new.prev  = old_lane.max_valid ? old_lane.max_tail : '0;
     node_new.next  = '0;
   end
@@ -469,7 +473,7 @@ module sgn_cal_place
     min_node_new.target = s2_base;
     if (!s2_min_update) begin
       min_node_new.linked = 1'b1;
-      min_node_new.stamp = s2_stamp;
+      min_node_new.stamp = s2_count + slot_distance(slot_of(s2_base), s2_from);
       min_node_new.next_valid = old_lane.min_valid;
       min_node_new.next = old_lane.min_head;
     end

@@ -17,9 +17,10 @@ module sgn_cal_walk
     output ram_req_t req,
     input  ram_rsp_t rsp,
 
-    // SLOT COUNT
-    input  logic [STAMP_W-1:0] walked,
-    output logic               slot_done,
+    // WALK POSITION
+    input  wheel_t              wheel,
+    output logic                slot_done,
+    output logic   [SLOT_W-1:0] visit_slot,
 
     // BITMAPS
     output logic                    bits_valid,
@@ -91,6 +92,8 @@ module sgn_cal_walk
   // and lost. A dead node therefore costs four cycles, as a fired one does.
   min_node_t unlinked_node;
 
+  logic [STAMP_W-1:0] visit_count;  // count of the slot being walked
+
   logic chase_end;
   logic finishing;  // last slot ended, its last bitmap operation is still registered
   logic slot_end;
@@ -105,6 +108,8 @@ module sgn_cal_walk
   logic lane_busy;
 
   assign slot = slot_of(frame);
+  assign visit_slot = slot;
+  assign visit_count = visit(wheel, slot).count;
   assign word_bank = bank_of(word_of(slot));
   assign lane = rsp.word[word_bank][lane_of(slot)];
   assign lane_busy = lane.max_valid || lane.min_valid || (lane.booked != '0);
@@ -238,7 +243,7 @@ module sgn_cal_walk
     relinked_word[relink_lane].min_head = relink_node;
     relinked_node = relink_data;
     relinked_node.linked = 1'b1;
-    relinked_node.stamp = walked + 1'b1 + STAMP_W'(relink_data.target - frame);
+    relinked_node.stamp = visit_count + slot_distance(slot_of(relink_data.target), slot);
     relinked_node.next_valid = rsp.word[bank_of(relink_word)][relink_lane].min_valid;
     relinked_node.next = rsp.word[bank_of(relink_word)][relink_lane].min_head;
   end
@@ -266,6 +271,52 @@ module sgn_cal_walk
   assign due = max_answer;
   assign due_local = max_node;
 
+  // SCRUB
+  // One SImax node of the port is read in the head cycle of each slot, when the walk leaves the
+  // node RAM free. A node that has been due for SCRUB_AGE counts is written back as due in the
+  // next head cycle, or in the cycle after the last slot, and the read moves on after the write.
+  // Jobs serve or carry every due event, so only jobs skipped for that long leave such a node,
+  // and the scrub reaches it within ALLOCS_PER_PORT slots.
+  logic [NUM_PORTS-1:0][LOCAL_W-1:0] scrub_local;
+  logic scrub_read;
+  logic scrub_asked;  // the answer arrives in the clear cycle
+  logic scrub_pending;
+  logic scrub_write;
+  logic scrub_aged;
+  logic [STAMP_W-1:0] scrub_age;
+  node_t scrub_node;
+
+  assign scrub_write = scrub_pending && ((state == WALK_HEAD) || finishing);
+  assign scrub_read = (state == WALK_HEAD) && !scrub_pending;
+  assign scrub_age = visit_count - rsp.node.stamp;
+  assign scrub_aged = (rsp.node.state == NODE_LINKED) && (scrub_age >= SCRUB_AGE)
+      && !scrub_age[STAMP_W-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_local   <= '0;
+      scrub_asked   <= 1'b0;
+      scrub_pending <= 1'b0;
+    end else begin
+      if (scrub_read) scrub_asked <= 1'b1;
+      else if (state == WALK_CLEAR) scrub_asked <= 1'b0;
+      if (scrub_write) begin
+        scrub_pending <= 1'b0;
+        scrub_local[port] <= scrub_local[port] + 1'b1;
+      end else if ((state == WALK_CLEAR) && scrub_asked) begin
+        if (scrub_aged) scrub_pending <= 1'b1;
+        else scrub_local[port] <= scrub_local[port] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((state == WALK_CLEAR) && scrub_asked) begin
+      scrub_node <= rsp.node;
+      scrub_node.state <= NODE_DUE;
+    end
+  end
+
   // RAM REQUESTS
   logic relink_write;
   logic unlink_write;
@@ -289,10 +340,13 @@ module sgn_cal_walk
       end
     end
 
-    // SImax list
-    req.node.enable = max_issue;
-    req.node.port = port;
-    req.node.addr = max_start ? lane.max_head : (max_answer ? rsp.node.next : max_node);
+    // SImax list, and the scrub in cycles the list leaves free
+    req.node.enable = max_issue || scrub_read || scrub_write;
+    req.node.write  = scrub_write;
+    req.node.port   = port;
+    req.node.addr   = max_start ? lane.max_head : (max_answer ? rsp.node.next : max_node);
+    if (scrub_read || scrub_write) req.node.addr = scrub_local[port];
+    req.node.data = scrub_node;
 
     // SImin list
     req.min_node.enable = min_issue || relink_write || unlink_write;

@@ -64,7 +64,7 @@ module sgn_cal_chk
     input logic  [   WORD_BANKS-1:0] place_word_forwarded,
     input logic                      place_take_due,
     input node_t                     place_take_due_node,
-    input logic  [      STAMP_W-1:0] place_take_walked,
+    input wheel_t                    place_take_wheel,
     input logic  [    DUE_DEPTH-1:0] due_matches,
 
     // WALKED NODES
@@ -99,6 +99,10 @@ module sgn_cal_chk
     input logic                           merge_ready,
     input logic                           relink_write,
     input logic     [         SLOT_W-1:0] relink_slot,
+    input logic     [        FRAME_W-1:0] relink_target,
+    input logic     [        FRAME_W-1:0] walk_frame,
+    input logic     [         SLOT_W-1:0] walk_slot,
+    input wheel_t   [      NUM_PORTS-1:0] wheel,
     input logic                           walk_relink,
     input logic                           unlink_write,
     input ram_req_t                       req
@@ -310,7 +314,7 @@ module sgn_cal_chk
 
   place_walked_node_due :
   assert property (@(posedge clk) disable iff (!rst_n) place_take_due |-> node_state(
-      place_take_due_node, place_take_walked
+      place_take_due_node, place_take_wheel
   ) == NODE_DUE);
 
   // WALKED NODES
@@ -510,15 +514,24 @@ module sgn_cal_chk
 
   // LISTS
   // A walk empties its own slots in order and relinks an SImin event into the slot it is walking,
-  // one it has walked or one past its last, so a live head is never written into a slot that the
-  // walk has still to read. A walk of every slot has none past its last.
+  // one it has walked or one past its last. Only a target more than a turn past the frame walked,
+  // as after a tick numbered far behind, can fall in a slot that the walk has still to read, and
+  // the walk then finds the event there again.
   logic [31:0] relink_ahead;
 
   assign relink_ahead = 32'(SLOT_W'(relink_slot - walked_slot));
 
   walk_relinks_outside_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-    walking && relink_write |-> relink_ahead <= 32'(slots_done) || relink_ahead >= 32'(walked_count));
+    walking && relink_write |-> relink_ahead <= 32'(slots_done) || relink_ahead >= 32'(walked_count)
+      || 32'(FRAME_W'(relink_target - walk_frame)) > WHEEL_SLOTS);
+
+  // A walk passes slots over only after it has come round to every slot that the last such walk
+  // passed over, so a stamp is never more than one turn short.
+  walk_debt_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_slot_done && wheel[walked_port].debt
+      |-> slot_distance(walk_slot, wheel[walked_port].slot) == STAMP_W'(1));
 
   walk_stays_on_port :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -526,8 +539,11 @@ module sgn_cal_chk
       |-> (!req.word[0].enable || req.word[0].port == walked_port)
         && (!req.word[1].enable || req.word[1].port == walked_port));
 
-  walk_writes_no_node :
-  assert property (@(posedge clk) disable iff (!rst_n) walking |-> !(req.node.enable && req.node.write));
+  // The scrub is the only SImax node write of a walk, and it writes a node back as due.
+  walk_writes_due_nodes_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walking && req.node.enable && req.node.write
+      |-> (req.node.data.state == NODE_DUE) && (req.node.port == walked_port));
 
   walk_writes_simin_only_to_relink_or_unlink :
   assert property (@(posedge clk) disable iff (!rst_n)

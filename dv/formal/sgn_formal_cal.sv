@@ -291,10 +291,10 @@ module sgn_formal_cal
     assign slots[port][7:4] = u_cal.g_bank[port].u_bank.g_word[1].u_word.mem[0];
 
     always_comb begin
-      frames_agree[port] = u_cal.walked[port] == next_frame[port] - FIRST_FRAME;
+      frames_agree[port] = u_cal.wheel[port].count == next_frame[port] - FIRST_FRAME;
 
       for (int unsigned index = 0; index < ALLOCS_PER_PORT; index++) begin
-        linked[port][index] = node_state(nodes[port][index], u_cal.walked[port]) == NODE_LINKED;
+        linked[port][index] = node_state(nodes[port][index], u_cal.wheel[port]) == NODE_LINKED;
       end
 
       // Each list is followed from its head for at most as many hops as there are nodes, and must
