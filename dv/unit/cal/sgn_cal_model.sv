@@ -376,6 +376,9 @@ class sgn_cal_model;
   endfunction
 
   // WALK
+  // Walking a frame empties its slot, whatever frame its events were placed for. An event can be
+  // found a turn late after a tick jump or a commit into the slot just walked, or early when it
+  // was placed more than a turn ahead.
   function void walk(int port, int unsigned first_frame, int unsigned count, ref fire_t fires[$]);
     int unsigned last_frame;
     fires.delete();
@@ -399,15 +402,6 @@ class sgn_cal_model;
                 frame
             ))) begin
           listed--;
-          if ((allocs[port][index].frame != frame) && (error == "")) begin
-            error = $sformatf(
-                "port %0d Alloc-ID %0d: SImax event for frame %0d walked at frame %0d",
-                port,
-                index,
-                allocs[port][index].frame,
-                frame
-            );
-          end
           allocs[port][index].state = EVENT_DUE;
           fires.push_back('{index,
                           due_maps
@@ -432,15 +426,6 @@ class sgn_cal_model;
             ) == slot_of(
                 frame
             ))) begin
-          if ((allocs[port][index].min_frame != frame) && (error == "")) begin
-            error = $sformatf(
-                "port %0d Alloc-ID %0d: SImin event for frame %0d walked at frame %0d",
-                port,
-                index,
-                allocs[port][index].min_frame,
-                frame
-            );
-          end
           if (!allocs[port][index].min_live) begin
             allocs[port][index].min_linked = 1'b0;
           end else if (!at_or_before(allocs[port][index].min_target, last_frame)) begin

@@ -1567,6 +1567,114 @@ module tb_cal;
     wait_quiet();
   endtask
 
+  // A tick past the wheel, walked as the sequencer walks it: every slot but that of the list
+  // frame before the commit, then the list frame. Events served WHEEL_SLOTS frames before the
+  // list frame are still linked in its slot at the commit, which deactivates one of them and
+  // moves another.
+  task automatic jump_commit(int port, int first);
+    int unsigned list_frame;
+    params_t values;
+    params_t moved;
+    values = fixed_params(8, 8, 0, 10);
+    for (int index = first; index < first + 3; index++) begin
+      commit_op(COMMIT_ACTIVATE, port, index, next_frame[port], values);
+    end
+    tick(port, 1, 0, 100, 0, 0);
+    wait_port_drained(port);
+
+    list_frame = sgn_cal_model::wrap(next_frame[port] - 1 + values.offset + WHEEL_SLOTS);
+    walk_frames(port, list_frame - WHEEL_SLOTS + 1, WHEEL_SLOTS - 1);
+    commit_op(COMMIT_DEACTIVATE, port, first + 1, list_frame, values);
+    moved = values;
+    moved.offset = 4;
+    commit_op(COMMIT_MODIFY, port, first + 2, list_frame, moved);
+    walk_frames(port, list_frame, 1);
+    next_frame[port] = sgn_cal_model::wrap(list_frame + 1);
+    job(port, list_frame, 100, 0, 0);
+    for (int frame = 0; frame < 10; frame++) tick(port, 1, 0, 100, 0, 0);
+    commit_op(COMMIT_DEACTIVATE, port, first, next_frame[port], values);
+    commit_op(COMMIT_DEACTIVATE, port, first + 2, next_frame[port], moved);
+    tick(port, 1, 0, 100, 0, 0);
+    wait_quiet();
+  endtask
+
+  // An SImin event found by a tick numbered 2^15 - 1 frames behind its new target. It is linked
+  // again in the slot of that target, and the next SImin insert must retarget it, not link it
+  // into a second list.
+  task automatic behind_relink(int port, int index);
+    int unsigned first_frame;
+    int unsigned target;
+    int unsigned list_frame;
+    params_t values;
+    values = fixed_params(WHEEL_SLOTS, WHEEL_SLOTS, 0, 10);
+    values.service = SVC_BEST_EFFORT;
+    values.si_min = MIN_INTERVAL;
+    commit_op(COMMIT_ACTIVATE, port, index, next_frame[port], values);
+    tick(port, 1, 0, 100, 0, 0);
+    first_frame = sgn_cal_model::wrap(next_frame[port] - 1);
+    post(INSERT_SI_MIN, port, index, first_frame);
+    tick(port, 1, 0, 100, 0, 0);
+    tick(port, 1, 0, 100, 0, 0);
+    post(INSERT_SI_MIN, port, index, first_frame + 2);
+    wait_port_drained(port);
+
+    target = sgn_cal_model::wrap(first_frame + 2 + MIN_INTERVAL);
+    list_frame = sgn_cal_model::wrap(target - 16'h7FFF);
+    walk_frames(port, list_frame - WHEEL_SLOTS + 1, WHEEL_SLOTS - 1);
+    walk_frames(port, list_frame, 1);
+    next_frame[port] = sgn_cal_model::wrap(list_frame + 1);
+    post(INSERT_SI_MIN, port, index, list_frame);
+    wait_port_drained(port);
+    for (int frame = 0; frame < WHEEL_SLOTS + MIN_INTERVAL; frame++) tick(port, 1, 0, 100, 0, 0);
+    commit_op(COMMIT_DEACTIVATE, port, index, next_frame[port], values);
+    wait_quiet();
+  endtask
+
+  // An SImax event carried across a jump of about 2^15 frames keeps its previous service, so a
+  // modify of its offset moves it 32,668 frames on. It must still fire when the walk reaches its
+  // slot, and be served there.
+  task automatic modify_far(int port, int index);
+    int unsigned activated;
+    int unsigned list_frame;
+    params_t values;
+    params_t moved;
+    values = fixed_params(8, 8, 0, 10);
+    activated = next_frame[port];
+    commit_op(COMMIT_ACTIVATE, port, index, activated, values);
+    tick(port, 1, 0, 0, 100, 0);
+    wait_port_drained(port);
+
+    list_frame = sgn_cal_model::wrap(activated - values.offset + 4 - 1 - (16'h8000 - 100));
+    walk_frames(port, list_frame - WHEEL_SLOTS + 1, WHEEL_SLOTS - 1);
+    walk_frames(port, list_frame, 1);
+    next_frame[port] = sgn_cal_model::wrap(list_frame + 1);
+    job(port, list_frame, 0, 100, 0);
+    moved = values;
+    moved.offset = 4;
+    commit_op(COMMIT_MODIFY, port, index, next_frame[port], moved);
+    for (int frame = 0; frame < WHEEL_SLOTS + 8; frame++) tick(port, 1, 0, 100, 0, 0);
+    commit_op(COMMIT_DEACTIVATE, port, index, next_frame[port], moved);
+    wait_quiet();
+  endtask
+
+  // A commit after a tick that repeats the last number places an event in the slot just walked,
+  // where it waits a whole turn, and a deactivation before then must unlink it.
+  task automatic repeat_commit(int port, int first);
+    int unsigned list_frame;
+    params_t values;
+    values = fixed_params(8, 8, 0, 10);
+    tick(port, 1, 0, 100, 0, 0);
+    list_frame = sgn_cal_model::wrap(next_frame[port] - 1);
+    commit_op(COMMIT_ACTIVATE, port, first, list_frame, values);
+    commit_op(COMMIT_ACTIVATE, port, first + 1, list_frame, values);
+    tick(port, 1, 0, 100, 0, 0);
+    tick(port, 1, 0, 100, 0, 0);
+    commit_op(COMMIT_DEACTIVATE, port, first, next_frame[port], values);
+    for (int frame = 0; frame < WHEEL_SLOTS + 2; frame++) tick(port, 1, 0, 100, 0, 0);
+    commit_op(COMMIT_DEACTIVATE, port, first + 1, next_frame[port], values);
+    wait_quiet();
+  endtask
+
   // Random ticks over every port, with catch-up walks now and then.
   task automatic random_traffic(int ticks, int catchup_percent);
     for (int step = 0; step < ticks; step++) begin
@@ -1655,13 +1763,17 @@ module tb_cal;
     next_frame[0]++;
     cfg.init_done = 1'b1;
 
-    // SImin cases, one per test
+    // Cases of long gaps and jumps, one per test
     if (test != "tb_cal") begin
       case (test)
         "tb_cal_simin_short": min_after_gap(2, 9, SHORT_GAP, 1'b0);
         "tb_cal_simin_long": min_after_gap(2, 9, LONG_GAP, 1'b0);
         "tb_cal_simin_dead": min_after_gap(2, 9, DEAD_GAP, 1'b1);
         "tb_cal_simax_skipped": max_due_after_gap(2, 9, DEAD_GAP);
+        "tb_cal_jump_commit": jump_commit(3, 20);
+        "tb_cal_behind_relink": behind_relink(4, 7);
+        "tb_cal_modify_far": modify_far(5, 11);
+        "tb_cal_repeat_commit": repeat_commit(6, 30);
         default: fail($sformatf("no test %s", test));
       endcase
       $display("tb_cal: %0d walks, %0d commits, %0d inserts", walks_done, commits_done,
