@@ -474,6 +474,31 @@ hold of ``sgn_gtd`` and the source flops of ``sgn_stat`` were registered:
      - not finished, because Verilator had written no C++ for the flat netlist after 16 minutes
        at 5.3 GB, when the run was stopped
 
+Calendar state
+--------------
+
+Each port of ``sgn_cal`` counts the slots its walks pass, modulo 2^16, and a linked node keeps
+the count at which the walk next reaches its slot. The walk writes no SImax node, so a node whose
+stamp the count has reached reads as due. Three rules keep that reading right however long a port
+runs:
+
+* A stamp is the count of the last visit plus the slots from the last slot visited to the node's
+  slot, so it is never more than ``WHEEL_SLOTS`` ahead of the count, whatever frame the event was
+  placed for. A port that has not walked since reset counts from the slot before the list frame of
+  its first commit.
+* A walk that does not start at the slot after its last visit raises the count by the slots it
+  passes over as well. The sequencer does this only for a tick past the wheel, whose walk comes
+  round to those slots before the commit, except the slot of the list frame, which it walks after
+  the commit. Until then a node whose stamp is one of the passed-over counts reads as linked. No
+  walk passes slots over again before the last ones are walked, which ``walk_debt_settled``
+  checks.
+* In the head cycle of every slot, which leaves the node RAM free, the walk reads one SImax node
+  of its port, and writes it back as due when it has been due for 2^14 counts. A port's 512 nodes
+  are read every 512 slots, during which the count rises by at most 512 plus one turn, so no due
+  node comes near 2^15 counts, where its stamp would compare as ahead again. Jobs serve or carry
+  every due event, so the write comes only after about 16,000 skipped jobs, and in normal
+  operation the scrub costs one node read per port frame.
+
 Proofs
 ------
 

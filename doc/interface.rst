@@ -726,6 +726,14 @@ effort. The tier is the ``SERVICE`` of the context when the event fires, because
 changes ``SERVICE`` also changes the tier of a linked SImin event. A fixed or assured Alloc-ID has
 no surplus tier, and its event sets no bit.
 
+**Long gaps.** The state of an event never depends on how many frames its port has walked,
+skipped or jumped. A due event stays due until a job serves or carries it. A linked event stays
+linked until the first walk of its slot, whatever frame it was placed for, so an event that a
+modify places more than ``WHEEL_SLOTS`` frames ahead fires at that walk, and an event that a
+commit after a repeated tick number places in frame *L* fires ``WHEEL_SLOTS`` frames later. An
+SImin event whose target is more than ``WHEEL_SLOTS`` frames ahead is linked again each time its
+slot is walked, until its target has come.
+
 Jobs post their events to an insert queue that the calendar drains in the background, in the order
 posted. An insert counts as pending from the cycle its job posts it until the calendar has linked
 it, and the next commit and walk of its port wait until none is pending. The order matters
@@ -1315,6 +1323,8 @@ the answer:
   A node whose bytes reach ``NODE_BYTES_FULL`` costs one word read and write, about once every
   786,432 bytes granted. A modify of a node with bytes costs one more read and write of the word, and a
   statistics read reads the node only when the table does not hold it.
+* A walk reads one SImax node of its port for each slot it walks, which bounds how long a due node
+  can wait without a write per walked event. In normal operation it writes none back.
 * A placement reads no slot word that the placement before it left in the calendar's word cache,
   so a run of inserts into one word reads and writes the word once. The held node of a run is
   written once with both links, and the old tail of a slot once per run.

@@ -245,10 +245,6 @@ and its synthesis at that size, with the synthesis, layout and gate-level flows.
 - The traffic bench of `make gate` has not run on the netlist, because Verilator wrote no C++ for the flat netlist in 45 minutes, and it has a top of its own because the test library of `tb_top` does not elaborate at the small build.
 - A slot whose 512 SImax and 512 SImin events all fire walks in 2,053 cycles (`tb_cal`), longer than the 1,875-cycle walk lead, so such a job starts up to 178 cycles after its cutoff.
 - A relink of an SImin event costs 6 cycles where the specification's walk bound counts 4, so a slot of 512 relinked events would walk in about 3,088 cycles, found by reading the walk and not run.
-- An SImax event left due while the port's jobs are skipped for 32,768 walked slots reads as linked again, so its next service is dropped (`tb_cal_simax_skipped` fails on it) and a commit can unlink it from a list it has left. Writing every walked SImax node back as due would mend it at one more access per due event, which `activity_fixed8` has no room for.
-- A tick jump of more than `WHEEL_SLOTS` frames leaves an event of frame *L* - `WHEEL_SLOTS` in slot *L*'s list while it already reads as due, so a deactivation or activation of its Alloc-ID in that tick's commit writes the node without unlinking it, which can break the slot's list or hang its walk, found by reading the calendar and not run.
-- A tick numbered about 32,768 frames behind the last can give a relinked SImin event a stamp 32,768 or more slots ahead, so it reads as unlinked while linked and the next SImin insert links it into a second list, found by reading the walk and not run.
-- A modify of an SImax event carried in 32,768 consecutive jobs could place it about 32,768 frames out, where it would be lost, found by reading the calendar and not run.
 - The proofs but the seal's and the ledger's are bounded below the 63 cycles of one turn of the wheel plus `SI_MAX` (calendar 40 and 32, service chain 22, which covers the first job only), because their k-induction did not close within the stage's time.
 - The guarantee holds only under the admission rule of the specification, so `SI_MAX` below 3 or `RANGE` below 2 relies on `ERR_BUDGET` staying 0, and no guarantee test uses them.
 - `GTD_BUDGET` resets to 139,968, 90% of the reset `CAPACITY`, below the rule's `CAPACITY` less the window sizes, so software must write it to admit the full load.
@@ -274,8 +270,6 @@ and its synthesis at that size, with the synthesis, layout and gate-level flows.
 Release 1.0 has not been declared. A release has every feature of the requirements and no known
 data corruption or hang. These items stand between main and the release:
 
-- the SImax node left due by skipped jobs, which reads as linked again after 32,768 walked slots,
-- the calendar hazards of a tick jump past the wheel and of a tick 32,768 frames behind, found by reading,
 - `make synth` completing, with the joined netlist timed at WC and BC,
 - every path from a unit or partition input straight to an output registered, so that each meets the cut budget,
 - `make pnr` of every unit, or of every partition of a unit too large to lay out whole,
