@@ -136,9 +136,9 @@ design. `make long` ran on `a389285`, whose RTL is the current design's.
 | SImax misses and over-budget placements, 2,020 lists of reporting and fixed load admitted at 90% by the rule | 0 and 0 | 0 misses | `make long`, `ingest_guarantee` (200 frames in `make test`) |
 | SImax misses, every phase on 8 ports at 90% admitted load with surplus, 2,000 frames on seeds 1 and 2 | 0 | 0 over 2,000 frames | `make long`, `surplus_random` (100 frames in `make test`) |
 | SImax misses, due events of one list at twice `CAPACITY` with the urgent ones fitting | 0 on seeds 1 and 2 | 0 | `make test`, `deadline_first` |
-| SRAM accesses, 5% reporting, fixed SImax 16 to 512, 64 port frames | 5,044 (78.8 per port frame) | below 10,544 | `make test`, `activity_sparse` |
-| SRAM accesses, 5% reporting, every fixed SImax at 8, 64 port frames, `LOOP_DELAY` 4 | 23,127 (361.4 per port frame) | below 25,892 | `make test`, `activity_fixed8` seed 1 |
-| the same at `LOOP_DELAY` 2, at `LOOP_DELAY` 8, and at `CUTOFF` 30,000 (half the frame) | 358.3, 358.1 and 362.3 per port frame | below 400.4, 403.2 and 404.2 | `make test`, `activity_fixed8` seeds 2 to 4 |
+| SRAM accesses, 5% reporting, fixed SImax 16 to 512, 64 port frames | 5,095 (79.6 per port frame) | below 10,544 | `make test`, `activity_sparse` |
+| SRAM accesses, 5% reporting, every fixed SImax at 8, 64 port frames, `LOOP_DELAY` 4 | 23,191 (362.4 per port frame) | below 25,892 | `make test`, `activity_fixed8` seed 1 |
+| the same at `LOOP_DELAY` 2, at `LOOP_DELAY` 8, and at `CUTOFF` 30,000 (half the frame) | 359.3, 359.1 and 363.3 per port frame | below 400.4, 403.2 and 404.2 | `make test`, `activity_fixed8` seeds 2 to 4 |
 | engine clock enables off | 97.6% (`u_grant`) to 100% (`u_stat`) | at least 85% | `make test`, `activity_sparse` |
 | line and branch coverage per RTL file, default arms excluded between `coverage_off` and `coverage_on` | 90% or more, lowest `sgn_regs_shadow.sv` at 92.1% of branches | 90% | `make coverage` in `.ci/run` on `b5462dd` |
 | continuous integration on 2 processors (`taskset -c 0,1`, fresh clone, empty HOME) | 69.7 min, 139 processor-minutes, on `b5462dd` | within 90 minutes | `.ci/run` |
@@ -152,15 +152,15 @@ frame:
 | RAM | `activity_sparse` | `activity_fixed8` |
 | --- | ---: | ---: |
 | Alloc-ID words (`u_ctx`) | 28.3 | 152.7 |
-| SImax nodes (`u_cal`) | 12.5 | 131.8 |
-| calendar slot words (`u_cal`) | 11.3 | 13.5 |
+| SImax nodes (`u_cal`) | 13.5 | 132.8 |
+| calendar slot words (`u_cal`) | 11.1 | 13.5 |
 | SImin nodes (`u_cal`) | 16.0 | 16.0 |
 | calendar insert queue RAM (`u_cal`) | 0 | 0 |
 | ledger byte sums, chains, bursts and order (`u_grant`) | 0 | 0 |
 | list buffers (`u_grant`) | 2.3 | 32.2 |
 | contender list, received bytes and visit records (`u_sur`) | 8.3 | 15.2 |
 | statistics (`u_stat`) | 0 | 0 |
-| total | 78.8 | 361.4 |
+| total | 79.6 | 362.4 |
 
 The Alloc-ID word accesses per port frame by cause, as the activity tests print them. A fixed
 service costs no word access when its node is in the walked-node table, which held at most 73 of its
