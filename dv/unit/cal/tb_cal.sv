@@ -1649,6 +1649,7 @@ module tb_cal;
     walk_frames(port, list_frame, 1);
     next_frame[port] = sgn_cal_model::wrap(list_frame + 1);
     job(port, list_frame, 0, 100, 0);
+    wait_port_drained(port);
     moved = values;
     moved.offset = 4;
     commit_op(COMMIT_MODIFY, port, index, next_frame[port], moved);
