@@ -187,8 +187,8 @@ reaches.
 | --- | --- | --- | ---: |
 | `seal_no_overlap`, `seal_within_capacity`, `seal_burst_per_onu` | unbounded | pass | 64 s |
 | `ledger_room` | unbounded | pass | 3 s |
-| `cal_due_once`, `cal_due_in_time` | 40 | pass | 222 s |
-| calendar list invariants (links agree, every linked node reached from its slot's head, one place per event) | 32 | pass | 477 s |
+| `cal_due_once`, `cal_due_in_time` | 40 | pass | 133 s |
+| calendar list invariants (links agree, every linked node reached from its slot's head, one place per event) | 32 | pass | 349 s |
 | `service_urgent_first`, `service_urgent_sized`, `service_urgent_outcome`, `service_due_settled`, `service_access_order` | 22 | pass | 216 s |
 | `service_grant_fits` | 8 | pass | 16 s |
 | `service_grant_listed` | 24 | pass | 75 s |
