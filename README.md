@@ -137,9 +137,9 @@ design. `make long` ran on `a389285`, whose RTL is the current design's.
 | SImax misses and over-budget placements, 2,020 lists of reporting and fixed load admitted at 90% by the rule | 0 and 0 | 0 misses | `make long`, `ingest_guarantee` (200 frames in `make test`) |
 | SImax misses, every phase on 8 ports at 90% admitted load with surplus, 2,000 frames on seeds 1 and 2 | 0 | 0 over 2,000 frames | `make long`, `surplus_random` (100 frames in `make test`) |
 | SImax misses, due events of one list at twice `CAPACITY` with the urgent ones fitting | 0 on seeds 1 and 2 | 0 | `make test`, `deadline_first` |
-| SRAM accesses, 5% reporting, fixed SImax 16 to 512, 64 port frames | 5,031 (78.6 per port frame) | below 10,544 | `make test`, `activity_sparse` |
-| SRAM accesses, 5% reporting, every fixed SImax at 8, 64 port frames, `LOOP_DELAY` 4 | 23,124 (361.3 per port frame) | below 25,892 | `make test`, `activity_fixed8` seed 1 |
-| the same at `LOOP_DELAY` 2, at `LOOP_DELAY` 8, and at `CUTOFF` 30,000 (half the frame) | 358.3, 358.0 and 362.2 per port frame | below 400.4, 403.2 and 404.2 | `make test`, `activity_fixed8` seeds 2 to 4 |
+| SRAM accesses, 5% reporting, fixed SImax 16 to 512, 64 port frames | 5,095 (79.6 per port frame) | below 10,544 | `make test`, `activity_sparse` |
+| SRAM accesses, 5% reporting, every fixed SImax at 8, 64 port frames, `LOOP_DELAY` 4 | 23,191 (362.4 per port frame) | below 25,892 | `make test`, `activity_fixed8` seed 1 |
+| the same at `LOOP_DELAY` 2, at `LOOP_DELAY` 8, and at `CUTOFF` 30,000 (half the frame) | 359.3, 359.1 and 363.3 per port frame | below 400.4, 403.2 and 404.2 | `make test`, `activity_fixed8` seeds 2 to 4 |
 | engine clock enables off | 97.6% (`u_grant`) to 100% (`u_stat`) | at least 85% | `make test`, `activity_sparse` |
 | line and branch coverage per RTL file, default arms excluded between `coverage_off` and `coverage_on` | 90% or more, lowest `sgn_regs_shadow.sv` at 92.1% of branches | 90% | `make coverage` in `.ci/run` on `b5462dd` |
 | continuous integration on 2 processors (`taskset -c 0,1`, fresh clone, empty HOME) | 69.7 min, 139 processor-minutes, on `b5462dd` | within 90 minutes | `.ci/run` |
@@ -153,15 +153,15 @@ frame:
 | RAM | `activity_sparse` | `activity_fixed8` |
 | --- | ---: | ---: |
 | Alloc-ID words (`u_ctx`) | 28.3 | 152.7 |
-| SImax nodes (`u_cal`) | 12.5 | 131.8 |
-| calendar slot words (`u_cal`) | 11.3 | 13.5 |
+| SImax nodes (`u_cal`) | 13.5 | 132.8 |
+| calendar slot words (`u_cal`) | 11.1 | 13.5 |
 | SImin nodes (`u_cal`) | 16.0 | 16.0 |
 | calendar insert queue RAM (`u_cal`) | 0 | 0 |
 | ledger byte sums, chains, bursts and order (`u_grant`) | 0 | 0 |
 | list buffers (`u_grant`) | 2.3 | 32.2 |
 | contender list, received bytes and visit records (`u_sur`) | 8.3 | 15.2 |
 | statistics (`u_stat`) | 0 | 0 |
-| total | 78.8 | 361.4 |
+| total | 79.6 | 362.4 |
 
 The Alloc-ID word accesses per port frame by cause, as the activity tests print them. A fixed
 service costs no word access when its node is in the walked-node table, which held at most 73 of its
@@ -188,8 +188,8 @@ reaches.
 | --- | --- | --- | ---: |
 | `seal_no_overlap`, `seal_within_capacity`, `seal_burst_per_onu` | unbounded | pass | 64 s |
 | `ledger_room` | unbounded | pass | 3 s |
-| `cal_due_once`, `cal_due_in_time` | 40 | pass | 222 s |
-| calendar list invariants (links agree, every linked node reached from its slot's head, one place per event) | 32 | pass | 477 s |
+| `cal_due_once`, `cal_due_in_time` | 40 | pass | 133 s |
+| calendar list invariants (links agree, every linked node reached from its slot's head, one place per event) | 32 | pass | 349 s |
 | `service_urgent_first`, `service_urgent_sized`, `service_urgent_outcome`, `service_due_settled`, `service_access_order` | 22 | pass | 216 s |
 | `service_grant_fits` | 8 | pass | 16 s |
 | `service_grant_listed` | 24 | pass | 75 s |
@@ -251,10 +251,7 @@ layout and gate-level flows.
 - The traffic bench of `make gate` has not run on the netlist, because Verilator wrote no C++ for the flat netlist in 45 minutes, and it has a top of its own because the test library of `tb_top` does not elaborate at the small build.
 - A slot whose 512 SImax and 512 SImin events all fire walks in 2,053 cycles (`tb_cal`), longer than the 1,875-cycle walk lead, so such a job starts up to 178 cycles after its cutoff.
 - A relink of an SImin event costs 6 cycles where the specification's walk bound counts 4, so a slot of 512 relinked events would walk in about 3,088 cycles, found by reading the walk and not run.
-- An SImax event left due while the port's jobs are skipped for 32,768 walked slots reads as linked again, so its next service is dropped (`tb_cal_simax_skipped` fails on it) and a commit can unlink it from a list it has left, after which the port's later events are lost (`simax_skipped_wrap` fails on it). Writing every walked SImax node back as due would mend it at one more access per due event, which `activity_fixed8` has no room for.
-- A tick jump of more than `WHEEL_SLOTS` frames leaves an event of frame *L* - `WHEEL_SLOTS` in slot *L*'s list while it already reads as due, so a deactivation or activation of its Alloc-ID in that tick's commit writes the node without unlinking it, which can break the slot's list or hang its walk (`tick_jump_commit` fails on it).
-- A tick numbered about 32,768 frames behind the last can give a relinked SImin event a stamp 32,768 or more slots ahead, so it reads as unlinked while linked and the next SImin insert links it into a second list. An event walked exactly 32,768 frames before its wanted frame is linked again instead of firing (`tick_behind_simin` fails on it).
-- A modify of an SImax event carried for more than 32,768 frames leaves it served once in the list of the modify and then lost (`modify_carried_wrap` fails on it).
+- `tick_behind_simin` fails: an SImin event walked exactly 32,768 frames before its wanted frame, or walked after a wanted frame that is still ahead of the list being built, is linked again where the model fires it, because the Calendar section does not yet say from which frame "still ahead" is judged.
 - The proofs but the seal's and the ledger's are bounded below the 63 cycles of one turn of the wheel plus `SI_MAX` (calendar 40 and 32, service chain 22, which covers the first job only), because their k-induction did not close within the stage's time.
 - The guarantee holds only under the admission rule of the specification, so `SI_MAX` below 3 or `RANGE` below 2 relies on `ERR_BUDGET` staying 0, and no guarantee test uses them.
 - `GTD_BUDGET` resets to 139,968, 90% of the reset `CAPACITY`, below the rule's `CAPACITY` less the window sizes, so software must write it to admit the full load.
@@ -280,8 +277,6 @@ layout and gate-level flows.
 Release 1.0 has not been declared. A release has every feature of the requirements and no known
 data corruption or hang. These items stand between main and the release:
 
-- the SImax node left due by skipped jobs, which reads as linked again after 32,768 walked slots,
-- the calendar hazards of a tick jump past the wheel and of a tick 32,768 frames behind, found by reading,
 - the joined netlist of `make synth` meeting WC setup, which it misses by 7.1 ps before buffering,
 - every path from a unit or partition input straight to an output registered, so that each meets the cut budget,
 - `make pnr` of every unit, or of every partition of a unit too large to lay out whole,
