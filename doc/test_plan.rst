@@ -369,10 +369,12 @@ Each top-level test runs on seed 1, and a few also on seed 2.
        as its commit says, seven misses must be counted over the three jumps, and a last jump must
        walk the wheel again without a hang.
    * - tick_behind_simin
-     - Six best-effort Alloc-IDs with ``SI_MIN`` 3 each take surplus, and the next tick lies
-       30,719 to 33,789 frames behind, so the catch-up walk links the SImin event again or fires
-       it. Each is activated again and takes surplus, and the surplus of the next 13 lists and of
-       the lists after a jump round the wheel must follow the Calendar rules for one SImin event.
+     - Eight best-effort Alloc-IDs with ``SI_MIN`` 3 each take surplus, two of them again under
+       another ``SI_MIN`` so that the wanted frame leaves the slot of the linked event, and the
+       next tick lies 30,718 to 33,789 frames behind. The catch-up walk reads the event 31,744 to
+       33,792 frames before its wanted frame, and links it again or fires it. Each is activated
+       again and takes surplus, and the surplus of the next 13 lists and of the lists after a jump
+       round the wheel must follow the Calendar rules for one SImin event.
    * - modify_carried_wrap
      - A fixed Alloc-ID asks for twice ``CAPACITY`` and is carried through 34 jumps of
        ``WHEEL_SLOTS`` frames. A modify that lowers ``AB_MIN`` moves the event into the slot of its

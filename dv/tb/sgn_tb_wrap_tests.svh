@@ -268,22 +268,25 @@ class sgn_test_tick_jump_commit extends sgn_wrap_test;
 endclass
 
 // TICK_BEHIND_SIMIN
-// A best-effort Alloc-ID with SI_MIN 3 takes surplus in list P, so its SImin event is wanted at
-// W = P + 3. The next tick starts list f + j, where f = W - 1,024 m is the frame at which the
-// catch-up walk reads slot W, so the tick lies about 32,768 frames behind. With m = 31 the event is
-// linked again (W is 31,744 frames ahead), and with m of 32 or more it fires. The Alloc-ID is then
-// activated again for the next list and takes surplus, which gives its one SImin event a new wanted
-// frame. A jump ahead then walks the whole wheel, which finds the event passed wherever it is, and
-// surplus follows in the list of the jump and SI_MIN frames later. Each trial has its own Alloc-ID.
+// A best-effort Alloc-ID with SI_MIN 3 takes surplus in list P, so its SImin event is linked at
+// W = P + 3. The tick that would start list W starts list f + j instead, where f = W - 1,024 m is
+// the frame at which the catch-up walk reads slot W, so the tick lies about 32,768 frames behind.
+// In the last two trials the Alloc-ID is first activated again with another SI_MIN and takes
+// surplus in P + 2, which gives the linked event a wanted frame off its slot, 32,767 or 32,769
+// frames after f. An event whose wanted frame is still ahead of f is linked again, and any other
+// fires. The Alloc-ID is then activated again for the next list and takes surplus, which gives its
+// one SImin event a new wanted frame. A jump ahead then walks the whole wheel, which finds the
+// event passed wherever it is. Each trial has its own Alloc-ID.
 class sgn_test_tick_behind_simin extends sgn_wrap_test;
-  localparam int unsigned TRIALS = 6;
-  localparam int unsigned TURNS[TRIALS] = '{31, 31, 31, 32, 32, 33};
-  localparam int unsigned LEADS[TRIALS] = '{1_015, 1_023, 0, 1_023, 0, 0};
+  localparam int unsigned TRIALS = 8;
+  localparam int unsigned TURNS[TRIALS] = '{31, 31, 31, 32, 32, 33, 31, 32};
+  localparam int unsigned LEADS[TRIALS] = '{1_015, 1_023, 0, 1_023, 0, 0, 1_000, 1_000};
+  localparam int unsigned MOVED_SI_MIN[TRIALS] = '{0, 0, 0, 0, 0, 0, 1_024, 2};  // 0 for no move
   sgn_alloc_spec reported;
 
   function new(sgn_env env);
     super.new("tick_behind_simin", env);
-    cycle_limit = TRIALS * (22 * period + 2 * JUMP_PERIOD) + 200_000;
+    cycle_limit = TRIALS * (24 * period + 2 * JUMP_PERIOD) + 200_000;
   endfunction
 
   task report_every_tick();
@@ -296,25 +299,25 @@ class sgn_test_tick_behind_simin extends sgn_wrap_test;
   endtask
 
   // Surplus in each of the 13 lists from the tick and the 4 from the jump, worked from the Calendar rules
-  function void expect_trial(bit [FRAME_W-1:0] list, bit [FRAME_W-1:0] ahead, sgn_alloc_spec spec,
-                             int unsigned turns, int unsigned lead);
+  function void expect_trial(int unsigned trial, bit [FRAME_W-1:0] list, bit [FRAME_W-1:0] ahead,
+                             bit [FRAME_W-1:0] behind, sgn_alloc_spec spec);
     string pattern;
-    if (turns >= 32) pattern = "1010010010010";
-    else if (lead == 1_023) pattern = "0010010010010";
-    else if (lead == 0) pattern = "0010000000000";
-    else pattern = "0010000001001";
+    if (TURNS[trial] >= 32) pattern = "1010010010010";
+    else if (MOVED_SI_MIN[trial] == 0 && LEADS[trial] == 1_023) pattern = "0010010010010";
+    else if (MOVED_SI_MIN[trial] == 0 && LEADS[trial] == 1_015) pattern = "0010000001001";
+    else pattern = "0010000000000";
     for (int unsigned step = 0; step < 13; step++)
       expect_surplus(list + FRAME_W'(step), spec, pattern[step] == "1",
-                     $sformatf("tick %0d frames behind, slot W walked %0d frames before its list",
-                               1_024 * turns - 3 - lead, lead));
+                     $sformatf("trial %0d, tick %0d frames behind", trial, behind));
     for (int unsigned step = 0; step < 4; step++)
-      expect_surplus(ahead + FRAME_W'(step), spec, step % 3 == 0, "jump after the trial");
+      expect_surplus(ahead + FRAME_W'(step), spec, step % 3 == 0, $sformatf("trial %0d, jump after it", trial));
   endfunction
 
   virtual task run();
     sgn_alloc_spec specs[TRIALS];
     bit [FRAME_W-1:0] lists[TRIALS];
     bit [FRAME_W-1:0] jumps[TRIALS];
+    bit [FRAME_W-1:0] behind[TRIALS];
     bit [FRAME_W-1:0] start;
     setup_port0();
     start_ticks();
@@ -336,14 +339,26 @@ class sgn_test_tick_behind_simin extends sgn_wrap_test;
       reported = specs[trial];
       surplus_list = start + 1'b1;
       wait_list_tick(0, surplus_list);
+      wanted = surplus_list + FRAME_W'(specs[trial].ctx.si_min);
+
+      // New wanted frame off the slot
+      if (MOVED_SI_MIN[trial] != 0) begin
+        sgn_alloc_spec moved;
+        moved = new(0, trial + 1);
+        moved.ctx = specs[trial].ctx;
+        moved.ctx.si_min = SI_W'(MOVED_SI_MIN[trial]);
+        stage_at(COMMIT_ACTIVATE, moved, surplus_list + 1'b1);
+        wait_list_tick(0, surplus_list + 2'd2);
+      end
 
       // The tick behind, then the activation for the next list
-      wanted = surplus_list + FRAME_W'(specs[trial].ctx.si_min);
       lists[trial] = wanted - FRAME_W'(WHEEL_SLOTS * TURNS[trial]) + FRAME_W'(LEADS[trial]);
+      behind[trial] = env.model.list_frame[0] - lists[trial];
       tick_to(lists[trial]);
       stage_at(COMMIT_ACTIVATE, specs[trial], lists[trial] + 1'b1);
       wait_seen(lists[trial] + 4'd12);
       expect_surplus(surplus_list, specs[trial], 1, "test setup");
+      if (MOVED_SI_MIN[trial] != 0) expect_surplus(surplus_list + 2'd2, specs[trial], 1, "test setup");
 
       // Round the wheel
       jumps[trial] = env.model.list_frame[0] + FRAME_W'(WHEEL_SLOTS + 2);
@@ -354,7 +369,7 @@ class sgn_test_tick_behind_simin extends sgn_wrap_test;
     env.finish(ALLOCS_PER_PORT);
 
     for (int unsigned trial = 0; trial < TRIALS; trial++)
-      expect_trial(lists[trial], jumps[trial], specs[trial], TURNS[trial], LEADS[trial]);
+      expect_trial(trial, lists[trial], jumps[trial], behind[trial], specs[trial]);
     $display("RESULT: tick_behind_simin %0d trials, %0d lists, %0d surplus grants", TRIALS, env.scoreboard.lists[0],
              env.scoreboard.surplus_grants[0]);
   endtask
