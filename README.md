@@ -247,7 +247,7 @@ and its synthesis at that size, with the synthesis, layout and gate-level flows.
 - A relink of an SImin event costs 6 cycles where the specification's walk bound counts 4, so a slot of 512 relinked events would walk in about 3,088 cycles, found by reading the walk and not run.
 - An SImax event left due while the port's jobs are skipped for 32,768 walked slots reads as linked again, so its next service is dropped (`tb_cal_simax_skipped` fails on it) and a commit can unlink it from a list it has left, after which the port's later events are lost (`simax_skipped_wrap` fails on it). Writing every walked SImax node back as due would mend it at one more access per due event, which `activity_fixed8` has no room for.
 - A tick jump of more than `WHEEL_SLOTS` frames leaves an event of frame *L* - `WHEEL_SLOTS` in slot *L*'s list while it already reads as due, so a deactivation or activation of its Alloc-ID in that tick's commit writes the node without unlinking it, which can break the slot's list or hang its walk (`tick_jump_commit` fails on it).
-- A tick numbered about 32,768 frames behind the last can give a relinked SImin event a stamp 32,768 or more slots ahead, so it reads as unlinked while linked and the next SImin insert links it into a second list. An event that a catch-up walk reads 32,768 or 32,769 frames before its wanted frame is linked again instead of firing, the second time into a slot the walk has still to read (`tick_behind_simin` fails on it).
+- A tick numbered about 32,768 frames behind the last can give a relinked SImin event a stamp 32,768 or more slots ahead, so it reads as unlinked while linked and the next SImin insert links it into a second list. An SImin event that a catch-up walk reads 32,768 or 32,769 frames before its wanted frame is linked again by the calendar, the second time into a slot the walk has still to read, and fired by the model, because the Calendar section does not say whether "still ahead" is judged from the walked frame or from *L*, nor how a distance of exactly 2^15 compares (`tick_behind_simin` fails on it).
 - A modify of an SImax event carried for more than 32,768 frames leaves it served once in the list of the modify and then lost (`modify_carried_wrap` fails on it).
 - The proofs but the seal's and the ledger's are bounded below the 63 cycles of one turn of the wheel plus `SI_MAX` (calendar 40 and 32, service chain 22, which covers the first job only), because their k-induction did not close within the stage's time.
 - The guarantee holds only under the admission rule of the specification, so `SI_MAX` below 3 or `RANGE` below 2 relies on `ERR_BUDGET` staying 0, and no guarantee test uses them.
