@@ -71,7 +71,8 @@ output port without passing a flop, a RAM macro or the clock gate. It fails on a
 ``syn/through_paths.txt`` does not list under a comment giving its reason, and on a listed path that
 it no longer finds, so a registered path must leave the list.
 
-Every unit but ``sgn_rpt`` is now free of such paths. What remains, with the reasons in the list:
+Every unit is now free of such paths. What remains lies in partitions, with the reasons in the
+list:
 
 .. list-table::
    :header-rows: 1
@@ -79,9 +80,6 @@ Every unit but ``sgn_rpt`` is now free of such paths. What remains, with the rea
 
    * - Unit or partition
      - Paths
-   * - ``sgn_rpt``, ``sgn_rpt_ingest`` (``u_ingest``)
-     - ``ingest.job_hold``, ``job_cut``, ``commit_hold`` and ``commit_cut`` to ``ingest.busy``. A job
-       may launch in the first cycle of its hold and must then see the records taken before it.
    * - ``sgn_cal_place`` (``u_place``)
      - ``op_valid``, ``op`` and ``due_hit`` to ``busy``, ``due_take`` and ``req``, because the
        placement issues its RAM reads in the cycle an op arrives.
@@ -130,9 +128,12 @@ that flop and the queue. The flops enter the queue in the order taken, the bank'
 when both came in one cycle. Either source alone still passes one event a cycle, and steady
 traffic from both alternates them.
 
-The busy flags of the ingest stay decoded from the holds, because a job may launch in the first
-cycle of its hold and must then see the records taken before it. A flop on either side would
-either miss those records or count the records held back by the hold, which never leave.
+The ingest raises ``ingest.job_busy`` and ``ingest.commit_busy`` from flops. A cut loads the
+fence count of its FIFO, which the busy of its kind shows from the next cycle, so ``sgn_seq``
+reads neither busy in the cycle of a cut and a job launches at the earliest a cycle after its
+cutoff. A commit cut under a job hold counts only the records that the job hold still lets out,
+and a job cut under a commit hold counts every record taken before it. Each busy therefore
+needs no hold, and after a commit the job's own records still drain before it launches.
 
 The report buffer and the ingest meet at registers on both sides, and the ingest still decides one
 record a cycle:
@@ -158,8 +159,8 @@ otherwise cross ``u_ingest`` as a wire with no budget. ``sgn_grant_ledger`` rais
 ``alloc.req_ready`` from a flop set by the start of the job, which lags the open phase by a cycle
 at its end only, when no pass asks.
 
-``sgn_seq`` raises ``tick.commit_valid`` in the cycle after it finds ``ingest.busy`` low, so a
-commit starts a cycle later than the records require. The calendar starts a walk or a commit in
+``sgn_seq`` raises ``tick.commit_valid`` in the cycle after it finds ``ingest.commit_busy`` low,
+so a commit starts a cycle later than the records require. The calendar starts a walk or a commit in
 the cycle it takes the request and raises ``walk.ready`` or ``commit.ready`` from a flop in the
 next cycle, while the source still holds the request. ``walk.inserts_pending`` covers the inserts
 in the calendar's queue and placement only, and ``sgn_seq`` adds those that the insert join still

@@ -26,7 +26,8 @@ module sgn_rpt_fifo
     input logic job_cut,
     input logic commit_hold,
     input logic commit_cut,
-    output logic fenced,  // a record taken before a hold is still here
+    output logic job_fenced,  // a record taken before the job cut is still here
+    output logic commit_fenced,  // one taken before the commit cut will still leave
     output logic settling,  // a record came in last cycle
 
     // HEAD
@@ -128,18 +129,20 @@ module sgn_rpt_fifo
   // Each hold counts the records at the head that were taken before it, and lets exactly those
   // leave. The records of the cycle before the cut are already in count_q, so the count is taken
   // from settled_q, which leaves them out. The head stays put in the cut cycle itself.
+  // A commit cut under a job hold counts only the records that the job hold still lets out, so each
+  // fence is its own count and needs no hold input. The fences show a cut from the next cycle.
   logic [INGEST_COUNT_W-1:0] settled_q;  // entries taken before last cycle
   logic [INGEST_COUNT_W-1:0] job_left_q;
   logic [INGEST_COUNT_W-1:0] commit_left_q;
-  logic [INGEST_COUNT_W-1:0] job_left;
-  logic [INGEST_COUNT_W-1:0] commit_left;
+  logic [INGEST_COUNT_W-1:0] commit_start;
+  logic job_limits;
 
-  assign job_left = job_cut ? settled_q : job_left_q;
-  assign commit_left = commit_cut ? settled_q : commit_left_q;
-  assign fenced = (job_hold || commit_hold) && (!job_hold || (job_left != '0)) &&
-      (!commit_hold || (commit_left != '0));
-  assign head_open = head_valid && !job_cut && !commit_cut && (!job_hold || (job_left_q != '0)) &&
-      (!commit_hold || (commit_left_q != '0));
+  assign job_limits = job_hold && !job_cut && (job_left_q < settled_q);
+  assign commit_start = job_limits ? job_left_q : settled_q;
+  assign job_fenced = job_left_q != '0;
+  assign commit_fenced = commit_left_q != '0;
+  assign head_open = head_valid && !job_cut && !commit_cut && (!job_hold || job_fenced) &&
+      (!commit_hold || commit_fenced);
   assign settling = settled_q != count_q;
 
   always_ff @(posedge gated_clk) begin
@@ -150,9 +153,9 @@ module sgn_rpt_fifo
     end else begin
       settled_q <= count_q - INGEST_COUNT_W'(pop);
       if (job_cut) job_left_q <= settled_q;
-      else if (pop && (job_left_q != '0)) job_left_q <= job_left_q - INGEST_COUNT_W'(1);
-      if (commit_cut) commit_left_q <= settled_q;
-      else if (pop && (commit_left_q != '0)) commit_left_q <= commit_left_q - INGEST_COUNT_W'(1);
+      else if (pop && job_fenced) job_left_q <= job_left_q - INGEST_COUNT_W'(1);
+      if (commit_cut) commit_left_q <= commit_start;
+      else if (pop && commit_fenced) commit_left_q <= commit_left_q - INGEST_COUNT_W'(1);
     end
   end
 

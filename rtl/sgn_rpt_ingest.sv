@@ -69,7 +69,8 @@ module sgn_rpt_ingest
   logic gate_enable;
 
   // TAKE
-  logic [NUM_PORTS-1:0] take_busy;
+  logic [NUM_PORTS-1:0] take_job_busy;
+  logic [NUM_PORTS-1:0] take_commit_busy;
   logic take_active;
   logic pop_valid;
   logic pop_new;
@@ -98,7 +99,8 @@ module sgn_rpt_ingest
       .job_cut           (ingest.job_cut),
       .commit_hold       (ingest.commit_hold),
       .commit_cut        (ingest.commit_cut),
-      .busy              (take_busy),
+      .job_busy          (take_job_busy),
+      .commit_busy       (take_commit_busy),
       .active            (take_active),
       .orphan_valid      (orphan_valid),
       .orphan_local      (orphan_local),
@@ -774,15 +776,16 @@ module sgn_rpt_ingest
   // HOLD AND BUSY
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      logic in_entries;
-      in_entries = 1'b0;
-      for (int i = 0; i < ENTRIES; i++) begin
-        in_entries = in_entries || (entry_valid[i] && (entry_port[i] == PORT_W'(p)));
-      end
-      ingest.busy[p] = in_entries || take_busy[p] || (put_q && (action_port_q == PORT_W'(p))) ||
+      logic in_flight;
+      in_flight = (put_q && (action_port_q == PORT_W'(p))) ||
           (ctx_valid_q && (ctx_op_q == CTX_WRITE) && (ctx_port_q == PORT_W'(p))) ||
           (write_waiting_q && (waiting_port_q == PORT_W'(p))) ||
           (bits_valid_q && (bits_port_q == PORT_W'(p)));
+      for (int i = 0; i < ENTRIES; i++) begin
+        in_flight = in_flight || (entry_valid[i] && (entry_port[i] == PORT_W'(p)));
+      end
+      ingest.job_busy[p] = take_job_busy[p] || in_flight;
+      ingest.commit_busy[p] = take_commit_busy[p] || in_flight;
     end
   end
 

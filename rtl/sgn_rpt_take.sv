@@ -29,7 +29,8 @@ module sgn_rpt_take
     input logic [NUM_PORTS-1:0] job_cut,
     input logic [NUM_PORTS-1:0] commit_hold,
     input logic [NUM_PORTS-1:0] commit_cut,
-    output logic [NUM_PORTS-1:0] busy,  // a record taken before a hold is not through
+    output logic [NUM_PORTS-1:0] job_busy,  // a record taken before the job cut is not through
+    output logic [NUM_PORTS-1:0] commit_busy,  // the same for the commit cut
     output logic active,  // a record arrives or waits in a stage
 
     // ORPHANS
@@ -71,7 +72,8 @@ module sgn_rpt_take
   ingest_record_t [NUM_PORTS-1:0] head;
   logic [NUM_PORTS-1:0] pop;
   logic [NUM_PORTS-1:0] push_any;
-  logic [NUM_PORTS-1:0] fenced;
+  logic [NUM_PORTS-1:0] job_fenced;
+  logic [NUM_PORTS-1:0] commit_fenced;
   logic [NUM_PORTS-1:0] settling;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_fifo
@@ -95,7 +97,8 @@ module sgn_rpt_take
         .job_cut       (job_cut[port]),
         .commit_hold   (commit_hold[port]),
         .commit_cut    (commit_cut[port]),
-        .fenced        (fenced[port]),
+        .job_fenced    (job_fenced[port]),
+        .commit_fenced (commit_fenced[port]),
         .settling      (settling[port]),
         .head_open     (head_open[port]),
         .head          (head[port]),
@@ -260,8 +263,11 @@ module sgn_rpt_take
   // A hold only lets out records taken before it, so every record in a stage here counts.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      busy[p] = fenced[p] || (take_valid_q && (take_port_q == PORT_W'(p))) ||
+      logic staged;
+      staged = (take_valid_q && (take_port_q == PORT_W'(p))) ||
           (pop_valid_q && (pop_port_q == PORT_W'(p)));
+      job_busy[p] = job_fenced[p] || staged;
+      commit_busy[p] = commit_fenced[p] || staged;
     end
   end
 

@@ -219,7 +219,8 @@ module sgn_seq
   // A hold starts in the cycle after the cutoff or after the commit is picked, and keeps back the
   // records taken from that decision on. The commit or job starts once busy shows that every record
   // taken before it has been applied, including those that were still in the FIFO.
-  // The commit request goes out in the cycle after busy is seen low, which keeps busy off
+  // Busy shows a cut from the cycle after it, so neither start reads busy in the cut cycle. The
+  // commit request goes out in the cycle after busy is seen low, which keeps busy off
   // commit_valid. Nothing of a held port raises busy again.
   logic commit_hold;
   logic commit_go;
@@ -287,7 +288,8 @@ module sgn_seq
       commit_cut_q    <= 1'b0;
     end else begin
       taken_q <= serve_state_q == SERVE_PREPARE;
-      commit_clear_q <= (serve_state_q == SERVE_COMMIT) && !ingest.busy[serve_port_q];
+      commit_clear_q <= (serve_state_q == SERVE_COMMIT) && !commit_cut_q &&
+          !ingest.commit_busy[serve_port_q];
       commit_cut_q <= (serve_state_d == SERVE_COMMIT) && !commit_hold;
       serve_state_q <= serve_state_d;
       if ((serve_state_q == SERVE_IDLE) && pick_found) begin
@@ -315,7 +317,7 @@ module sgn_seq
 
   assign head_port = queue_port_q[0];
   assign launch = (queue_count_q != '0) && !active_q && job_walked_q[head_port] &&
-      !ingest.busy[head_port];
+      !job_cut_q[head_port] && !ingest.job_busy[head_port];
 
   always_comb begin
     int unsigned slot;

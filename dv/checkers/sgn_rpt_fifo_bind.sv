@@ -11,5 +11,9 @@ bind sgn_rpt_fifo sgn_rpt_fifo_chk u_rpt_fifo_chk (
     .pop          (pop),
     .head_valid   (head_valid),
     .head         (head),
-    .count        (count_q)
+    .count        (count_q),
+    .job_hold     (job_hold),
+    .commit_hold  (commit_hold),
+    .job_left     (job_left_q),
+    .commit_left  (commit_left_q)
 );

@@ -17,7 +17,12 @@ module sgn_rpt_fifo_chk
     input logic                                pop,
     input logic                                head_valid,
     input ingest_record_t                      head,
-    input logic           [INGEST_COUNT_W-1:0] count
+    input logic           [INGEST_COUNT_W-1:0] count,
+
+    input logic                      job_hold,
+    input logic                      commit_hold,
+    input logic [INGEST_COUNT_W-1:0] job_left,
+    input logic [INGEST_COUNT_W-1:0] commit_left
 );
 
   logic usage_push;
@@ -53,6 +58,17 @@ module sgn_rpt_fifo_chk
 
   no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid && count != '0);
+
+  // FENCES
+  // A fence is drained before its hold drops, so no count is left over to delay a later start.
+  job_fence_within_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !job_hold |-> job_left == '0);
+
+  commit_fence_within_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !commit_hold |-> commit_left == '0);
+
+  fence_within_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n) job_left <= count && commit_left <= count);
 
   // READINESS
   ready_low_in_reset :

@@ -12,7 +12,9 @@ module sgn_rpt_ingest_chk
     input logic [NUM_PORTS-1:0] job_hold,
     input logic [NUM_PORTS-1:0] job_cut,
     input logic [NUM_PORTS-1:0] commit_hold,
-    input logic [NUM_PORTS-1:0] busy,
+    input logic [NUM_PORTS-1:0] commit_cut,
+    input logic [NUM_PORTS-1:0] job_busy,
+    input logic [NUM_PORTS-1:0] commit_busy,
 
     // ENTRIES
     input logic           [      ENTRIES-1:0]             entry_valid,
@@ -40,9 +42,9 @@ module sgn_rpt_ingest_chk
     input logic                      tag_room,
 
     // BITMAP AND ERRORS
-    input logic                     bits_valid,
-    input logic     [   PORT_W-1:0] bits_port,
-    input err_vec_t [NUM_PORTS-1:0] err_pulse,
+    input logic                                    bits_valid,
+    input logic     [   PORT_W-1:0]                bits_port,
+    input err_vec_t [NUM_PORTS-1:0]                err_pulse,
     input logic     [NUM_PORTS-1:0][BACKLOG_W-1:0] backlog,
 
     // ORPHANS
@@ -117,28 +119,27 @@ module sgn_rpt_ingest_chk
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     ctx_only_while_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
-      ctx_valid && ctx_port == PORT_W'(p) |-> busy[p]);
+      ctx_valid && ctx_port == PORT_W'(p) |-> job_busy[p] && commit_busy[p]);
 
     bits_only_while_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
-      bits_valid && bits_port == PORT_W'(p) |-> busy[p]);
+      bits_valid && bits_port == PORT_W'(p) |-> job_busy[p] && commit_busy[p]);
 
-    // Once a held port is idle it stays idle until the hold drops. The end of a commit lets out
-    // the records taken before a cutoff that came during it, and a job cut at the seal starts a
-    // new drain.
+    // Once a held port is idle it stays idle until the hold drops or a new cut comes, a job cut
+    // at the seal for one. Busy shows a cut from the next cycle.
     idle_while_commit :
     assert property (@(posedge clk) disable iff (!rst_n)
-      commit_hold[p] && !busy[p] |=> !busy[p] || !commit_hold[p]);
+      commit_hold[p] && !commit_cut[p] && !commit_busy[p] |=> !commit_busy[p] || !commit_hold[p]);
 
     idle_while_job :
     assert property (@(posedge clk) disable iff (!rst_n)
-      job_hold[p] && !commit_hold[p] && !busy[p] |=> !busy[p] || !job_hold[p] || job_cut[p]);
+      job_hold[p] && !job_cut[p] && !job_busy[p] |=> !job_busy[p] || !job_hold[p] || job_cut[p]);
 
     // Drops of held records are flagged when a write takes them along, whoever writes.
     errors_of_busy_port :
     assert property (@(posedge clk) disable iff (!rst_n)
       err_pulse[p][ERR_MALFORMED] || err_pulse[p][ERR_DROPPED] |-> $past(
-        busy[p]
+        job_busy[p] || commit_busy[p]
     ));
   end
 

@@ -42,8 +42,12 @@ module sgn_seq_chk
     // INGEST HOLD
     input logic [   PORT_W-1:0] launch_port,
     input logic                 commit_hold,
-    input logic [NUM_PORTS-1:0] ingest_hold,
-    input logic [NUM_PORTS-1:0] ingest_busy
+    input logic [NUM_PORTS-1:0] ingest_job_hold,
+    input logic [NUM_PORTS-1:0] ingest_job_cut,
+    input logic [NUM_PORTS-1:0] ingest_commit_hold,
+    input logic [NUM_PORTS-1:0] ingest_commit_cut,
+    input logic [NUM_PORTS-1:0] ingest_job_busy,
+    input logic [NUM_PORTS-1:0] ingest_commit_busy
 );
 
   // ONE JOB AT A TIME
@@ -193,24 +197,28 @@ module sgn_seq_chk
 
   // INGEST HOLD
   // A commit or a job starts only on a held port whose records taken before the hold are all
-  // applied, and the hold stays up until the commit is done or the list is sealed. The commit
-  // request follows the cycle that found them applied.
-  logic [NUM_PORTS-1:0] applied_before;  // held ports with every earlier record applied, last cycle
+  // applied, and the hold stays up until the commit is done or the list is sealed. Busy shows the
+  // cut from the next cycle, and the commit request follows the cycle that found it low.
+  logic [NUM_PORTS-1:0] applied_before;  // commit-held ports with every earlier record applied
 
-  always_ff @(posedge clk) applied_before <= ingest_hold & ~ingest_busy;
+  always_ff @(posedge clk) begin
+    applied_before <= ingest_commit_hold & ~ingest_commit_cut & ~ingest_commit_busy;
+  end
 
   commit_on_idle_port :
   assert property (@(posedge clk) disable iff (!rst_n)
-    commit_valid |-> ingest_hold[commit_port] && applied_before[commit_port]);
+    commit_valid |-> ingest_commit_hold[commit_port] && applied_before[commit_port]);
 
   launch_on_idle_port :
   assert property (@(posedge clk) disable iff (!rst_n)
-    queue_pop |-> ingest_hold[launch_port] && !ingest_busy[launch_port]);
+    queue_pop |-> ingest_job_hold[launch_port] && !ingest_job_cut[launch_port] &&
+      !ingest_job_busy[launch_port]);
 
   held_through_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_hold |-> ingest_hold[serve_port]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_hold |-> ingest_commit_hold[serve_port]);
 
   held_through_job :
-  assert property (@(posedge clk) disable iff (!rst_n) job_active |-> ingest_hold[job_port]);
+  assert property (@(posedge clk) disable iff (!rst_n) job_active |-> ingest_job_hold[job_port]);
 
 endmodule

@@ -651,6 +651,11 @@ module tb_rpt;
   assign ingest.job_cut = hold_first & ~hold_commit;
   assign ingest.commit_cut = hold_first & hold_commit;
 
+  // Busy of the hold's own kind, which shows the cut from the cycle after it
+  logic [NUM_PORTS-1:0] held_busy;
+
+  assign held_busy = (ingest.job_busy & ~hold_commit) | (ingest.commit_busy & hold_commit);
+
   always @(negedge clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       hold_first[p] <= 1'b0;
@@ -665,7 +670,7 @@ module tb_rpt;
           hold_commit[p] <= bench_commit[p];
         end
       end else if (hold[p]) begin
-        if (!ingest.busy[p]) begin
+        if (!hold_first[p] && !held_busy[p]) begin
           if (hold_left[p] == 0) hold[p] <= 1'b0;
           else hold_left[p]--;
         end
@@ -681,7 +686,7 @@ module tb_rpt;
   // Once a held port is idle, exactly the records taken before the hold have left its FIFO
   always @(negedge clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (rst_n && hold[p] && !hold_first[p] && !ingest.busy[p] && (popped[p] != hold_mark[p]))
+      if (rst_n && hold[p] && !hold_first[p] && !held_busy[p] && (popped[p] != hold_mark[p]))
         fail($sformatf(
              "port %0d idle under its hold after %0d records left the FIFO, %0d were taken before the hold",
              p,
@@ -696,7 +701,8 @@ module tb_rpt;
 
   always @(posedge clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      was_held_idle[p] <= rst_n && hold[p] && (!ingest.busy[p] || was_held_idle[p]);
+      was_held_idle[p] <= rst_n && hold[p] &&
+          ((!hold_first[p] && !held_busy[p]) || was_held_idle[p]);
     end
   end
 
@@ -746,7 +752,7 @@ module tb_rpt;
   task automatic hold_port(int unsigned port, logic commit = 1'b0);
     bench_commit[port] = commit;
     bench_hold[port] = 1'b1;
-    do @(posedge clk); while (!(hold[port] && !ingest.busy[port]));
+    do @(posedge clk); while (!(hold[port] && !hold_first[port] && !held_busy[port]));
     @(negedge clk);
   endtask
 
@@ -993,7 +999,7 @@ module tb_rpt;
     while (quiet < QUIET_CYCLES) begin
       logic pending;
       @(posedge clk);
-      pending = (ingest.busy != '0) || (rpt_valid != '0) || (usg_valid != '0) || (hold != '0) ||
+      pending = ((ingest.job_busy | ingest.commit_busy) != '0) || (rpt_valid != '0) || (usg_valid != '0) || (hold != '0) ||
           (u_dut.u_held.drop_count != '0) || (u_dut.u_ingest.backlog_q != '0) ||
           (u_dut.u_ingest.held_drop_q != '0);
       for (int p = 0; p < NUM_PORTS; p++) begin

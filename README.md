@@ -127,8 +127,8 @@ design. `make long` ran on `a389285`, whose RTL is the current design's.
 
 | quantity | measured | target | measured by |
 | --- | --- | --- | --- |
-| cutoff to seal, 512 reporting Alloc-IDs and 512 records on each of 8 ports, worst job | 3,065 cycles | 3,750 cycles | `make test`, `surplus_headroom` |
-| cutoff to seal, 512 non-assured Alloc-IDs all granted surplus under SImin 2 to 9 | 3,723 cycles | 3,750 cycles | `make test`, `headroom_simin` |
+| cutoff to seal, 512 reporting Alloc-IDs and 512 records on each of 8 ports, worst job | 3,066 cycles | 3,750 cycles | `make test`, `surplus_headroom` |
+| cutoff to seal, 512 non-assured Alloc-IDs all granted surplus under SImin 2 to 9 | 3,724 cycles | 3,750 cycles | `make test`, `headroom_simin` |
 | cutoff to seal, 512 due fixed Alloc-IDs on one port | 1,562 cycles | 3,750 cycles | `make test`, `fixed_512` |
 | surplus phase of 512 contenders, worst job over seeds 1 and 2 | 1,953 cycles | 2,000 cycles (its budget within the 3,750) | `make test`, `tb_sur` |
 | unassigned bytes per saturated list, 200 frames | worst 28, mean 5.9 | below 288 (one burst overhead plus the minimum grant) | `make test`, `surplus_saturation` |
@@ -238,7 +238,7 @@ and its synthesis at that size, with the synthesis, layout and gate-level flows.
 
 ## Known issues
 
-- Paths that run from a unit input straight to an output remain in `sgn_rpt`, and in partitions of `sgn_cal` and `sgn_rpt` (*Implementation notes*, Cuts), so those units and partitions fail WC setup under the cut budget until each path is registered on one side.
+- Paths that run from a unit input straight to an output remain in partitions of `sgn_cal`, `sgn_grant`, `sgn_gtd` and `sgn_rpt` (*Implementation notes*, Cuts), so those partitions fail WC setup under the cut budget until each path is registered on one side.
 - The rest of each partitioned unit, and `sgn_rpt_ingest` around `u_take`, carry 159 wires from a port straight to a partition pin, which the cut budget leaves no time and no flop can remove, so their layouts fail setup on them until such ports are budgeted apart.
 - The joined netlist of `make synth` is timed before buffering and resizing only, because OpenROAD held 10 GB of it before timing. It misses WC setup by 7.1 ps on a path from `sgn_regs` through the listed through-paths of `sgn_ctx` and of the ingest of `sgn_rpt`, and BC hold by 2.3 ps into a word RAM of `sgn_cal`, whose 50 ps macro hold the hold repair of layout must cover. `sgn_rpt` has not been timed alone, and `sgn_ctx` has no full-size timing of the current RTL alone.
 - The partitions of `sgn_rpt` have 45,957 to 59,549 cells at its layout size (`make partitions PNR_UNITS=sgn_rpt`), above the 30,000 that route in about an hour, because the take stage now stays in `u_ingest` and the report buffer alone has 45,957.
@@ -270,7 +270,7 @@ and its synthesis at that size, with the synthesis, layout and gate-level flows.
 - When every contender of an ONU drops out of the water-fill, its reserved overhead goes to the leftover pass in round-robin order rather than by weight, because the ceiling search keeps it.
 - The layout size sets of `rtl/sgn_pkg.sv` repeat every size parameter, so a new parameter must be added to each set.
 - The reference model applies a record taken between a tick and the start of its commit after the commit, where the specification applies it before, which changes only a record of an Alloc-ID that the commit changes, and the tests allow the `ERR_DROPPED` count that follows.
-- A burst of records just before a cutoff delays the job's launch by the time the port's FIFO takes to drain, which neither headroom test measures (`headroom_simin` seals at 3,723 of 3,750 cycles with no record near its cutoffs).
+- A burst of records just before a cutoff delays the job's launch by the time the port's FIFO takes to drain, which neither headroom test measures (`headroom_simin` seals at 3,724 of 3,750 cycles with no record near its cutoffs).
 - The seal proof draws ONU-IDs from 0 to 15 and 512 to 527 only, because with every 10-bit ONU-ID free its induction did not close in seven minutes.
 - The water-fill lanes of `sgn_sur_fill` load their line and lane mask in every cycle, so a cycle without a read carries lanes never written, which made the `u_sur` request unknown in one netlist replay of `tb_gate_lists` before the last merge and can come back.
 - The SImax checker (`sgn_formal_service_chk`) holds no Alloc-ID to `SI_MAX` while its port is outside the guarantee, so the rule that a miss needs urgent events that do not fit `CAPACITY` together is checked in `budget_overbook`, `deadline_first` and `surplus_random` only through the model's miss counts.
