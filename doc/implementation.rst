@@ -160,7 +160,10 @@ otherwise cross ``u_ingest`` as a wire with no budget. ``sgn_grant_ledger`` rais
 at its end only, when no pass asks.
 
 ``sgn_seq`` raises ``tick.commit_valid`` in the cycle after it finds ``ingest.commit_busy`` low,
-so a commit starts a cycle later than the records require. The calendar starts a walk or a commit in
+so a commit starts a cycle later than the records require.
+``sgn_seq`` keeps its job queue as a matrix of which port was queued first, so a cutoff enters
+the queue through two gates after ``job.sealed`` and ``job.buffer_free``, and it compares each
+port's deadline a cycle ahead, so ``job.late`` leaves from flops through the port select. The calendar starts a walk or a commit in
 the cycle it takes the request and raises ``walk.ready`` or ``commit.ready`` from a flop in the
 next cycle, while the source still holds the request. ``walk.inserts_pending`` covers the inserts
 in the calendar's queue and placement only, and ``sgn_seq`` adds those that the insert join still

@@ -18,7 +18,6 @@ module sgn_seq
     sgn_err_if.source       err
 );
 
-  localparam int unsigned QUEUE_COUNT_W = $clog2(NUM_PORTS + 1);
   localparam int unsigned GAP_W = $clog2(JOB_BUDGET + 1);
   localparam logic [GAP_W-1:0] GAP_LIMIT = GAP_W'(JOB_BUDGET);
   localparam logic [CATCHUP_W:0] CATCHUP_LIMIT = (CATCHUP_W + 1)'(WHEEL_SLOTS);
@@ -51,6 +50,7 @@ module sgn_seq
   logic [NUM_PORTS-1:0][CYCLE_W-1:0] deadline_q;  // DEADLINE taken at the tick
   logic [NUM_PORTS-1:0] cutoff_armed_q;
   logic [NUM_PORTS-1:0] deadline_armed_q;
+  logic [NUM_PORTS-1:0] deadline_event_q;  // armed and tick_age_q at or past deadline_q
   logic [NUM_PORTS-1:0] list_overdue_q;
 
   // TICK WORK NOT STARTED
@@ -74,8 +74,8 @@ module sgn_seq
   logic [NUM_PORTS-1:0][GAP_W-1:0] cutoff_gap_q;
 
   // JOB QUEUE
-  logic [NUM_PORTS-1:0][PORT_W-1:0] queue_port_q;
-  logic [QUEUE_COUNT_W-1:0] queue_count_q;
+  logic [NUM_PORTS-1:0] queued_q;  // outstanding and not started
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] ahead_q;  // [p][o]: port p was queued before port o
 
   // RUNNING JOB
   logic start_q;
@@ -109,6 +109,8 @@ module sgn_seq
   logic [NUM_PORTS-1:0][CATCHUP_W-1:0] tick_count;
   logic [NUM_PORTS-1:0]                cutoff_event;
   logic [NUM_PORTS-1:0]                deadline_event;
+  logic [NUM_PORTS-1:0]                deadline_next;
+  logic [NUM_PORTS-1:0][  CYCLE_W-1:0] age_next;
   logic [NUM_PORTS-1:0]                seal_now;
   logic [NUM_PORTS-1:0]                queue_now;
   logic [NUM_PORTS-1:0]                walked_now;
@@ -139,8 +141,22 @@ module sgn_seq
       else tick_count[p] = CATCHUP_W'(span);
 
       cutoff_event[p] = cutoff_armed_q[p] && (tick_age_q[p] >= cutoff_q[p]);
-      deadline_event[p] = deadline_armed_q[p] && (tick_age_q[p] >= deadline_q[p]);
       seal_now[p] = job.sealed && active_q && (run_port_q == PORT_W'(p));
+    end
+  end
+
+  // The deadline is compared a cycle ahead, on the values that its flops take next, because
+  // job.late leaves the unit from it.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      deadline_event[p] = deadline_event_q[p];
+      age_next[p] = tick_age_q[p];
+      if ((cutoff_armed_q[p] || deadline_armed_q[p]) && (tick_age_q[p] != CYCLE_MAX))
+        age_next[p] = tick_age_q[p] + CYCLE_W'(1);
+      if (tick_taken[p]) deadline_next[p] = cfg.port_cfg[p].deadline <= CYCLE_W'(2);
+      else
+        deadline_next[p] = deadline_armed_q[p] && !deadline_event[p] &&
+            (age_next[p] >= deadline_q[p]);
     end
   end
 
@@ -309,41 +325,47 @@ module sgn_seq
   end
 
   // JOB QUEUE
-  // Cutoffs of one cycle enter in ascending port order behind the jobs already queued.
-  logic                                 launch;
-  logic [       PORT_W-1:0]             head_port;
-  logic [    NUM_PORTS-1:0][PORT_W-1:0] queue_port_d;
-  logic [QUEUE_COUNT_W-1:0]             queue_count_d;
-
-  assign head_port = queue_port_q[0];
-  assign launch = (queue_count_q != '0) && !active_q && job_walked_q[head_port] &&
-      !job_cut_q[head_port] && !ingest.job_busy[head_port];
+  // Cutoffs of one cycle enter in ascending port order behind the jobs already queued. The order is
+  // kept as a matrix of which port came first, so that a cutoff enters without counting places.
+  // The seal that frees a port for its cutoff arrives late in the cycle and then meets two gates.
+  logic                                launch;
+  logic [NUM_PORTS-1:0]                at_head;
+  logic [NUM_PORTS-1:0]                launch_now;
+  logic [   PORT_W-1:0]                head_port;
+  logic [NUM_PORTS-1:0]                queued_d;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] ahead_d;
 
   always_comb begin
-    int unsigned slot;
-
-    for (int index = 0; index < NUM_PORTS; index++) begin
-      if (launch) queue_port_d[index] = (index == NUM_PORTS - 1) ? '0 : queue_port_q[index+1];
-      else queue_port_d[index] = queue_port_q[index];
-    end
-
-    slot = int'(queue_count_q) - int'(launch);
+    head_port = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (queue_now[p]) begin
-        if (slot < NUM_PORTS) queue_port_d[slot] = PORT_W'(p);
-        slot++;
+      at_head[p] = queued_q[p];
+      for (int other = 0; other < NUM_PORTS; other++) begin
+        if ((other != p) && queued_q[other] && ahead_q[other][p]) at_head[p] = 1'b0;
+      end
+      if (at_head[p]) head_port = PORT_W'(p);
+      launch_now[p] = at_head[p] && !active_q && job_walked_q[p] && !job_cut_q[p] &&
+          !ingest.job_busy[p];
+    end
+    launch = launch_now != '0;
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      queued_d[p] = queue_now[p] || (queued_q[p] && !launch_now[p]);
+      for (int other = 0; other < NUM_PORTS; other++) begin
+        if (other == p) ahead_d[p][other] = 1'b0;
+        else if (queue_now[other]) ahead_d[p][other] = !queue_now[p] || (p < other);
+        else if (queue_now[p]) ahead_d[p][other] = 1'b0;
+        else ahead_d[p][other] = ahead_q[p][other];
       end
     end
-    queue_count_d = QUEUE_COUNT_W'(slot);
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      queue_port_q  <= '0;
-      queue_count_q <= '0;
+      queued_q <= '0;
+      ahead_q  <= '0;
     end else begin
-      queue_port_q  <= queue_port_d;
-      queue_count_q <= queue_count_d;
+      queued_q <= queued_d;
+      ahead_q  <= ahead_d;
     end
   end
 
@@ -425,6 +447,7 @@ module sgn_seq
       deadline_q        <= '0;
       cutoff_armed_q    <= '0;
       deadline_armed_q  <= '0;
+      deadline_event_q  <= '0;
       list_overdue_q    <= '0;
       work_pending_q    <= '0;
       work_count_q      <= '0;
@@ -442,6 +465,7 @@ module sgn_seq
       job_cut_q         <= '0;
     end else begin
       job_cut_q <= queue_now;
+      deadline_event_q <= deadline_next;
       for (int p = 0; p < NUM_PORTS; p++) begin
         // Tick
         if (tick_taken[p]) begin
@@ -461,11 +485,9 @@ module sgn_seq
             deadline_armed_q[p] <= 1'b0;
             list_overdue_q[p]   <= 1'b1;
           end
-          if ((cutoff_armed_q[p] || deadline_armed_q[p]) && (tick_age_q[p] != CYCLE_MAX)) begin
-            tick_age_q[p] <= tick_age_q[p] + CYCLE_W'(1);
-          end
+          tick_age_q[p] <= age_next[p];
           work_pending_q[p] <= remaining_valid[p];
-          work_count_q[p]   <= remaining_count[p];
+          work_count_q[p] <= remaining_count[p];
         end
 
         // Walk left for the lead

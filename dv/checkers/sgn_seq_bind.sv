@@ -1,6 +1,4 @@
-bind sgn_seq sgn_seq_chk #(
-    .QUEUE_COUNT_W(QUEUE_COUNT_W)
-) u_seq_chk (
+bind sgn_seq sgn_seq_chk u_seq_chk (
     .clk               (clk),
     .rst_n             (rst_n),
     .job_start         (job.start),
@@ -26,7 +24,11 @@ bind sgn_seq sgn_seq_chk #(
     .serve_port        (serve_port_q),
     .work_pending      (work_pending_q),
     .walk_waiting      (walk_waiting_q),
-    .queue_count       (queue_count_q),
+    .deadline_armed    (deadline_armed_q),
+    .tick_age          (tick_age_q),
+    .deadline          (deadline_q),
+    .deadline_event    (deadline_event_q),
+    .queued            (queued_q),
     .queue_push        (queue_now),
     .queue_pop         (launch),
     .launch_port       (head_port),

@@ -1,9 +1,7 @@
 // Assertions on the job, commit and walk handshakes of the sequencer and on its job queue.
 module sgn_seq_chk
   import sgn_pkg::*;
-#(
-    parameter int unsigned QUEUE_COUNT_W = $clog2(NUM_PORTS + 1)
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -34,10 +32,16 @@ module sgn_seq_chk
     input logic [NUM_PORTS-1:0] work_pending,
     input logic [NUM_PORTS-1:0] walk_waiting,
 
+    // DEADLINE
+    input logic [NUM_PORTS-1:0]              deadline_armed,
+    input logic [NUM_PORTS-1:0][CYCLE_W-1:0] tick_age,
+    input logic [NUM_PORTS-1:0][CYCLE_W-1:0] deadline,
+    input logic [NUM_PORTS-1:0]              deadline_event,
+
     // JOB QUEUE
-    input logic [QUEUE_COUNT_W-1:0] queue_count,
-    input logic [    NUM_PORTS-1:0] queue_push,
-    input logic                     queue_pop,
+    input logic [NUM_PORTS-1:0] queued,
+    input logic [NUM_PORTS-1:0] queue_push,
+    input logic                 queue_pop,
 
     // INGEST HOLD
     input logic [   PORT_W-1:0] launch_port,
@@ -179,18 +183,36 @@ module sgn_seq_chk
       queue_push[port] |-> !job_outstanding[port] || job_sealed);
   end
 
+  // DEADLINE
+  // The deadline flop, set a cycle ahead, agrees with the compare of the present values.
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_deadline
+    deadline_event_in_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      deadline_event[port] == (deadline_armed[port] && (tick_age[port] >= deadline[port])));
+  end
+
   // JOB QUEUE
-  queue_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= QUEUE_COUNT_W'(NUM_PORTS));
+  // Jobs start in cutoff order, and the cutoffs of one cycle in ascending port order.
+  int unsigned order[$];
 
-  queue_no_overflow :
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order.delete();
+    end else begin
+      if (queue_pop && (order.size() != 0)) void'(order.pop_front());
+      for (int p = 0; p < NUM_PORTS; p++) if (queue_push[p]) order.push_back(p);
+    end
+  end
+
+  launch_in_cutoff_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    int'(queue_count) - int'(queue_pop) + $countones(
-      queue_push
-  ) <= NUM_PORTS);
+    queue_pop |-> (order.size() != 0) && (int'(launch_port) == order[0]));
 
-  pop_only_when_filled :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_count != '0);
+  queue_matches_order :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(queued) == order.size());
+
+  queued_while_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) (queued & ~job_outstanding) == '0);
 
   start_follows_pop :
   assert property (@(posedge clk) disable iff (!rst_n) job_start |-> $past(queue_pop));

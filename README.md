@@ -213,7 +213,7 @@ before buffering and resizing.
 | `sgn_stat` | 35,332 | 112 | +342.9 ps | +16.1 ps | current |
 | `sgn_regs` | 27,909 | 16 | +326.2 ps | +15.9 ps | current |
 | `sgn_pred` | 17,328 | 4 | +331.8 ps | -0.6 ps | current |
-| `sgn_seq` | 15,424 | 0 | -45.1 ps (`job.sealed` into the job queue) | +15.9 ps | current |
+| `sgn_seq` | 16,052 | 0 | +58.8 ps | +15.9 ps | current |
 | `sgn_act` | 5,146 | 0 | +599.2 ps | +30.3 ps | current |
 | top and joins | 12,208 | 0 | not timed alone | not timed alone | |
 | joined netlist | 1,814,228 | 741 | -7.1 ps (an indirect-space flop of `sgn_regs` through the request arbiter of `sgn_ctx` and the ingest of `sgn_rpt` into the count of a take FIFO, depth 49) | -2.3 ps (a word flop of a `sgn_cal` bank straight into its word RAM) | `e0b8413`, `make synth`, 60 processor-minutes for the parts and 5 for the joined timing |
@@ -244,7 +244,6 @@ and its synthesis at that size, with the synthesis, layout and gate-level flows.
 - The partitions of `sgn_rpt` have 45,957 to 59,549 cells at its layout size (`make partitions PNR_UNITS=sgn_rpt`), above the 30,000 that route in about an hour, because the take stage now stays in `u_ingest` and the report buffer alone has 45,957.
 - The rest of `sgn_rpt` (`sgn_rpt_rest`) carries every net between `u_ingest` and `u_held` from an input port to an output port, which the cut budget leaves no time, because the partitions are cut as siblings.
 - Under the cut budget, layout passes for `sgn_act` only. `sgn_seq` missed WC setup by 267.7 ps at `e0b8413` on its path from `ingest.busy` to `tick.commit_valid`, which the current RTL registers, and has not been laid out since. `sgn_pred` misses BC hold by 5.6 ps from `note.entry` into its note RAM, whose 50 ps macro hold the flow's hold repair did not cover (`make pnr`). `sgn_regs` was still in detailed routing on its 20% core (1,447 violations after two iterations) when it was last laid out, with 30% outside each port, after its 40% core stopped with 6,754.
-- `sgn_seq` misses WC setup by 45.1 ps in `make synth-unit UNIT=sgn_seq` on the path from `job.sealed` through the cutoff of the same cycle into the job queue, 30 cells behind the half period that its input takes.
 - `sgn_stat` has no layout after two attempts: on a 40% core one buffer found no site in its macro array, and on a 30% core detailed routing ran out of the machine's memory at 21 GB (3,407 violations in the first iteration, +37.3 ps and +0.4 ps after global routing).
 - `sgn_ctx` has no layout, because its 30% core left 417 µm of edge for 4,971 connected pins that need 597 µm, and its 15% core with fenced macros has not been run to the end.
 - `sgn_rpt`, `sgn_cal`, `sgn_grant`, `sgn_sur` and the partitions of `sgn_gtd` have not been laid out, and the walked-node table of `sgn_cal` alone has 137,496 cells, past what one partition routes.
