@@ -127,9 +127,9 @@ design. `make long` ran on `a389285`, whose RTL is the current design's.
 
 | quantity | measured | target | measured by |
 | --- | --- | --- | --- |
-| cutoff to seal, 512 reporting Alloc-IDs and 512 records on each of 8 ports, worst job | 3,065 cycles | 3,750 cycles | `make test`, `surplus_headroom` |
-| cutoff to seal, 512 non-assured Alloc-IDs all granted surplus under SImin 2 to 9 | 3,723 cycles | 3,750 cycles | `make test`, `headroom_simin` |
-| cutoff to seal, 512 due fixed Alloc-IDs on one port | 1,562 cycles | 3,750 cycles | `make test`, `fixed_512` |
+| cutoff to seal, 512 reporting Alloc-IDs and 512 records on each of 8 ports, worst job | 3,066 cycles | 3,750 cycles | `make test`, `surplus_headroom` |
+| cutoff to seal, 512 non-assured Alloc-IDs all granted surplus under SImin 2 to 9 | 3,724 cycles | 3,750 cycles | `make test`, `headroom_simin` |
+| cutoff to seal, 512 due fixed Alloc-IDs on one port | 1,602 cycles | 3,750 cycles | `make test`, `fixed_512` |
 | surplus phase of 512 contenders, worst job over seeds 1 and 2 | 1,953 cycles | 2,000 cycles (its budget within the 3,750) | `make test`, `tb_sur` |
 | unassigned bytes per saturated list, 200 frames | worst 28, mean 5.9 | below 288 (one burst overhead plus the minimum grant) | `make test`, `surplus_saturation` |
 | surplus spread of 64 equal-weight best-effort Alloc-IDs, 1,000 frames | 0.003% | within 1% | `make long`, `surplus_fairness` |
@@ -213,7 +213,7 @@ before buffering and resizing.
 | `sgn_stat` | 35,332 | 112 | +342.9 ps | +16.1 ps | current |
 | `sgn_regs` | 27,909 | 16 | +326.2 ps | +15.9 ps | current |
 | `sgn_pred` | 17,328 | 4 | +331.8 ps | -0.6 ps | current |
-| `sgn_seq` | 15,424 | 0 | -45.1 ps (`job.sealed` into the job queue) | +15.9 ps | current |
+| `sgn_seq` | 16,052 | 0 | +58.8 ps | +15.9 ps | current |
 | `sgn_act` | 5,146 | 0 | +599.2 ps | +30.3 ps | current |
 | top and joins | 12,208 | 0 | not timed alone | not timed alone | |
 | joined netlist | 1,814,228 | 741 | -7.1 ps (an indirect-space flop of `sgn_regs` through the request arbiter of `sgn_ctx` and the ingest of `sgn_rpt` into the count of a take FIFO, depth 49) | -2.3 ps (a word flop of a `sgn_cal` bank straight into its word RAM) | `e0b8413`, `make synth`, 60 processor-minutes for the parts and 5 for the joined timing |
@@ -239,11 +239,10 @@ layout and gate-level flows.
 
 ## Known issues
 
-- Paths that run from a unit input straight to an output remain in `sgn_rpt`, and in partitions of `sgn_cal` and `sgn_rpt` (*Implementation notes*, Cuts), so those units and partitions fail WC setup under the cut budget until each path is registered on one side.
+- Paths that run from a partition input straight to an output remain in partitions of `sgn_cal`, `sgn_grant`, `sgn_gtd` and `sgn_rpt` (`syn/through_paths.txt`, *Implementation notes*, Cuts), so those partitions fail WC setup under the cut budget until each path is registered on one side.
 - The joined netlist of `make synth` is timed before buffering and resizing only, because OpenROAD held 10 GB of it before timing. It misses WC setup by 7.1 ps on a path from `sgn_regs` through the listed through-paths of `sgn_ctx` and of the ingest of `sgn_rpt`, and BC hold by 2.3 ps into a word RAM of `sgn_cal`, whose 50 ps macro hold the hold repair of layout must cover. `sgn_rpt` has not been timed alone, and `sgn_ctx` has no full-size timing of the current RTL alone.
 - The partitions of `sgn_rpt` have 45,957 to 59,549 cells at its layout size (`make partitions PNR_UNITS=sgn_rpt`), above the 30,000 that route in about an hour, because the take stage now stays in `u_ingest` and the report buffer alone has 45,957.
 - Under the cut budget, layout passes for `sgn_act` and `sgn_pred` only. `sgn_seq` missed WC setup by 267.7 ps at `e0b8413` on its path from `ingest.busy` to `tick.commit_valid`, which the current RTL registers, and has not been laid out since. `sgn_regs` was still in detailed routing on its 20% core (1,447 violations after two iterations) when it was last laid out, with 30% outside each port, after its 40% core stopped with 6,754.
-- `sgn_seq` misses WC setup by 45.1 ps in `make synth-unit UNIT=sgn_seq` on the path from `job.sealed` through the cutoff of the same cycle into the job queue, 30 cells behind the half period that its input takes.
 - `sgn_stat` has no layout after three attempts. On a 40% core one buffer found no site in its macro array, on a 30% core detailed routing ran out of the machine's memory at 21 GB at 40% of its first iteration, and on a 50% core with its macros in columns it held 15.4 GB at 30% of the first iteration (2,599 violations) and was stopped to leave the memory to another layout (`make pnr`). Its 47,582 nets include 2,862 hold buffers behind a clock skew of 496 ps across the macro array. Its error registers (`u_err`, 15,918 cells) are now a partition of their own, and neither `sgn_stat_err` nor `sgn_stat_rest` has been laid out.
 - `sgn_ctx` has no layout, because its 30% core left 417 µm of edge for 4,971 connected pins that need 597 µm, and its 15% core with fenced macros has not been run to the end.
 - `sgn_rpt`, `sgn_cal`, `sgn_grant`, `sgn_sur` and the partitions of `sgn_gtd` have not been laid out, and the walked-node table of `sgn_cal` alone has 137,496 cells, past what one partition routes.
@@ -266,7 +265,7 @@ layout and gate-level flows.
 - When every contender of an ONU drops out of the water-fill, its reserved overhead goes to the leftover pass in round-robin order rather than by weight, because the ceiling search keeps it.
 - The layout size sets of `rtl/sgn_pkg.sv` repeat every size parameter, so a new parameter must be added to each set.
 - The reference model applies a record taken between a tick and the start of its commit after the commit, where the specification applies it before, which changes only a record of an Alloc-ID that the commit changes, and the tests allow the `ERR_DROPPED` count that follows.
-- A burst of records just before a cutoff delays the job's launch by the time the port's FIFO takes to drain, which neither headroom test measures (`headroom_simin` seals at 3,723 of 3,750 cycles with no record near its cutoffs).
+- A burst of records just before a cutoff delays the job's launch by the time the port's FIFO takes to drain, which neither headroom test measures (`headroom_simin` seals at 3,724 of 3,750 cycles with no record near its cutoffs).
 - The seal proof draws ONU-IDs from 0 to 15 and 512 to 527 only, because with every 10-bit ONU-ID free its induction did not close in seven minutes.
 - The water-fill lanes of `sgn_sur_fill` load their line and lane mask in every cycle, so a cycle without a read carries lanes never written, which made the `u_sur` request unknown in one netlist replay of `tb_gate_lists` before the last merge and can come back.
 - The SImax checker (`sgn_formal_service_chk`) holds no Alloc-ID to `SI_MAX` while its port is outside the guarantee, so the rule that a miss needs urgent events that do not fit `CAPACITY` together is checked in `budget_overbook`, `deadline_first` and `surplus_random` only through the model's miss counts.
