@@ -46,7 +46,8 @@ Each unit testbench runs on seeds 1 and 2.
        walk against the model. In ``tb_cal_jump_commit`` a tick past the wheel finds three events
        of its list frame's slot linked at the commit, which deactivates one and moves another. In
        ``tb_cal_behind_relink`` a tick 2^15 - 1 frames behind an SImin target relinks the event,
-       and the next SImin insert retargets it. In ``tb_cal_modify_far`` a modify moves an event
+       the modify of the commit before the list frame's walk finds it live, and the next SImin
+       insert retargets it. In ``tb_cal_modify_far`` a modify moves an event
        carried across a jump of about 2^15 frames 32,668 frames ahead, and the event fires and is
        served when its slot is walked. In ``tb_cal_repeat_commit`` a commit after the walk of its
        list frame places two events in the slot just walked, and one is deactivated before that

@@ -1599,8 +1599,8 @@ module tb_cal;
   endtask
 
   // An SImin event found by a tick numbered 2^15 - 1 frames behind its new target. It is linked
-  // again in the slot of that target, and the next SImin insert must retarget it, not link it
-  // into a second list.
+  // again in the slot of that target, so the modify of the commit between the two walks must
+  // find it live and leave the eligible bit clear, and the next SImin insert must retarget it.
   task automatic behind_relink(int port, int index);
     int unsigned first_frame;
     int unsigned target;
@@ -1621,6 +1621,7 @@ module tb_cal;
     target = sgn_cal_model::wrap(first_frame + 2 + MIN_INTERVAL);
     list_frame = sgn_cal_model::wrap(target - 16'h7FFF);
     walk_frames(port, list_frame - WHEEL_SLOTS + 1, WHEEL_SLOTS - 1);
+    commit_op(COMMIT_MODIFY, port, index, list_frame, values);
     walk_frames(port, list_frame, 1);
     next_frame[port] = sgn_cal_model::wrap(list_frame + 1);
     post(INSERT_SI_MIN, port, index, list_frame);
