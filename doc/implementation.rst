@@ -82,13 +82,6 @@ Every unit but ``sgn_rpt`` is now free of such paths. What remains, with the rea
    * - ``sgn_rpt``, ``sgn_rpt_ingest`` (``u_ingest``)
      - ``ingest.job_hold``, ``job_cut``, ``commit_hold`` and ``commit_cut`` to ``ingest.busy``. A job
        may launch in the first cycle of its hold and must then see the records taken before it.
-   * - ``sgn_cal_place`` (``u_place``)
-     - ``op_valid``, ``op`` and ``due_hit`` to ``busy``, ``due_take`` and ``req``, because the
-       placement issues its RAM reads in the cycle an op arrives.
-   * - ``sgn_cal_rest``
-     - the drain between the insert queue, the walked-node table and the placement, the queue's push
-       handshake, the budget and retire pulses into ``err.pulse``, and the requests into
-       ``drop_port`` and ``forget`` of ``u_due``
    * - ``sgn_grant_rest``
      - the ledger's counts to its order and chain reads, and the job port to its start
    * - ``sgn_gtd_rest``
@@ -113,6 +106,16 @@ record a cycle.
 ``node.words_open`` high in the first cycle of a hold, because a move can still start in that
 cycle. A statistics read therefore starts a cycle later, and every move started before the pass
 saw the hold is counted in ``words_open``.
+The calendar's drain lives in its placement (``u_place``). The placement builds an insert from
+the queue head into an entry register, and it pops the queue and takes the walked node when the
+entry issues its RAM reads a cycle or more later. The head and the walked-node answer therefore
+stay those of the entry until it issues. The next head is looked up while the entry is on its way,
+so an insert still enters every third cycle, and each insert or commit placement takes one cycle
+more. The insert queue (``u_queue``, laid out whole) raises ``insert.ready`` from a flop set from
+the count of the next cycle. The walked-node table drops a port's entries and forgets a commit's
+entry in the cycle of ready, from the request that the source still holds, and it chooses
+between the queue head and a statistics read as its key itself. The placement decodes the
+over-budget pulse per port from its choose stage.
 Every client port of ``sgn_ctx``, and the node-byte merges of the calendar as a client of their
 own, has a skid entry and is ready while that entry is empty. A request that its bank does not
 take in the cycle of the handshake waits in the entry and competes there as the client's held
@@ -222,9 +225,9 @@ alone by ``make synth-unit UNIT=<unit> SGN_SIZE=full``. Paths of note in those r
   of its 258,505 cells. That run missed WC setup by 153.1 ps (+77.1 ps before buffering and
   resizing) on a path of depth 60 from the engine mode (``mode``) through the table's match to the
   node RAM enable of a bank (``node_enable``). The table now registers the answer of its take
-  lookup, and the drain issues the queue head only once that answer is the head's own, a cycle
-  after the key, which the every-third-cycle issue of the placement hides. A statistics read looks
-  a cycle later for the same reason. Every output of ``u_due`` now comes from a flop. The current
+  lookup, and the placement takes the queue head only once that answer is the head's own, a
+  cycle after the key, which the every-third-cycle issue of the placement hides. A statistics
+  read looks a cycle later for the same reason. Every output of ``u_due`` now comes from a flop. The current
   RTL has not been timed.
 * ``sgn_grant`` (``e7948ca``, the same RTL at ``215fe8e``). None of its worst paths runs through the
   ledger front.
@@ -435,7 +438,7 @@ port when nothing else reads it. The neighbour and the cut instance then meet di
    * - ``sgn_rpt``
      - ``u_ingest``, ``u_held``
    * - ``sgn_cal``
-     - ``u_due``, ``u_queue.u_fifo``, ``u_place``
+     - ``u_due``, ``u_queue``, ``u_place``
    * - ``sgn_grant``
      - ``u_ledger``
    * - ``sgn_stat``

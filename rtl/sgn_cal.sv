@@ -46,9 +46,8 @@ module sgn_cal
   logic read_waiting;
   logic preempt;
   logic preempt_q;
+  logic drain;
   logic drain_stop;
-  logic drain_issue;
-  logic keep_wait;
   logic [NODE_BYTES_W-1:0] keep_bytes;
 
   logic clock_enable;
@@ -56,8 +55,10 @@ module sgn_cal
 
   // QUEUE
   insert_entry_t push_entry;
+  logic queue_open_next;
   logic queue_head_valid;
   insert_entry_t queue_head;
+  logic queue_pop;
   logic [NUM_PORTS-1:0] queued;
   logic [NUM_PORTS-1:0] pending;
   logic [NUM_PORTS-1:0] overflow;
@@ -89,25 +90,19 @@ module sgn_cal
 
   logic place_valid;
   logic place_ready;
-  place_op_t place_op;
-  place_op_t drain_op;
   logic place_busy;
   logic place_retire;
   logic [PORT_W-1:0] place_retire_port;
   logic place_miss;
-  logic place_miss_pending;
   logic [PORT_W-1:0] place_miss_port;
   logic [LOCAL_W-1:0] place_miss_local;
-  logic place_over_budget;
+  logic [NUM_PORTS-1:0] place_over_budget;
   logic due_fill;
   logic [LOCAL_W-1:0] due_fill_local;
   logic due_take;
   logic due_present;
   logic due_looked;  // the lookup answer belongs to the queue head
-  logic due_hit;
   node_t due_node;
-  logic [PORT_W-1:0] due_port;
-  logic [LOCAL_W-1:0] due_local;
   logic [PORT_W-1:0] read_port;
   logic [LOCAL_W-1:0] read_local;
 
@@ -128,7 +123,6 @@ module sgn_cal
   logic miss_push;
   logic miss_pop;
   logic miss_room;
-  logic drain_room;
 
   // MODE
   // An insert is pending from the cycle the join takes it until its placement retires, so a
@@ -144,8 +138,7 @@ module sgn_cal
   // arrives, which keeps the channel inputs off the RAM enables.
   assign preempt = commit_eligible || walk_eligible || read_eligible;
   assign drain_stop = preempt_q || (queue_count == '0);
-  assign drain_issue = (mode == MODE_DRAIN) && !drain_stop && queue_head_valid && due_looked
-      && place_ready && drain_room && !keep_wait;
+  assign drain = (mode == MODE_DRAIN) && !preempt_q;
 
   // A walk or commit starts in the cycle it is taken, and its ready follows a cycle later from a
   // flop, which keeps the request off its own ready. The source holds the request until then, and
@@ -221,60 +214,25 @@ module sgn_cal
     push_entry.fixed_service = insert.fixed_service;
   end
 
+  // The queue opens with the mode that follows the sweep.
+  assign queue_open_next = (mode != MODE_INIT) || (sweep_index == SLOT_W'(WHEEL_SLOTS - 1));
+
   sgn_cal_queue u_queue (
       .clk        (clk),
       .rst_n      (rst_n),
-      .open       (init_done),
+      .open_next  (queue_open_next),
       .push_valid (insert.valid),
       .push_ready (insert.ready),
       .push_entry (push_entry),
       .head_valid (queue_head_valid),
       .head_entry (queue_head),
-      .pop        (drain_issue),
+      .pop        (queue_pop),
       .retire     (place_retire),
       .retire_port(place_retire_port),
       .pending    (queued),
       .overflow   (overflow),
       .count      (queue_count)
   );
-
-  // DRAIN
-  always_comb begin
-    drain_op = '0;
-    drain_op.port = queue_head.port;
-    drain_op.local_index = queue_head.local_index;
-    drain_op.list_frame = queue_head.list_frame;
-    drain_op.booking = queue_head.booking;
-    drain_op.service = queue_head.service;
-    drain_op.node.state = NODE_LINKED;
-    drain_op.node.prev_service = queue_head.list_frame;
-    drain_op.node.deadline = frame_add(queue_head.list_frame, queue_head.si_max);
-    drain_op.node.booked = queue_head.booking;
-    drain_op.node.si_max = queue_head.si_max;
-    drain_op.node.offset = queue_head.offset;
-    drain_op.node.range = queue_head.range;
-    drain_op.node.service = queue_head.service;
-    drain_op.node.fixed_service = queue_head.fixed_service;
-    drain_op.node.fixed_service.keep_granted = 1'b0;
-    if (queue_head.fixed_service.keep_granted) begin
-      drain_op.node.fixed_service.granted = due_present ? due_node.fixed_service.granted : keep_bytes;
-    end
-    case (queue_head.kind)
-      INSERT_SERVED: begin
-        drain_op.kind   = PLACE_SERVED;
-        drain_op.base   = frame_add(queue_head.list_frame, queue_head.offset);
-        drain_op.window = queue_head.range;
-      end
-      INSERT_CARRY: begin
-        drain_op.kind = PLACE_CARRY;
-        drain_op.base = queue_head.list_frame + 1'b1;
-      end
-      default: begin
-        drain_op.kind = PLACE_SI_MIN;
-        drain_op.base = frame_add(queue_head.list_frame, queue_head.si_min);
-      end
-    endcase
-  end
 
   // NODE BYTES KEPT BY AN INSERT
   // A served insert whose node the fixed pass did not find held leaves the node's own bytes in
@@ -294,7 +252,6 @@ module sgn_cal
 
   assign keep_needed = (mode == MODE_DRAIN) && queue_head_valid && due_looked
       && (queue_head.kind == INSERT_SERVED) && queue_head.fixed_service.keep_granted && !due_present;
-  assign keep_wait = keep_needed && (keep_state != KEEP_READY);
   assign keep_issue = keep_needed && (keep_state == KEEP_IDLE) && !place_req.node.enable;
 
   always_ff @(posedge clk) begin
@@ -305,7 +262,7 @@ module sgn_cal
         KEEP_IDLE: if (keep_issue) keep_state <= KEEP_WAIT;
         KEEP_WAIT: keep_state <= KEEP_TAKE;
         KEEP_TAKE: keep_state <= KEEP_READY;
-        default:   if (drain_issue) keep_state <= KEEP_IDLE;
+        default:   if (queue_pop) keep_state <= KEEP_IDLE;
       endcase
     end
   end
@@ -314,34 +271,41 @@ module sgn_cal
     if (keep_state == KEEP_TAKE) keep_bytes <= rsp.node.fixed_service.granted;
   end
 
-  assign place_valid = drain_issue || ((mode == MODE_COMMIT) && commit_place_valid);
-  assign place_op = (mode == MODE_COMMIT) ? commit_place_op : drain_op;
+  // PLACEMENT
+  assign place_valid = (mode == MODE_COMMIT) && commit_place_valid;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_budget
     assign budget[port] = cfg.port_cfg[port].gtd_budget;
   end
 
   sgn_cal_place u_place (
-      .clk         (engine_clk),
-      .rst_n       (rst_n),
-      .budget      (budget),
-      .wheel       (wheel),
-      .op_valid    (place_valid),
-      .op_ready    (place_ready),
-      .op          (place_op),
-      .req         (place_req),
-      .rsp         (rsp),
-      .due_take    (due_take),
-      .due_hit     (due_hit),
-      .due_node    (due_node),
-      .retire      (place_retire),
-      .retire_port (place_retire_port),
-      .miss        (place_miss),
-      .miss_pending(place_miss_pending),
-      .miss_port   (place_miss_port),
-      .miss_local  (place_miss_local),
-      .over_budget (place_over_budget),
-      .busy        (place_busy)
+      .clk        (engine_clk),
+      .rst_n      (rst_n),
+      .budget     (budget),
+      .wheel      (wheel),
+      .drain      (drain),
+      .head_valid (queue_head_valid),
+      .head       (queue_head),
+      .pop        (queue_pop),
+      .keep_ready (keep_state == KEEP_READY),
+      .keep_bytes (keep_bytes),
+      .miss_count (miss_count),
+      .op_valid   (place_valid),
+      .op_ready   (place_ready),
+      .op         (commit_place_op),
+      .req        (place_req),
+      .rsp        (rsp),
+      .due_take   (due_take),
+      .due_looked (due_looked),
+      .due_present(due_present),
+      .due_node   (due_node),
+      .retire     (place_retire),
+      .retire_port(place_retire_port),
+      .miss       (place_miss),
+      .miss_port  (place_miss_port),
+      .miss_local (place_miss_local),
+      .over_budget(place_over_budget),
+      .busy       (place_busy)
   );
 
   // WALKER
@@ -367,9 +331,11 @@ module sgn_cal
   );
 
   // WALKED NODES
-  // A port's entries are dropped when it starts a walk, because every insert of its last job has
+  // A port's entries are dropped when its walk is taken, because every insert of its last job has
   // been linked by then. Those of a skipped job read their nodes again. A commit forgets the entry
-  // of its Alloc-ID, so its re-insert and the fixed pass read what the commit wrote.
+  // of its Alloc-ID, so its re-insert and the fixed pass read what the commit wrote. Both act in
+  // the cycle of ready, a cycle after the start, from the request that the source still holds.
+  // The walk fills and the commit writes its node later than that.
   sgn_cal_due u_due (
       .clk                     (clk),
       .engine_clk              (engine_clk),
@@ -378,14 +344,17 @@ module sgn_cal
       .fill_port               (walk_port),
       .fill_local              (due_fill_local),
       .fill_node               (rsp.node),
-      .drop_port               (walk_start),
+      .drop_port               (walk_taken),
       .drop_port_index         (walk.port),
-      .forget                  (commit_start),
+      .forget                  (commit_taken),
       .forget_port             (commit.port),
       .forget_local            (commit.local_index),
       .take                    (due_take),
-      .take_port               (due_port),
-      .take_local              (due_local),
+      .take_port               (queue_head.port),
+      .take_local              (queue_head.local_index),
+      .read                    (mode == MODE_READ),
+      .read_port               (read_port),
+      .read_local              (read_local),
       .present                 (due_present),
       .hit_node                (due_node),
       .lookup_req_valid        (node.req_valid),
@@ -400,22 +369,18 @@ module sgn_cal
       .lookup_rsp_range        (node.rsp_range)
   );
 
-  assign due_hit   = due_take && due_present;
-
   // WALKED-NODE LOOKUP
-  // The placement takes the entry of the insert it issues, and a statistics read only looks. The
-  // table answers a cycle after the key, so the head is issued only when the key stood still and
-  // the table did not change in the cycle before. The placement takes an insert every third cycle
-  // at most, so the wait costs no throughput. A commit never takes an entry.
-  assign due_port  = (mode == MODE_READ) ? read_port : queue_head.port;
-  assign due_local = (mode == MODE_READ) ? read_local : queue_head.local_index;
-
+  // The placement takes the entry of the insert it issues, with the pop, and a statistics read
+  // only looks. The table answers a cycle after the key, so the head enters the placement only
+  // when the key stood still and the table did not change in the cycle before. The placement
+  // takes an insert every third cycle at most, so the wait costs no throughput. A commit never
+  // takes an entry.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       due_looked <= 1'b0;
     end else begin
-      due_looked <= queue_head_valid && !drain_issue && (mode != MODE_READ) && !due_fill
-          && !walk_start && !commit_start;
+      due_looked <= queue_head_valid && !queue_pop && (mode != MODE_READ) && !due_fill
+          && !walk_taken && !commit_taken;
     end
   end
 
@@ -620,9 +585,6 @@ module sgn_cal
   end
 
   // MISS EVENTS
-  // An insert leaves the queue only with room for its own miss and that of the one ahead of it,
-  // which reports its miss after the next insert has been issued.
-  assign drain_room = 32'(miss_count) + 32'(place_miss_pending) < MISS_DEPTH;
   assign miss_push = place_miss || (commit_miss_valid && miss_room);
   assign miss_push_entry.port = place_miss ? place_miss_port : commit_port;
   assign miss_push_entry.local_index = place_miss ? place_miss_local : commit_local;
@@ -668,7 +630,7 @@ module sgn_cal
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       err.pulse[port][ERR_MISS]   = miss_taken[port];
       err.pulse[port][ERR_QUEUE]  = overflow[port];
-      err.pulse[port][ERR_BUDGET] = place_over_budget && (place_retire_port == PORT_W'(port));
+      err.pulse[port][ERR_BUDGET] = place_over_budget[port];
     end
   end
 

@@ -24,6 +24,9 @@ module sgn_cal_due
     input  logic                take,
     input  logic  [ PORT_W-1:0] take_port,
     input  logic  [LOCAL_W-1:0] take_local,
+    input  logic                read,        // the statistics read holds the key
+    input  logic  [ PORT_W-1:0] read_port,
+    input  logic  [LOCAL_W-1:0] read_local,
     output logic                present,     // for the key and table of the last cycle
     output node_t               hit_node,
 
@@ -65,15 +68,20 @@ module sgn_cal_due
   logic [DEPTH-1:0] free_below;
   logic [DEPTH-1:0] free_one;
 
+  logic [PORT_W-1:0] key_port;
+  logic [LOCAL_W-1:0] key_local;
   logic take_present;
   node_t take_node;
 
   // MATCHES
+  assign key_port  = read ? read_port : take_port;
+  assign key_local = read ? read_local : take_local;
+
   always_comb begin
     take_node = '0;
     for (int unsigned entry = 0; entry < DEPTH; entry++) begin
-      take_match[entry] = valid[entry] && (port[entry] == take_port)
-          && (local_index[entry] == take_local);
+      take_match[entry] = valid[entry] && (port[entry] == key_port)
+          && (local_index[entry] == key_local);
       forget_match[entry] = valid[entry] && (port[entry] == forget_port)
           && (local_index[entry] == forget_local);
       drop_match[entry] = valid[entry] && (port[entry] == drop_port_index);

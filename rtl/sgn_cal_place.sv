@@ -1,15 +1,26 @@
-// Placement pipeline: books a slot, links the event into its list and writes the node.
+// Placement pipeline: drains the insert queue, books a slot, links the event and writes the node.
 module sgn_cal_place
   import sgn_pkg::*;
   import sgn_cal_pkg::*;
-(
+#(
+    localparam int unsigned MISS_COUNT_W = $clog2(MISS_DEPTH + 1)
+) (
     input logic clk,
     input logic rst_n,
 
     input logic [NUM_PORTS-1:0][BYTES_W-1:0] budget,
     input wheel_t [NUM_PORTS-1:0] wheel,
 
-    // OPERATIONS
+    // INSERT QUEUE
+    input  logic                             drain,       // the calendar drains the queue
+    input  logic                             head_valid,
+    input  insert_entry_t                    head,
+    output logic                             pop,
+    input  logic                             keep_ready,  // node bytes of the head read
+    input  logic          [NODE_BYTES_W-1:0] keep_bytes,
+    input  logic          [MISS_COUNT_W-1:0] miss_count,
+
+    // COMMIT OPERATIONS
     input  logic      op_valid,
     output logic      op_ready,
     input  place_op_t op,
@@ -20,18 +31,18 @@ module sgn_cal_place
 
     // WALKED NODES
     output logic  due_take,
-    input  logic  due_hit,
+    input  logic  due_looked,   // the answer belongs to the queue head
+    input  logic  due_present,
     input  node_t due_node,
 
     // RESULTS
-    output logic               retire,
-    output logic [ PORT_W-1:0] retire_port,
-    output logic               miss,
-    output logic               miss_pending,
-    output logic [ PORT_W-1:0] miss_port,
-    output logic [LOCAL_W-1:0] miss_local,
-    output logic               over_budget,   // booked a slot past the budget, on retire_port
-    output logic               busy
+    output logic                 retire,
+    output logic [   PORT_W-1:0] retire_port,
+    output logic                 miss,
+    output logic [   PORT_W-1:0] miss_port,
+    output logic [  LOCAL_W-1:0] miss_local,
+    output logic [NUM_PORTS-1:0] over_budget,  // booked a slot past the budget
+    output logic                 busy
 );
 
   localparam int unsigned PAIRS = CANDIDATES * (CANDIDATES - 1) / 2;
@@ -56,7 +67,15 @@ module sgn_cal_place
     FIX_WRITE
   } fix_state_e;
 
+  // Entry register
+  logic                                          load;
+  logic                                          drain_load;
+  logic                                          entry_valid;
+  logic                                          entry_due;
+  node_t                                         entry_due_node;
+  place_op_t                                     entry_op;
   logic                                          issue;
+  logic                                          due_hit;
 
   // Request in the bank registers
   logic                                          read_valid;
@@ -158,11 +177,84 @@ module sgn_cal_place
   logic                                          word_flush;
 
   assign fix_busy = fix_valid != '0;
-  assign op_ready = !read_valid && !take_valid && !s2_valid && !fix_busy;
-  assign issue = op_valid && op_ready;
-  assign stages_busy = issue || read_valid || take_valid || s1_valid || s2_valid;
+  assign issue = entry_valid && !read_valid && !take_valid && !s2_valid && !fix_busy;
+  assign stages_busy = entry_valid || read_valid || take_valid || s1_valid || s2_valid;
   assign busy = stages_busy || cache_valid || held_valid || fix_busy;
-  assign miss_pending = read_valid || take_valid || s1_valid;
+
+  // DRAIN
+  // An insert is built from the queue head into the entry register, and the queue is popped and
+  // the walked node taken when the entry issues. The head and the table's answer therefore stay
+  // those of the entry until its issue, and the next head is looked up while the entry is on its
+  // way, so an insert still enters every third cycle.
+  place_op_t drain_op;
+  logic keep_wait;
+  logic drain_room;
+
+  always_comb begin
+    drain_op = '0;
+    drain_op.port = head.port;
+    drain_op.local_index = head.local_index;
+    drain_op.list_frame = head.list_frame;
+    drain_op.booking = head.booking;
+    drain_op.service = head.service;
+    drain_op.node.state = NODE_LINKED;
+    drain_op.node.prev_service = head.list_frame;
+    drain_op.node.deadline = frame_add(head.list_frame, head.si_max);
+    drain_op.node.booked = head.booking;
+    drain_op.node.si_max = head.si_max;
+    drain_op.node.offset = head.offset;
+    drain_op.node.range = head.range;
+    drain_op.node.service = head.service;
+    drain_op.node.fixed_service = head.fixed_service;
+    drain_op.node.fixed_service.keep_granted = 1'b0;
+    if (head.fixed_service.keep_granted) begin
+      drain_op.node.fixed_service.granted = due_present ? due_node.fixed_service.granted
+          : keep_bytes;
+    end
+    case (head.kind)
+      INSERT_SERVED: begin
+        drain_op.kind   = PLACE_SERVED;
+        drain_op.base   = frame_add(head.list_frame, head.offset);
+        drain_op.window = head.range;
+      end
+      INSERT_CARRY: begin
+        drain_op.kind = PLACE_CARRY;
+        drain_op.base = head.list_frame + 1'b1;
+      end
+      default: begin
+        drain_op.kind = PLACE_SI_MIN;
+        drain_op.base = frame_add(head.list_frame, head.si_min);
+      end
+    endcase
+  end
+
+  // An insert enters only with room for its own miss and those of the inserts ahead of it. The
+  // one in its choose stage pushes its miss in this cycle, and the one behind it has still to.
+  assign keep_wait = (head.kind == INSERT_SERVED) && head.fixed_service.keep_granted
+      && !due_present && !keep_ready;
+  assign drain_room = 32'(miss_count) + 32'(miss) + 32'(read_valid || take_valid || s1_valid)
+      < MISS_DEPTH;
+  assign drain_load = drain && head_valid && due_looked && !entry_valid && drain_room && !keep_wait;
+  assign op_ready = !entry_valid;
+  assign load = drain_load || (op_valid && !entry_valid);
+  assign pop = issue && (entry_op.kind != PLACE_COMMIT);
+
+  // ENTRY REGISTER
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_valid <= 1'b0;
+    end else begin
+      entry_valid <= load || (entry_valid && !issue);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      entry_op <= drain_load ? drain_op : op;
+      entry_due <= drain_load && due_present;
+      entry_due_node <= due_node;
+    end
+  end
 
   // STAGE 0: READ NODE AND SLOT WORDS
   logic [WORD_W-1:0] base_word;
@@ -174,18 +266,22 @@ module sgn_cal_place
 
   // An SImax insert takes its node as the walk read it, and reads the RAM only when the walked
   // nodes had no room for it.
-  assign due_take = issue && ((op.kind == PLACE_SERVED) || (op.kind == PLACE_CARRY));
+  assign due_take = issue && ((entry_op.kind == PLACE_SERVED) || (entry_op.kind == PLACE_CARRY));
+  assign due_hit = due_take && entry_due;
 
   // A stamp counts the slots from the port's last visit to the slot linked, so it is never more
   // than a turn ahead. A port that has not walked since reset walks the list frame of a commit
   // next and has walked that of an insert.
-  assign walked_frame = (op.kind == PLACE_COMMIT) ? op.list_frame - 1'b1 : op.list_frame;
-  assign base_word = word_of(slot_of(op.base));
+  assign walked_frame = (entry_op.kind == PLACE_COMMIT) ? entry_op.list_frame - 1'b1
+      : entry_op.list_frame;
+  assign base_word = word_of(slot_of(entry_op.base));
   assign next_word = base_word + 1'b1;
 
   // The word after the base is read only when the window runs into it. Candidates outside the
   // window never take part in the choice, so the unread bank's data is not looked at.
-  assign spans_words = (32'(lane_of(slot_of(op.base))) + 32'(op.window)) >= SLOTS_PER_WORD;
+  assign spans_words = (32'(lane_of(
+      slot_of(entry_op.base)
+  )) + 32'(entry_op.window)) >= SLOTS_PER_WORD;
 
   // A word held in the word cache is not read. The capture stage finds it in the cache, or in the
   // write record when the operation ahead links another word and evicts it.
@@ -195,7 +291,7 @@ module sgn_cal_place
     for (int unsigned bank = 0; bank < WORD_BANKS; bank++) begin
       word_read[bank] = (bank_of(base_word) == bank[0]) || spans_words;
       word_addr[bank] = bank_addr_of((bank_of(base_word) == bank[0]) ? base_word : next_word);
-      word_cached[bank] = cache_valid && (cache_port == op.port)
+      word_cached[bank] = cache_valid && (cache_port == entry_op.port)
           && (cache_word == WORD_W'({word_addr[bank], bank[0]}));
     end
   end
@@ -212,14 +308,14 @@ module sgn_cal_place
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      read_op <= op;
+      read_op <= entry_op;
       read_due <= due_hit;
-      read_due_node <= due_node;
-      read_wheel <= wheel[op.port];
+      read_due_node <= entry_due_node;
+      read_wheel <= wheel[entry_op.port];
       read_from <= slot_of(walked_frame);
-      read_book <= (op.kind == PLACE_SERVED) || (op.kind == PLACE_COMMIT);
+      read_book <= (entry_op.kind == PLACE_SERVED) || (entry_op.kind == PLACE_COMMIT);
       read_addr <= word_addr;
-      {read_over_budget, read_limit} <= {1'b0, budget[op.port]} - {1'b0, op.booking};
+      {read_over_budget, read_limit} <= {1'b0, budget[entry_op.port]} - {1'b0, entry_op.booking};
     end
     if (read_valid) begin
       take_op <= read_op;
@@ -486,7 +582,9 @@ module sgn_cal_place
   assign retire_port = s2_port;
 
   // No candidate fits, so the slot taken ends up booked past the budget.
-  assign over_budget = link && s2_book && (s2_fit == '0);
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_over_budget
+    assign over_budget[port] = link && s2_book && (s2_fit == '0) && (s2_port == PORT_W'(port));
+  end
 
   // HELD NODE
   // The held node is written when the next SImax link of the port is chosen, with that node as
@@ -628,14 +726,14 @@ module sgn_cal_place
 
     // Stage 0 reads
     req.node.enable = due_take && !due_hit;
-    req.node.port = op.port;
-    req.node.addr = op.local_index;
-    req.min_node.enable = issue && (op.kind == PLACE_SI_MIN);
-    req.min_node.port = op.port;
-    req.min_node.addr = op.local_index;
+    req.node.port = entry_op.port;
+    req.node.addr = entry_op.local_index;
+    req.min_node.enable = issue && (entry_op.kind == PLACE_SI_MIN);
+    req.min_node.port = entry_op.port;
+    req.min_node.addr = entry_op.local_index;
     for (int unsigned bank = 0; bank < WORD_BANKS; bank++) begin
       req.word[bank].enable = issue && word_read[bank] && !word_cached[bank];
-      req.word[bank].port   = op.port;
+      req.word[bank].port   = entry_op.port;
       req.word[bank].addr   = word_addr[bank];
     end
 

@@ -5,7 +5,7 @@ module sgn_cal_queue
 (
     input logic clk,
     input logic rst_n,
-    input logic open,
+    input logic open_next, // the queue takes inserts from the next cycle
 
     // PUSH
     input  logic          push_valid,
@@ -29,7 +29,12 @@ module sgn_cal_queue
   localparam int unsigned FIFO_COUNT_W = $clog2(INSERT_QUEUE_DEPTH + QUEUE_HEAD_DEPTH + 1);
 
   logic push;
+  logic pop_taken;
+  logic [FIFO_COUNT_W-1:0] count_next;
+  /* verilator lint_off UNUSEDSIGNAL */  // never low while the queue is ready
   logic room;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic open_q;
   logic stalled;
   logic stalled_q;
   logic [FIFO_COUNT_W-1:0] fifo_count;
@@ -38,11 +43,18 @@ module sgn_cal_queue
   logic [NUM_PORTS-1:0][QUEUE_COUNT_W-1:0] port_count;
 
   // The FIFO has room for its head entries beyond the queue depth. The limit is kept on the total,
-  // so the queue reports overflow at its own depth.
+  // so the queue reports overflow at its own depth. Ready is registered from the count of the
+  // next cycle, which keeps the push handshake and the pop off the insert port's ready.
   assign count = QUEUE_COUNT_W'(fifo_count);
-  assign push_ready = open && room && (32'(fifo_count) < INSERT_QUEUE_DEPTH);
   assign push = push_valid && push_ready;
+  assign pop_taken = pop && head_valid;
+  assign count_next = fifo_count + FIFO_COUNT_W'(push) - FIFO_COUNT_W'(pop_taken);
   assign head_entry = insert_entry_t'(head_data);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) push_ready <= 1'b0;
+    else push_ready <= open_next && (32'(count_next) < INSERT_QUEUE_DEPTH);
+  end
 
   // STORAGE
   sgn_ram_fifo #(
@@ -88,11 +100,16 @@ module sgn_cal_queue
 
   // OVERFLOW
   // One error per run of cycles that an insert waits on a full queue.
-  assign stalled = push_valid && open && !push_ready;
+  assign stalled = push_valid && open_q && !push_ready;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) stalled_q <= 1'b0;
-    else stalled_q <= stalled;
+    if (!rst_n) begin
+      open_q    <= 1'b0;
+      stalled_q <= 1'b0;
+    end else begin
+      open_q    <= open_next;
+      stalled_q <= stalled;
+    end
   end
 
 endmodule

@@ -139,7 +139,7 @@ endif
 # the unit's layout size. Each partition should stay near or below 30,000 cells. The take stage of
 # sgn_rpt stays in u_ingest, because it answers the apply stage of the ingest within the cycle.
 SGN_PARTITIONS.sgn_rpt = u_ingest u_held
-SGN_PARTITIONS.sgn_cal = u_due u_queue.u_fifo u_place
+SGN_PARTITIONS.sgn_cal = u_due u_queue u_place
 SGN_PARTITIONS.sgn_grant = u_ledger
 SGN_PARTITIONS.sgn_stat = u_err
 SGN_PARTITIONS.sgn_gtd = u_post.u_post_low u_post.u_post_high u_post.u_pending_low u_post.u_pending_high u_word_fifo
