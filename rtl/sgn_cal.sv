@@ -249,6 +249,8 @@ module sgn_cal
   keep_state_e keep_state;
   logic keep_needed;
   logic keep_issue;
+  logic keep_ready;
+  logic [NODE_BYTES_W-1:0] keep_now;
 
   assign keep_needed = (mode == MODE_DRAIN) && queue_head_valid && due_looked
       && (queue_head.kind == INSERT_SERVED) && queue_head.fixed_service.keep_granted && !due_present;
@@ -271,6 +273,11 @@ module sgn_cal
     if (keep_state == KEEP_TAKE) keep_bytes <= rsp.node.fixed_service.granted;
   end
 
+  // The placement takes the bytes straight from the read data as they arrive, which saves the
+  // cycle of the flop on every insert that needs them.
+  assign keep_ready = (keep_state == KEEP_TAKE) || (keep_state == KEEP_READY);
+  assign keep_now = (keep_state == KEEP_TAKE) ? rsp.node.fixed_service.granted : keep_bytes;
+
   // PLACEMENT
   assign place_valid = (mode == MODE_COMMIT) && commit_place_valid;
 
@@ -287,8 +294,8 @@ module sgn_cal
       .head_valid (queue_head_valid),
       .head       (queue_head),
       .pop        (queue_pop),
-      .keep_ready (keep_state == KEEP_READY),
-      .keep_bytes (keep_bytes),
+      .keep_ready (keep_ready),
+      .keep_bytes (keep_now),
       .miss_count (miss_count),
       .op_valid   (place_valid),
       .op_ready   (place_ready),
