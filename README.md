@@ -129,7 +129,7 @@ design. `make long` ran on `a389285`, whose RTL is the current design's.
 | --- | --- | --- | --- |
 | cutoff to seal, 512 reporting Alloc-IDs and 512 records on each of 8 ports, worst job | 3,065 cycles | 3,750 cycles | `make test`, `surplus_headroom` |
 | cutoff to seal, 512 non-assured Alloc-IDs all granted surplus under SImin 2 to 9 | 3,723 cycles | 3,750 cycles | `make test`, `headroom_simin` |
-| cutoff to seal, 512 due fixed Alloc-IDs on one port | 1,562 cycles | 3,750 cycles | `make test`, `fixed_512` |
+| cutoff to seal, 512 due fixed Alloc-IDs on one port | 1,601 cycles | 3,750 cycles | `make test`, `fixed_512` |
 | surplus phase of 512 contenders, worst job over seeds 1 and 2 | 1,953 cycles | 2,000 cycles (its budget within the 3,750) | `make test`, `tb_sur` |
 | unassigned bytes per saturated list, 200 frames | worst 28, mean 5.9 | below 288 (one burst overhead plus the minimum grant) | `make test`, `surplus_saturation` |
 | surplus spread of 64 equal-weight best-effort Alloc-IDs, 1,000 frames | 0.003% | within 1% | `make long`, `surplus_fairness` |
