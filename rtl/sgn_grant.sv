@@ -36,7 +36,7 @@ module sgn_grant
   logic clock_enable;
 
   // JOB SETTINGS
-  logic [BYTES_W-1:0] start_capacity;
+  logic [NUM_PORTS-1:0][BYTES_W-1:0] port_capacity;
   logic [BYTES_W-1:0] start_min_grant;
   logic [GRANULE_LOG_W-1:0] start_granule_log;
   logic [REPORT_BYTES_W-1:0] start_report_bytes;
@@ -68,6 +68,7 @@ module sgn_grant
   logic [PROFILE_W-1:0] burst_profile;
   logic chain_read;
   logic chain_follow;
+  logic chain_linked;
   ledger_ref_t chain_index;
   ledger_ref_t chain_next;
   logic [LOCAL_W-1:0] chain_local;
@@ -131,11 +132,14 @@ module sgn_grant
   // JOB SETTINGS
   // The port's registers are taken at the start so that the ledger and the seal charge the same
   // overheads, whatever software writes during the job.
-  assign start_capacity = cfg.port_cfg[job.port].capacity;
   assign start_min_grant = cfg.port_cfg[job.port].min_grant;
   assign start_granule_log = cfg.port_cfg[job.port].granule_log;
   assign start_report_bytes = cfg.port_cfg[job.port].report_bytes;
   assign start_overhead = cfg.port_cfg[job.port].overhead;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_capacity
+    assign port_capacity[port] = cfg.port_cfg[port].capacity;
+  end
 
   always_ff @(posedge engine_clk) begin
     if (job_start) begin
@@ -157,10 +161,12 @@ module sgn_grant
   sgn_grant_ledger u_ledger (
       .clk            (engine_clk),
       .rst_n          (rst_n),
-      .start          (job_start),
+      .job_start      (job.start),
+      .job_port       (job.port),
+      .idle           (phase == PHASE_IDLE),
       .open           (phase == PHASE_OPEN),
       .sealing        (phase == PHASE_SEAL),
-      .start_capacity (start_capacity),
+      .port_capacity  (port_capacity),
       .min_grant      (min_grant),
       .min_grant_up   (min_grant_up),
       .granule_mask   (granule_mask),
@@ -186,6 +192,7 @@ module sgn_grant
       .burst_profile  (burst_profile),
       .chain_read     (chain_read),
       .chain_follow   (chain_follow),
+      .chain_linked   (chain_linked),
       .chain_index    (chain_index),
       .chain_next     (chain_next),
       .chain_local    (chain_local),
@@ -222,6 +229,7 @@ module sgn_grant
       .burst_profile(burst_profile),
       .chain_read   (chain_read),
       .chain_follow (chain_follow),
+      .chain_linked (chain_linked),
       .chain_index  (chain_index),
       .chain_next   (chain_next),
       .chain_local  (chain_local),

@@ -7,10 +7,12 @@ module sgn_grant_ledger
     input logic rst_n,
 
     // JOB
-    input  logic                                       start,
+    input  logic                                       job_start,
+    input  logic [         PORT_W-1:0]                 job_port,
+    input  logic                                       idle,
     input  logic                                       open,
     input  logic                                       sealing,
-    input  logic [        BYTES_W-1:0]                 start_capacity,
+    input  logic [      NUM_PORTS-1:0][   BYTES_W-1:0] port_capacity,
     input  logic [        BYTES_W-1:0]                 min_grant,
     input  logic [        BYTES_W-1:0]                 min_grant_up,
     input  logic [        BYTES_W-1:0]                 granule_mask,
@@ -42,6 +44,7 @@ module sgn_grant_ledger
     output logic        [   PROFILE_W-1:0] burst_profile,
     input  logic                           chain_read,
     input  logic                           chain_follow,
+    input  logic                           chain_linked,
     input  ledger_ref_t                    chain_index,
     output ledger_ref_t                    chain_next,
     output logic        [     LOCAL_W-1:0] chain_local,
@@ -62,6 +65,10 @@ module sgn_grant_ledger
   } burst_entry_t;
 
   localparam int unsigned BURST_ENTRY_W = $bits(burst_entry_t);
+
+  // JOB START
+  logic start;
+  logic [BYTES_W-1:0] start_capacity;
 
   // PRESENT BITS
   logic [ALLOCS_PER_PORT-1:0] alloc_present;
@@ -206,6 +213,7 @@ module sgn_grant_ledger
   ledger_ref_t burst_held_head;
   logic [RECORD_CNT_W-1:0] burst_held_records;
   logic [PROFILE_W-1:0] burst_held_profile;
+  ledger_ref_t chain_at;
   logic chain_from_front;
   ledger_ref_t chain_held_next;
   logic [BYTES_W-1:0] chain_held_sum;
@@ -219,6 +227,12 @@ module sgn_grant_ledger
   logic [ONU_W-1:0] order_read_data;
   logic chain_ram_write;
   logic order_ram_write;
+
+  // JOB START
+  // The start and the port's capacity are decoded here rather than in the burst builder, so that
+  // the job port and the configuration reach the ledger's flops with no logic outside it.
+  assign start = job_start && idle;
+  assign start_capacity = port_capacity[job_port];
 
   // ACCEPT
   // Ready comes from a flop that follows the start and drops a cycle after the open phase ends,
@@ -611,8 +625,8 @@ module sgn_grant_ledger
       .WIDTH(BYTES_W)
   ) u_bytes_ram (
       .clk         (clk),
-      .read_enable (sealing ? (chain_read && !chain_index.front) : bytes_lookup),
-      .read_addr   (sealing ? chain_index.index : lookup_local),
+      .read_enable (sealing ? (chain_read && !chain_at.front) : bytes_lookup),
+      .read_addr   (sealing ? chain_at.index : lookup_local),
       .read_data   (bytes_read_data),
       .write_enable(update_valid && !update_ref.front),
       .write_addr  (update_local),
@@ -637,9 +651,9 @@ module sgn_grant_ledger
       .WIDTH(LEDGER_REF_W)
   ) u_chain_ram (
       .clk   (clk),
-      .enable(sealing ? (chain_follow && !chain_index.front) : chain_ram_write),
+      .enable(sealing ? (chain_follow && !chain_at.front) : chain_ram_write),
       .write (!sealing),
-      .addr  (sealing ? chain_index.index : burst_prior.tail.index),
+      .addr  (sealing ? chain_at.index : burst_prior.tail.index),
       .wdata (update_ref),
       .rdata (chain_read_data)
   );
@@ -682,18 +696,21 @@ module sgn_grant_ledger
   assign burst_records = burst_from_front ? burst_held_records : entry_read.records;
   assign burst_profile = burst_from_front ? burst_held_profile : entry_read.profile;
 
-  assign chain_front_local = front_local[FRONT_IDX_W'(chain_index.index)];
+  // A walk that runs on reads at the link it has just read. The link is chosen here, so that it
+  // does not leave the ledger and come back within the cycle.
+  assign chain_next = chain_from_front ? chain_held_next : ledger_ref_t'(chain_read_data);
+  assign chain_at = chain_linked ? chain_next : chain_index;
+  assign chain_front_local = front_local[FRONT_IDX_W'(chain_at.index)];
 
   always_ff @(posedge clk) begin
     if (chain_read) begin
-      chain_from_front <= chain_index.front;
-      chain_held_next  <= front_next[FRONT_IDX_W'(chain_index.index)];
-      chain_held_sum   <= front_sum[FRONT_IDX_W'(chain_index.index)];
-      chain_local      <= chain_index.front ? chain_front_local : chain_index.index;
+      chain_from_front <= chain_at.front;
+      chain_held_next  <= front_next[FRONT_IDX_W'(chain_at.index)];
+      chain_held_sum   <= front_sum[FRONT_IDX_W'(chain_at.index)];
+      chain_local      <= chain_at.front ? chain_front_local : chain_at.index;
     end
   end
 
-  assign chain_next  = chain_from_front ? chain_held_next : ledger_ref_t'(chain_read_data);
   assign chain_bytes = chain_from_front ? chain_held_sum : bytes_read_data;
 
 endmodule

@@ -31,6 +31,7 @@ module sgn_grant_seal
     input  logic        [   PROFILE_W-1:0] burst_profile,
     output logic                           chain_read,
     output logic                           chain_follow,
+    output logic                           chain_linked,
     output ledger_ref_t                    chain_index,
     input  ledger_ref_t                    chain_next,
     input  logic        [     LOCAL_W-1:0] chain_local,
@@ -53,6 +54,8 @@ module sgn_grant_seal
   } burst_t;
 
   logic running;
+  logic [RECORD_CNT_W-1:0] burst_total;  // the ledger's counts, taken at the start
+  logic [WINDOW_CNT_W-1:0] window_total;
 
   // WINDOWS
   logic [WINDOW_CNT_W-1:0] window_index;
@@ -125,9 +128,16 @@ module sgn_grant_seal
 
   assign done = running && written == record_count && !first_valid && !place_valid;
 
+  always_ff @(posedge clk) begin
+    if (start) begin
+      burst_total  <= burst_count;
+      window_total <= window_count;
+    end
+  end
+
   // BURST FETCH
   // The order RAM gives the ONU of each burst, and that ONU's entry gives the head of its chain.
-  assign fetch_issue = running && fetch_index != burst_count
+  assign fetch_issue = running && fetch_index != burst_total
       && QUEUE_CNT_W'(queue_count + order_pending + entry_pending) < QUEUE_CNT_W'(QUEUE_DEPTH);
   assign order_read = fetch_issue;
   assign order_index = RECORD_IDX_W'(fetch_index);
@@ -185,15 +195,9 @@ module sgn_grant_seal
   assign chain_follow = chain_read
       && (need_burst ? (queue_front.records != RECORD_CNT_W'(1)) : (remaining != RECORD_CNT_W'(1)));
 
-  always_comb begin
-    if (need_burst) begin
-      chain_index = queue_front.head;
-    end else if (chain_pending) begin
-      chain_index = chain_next;
-    end else begin
-      chain_index = held_next;
-    end
-  end
+  // The ledger itself reads at the link it has just returned, as chain_linked asks.
+  assign chain_linked = !need_burst && chain_pending;
+  assign chain_index = need_burst ? queue_front.head : held_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
@@ -220,7 +224,7 @@ module sgn_grant_seal
   // WINDOWS
   // Windows take the first list entries, one a cycle, before the first chain read, so their writes
   // never meet a data record in the placement stage.
-  assign windows_laid = window_index == window_count;
+  assign windows_laid = window_index == window_total;
   assign window_write = running && !windows_laid;
   assign window = windows[window_index[WINDOW_CNT_W-2:0]];
 
