@@ -28,7 +28,6 @@ module sgn_gtd
   localparam int unsigned POST_DEPTH = 14;
   localparam int unsigned POST_COUNT_W = $clog2(POST_DEPTH + 1);
   localparam int unsigned PENDING_DEPTH = 8;
-  localparam int unsigned PENDING_COUNT_W = $clog2(PENDING_DEPTH + 1);
   localparam int unsigned LOWER_DEPTH = 2;
   localparam int unsigned LOWER_COUNT_W = $clog2(LOWER_DEPTH + 1);
   localparam int unsigned ANSWER_DEPTH = NODE_RSP_LATENCY + 2;
@@ -437,23 +436,29 @@ module sgn_gtd
 
   // WORDS WAITING
   // Answers of the bank cannot wait, so a word that arrives behind a node hit still in flight is
-  // kept here. A word goes straight on when nothing waits ahead of it.
+  // kept here. The queue is laid out apart, so its pushes and pops never depend on its own outputs
+  // within a cycle. Every answer is pushed, the kept words are counted here, and a word that goes
+  // straight on in the cycle it arrives is popped unused in the cycle after.
+  logic word_wanted;
   logic word_valid;
   logic word_take;
-  logic word_pop;
-  logic word_push;
+  logic word_bypass;
+  logic word_discard;
+  logic [READ_COUNT_W-1:0] word_held;
   /* verilator lint_off UNUSEDSIGNAL */
   logic word_room;  // always set, because the reads open are bounded by READ_DEPTH
+  logic word_present;  // follows word_held or word_discard
   /* verilator lint_on UNUSEDSIGNAL */
   logic [ALLOC_WORD_W-1:0] word_data;
   logic [READ_COUNT_W-1:0] word_count;
   logic node_take;
 
-  assign node_take  = flight_valid && flight_head.served;
-  assign word_take  = flight_valid && !flight_head.served && (word_valid || ctx.rsp_valid);
-  assign flight_pop = node_take || word_take;
-  assign word_pop   = word_take && word_valid;
-  assign word_push  = ctx.rsp_valid && !(word_take && !word_valid);
+  assign node_take   = flight_valid && flight_head.served;
+  assign word_wanted = flight_valid && !flight_head.served;
+  assign word_valid  = word_held != '0;
+  assign word_take   = word_wanted && (word_valid || ctx.rsp_valid);
+  assign word_bypass = word_wanted && !word_valid && ctx.rsp_valid;
+  assign flight_pop  = node_take || word_take;
 
   sgn_fifo #(
       .DEPTH(READ_DEPTH),
@@ -461,14 +466,25 @@ module sgn_gtd
   ) u_word_fifo (
       .clk       (gated_clk),
       .rst_n     (rst_n),
-      .push_valid(word_push),
+      .push_valid(ctx.rsp_valid),
       .push_ready(word_room),
       .push_data (ctx.rsp_word),
-      .pop_valid (word_valid),
-      .pop_ready (word_pop),
+      .pop_valid (word_present),
+      .pop_ready (word_discard || (word_wanted && word_valid)),
       .pop_data  (word_data),
       .count     (word_count)
   );
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      word_held    <= '0;
+      word_discard <= 1'b0;
+    end else begin
+      word_held <= word_held + READ_COUNT_W'(ctx.rsp_valid && !word_bypass) -
+          READ_COUNT_W'(word_wanted && word_valid);
+      word_discard <= word_bypass;
+    end
+  end
 
   always_ff @(posedge gated_clk) begin
     if (!rst_n) reads_open <= '0;
@@ -746,7 +762,7 @@ module sgn_gtd
   logic post_pop;
   logic moving;
   logic moves_held;  // hold_moves of the cycle before
-  logic [PENDING_COUNT_W-1:0] pending_count;
+  logic pending_empty;
 
   sgn_gtd_post #(
       .POST_DEPTH   (POST_DEPTH),
@@ -759,7 +775,7 @@ module sgn_gtd
       .push_valid   (surplus_valid),
       .push_entry   (surplus_entry),
       .pop          (post_pop),
-      .pending_count(pending_count),
+      .pending_empty(pending_empty),
       .hold_moves   (moves_held),
       .moving       (moving),
       .lower_valid  (lower_push_valid),
@@ -803,7 +819,7 @@ module sgn_gtd
   // everything from the hit to the last output. A fixed-pass write-back taken by the join is
   // seen by every later read of the bank, so the demand pass waits only until the
   // last one is taken.
-  assign drained = (hit_count == '0) && (reserved_count == '0) && (pending_count == '0) &&
+  assign drained = (hit_count == '0) && (reserved_count == '0) && pending_empty &&
       !clear_valid && (lower_count == '0) && (lookup_valid == '0) && (answer_count == '0) &&
       (flight_count == '0) && (word_count == '0);
 

@@ -19,7 +19,7 @@ module sgn_gtd_post
     input logic push_valid,
     input post_entry_t push_entry,
     output logic pop,  // leaves the post queue, frees its slot
-    output logic [PENDING_COUNT_W-1:0] pending_count,
+    output logic pending_empty,  // no visit past the post queue
     input logic hold_moves,  // a statistics read waits, so node bytes stay where they are
     output logic moving,  // node bytes have left the node and not yet reached the write queue
 
@@ -38,11 +38,19 @@ module sgn_gtd_post
   // POST QUEUE
   // The reservation made at the context read guarantees room, so push_ready is only checked.
   localparam int unsigned ENTRY_HALF_W = POST_ENTRY_W / 2;
+  localparam int unsigned REQUEST_DEPTH = 2;
+  localparam int unsigned HEAD_DEPTH = 2;
+
+  typedef struct packed {
+    logic [LOCAL_W-1:0]   local_index;
+    logic [ONU_W-1:0]     onu_id;
+    logic [PROFILE_W-1:0] profile;
+    logic [BYTES_W-1:0]   bytes;
+    logic                 report;
+  } request_t;
 
   logic push_ready;
-  logic post_valid;
-  logic post_ready;
-  logic [POST_COUNT_W-1:0] post_count;
+  logic move;  // leaves the post queue for the pending queue
   logic [POST_ENTRY_W-1:0] post_data;
 
   // The ledger takes a few fields of the head, and the entry moves on to the pending queue whole.
@@ -65,7 +73,7 @@ module sgn_gtd_post
       .push_ready(post_lane_ready[1]),
       .push_data (push_entry[POST_ENTRY_W-1:ENTRY_HALF_W]),
       .pop_valid (post_lane_valid[1]),
-      .pop_ready (post_ready),
+      .pop_ready (move),
       .pop_data  (post_data[POST_ENTRY_W-1:ENTRY_HALF_W]),
       .count     (post_lane_count[1])
   );
@@ -80,45 +88,101 @@ module sgn_gtd_post
       .push_ready(post_lane_ready[0]),
       .push_data (push_entry[ENTRY_HALF_W-1:0]),
       .pop_valid (post_lane_valid[0]),
-      .pop_ready (post_ready),
+      .pop_ready (move),
       .pop_data  (post_data[ENTRY_HALF_W-1:0]),
       .count     (post_lane_count[0])
   );
 
-  assign push_ready = &post_lane_ready;
-  assign post_valid = post_lane_valid[0];
-  assign post_count = post_lane_count[0];
+  assign post_head = post_entry_t'(post_data);
 
-  assign post_head  = post_entry_t'(post_data);
+  // QUEUE COPIES
+  // The lanes are laid out apart from this logic, and a path through it from a lane's outputs to
+  // its inputs would cross two cuts. Every move is therefore decided from flops of this module, a
+  // copy of the due flags of the post queue and a count of the pending queue.
+  logic post_due_ready;
+  logic post_valid;
+  logic post_due;
+  logic [POST_COUNT_W-1:0] post_count;
+  logic [PENDING_COUNT_W-1:0] pending_entries;
+  logic take;  // leaves the pending queue for the head queue
+
+  sgn_fifo #(
+      .DEPTH(POST_DEPTH),
+      .WIDTH(1)
+  ) u_post_due (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push_valid),
+      .push_ready(post_due_ready),
+      .push_data (push_entry.due),
+      .pop_valid (post_valid),
+      .pop_ready (move),
+      .pop_data  (post_due),
+      .count     (post_count)
+  );
+
+  assign push_ready = &post_lane_ready && post_due_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_entries <= '0;
+    end else begin
+      pending_entries <= pending_entries + PENDING_COUNT_W'(move) - PENDING_COUNT_W'(take);
+    end
+  end
 
   // LEDGER REQUEST
-  // A visit with a guaranteed request moves to the pending queue as its request is taken, and
-  // any other visit moves on its own.
-  logic pending_push_ready;
-  logic send;
+  // A visit moves to the pending queue once there is room there and, with a guaranteed request,
+  // in the request queue, which offers the request to the ledger from its own flops.
+  logic pending_room;
+  logic request_room;
+  logic request_valid;
+  request_t request_entry;
+  logic [$bits(request_t)-1:0] request_data;
+  request_t request_head;
+  logic [$clog2(REQUEST_DEPTH + 1)-1:0] request_count;
 
-  assign alloc.req_valid = post_valid && post_head.due && pending_push_ready;
+  assign pending_room = pending_entries != PENDING_COUNT_W'(PENDING_DEPTH);
+  assign move = post_valid && pending_room && (!post_due || request_room);
+  assign pop = move;
+
+  assign request_entry = '{
+          local_index: post_head.visited.local_index,
+          onu_id: post_head.visited.onu_id,
+          profile: post_head.visited.profile,
+          bytes: post_head.bytes,
+          report: post_head.visited.reporting
+      };
+
+  sgn_fifo #(
+      .DEPTH(REQUEST_DEPTH),
+      .WIDTH($bits(request_t))
+  ) u_request (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(move && post_due),
+      .push_ready(request_room),
+      .push_data (request_entry),
+      .pop_valid (request_valid),
+      .pop_ready (alloc.req_ready),
+      .pop_data  (request_data),
+      .count     (request_count)
+  );
+
+  assign request_head = request_t'(request_data);
+
+  assign alloc.req_valid = request_valid;
   assign alloc.kind = REC_DATA;
-  assign alloc.local_index = post_head.visited.local_index;
-  assign alloc.onu_id = post_head.visited.onu_id;
-  assign alloc.profile = post_head.visited.profile;
-  assign alloc.bytes = post_head.bytes;
-  assign alloc.report = post_head.visited.reporting;
+  assign alloc.local_index = request_head.local_index;
+  assign alloc.onu_id = request_head.onu_id;
+  assign alloc.profile = request_head.profile;
+  assign alloc.bytes = request_head.bytes;
+  assign alloc.report = request_head.report;
   assign alloc.whole = 1'b1;
 
-  assign send = !post_head.due || alloc.req_ready;
-  assign post_ready = pending_push_ready && send;
-  assign pop = post_valid && post_ready;
-
   // PENDING QUEUE
-  logic pending_valid;
-  logic finish;
+  logic head_room;
   logic [POST_ENTRY_W-1:0] pending_data;
-
-  // The request bytes have served their purpose once the request is taken.
-  /* verilator lint_off UNUSEDSIGNAL */
-  post_entry_t head;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [1:0] pending_lane_ready;
   logic [1:0] pending_lane_valid;
@@ -130,11 +194,11 @@ module sgn_gtd_post
   ) u_pending_high (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(post_valid && send),
+      .push_valid(move),
       .push_ready(pending_lane_ready[1]),
       .push_data (post_data[POST_ENTRY_W-1:ENTRY_HALF_W]),
       .pop_valid (pending_lane_valid[1]),
-      .pop_ready (finish),
+      .pop_ready (take),
       .pop_data  (pending_data[POST_ENTRY_W-1:ENTRY_HALF_W]),
       .count     (pending_lane_count[1])
   );
@@ -145,31 +209,60 @@ module sgn_gtd_post
   ) u_pending_low (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(post_valid && send),
+      .push_valid(move),
       .push_ready(pending_lane_ready[0]),
       .push_data (post_data[ENTRY_HALF_W-1:0]),
       .pop_valid (pending_lane_valid[0]),
-      .pop_ready (finish),
+      .pop_ready (take),
       .pop_data  (pending_data[ENTRY_HALF_W-1:0]),
       .count     (pending_lane_count[0])
   );
 
-  assign pending_push_ready = pending_lane_ready[0];
-  assign pending_valid = pending_lane_valid[0];
-  assign pending_count = pending_lane_count[0];
+  assign take = (pending_entries != '0) && head_room;
 
-  assign head = post_entry_t'(pending_data);
+  // HEAD QUEUE
+  // Every output is decoded from these flops. Two entries keep one visit a cycle with the take
+  // decided before the outputs are answered.
+  logic head_valid;
+  logic finish;
+  logic [POST_ENTRY_W-1:0] head_data;
+  logic [$clog2(HEAD_DEPTH + 1)-1:0] head_count;
+
+  // The request bytes have served their purpose once the request is taken.
+  /* verilator lint_off UNUSEDSIGNAL */
+  post_entry_t head;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sgn_fifo #(
+      .DEPTH(HEAD_DEPTH),
+      .WIDTH(POST_ENTRY_W)
+  ) u_head (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(take),
+      .push_ready(head_room),
+      .push_data (pending_data),
+      .pop_valid (head_valid),
+      .pop_ready (finish),
+      .pop_data  (head_data),
+      .count     (head_count)
+  );
+
+  assign head = post_entry_t'(head_data);
+  assign pending_empty = (pending_entries == '0) && (head_count == '0);
 
   // LEDGER ANSWERS
-  // Answers come back in request order and each belongs to a pending visit, so the queue never
-  // overflows.
+  // Answers come back in request order and each belongs to a visit in the pending or head queue,
+  // so the queue never overflows.
+  localparam int unsigned ANSWER_DEPTH = PENDING_DEPTH + HEAD_DEPTH;
+
   logic answer_ready;
   logic answer_valid;
   logic answer_granted;
-  logic [PENDING_COUNT_W-1:0] answer_count;
+  logic [$clog2(ANSWER_DEPTH + 1)-1:0] answer_count;
 
   sgn_fifo #(
-      .DEPTH(PENDING_DEPTH),
+      .DEPTH(ANSWER_DEPTH),
       .WIDTH(1)
   ) u_answer_fifo (
       .clk       (clk),
@@ -203,7 +296,7 @@ module sgn_gtd_post
 
   // A grant that moves node bytes into the word waits while a statistics read holds the bytes,
   // unless its insert is already offered, which then stays offered until taken.
-  assign answered = pending_valid && (!head.due || answer_valid);
+  assign answered = head_valid && (!head.due || answer_valid);
   assign granted = head.due && answer_granted;
   assign moves = want_lower && head.visited.node_held && (head.visited.node_bytes != '0);
   assign resolved = answered && !(moves && hold_moves && !insert_sent && !insert_offered);
@@ -340,8 +433,8 @@ module sgn_gtd_post
   // Room flags and the answer level are read by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_levels;
-  assign unused_levels = ^{push_ready, post_count, answer_ready, answer_count, post_lane_valid[1],
-      pending_lane_ready[1], pending_lane_valid[1], post_lane_count[1], pending_lane_count[1]};
+  assign unused_levels = ^{push_ready, post_count, answer_ready, answer_count, post_lane_valid,
+      post_lane_count, pending_lane_ready, pending_lane_valid, pending_lane_count, request_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -1,6 +1,7 @@
 bind sgn_gtd sgn_gtd_chk #(
     .HIT_DEPTH (HIT_DEPTH),
-    .POST_DEPTH(POST_DEPTH)
+    .POST_DEPTH(POST_DEPTH),
+    .READ_DEPTH(READ_DEPTH)
 ) u_gtd_chk (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -65,29 +66,38 @@ bind sgn_gtd sgn_gtd_chk #(
     .reserve            (reserve),
     .drained            (drained),
     .clock_enable       (gate_enable),
+    .word_count         (word_count),
+    .word_held          (word_held),
+    .word_discard       (word_discard),
     .hold_moves         (node.hold_moves),
     .words_open         (node.words_open)
 );
 
 bind sgn_gtd_post sgn_gtd_post_chk #(
-    .PENDING_DEPTH(PENDING_DEPTH)
+    .POST_DEPTH   (POST_DEPTH),
+    .PENDING_DEPTH(PENDING_DEPTH),
+    .HEAD_DEPTH   (HEAD_DEPTH)
 ) u_gtd_post_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .push_valid   (push_valid),
-    .push_ready   (push_ready),
-    .answer_push  (alloc.rsp_valid),
-    .answer_ready (answer_ready),
-    .pending_count(pending_count),
-    .answer_count (answer_count),
-    .resolved     (resolved),
-    .finish       (finish),
-    .want_note    (want_note),
-    .granted      (granted),
-    .predictive   (head.visited.predictive),
-    .reporting    (head.visited.reporting),
-    .demand_pass  (head.demand_pass),
-    .lower_valid  (lower_valid),
-    .lower_ready  (lower_ready),
-    .lower_bytes  (lower_entry.bytes)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .push_valid        (push_valid),
+    .push_ready        (push_ready),
+    .answer_push       (alloc.rsp_valid),
+    .answer_ready      (answer_ready),
+    .post_lane_count   (post_lane_count),
+    .post_count        (post_count),
+    .pending_lane_count(pending_lane_count),
+    .pending_count     (pending_entries),
+    .head_count        (head_count),
+    .answer_count      (answer_count),
+    .resolved          (resolved),
+    .finish            (finish),
+    .want_note         (want_note),
+    .granted           (granted),
+    .predictive        (head.visited.predictive),
+    .reporting         (head.visited.reporting),
+    .demand_pass       (head.demand_pass),
+    .lower_valid       (lower_valid),
+    .lower_ready       (lower_ready),
+    .lower_bytes       (lower_entry.bytes)
 );

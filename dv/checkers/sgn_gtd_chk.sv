@@ -4,8 +4,10 @@ module sgn_gtd_chk
 #(
     parameter int unsigned HIT_DEPTH = 4,
     parameter int unsigned POST_DEPTH = 14,
+    parameter int unsigned READ_DEPTH = 10,
     localparam int unsigned HIT_COUNT_W = $clog2(HIT_DEPTH + 1),
-    localparam int unsigned POST_COUNT_W = $clog2(POST_DEPTH + 1)
+    localparam int unsigned POST_COUNT_W = $clog2(POST_DEPTH + 1),
+    localparam int unsigned READ_COUNT_W = $clog2(READ_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -89,6 +91,9 @@ module sgn_gtd_chk
     input logic reserve,
     input logic drained,
     input logic clock_enable,
+    input logic [READ_COUNT_W-1:0] word_count,
+    input logic [READ_COUNT_W-1:0] word_held,
+    input logic word_discard,
 
     // NODE BYTES
     input logic hold_moves,
@@ -399,6 +404,11 @@ module sgn_gtd_chk
 
   hit_fifo_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(hit_count) <= HIT_DEPTH);
+
+  // The word queue is popped from a count kept beside it, which must follow it exactly.
+  word_count_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(word_count) == 32'(word_held) + 32'(word_discard));
 
   // NODE BYTES
   // The pass sees a hold a cycle late, so a read finds the words closed only from the second cycle.

@@ -665,7 +665,7 @@ module tb_gtd;
 
   // Words that arrive while a node visit is still ahead of their own visit
   always @(posedge clk) begin
-    if (rst_n === 1'b1 && u_dut.word_push && !(u_dut.word_take && !u_dut.word_valid)) words_kept++;
+    if (rst_n === 1'b1 && ctx.rsp_valid && !u_dut.word_bypass) words_kept++;
   end
 
   // From the second cycle of reset on, the unit offers nothing on any channel.
