@@ -89,11 +89,6 @@ Every unit but ``sgn_rpt`` is now free of such paths. What remains, with the rea
      - the drain between the insert queue, the walked-node table and the placement, the queue's push
        handshake, the budget and retire pulses into ``err.pulse``, and the requests into
        ``drop_port`` and ``forget`` of ``u_due``
-   * - ``sgn_grant_rest``
-     - the ledger's counts to its order and chain reads, and the job port to its start
-   * - ``sgn_gtd_rest``
-     - the heads of the posting and pending FIFOs to their pops and to the allocation, insert, note
-       and visit requests
    * - ``sgn_rpt_rest``
      - the find-first-set start to the demand scan of ``u_held``
 
@@ -109,6 +104,20 @@ The colorless look-up of ``sgn_pred`` answers a cycle after its query. The surpl
 asks it about each visit record as the record lands from its RAM, and a small queue beside the
 record buffer keeps the answers until their records move on, so the write-back still takes one
 record a cycle.
+The ledger of ``sgn_grant`` takes ``job.start``, ``job.port`` and the capacity of every port as
+they arrive and decodes its own start and start capacity. The seal takes the ledger's burst and
+window counts into flops at its start, and a chain walk that runs on asks the ledger
+(``chain_linked``) to read at the link it has just returned, so the seal issues the same reads in
+the same cycles with no path from the ledger back into it.
+The FIFOs of ``sgn_gtd`` that are laid out apart hold data only, and the rest decides every push
+and pop from its own flops. A one-bit copy of the post queue keeps each visit's due flag and a
+counter follows the pending queue. A visit moves from the post queue to the pending queue when the
+pending queue has room and, with a guaranteed request, when the two-entry request queue that
+drives ``alloc`` has room too. A request therefore reaches the ledger a cycle after its visit
+moves. Visits leave the pending queue into a two-entry head queue, from whose flops the insert,
+visit, note and write-back outputs are decoded. Every context answer is pushed into the word FIFO
+and the kept words are counted beside it. A word that goes straight to the response stage is
+popped unused in the next cycle.
 ``sgn_gtd`` registers ``node.hold_moves`` before its fixed pass acts on it, and keeps
 ``node.words_open`` high in the first cycle of a hold, because a move can still start in that
 cycle. A statistics read therefore starts a cycle later, and every move started before the pass
