@@ -711,14 +711,17 @@ previous service, so a grant made when the event fires keeps the SImax guarantee
 
 **SImin events.** After an Alloc-ID receives surplus in list *L* with ``SI_MIN`` above 1, an SImin
 event is wanted at *L* + ``SI_MIN``. An idle SImin event is linked there. A linked one is never
-moved. When it fires, it is linked again at the wanted frame if that frame is still ahead, and
-otherwise it makes the Alloc-ID eligible and becomes idle, so the next SImin event is linked anew
-however many frames later it is posted. With ``SI_MIN`` = 1 no event is posted and the Alloc-ID
-stays eligible. A deactivation leaves a linked SImin event in place. When it fires it sets no bit,
-and a later activation makes the Alloc-ID eligible on its own. When the new instance receives
-surplus before that event fires, the event takes the new wanted frame and is live again, so it is
-linked again at that frame when it fires, or makes the Alloc-ID eligible if the frame has come. An
-event is live from its posting until it fires or the Alloc-ID is deactivated.
+moved. When the walk of frame *f* finds a live SImin event, the event is linked again at its wanted
+frame *W* if *f* is before *W*. Otherwise it fires: it makes the Alloc-ID eligible and becomes idle,
+so the next SImin event is linked anew however many frames later it is posted. The comparison is
+made with the walked frame, not with the list frame of a catch-up walk, so an event walked exactly
+2^15 frames before *W* fires, and so does one walked more than 2^15 frames before *W* while *W* is
+still ahead of the list frame. With ``SI_MIN`` = 1 no event is posted and the Alloc-ID stays
+eligible. A deactivation leaves a linked SImin event in place. When it fires it sets no bit, and a
+later activation makes the Alloc-ID eligible on its own. When the new instance receives surplus
+before that event fires, the event takes the new wanted frame and is live again, so it is linked
+again at that frame when it fires, or makes the Alloc-ID eligible if the frame has come. An event is
+live from its posting until it fires or the Alloc-ID is deactivated.
 
 **Walk.** Walking frame *f* empties slot *f* mod ``WHEEL_SLOTS``. Each SImax event found there
 becomes due. An event is urgent when its missed flag is set or its deadline modulo ``WHEEL_SLOTS``

@@ -42,11 +42,14 @@ Each unit testbench runs on seeds 1 and 2.
        dead after a deactivation, 33 walks of a whole wheel pass, and the Alloc-ID is activated
        again. ``tb_cal_simax_skipped`` leaves an SImax event due through 33 skipped jobs that walk
        a whole wheel each, serves it in the next, and checks that its next event fires ``OFFSET``
-       frames later. Four more walk a port as the sequencer does after a tick error and check every
+       frames later. Five more walk a port as the sequencer does after a tick error and check every
        walk against the model. In ``tb_cal_jump_commit`` a tick past the wheel finds three events
        of its list frame's slot linked at the commit, which deactivates one and moves another. In
        ``tb_cal_behind_relink`` a tick 2^15 - 1 frames behind an SImin target relinks the event,
-       and the next SImin insert retargets it. In ``tb_cal_modify_far`` a modify moves an event
+       and the next SImin insert retargets it. In ``tb_cal_behind_fire`` the catch-up walk reads
+       one SImin event exactly 2^15 frames before its target and another 2^15 + 2 frames before a
+       target that the walk has still to reach, and both must fire. In ``tb_cal_modify_far`` a
+       modify moves an event
        carried across a jump of about 2^15 frames 32,668 frames ahead, and the event fires and is
        served when its slot is walked. In ``tb_cal_repeat_commit`` a commit after the walk of its
        list frame places two events in the slot just walked, and one is deactivated before that

@@ -45,7 +45,6 @@ module sgn_cal_walk
   walk_state_e state;
   logic [FRAME_W-1:0] frame;
   logic [SLOT_W-1:0] slot;
-  logic [FRAME_W-1:0] last_frame;
   logic [CATCHUP_W-1:0] remaining;
   logic word_bank;
   slot_t lane;
@@ -104,6 +103,7 @@ module sgn_cal_walk
   logic max_answer;
   logic min_answer;
   logic min_fire;
+  logic [FRAME_W-1:0] min_ahead;  // frames from the walked frame to the target
   logic min_later;
   logic lane_busy;
 
@@ -122,9 +122,11 @@ module sgn_cal_walk
   assign min_answer = (state == WALK_CHASE) && phase && min_wait;
   assign max_last = max_node == max_tail;
 
-  // A live SImin event whose target lies past the request is linked again at its target, which
-  // is never a slot of this request. Otherwise it fires.
-  assign min_later = !frame_at_or_before(rsp.min_node.target, last_frame);
+  // A live SImin event is linked again at its target when the walked frame is before it and the
+  // target lies past the request. A target within the rest of the request fires now instead of
+  // at its own slot, which sets the same bit before the walk is done.
+  assign min_ahead = rsp.min_node.target - frame;
+  assign min_later = !min_ahead[FRAME_W-1] && (min_ahead >= FRAME_W'(remaining));
   assign relink = min_answer && rsp.min_node.live && min_later;
   assign min_fire = min_answer && rsp.min_node.live && !min_later;
 
@@ -202,10 +204,9 @@ module sgn_cal_walk
   // REQUEST AND LIST POINTERS
   always_ff @(posedge clk) begin
     if (start && (state == WALK_IDLE)) begin
-      port       <= start_port;
-      frame      <= start_frame;
-      last_frame <= start_frame + FRAME_W'(start_count) - 1'b1;
-      remaining  <= start_count;
+      port      <= start_port;
+      frame     <= start_frame;
+      remaining <= start_count;
     end else if (slot_end) begin
       frame     <= frame + 1'b1;
       remaining <= remaining - 1'b1;

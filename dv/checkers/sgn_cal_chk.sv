@@ -542,6 +542,13 @@ module sgn_cal_chk
     walking && relink_write |-> relink_ahead <= 32'(slots_done) || relink_ahead >= 32'(walked_count)
       || 32'(FRAME_W'(relink_target - walk_frame)) > WHEEL_SLOTS);
 
+  // An SImin event is linked again only when the frame walked is before its target, so a target
+  // exactly 2^15 frames on, or one that the list frame has not reached but the walked frame has
+  // passed, fires.
+  walk_relinks_only_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walking && relink_write |-> frame_before(walk_frame, relink_target));
+
   // A walk passes slots over only after it has come round to every slot that the last such walk
   // passed over, so a stamp is never more than one turn short.
   walk_debt_settled :

@@ -98,6 +98,10 @@ class sgn_cal_model;
     return wrap(b - a) < 32'h8000;
   endfunction
 
+  static function bit frame_before(int unsigned a, int unsigned b);
+    return at_or_before(a, b) && (wrap(a) != wrap(b));
+  endfunction
+
   static function int unsigned slot_of(int unsigned frame);
     return frame % WHEEL_SLOTS;
   endfunction
@@ -378,12 +382,11 @@ class sgn_cal_model;
   // WALK
   // Walking a frame empties its slot, whatever frame its events were placed for. An event can be
   // found a turn late after a tick jump or a commit into the slot just walked, or early when it
-  // was placed more than a turn ahead.
+  // was placed more than a turn ahead. A live SImin event is linked again at its target when the
+  // walked frame is before it, and a target later in the same walk fires when its slot comes.
   function void walk(int port, int unsigned first_frame, int unsigned count, ref fire_t fires[$]);
-    int unsigned last_frame;
     fires.delete();
     drop_port(port);
-    last_frame = wrap(first_frame + count - 1);
     for (int unsigned step = 0; step < count; step++) begin
       int unsigned frame;
       int listed;
@@ -428,7 +431,7 @@ class sgn_cal_model;
             ))) begin
           if (!allocs[port][index].min_live) begin
             allocs[port][index].min_linked = 1'b0;
-          end else if (!at_or_before(allocs[port][index].min_target, last_frame)) begin
+          end else if (frame_before(frame, allocs[port][index].min_target)) begin
             allocs[port][index].min_frame = allocs[port][index].min_target;
           end else begin
             allocs[port][index].min_linked = 1'b0;

@@ -1636,6 +1636,43 @@ module tb_cal;
     wait_quiet();
   endtask
 
+  // SImin events found by a tick numbered far behind, each at a walked frame that is not before
+  // its target although the target is ahead of the list frame. The first is walked exactly 2^15
+  // frames before its target, and the second 2^15 + 2 frames before it, early in the walk, with
+  // its target in a slot still to be walked. Both must fire in the catch-up walk.
+  task automatic behind_fire(int port, int first);
+    int unsigned served;
+    int unsigned list_frame;
+    params_t values;
+    values = fixed_params(WHEEL_SLOTS, WHEEL_SLOTS, 0, 10);
+    values.service = SVC_BEST_EFFORT;
+    values.si_min = MIN_INTERVAL;
+    commit_op(COMMIT_ACTIVATE, port, first, next_frame[port], values);
+    commit_op(COMMIT_ACTIVATE, port, first + 1, next_frame[port], values);
+    tick(port, 1, 0, 100, 0, 0);
+
+    // The second event stays linked in its first slot and takes a target two frames on.
+    served = sgn_cal_model::wrap(next_frame[port] - 1);
+    post(INSERT_SI_MIN, port, first + 1, served);
+    tick(port, 1, 0, 100, 0, 0);
+    tick(port, 1, 0, 100, 0, 0);
+    post(INSERT_SI_MIN, port, first, served + 2);
+    post(INSERT_SI_MIN, port, first + 1, served + 2);
+    wait_port_drained(port);
+
+    list_frame = sgn_cal_model::wrap(served + MIN_INTERVAL - 16'h8000 - 100 + WHEEL_SLOTS - 1);
+    walk_frames(port, list_frame - WHEEL_SLOTS + 1, WHEEL_SLOTS - 1);
+    if (model.allocs[port][first].min_linked || model.allocs[port][first+1].min_linked) begin
+      fail($sformatf("model kept an SImin event of port %0d linked after the catch-up walk", port));
+    end
+    walk_frames(port, list_frame, 1);
+    next_frame[port] = sgn_cal_model::wrap(list_frame + 1);
+    for (int frame = 0; frame < 2 * MIN_INTERVAL; frame++) tick(port, 1, 0, 100, 0, 0);
+    commit_op(COMMIT_DEACTIVATE, port, first, next_frame[port], values);
+    commit_op(COMMIT_DEACTIVATE, port, first + 1, next_frame[port], values);
+    wait_quiet();
+  endtask
+
   // An SImax event carried across a jump of about 2^15 frames keeps its previous service, so a
   // modify of its offset moves it 32,668 frames on. It must still fire when the walk reaches its
   // slot, and be served there.
@@ -1779,6 +1816,7 @@ module tb_cal;
         "tb_cal_simax_skipped": max_due_after_gap(2, 9, DEAD_GAP);
         "tb_cal_jump_commit": jump_commit(3, 20);
         "tb_cal_behind_relink": behind_relink(4, 7);
+        "tb_cal_behind_fire": behind_fire(4, 40);
         "tb_cal_modify_far": modify_far(5, 11);
         "tb_cal_repeat_commit": repeat_commit(6, 30);
         default: fail($sformatf("no test %s", test));

@@ -251,7 +251,6 @@ layout and gate-level flows.
 - The traffic bench of `make gate` has not run on the netlist, because Verilator wrote no C++ for the flat netlist in 45 minutes, and it has a top of its own because the test library of `tb_top` does not elaborate at the small build.
 - A slot whose 512 SImax and 512 SImin events all fire walks in 2,053 cycles (`tb_cal`), longer than the 1,875-cycle walk lead, so such a job starts up to 178 cycles after its cutoff.
 - A relink of an SImin event costs 6 cycles where the specification's walk bound counts 4, so a slot of 512 relinked events would walk in about 3,088 cycles, found by reading the walk and not run.
-- `tick_behind_simin` fails: an SImin event walked exactly 32,768 frames before its wanted frame, or walked after a wanted frame that is still ahead of the list being built, is linked again where the model fires it, because the Calendar section does not yet say from which frame "still ahead" is judged.
 - The proofs but the seal's and the ledger's are bounded below the 63 cycles of one turn of the wheel plus `SI_MAX` (calendar 40 and 32, service chain 22, which covers the first job only), because their k-induction did not close within the stage's time.
 - The guarantee holds only under the admission rule of the specification, so `SI_MAX` below 3 or `RANGE` below 2 relies on `ERR_BUDGET` staying 0, and no guarantee test uses them.
 - `GTD_BUDGET` resets to 139,968, 90% of the reset `CAPACITY`, below the rule's `CAPACITY` less the window sizes, so software must write it to admit the full load.
