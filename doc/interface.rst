@@ -742,6 +742,12 @@ commit after a repeated tick number places in frame *L* fires ``WHEEL_SLOTS`` fr
 SImin event whose target is more than ``WHEEL_SLOTS`` frames ahead is linked again each time its
 slot is walked, until its target has come.
 
+A due event that waits long enough for its deadline to lie 2^15 or more frames back no longer
+reads as late, although it has certainly missed. Once it has stayed due while its port walked
+2^14 + ``ALLOCS_PER_PORT`` slots, its service or carry counts the miss when the missed flag is
+clear, whatever its deadline reads. A tick past the wheel walks ``WHEEL_SLOTS`` slots however
+many frames it passes.
+
 Jobs post their events to an insert queue that the calendar drains in the background, in the order
 posted. An insert counts as pending from the cycle its job posts it until the calendar has linked
 it, and the next commit and walk of its port wait until none is pending. The order matters

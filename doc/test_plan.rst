@@ -41,9 +41,11 @@ Each unit testbench runs on seeds 1 and 2.
        event fired 100 and 33,000 one-slot walks before. In ``tb_cal_simin_dead`` it was found
        dead after a deactivation, 33 walks of a whole wheel pass, and the Alloc-ID is activated
        again. ``tb_cal_simax_skipped`` leaves an SImax event due through 33 skipped jobs that walk
-       a whole wheel each, serves it in the next, and checks that its next event fires ``OFFSET``
-       frames later. Five more walk a port as the sequencer does after a tick error and check every
-       walk against the model. In ``tb_cal_jump_commit`` a tick past the wheel finds three events
+       a whole wheel each, serves it in the next with its miss, and checks that its next event
+       fires ``OFFSET`` frames later. In ``tb_cal_due_expired`` two events stay due through
+       32,769 frames of skipped jobs, so that their deadlines read as after the list, and the one
+       served and the one carried must each count a miss. Five more walk a port as the sequencer
+       does after a tick error and check every walk against the model. In ``tb_cal_jump_commit`` a tick past the wheel finds three events
        of its list frame's slot linked at the commit, which deactivates one and moves another. In
        ``tb_cal_behind_relink`` a tick 2^15 - 1 frames behind an SImin target relinks the event,
        and the next SImin insert retargets it. In ``tb_cal_behind_fire`` the catch-up walk reads

@@ -233,6 +233,7 @@ module sgn_cal_commit
     place_op.booking = booking;
     place_op.node = node;
     place_op.node.state = NODE_LINKED;
+    place_op.node.aged = 1'b0;
     place_op.node.fixed_like = fixed_like;
     place_op.node.service = service;
     place_op.node.fixed_service = fixed_service;

@@ -63,7 +63,7 @@ package sgn_cal_pkg;
   localparam int unsigned STAMP_W = FRAME_W;
 
   // Age in counts at which the scrub writes a due node back as due, far short of the 2^15 at
-  // which its stamp would compare as ahead again.
+  // which its stamp would compare as ahead again, and far past any SImax.
   localparam logic [STAMP_W-1:0] SCRUB_AGE = STAMP_W'(1) << (STAMP_W - 2);
 
   // Walk position of a port. A visit that is not the slot after the last one raises the count by
@@ -89,6 +89,7 @@ package sgn_cal_pkg;
     node_state_e state;
     logic carry;
     logic missed;
+    logic aged;  // due for SCRUB_AGE counts, so its deadline has passed
     logic fixed_like;
     service_e service;
     node_service_t fixed_service;  // what the fixed pass serves from the node

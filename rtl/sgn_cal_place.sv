@@ -339,11 +339,11 @@ module sgn_cal_place
     endcase
     min_update = (s1_op.kind == PLACE_SI_MIN) && min_linked(s1_min_node, s1_wheel);
     carry_miss = (s1_op.kind == PLACE_CARRY) && apply && !s1_node.missed &&
-        frame_at_or_before(s1_node.deadline, s1_op.list_frame);
+        (s1_node.aged || frame_at_or_before(s1_node.deadline, s1_op.list_frame));
 
     // A service after the deadline, as after a skipped job or a tick jump, still counts its miss
-    late_miss = (s1_op.kind == PLACE_SERVED) && apply && !s1_node.missed && frame_at_or_before(
-        s1_node.deadline, s1_op.list_frame) && (s1_node.deadline != s1_op.list_frame);
+    late_miss = (s1_op.kind == PLACE_SERVED) && apply && !s1_node.missed && (s1_node.aged ||
+        frame_before(s1_node.deadline, s1_op.list_frame));
   end
 
   always_ff @(posedge clk) begin
@@ -456,6 +456,7 @@ module sgn_cal_place
         node_new.state  = NODE_LINKED;
         node_new.carry  = 1'b1;
         node_new.missed = s2_node.missed || s2_miss;
+        node_new.aged   = 1'b0;
         node_new.booked = '0;
       end
       default:      ;

@@ -277,7 +277,9 @@ module sgn_cal_walk
   // node RAM free. A node that has been due for SCRUB_AGE counts is written back as due in the
   // next head cycle, or in the cycle after the last slot, and the read moves on after the write.
   // Jobs serve or carry every due event, so only jobs skipped for that long leave such a node,
-  // and the scrub reaches it within ALLOCS_PER_PORT slots.
+  // and the scrub reaches it within ALLOCS_PER_PORT slots. The write also marks the node
+  // aged, because its deadline is then long past although the frame numbers may no longer
+  // say so, and the placement counts its miss from the mark.
   logic [NUM_PORTS-1:0][LOCAL_W-1:0] scrub_local;
   logic scrub_read;
   logic scrub_asked;  // the answer arrives in the clear cycle
@@ -315,6 +317,7 @@ module sgn_cal_walk
     if ((state == WALK_CLEAR) && scrub_asked) begin
       scrub_node <= rsp.node;
       scrub_node.state <= NODE_DUE;
+      scrub_node.aged <= 1'b1;
     end
   end
 

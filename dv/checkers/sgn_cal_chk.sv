@@ -562,11 +562,13 @@ module sgn_cal_chk
       |-> (!req.word[0].enable || req.word[0].port == walked_port)
         && (!req.word[1].enable || req.word[1].port == walked_port));
 
-  // The scrub is the only SImax node write of a walk, and it writes a node back as due.
+  // The scrub is the only SImax node write of a walk, and it writes a node back as due and
+  // aged.
   walk_writes_due_nodes_only :
   assert property (@(posedge clk) disable iff (!rst_n)
     walking && req.node.enable && req.node.write
-      |-> (req.node.data.state == NODE_DUE) && (req.node.port == walked_port));
+      |-> (req.node.data.state == NODE_DUE) && req.node.data.aged
+        && (req.node.port == walked_port));
 
   walk_writes_simin_only_to_relink_or_unlink :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -595,7 +597,8 @@ module sgn_cal_chk
 
   drain_links :
   assert property (@(posedge clk) disable iff (!rst_n)
-    draining && req.node.enable && req.node.write |-> req.node.data.state == NODE_LINKED);
+    draining && req.node.enable && req.node.write
+      |-> (req.node.data.state == NODE_LINKED) && !req.node.data.aged);
 
   drain_links_simin :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -28,6 +28,7 @@ class sgn_cal_model;
     service_e service;
     node_service_t fixed_service;
     held_e held;
+    int unsigned due_from;  // walked slots of the port when the SImax event became due
     bit min_linked;
     bit min_live;
     int unsigned min_frame;  // frame whose walk takes the SImin event
@@ -50,6 +51,7 @@ class sgn_cal_model;
   int later_fits;
   int least_booked;
   int over_budget[NUM_PORTS];  // placements that booked a slot past the budget
+  int unsigned walked[NUM_PORTS];  // slots walked since reset
   int slot_list[NUM_PORTS][WHEEL_SLOTS][$];  // SImax events of a slot in list order
   int held_sure;  // nodes the table holds
   int held_unsure;  // nodes the table may hold
@@ -79,6 +81,7 @@ class sgn_cal_model;
         slot_list[port][slot].delete();
       end
       on_way[port] = 0;
+      walked[port] = 0;
       misses[port].delete();
       merges.delete();
       over_budget[port] = 0;
@@ -231,6 +234,13 @@ class sgn_cal_model;
     else booked[port][slot] = 0;
   endfunction
 
+  // An event due through 2^14 walked slots has missed whatever its deadline reads. The calendar
+  // marks it within ALLOCS_PER_PORT slots more, and before that its deadline is still before the
+  // list in every case the tests make.
+  function bit aged(int port, int index);
+    return walked[port] - allocs[port][index].due_from >= (1 << 14) + ALLOCS_PER_PORT;
+  endfunction
+
   function void count_miss(int port, int index);
     allocs[port][index].missed = 1'b1;
     misses[port].push_back(index);
@@ -325,9 +335,8 @@ class sgn_cal_model;
                        service_e service, node_service_t fixed_service);
     if (allocs[port][index].state != EVENT_DUE) return;
     take(port, index);
-    if (!allocs[port][index].missed && allocs[port][index].deadline != list_frame && at_or_before(
-            allocs[port][index].deadline, list_frame
-        )) begin
+    if (!allocs[port][index].missed
+        && (aged(port, index) || frame_before(allocs[port][index].deadline, list_frame))) begin
       count_miss(port, index);
     end
     allocs[port][index].prev_service = list_frame;
@@ -353,7 +362,8 @@ class sgn_cal_model;
   function void carried(int port, int index, int unsigned list_frame);
     if (allocs[port][index].state != EVENT_DUE) return;
     take(port, index);
-    if (!allocs[port][index].missed && at_or_before(allocs[port][index].deadline, list_frame)) begin
+    if (!allocs[port][index].missed
+        && (aged(port, index) || at_or_before(allocs[port][index].deadline, list_frame))) begin
       count_miss(port, index);
     end
     allocs[port][index].carry = 1'b1;
@@ -391,6 +401,7 @@ class sgn_cal_model;
       int unsigned frame;
       int listed;
       frame = wrap(first_frame + step);
+      walked[port]++;
       listed = slot_list[port][slot_of(frame)].size();
       foreach (slot_list[port][slot_of(
           frame
@@ -406,6 +417,7 @@ class sgn_cal_model;
             ))) begin
           listed--;
           allocs[port][index].state = EVENT_DUE;
+          allocs[port][index].due_from = walked[port];
           fires.push_back('{index,
                           due_maps
                           (

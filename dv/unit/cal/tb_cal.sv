@@ -1673,6 +1673,33 @@ module tb_cal;
     wait_quiet();
   endtask
 
+  // Two SImax events left due by skipped jobs for 2^15 + 1 frames, so that their deadline reads
+  // as after the list frame again. The one served and the one carried must each count a miss.
+  task automatic due_expired(int port, int first);
+    int unsigned list_frame;
+    int misses_before;
+    params_t values;
+    values = fixed_params(8, 8, 0, 10);
+    commit_op(COMMIT_ACTIVATE, port, first, next_frame[port], values);
+    commit_op(COMMIT_ACTIVATE, port, first + 1, next_frame[port], values);
+    tick(port, 1, 0, 0, 0, 0);
+    for (int walked = 0; walked < 32; walked++) tick(port, WHEEL_SLOTS, 0, 0, 0, 0);
+
+    list_frame = next_frame[port];
+    walk_frames(port, list_frame, 1);
+    next_frame[port] = sgn_cal_model::wrap(list_frame + 1);
+    misses_before = model.miss_total[port];
+    post(INSERT_SERVED, port, first, list_frame);
+    post(INSERT_CARRY, port, first + 1, list_frame);
+    if (model.miss_total[port] != misses_before + 2) fail("model counted no miss for an aged event");
+    apply_clear(port, first);
+    apply_clear(port, first + 1);
+    for (int frame = 0; frame < 10; frame++) tick(port, 1, 0, 100, 0, 0);
+    commit_op(COMMIT_DEACTIVATE, port, first, next_frame[port], values);
+    commit_op(COMMIT_DEACTIVATE, port, first + 1, next_frame[port], values);
+    wait_quiet();
+  endtask
+
   // An SImax event carried across a jump of about 2^15 frames keeps its previous service, so a
   // modify of its offset moves it 32,668 frames on. It must still fire when the walk reaches its
   // slot, and be served there.
@@ -1817,6 +1844,7 @@ module tb_cal;
         "tb_cal_jump_commit": jump_commit(3, 20);
         "tb_cal_behind_relink": behind_relink(4, 7);
         "tb_cal_behind_fire": behind_fire(4, 40);
+        "tb_cal_due_expired": due_expired(5, 50);
         "tb_cal_modify_far": modify_far(5, 11);
         "tb_cal_repeat_commit": repeat_commit(6, 30);
         default: fail($sformatf("no test %s", test));
