@@ -688,19 +688,21 @@ lowering and a move of one candidate against the reference model, with ``ERR_BUD
 * A carried event of list *L* goes to frame *L* + 1, books nothing and sets the carry flag. When its
   deadline is at or before *L* and the missed flag is clear, one miss is counted and the missed flag
   is set.
-* A modify at *L* that changes ``SI_MAX`` or ``OFFSET`` moves a linked event to exactly
-  max(previous service + new ``OFFSET``, *L*), books the new *k* there, keeps its carry flag and
-  sets the deadline to the previous service + new ``SI_MAX``. When that deadline is before *L* and
-  the missed flag is clear, one miss is counted and the missed flag is set. A due event only takes
-  the new deadline. When both are unchanged the event stays in its frame *f*. If it is linked, is
-  not carried and its booked amount differs from the *k* of the modify, it is re-booked there: the
-  booked amount of *f* becomes max(booked - old booked amount, 0) + *k*, the event's booked amount
-  becomes *k*, and ``ERR_BUDGET`` is flagged when the new booked amount of *f* is above
-  ``GTD_BUDGET``. The *k* of the modify is computed from the new context and the port's registers
-  at the commit, so a modify that changes ``AB_MIN``, ``PROFILE`` or ``REPORTING``, or follows a
-  change of ``MIN_GRANT``, the profile overheads or ``REPORT_BYTES``, re-books. Every modify also
-  rewrites the node's copy of the fields that the fixed pass serves from (see `Fixed pass`_),
-  wherever the event is.
+* A modify at *L* that changes ``SI_MAX`` or ``OFFSET`` moves a linked event to exactly max(previous
+  service + new ``OFFSET``, *L*), books the new *k* there, keeps its carry flag and sets the
+  deadline to the previous service + new ``SI_MAX``. When that deadline is before *L* and the missed
+  flag is clear, one miss is counted and the missed flag is set. A previous service that is not at
+  or before *L* lies 2^15 or more frames back, as after a long carry across tick jumps. It counts as
+  before *L*, so the event moves to *L* and its deadline counts as before *L* as well. A due event
+  only takes the new deadline. When both are unchanged the event stays in its frame *f*. If it is
+  linked, is not carried and its booked amount differs from the *k* of the modify, it is re-booked
+  there: the booked amount of *f* becomes max(booked - old booked amount, 0) + *k*, the event's
+  booked amount becomes *k*, and ``ERR_BUDGET`` is flagged when the new booked amount of *f* is
+  above ``GTD_BUDGET``. The *k* of the modify is computed from the new context and the port's
+  registers at the commit, so a modify that changes ``AB_MIN``, ``PROFILE`` or ``REPORTING``, or
+  follows a change of ``MIN_GRANT``, the profile overheads or ``REPORT_BYTES``, re-books. Every
+  modify also rewrites the node's copy of the fields that the fixed pass serves from (see
+  `Fixed pass`_), wherever the event is.
 * A deactivation unlinks the event and releases its booking.
 
 A counted miss increments the statistics ``misses`` and flags ``ERR_MISS`` on the Alloc-ID's port.

@@ -45,17 +45,17 @@ Each unit testbench runs on seeds 1 and 2.
        fires ``OFFSET`` frames later. In ``tb_cal_due_expired`` two events stay due through
        32,769 frames of skipped jobs, so that their deadlines read as after the list, and the one
        served and the one carried must each count a miss. Five more walk a port as the sequencer
-       does after a tick error and check every walk against the model. In ``tb_cal_jump_commit`` a tick past the wheel finds three events
-       of its list frame's slot linked at the commit, which deactivates one and moves another. In
-       ``tb_cal_behind_relink`` a tick 2^15 - 1 frames behind an SImin target relinks the event,
-       and the next SImin insert retargets it. In ``tb_cal_behind_fire`` the catch-up walk reads
-       one SImin event exactly 2^15 frames before its target and another 2^15 + 2 frames before a
-       target that the walk has still to reach, and both must fire. In ``tb_cal_modify_far`` a
-       modify moves an event
-       carried across a jump of about 2^15 frames 32,668 frames ahead, and the event fires and is
-       served when its slot is walked. In ``tb_cal_repeat_commit`` a commit after the walk of its
-       list frame places two events in the slot just walked, and one is deactivated before that
-       slot comes round. They run on seed 1.
+       does after a tick error and check every walk against the model. In ``tb_cal_jump_commit``
+       a tick past the wheel finds three events of its list frame's slot linked at the commit,
+       which deactivates one and moves another. In ``tb_cal_behind_relink`` a tick 2^15 - 1
+       frames behind an SImin target relinks the event, and the next SImin insert retargets it.
+       In ``tb_cal_behind_fire`` the catch-up walk reads one SImin event exactly 2^15 frames
+       before its target and another 2^15 + 2 frames before a target that the walk has still to
+       reach, and both must fire. In ``tb_cal_modify_far`` an event is carried across a jump of
+       about 2^15 frames, so its previous service reads as 32,664 frames ahead, and a modify must
+       count a miss and move it to its list frame, where it fires and is served. In
+       ``tb_cal_repeat_commit`` a commit after the walk of its list frame places two events in the
+       slot just walked, and one is deactivated before that slot comes round. They run on seed 1.
    * - tb_stat
      - The ordered statistics queue and banks, a full queue, miss and error counter saturation, the
        48-bit counter wrap, error status, enables and the interrupt, and a reset with events

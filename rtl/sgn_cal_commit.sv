@@ -103,6 +103,7 @@ module sgn_cal_commit
   map_mask_t tier_maps;  // eligible map of the own tier, none for fixed and assured
   map_mask_t modify_maps;  // own nonzero map, and the eligible map unless an SImin event is live
   logic overdue;
+  logic long_past;  // previous service 2^15 or more frames back, which reads as ahead of L
   logic [FRAME_W-1:0] deadline;
   logic [FRAME_W-1:0] move_frame;
   logic [FRAME_W-1:0] own_frame;
@@ -121,11 +122,14 @@ module sgn_cal_commit
   assign clear = (op == COMMIT_DEACTIVATE)
       || ((op == COMMIT_ACTIVATE) && (node.state != NODE_IDLE));
   assign deadline = frame_add(node.prev_service, si_max);
-  assign overdue = frame_before(deadline, list_frame);
+  assign long_past = !frame_at_or_before(node.prev_service, list_frame);
+  assign overdue = long_past || frame_before(deadline, list_frame);
   assign missing = (op == COMMIT_MODIFY) && linked && changed && !node.missed && overdue;
   assign retier = (op == COMMIT_MODIFY) && min_pending && (min_node.service != service);
   assign moves = (op == COMMIT_MODIFY) && (node.state != NODE_IDLE);
-  assign move_frame = frame_max(frame_add(node.prev_service, offset), list_frame);
+  assign move_frame = long_past ? list_frame : frame_max(
+      frame_add(node.prev_service, offset), list_frame
+  );
   // A placement takes only the slot of its base when it books one candidate.
   assign own_frame = {list_frame[FRAME_W-1:SLOT_W], node.slot};
   assign node_word = word_of(node.slot);

@@ -91,6 +91,18 @@ module sgn_formal_cal_chk
     return SLOT_W'(frame - walk_first_frame);
   endfunction
 
+  // A modify moves a linked event to its previous service plus the new offset, or to the list
+  // frame when that is later or the previous service is so far back that it reads as ahead.
+  logic [FRAME_W-1:0] moved_frame;
+
+  always_comb begin
+    moved_frame = frame_max(frame_add(prev_service[commit_port][commit_local], commit_offset),
+                            commit_frame);
+    if (!frame_at_or_before(prev_service[commit_port][commit_local], commit_frame)) begin
+      moved_frame = commit_frame;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (walk_accept) begin
       walked_port  <= walk_port;
@@ -162,10 +174,8 @@ module sgn_formal_cal_chk
             if (event_state[commit_port][commit_local] == EVENT_LINKED
                 && (commit_si_max != event_si_max[commit_port][commit_local]
                     || commit_offset != event_offset[commit_port][commit_local])) begin
-              earliest_frame[commit_port][commit_local] <= frame_max(
-                  frame_add(prev_service[commit_port][commit_local], commit_offset), commit_frame);
-              latest_frame[commit_port][commit_local] <= frame_max(
-                  frame_add(prev_service[commit_port][commit_local], commit_offset), commit_frame);
+              earliest_frame[commit_port][commit_local] <= moved_frame;
+              latest_frame[commit_port][commit_local] <= moved_frame;
             end
           end
           default: event_state[commit_port][commit_local] <= EVENT_IDLE;

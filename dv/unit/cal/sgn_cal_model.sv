@@ -280,21 +280,23 @@ class sgn_cal_model;
                       int unsigned si_max, int unsigned offset, int unsigned range,
                       int unsigned amount, service_e service, node_service_t fixed_service);
     bit changed;
+    bit long_past;
     int unsigned wanted;
     forget(port, index);
     if (allocs[port][index].state == EVENT_IDLE) return 1'b0;
     if (allocs[port][index].min_linked) allocs[port][index].min_service = service;
     changed = (si_max != allocs[port][index].si_max) || (offset != allocs[port][index].offset);
     allocs[port][index].deadline = wrap(allocs[port][index].prev_service + si_max);
+    // A previous service that reads as ahead of the list frame is 2^15 or more frames back.
+    long_past = !at_or_before(allocs[port][index].prev_service, list_frame);
     if (changed && (allocs[port][index].state == EVENT_LINKED)) begin
       release_booking(port, index);
-      if (!allocs[port][index].missed && at_or_before(
-              allocs[port][index].deadline, list_frame
-          ) && (allocs[port][index].deadline != list_frame)) begin
+      if (!allocs[port][index].missed
+          && (long_past || frame_before(allocs[port][index].deadline, list_frame))) begin
         count_miss(port, index);
       end
       wanted = wrap(allocs[port][index].prev_service + offset);
-      if (at_or_before(wanted, list_frame)) wanted = list_frame;
+      if (long_past || at_or_before(wanted, list_frame)) wanted = list_frame;
       allocs[port][index].frame = place(port, wanted, 0, amount);
       link(port, index);
       allocs[port][index].booked = amount;

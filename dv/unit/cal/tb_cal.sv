@@ -1700,9 +1700,10 @@ module tb_cal;
     wait_quiet();
   endtask
 
-  // An SImax event carried across a jump of about 2^15 frames keeps its previous service, so a
-  // modify of its offset moves it 32,668 frames on. It must still fire when the walk reaches its
-  // slot, and be served there.
+  // An SImax event carried across a jump of about 2^15 frames keeps its previous service, which
+  // then reads as 32,664 frames ahead of the list frame. A modify of its offset counts that
+  // service as long past, so it counts a miss and moves the event to the list frame, where it
+  // must fire and be served.
   task automatic modify_far(int port, int index);
     int unsigned activated;
     int unsigned list_frame;
