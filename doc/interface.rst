@@ -688,19 +688,21 @@ lowering and a move of one candidate against the reference model, with ``ERR_BUD
 * A carried event of list *L* goes to frame *L* + 1, books nothing and sets the carry flag. When its
   deadline is at or before *L* and the missed flag is clear, one miss is counted and the missed flag
   is set.
-* A modify at *L* that changes ``SI_MAX`` or ``OFFSET`` moves a linked event to exactly
-  max(previous service + new ``OFFSET``, *L*), books the new *k* there, keeps its carry flag and
-  sets the deadline to the previous service + new ``SI_MAX``. When that deadline is before *L* and
-  the missed flag is clear, one miss is counted and the missed flag is set. A due event only takes
-  the new deadline. When both are unchanged the event stays in its frame *f*. If it is linked, is
-  not carried and its booked amount differs from the *k* of the modify, it is re-booked there: the
-  booked amount of *f* becomes max(booked - old booked amount, 0) + *k*, the event's booked amount
-  becomes *k*, and ``ERR_BUDGET`` is flagged when the new booked amount of *f* is above
-  ``GTD_BUDGET``. The *k* of the modify is computed from the new context and the port's registers
-  at the commit, so a modify that changes ``AB_MIN``, ``PROFILE`` or ``REPORTING``, or follows a
-  change of ``MIN_GRANT``, the profile overheads or ``REPORT_BYTES``, re-books. Every modify also
-  rewrites the node's copy of the fields that the fixed pass serves from (see `Fixed pass`_),
-  wherever the event is.
+* A modify at *L* that changes ``SI_MAX`` or ``OFFSET`` moves a linked event to exactly max(previous
+  service + new ``OFFSET``, *L*), books the new *k* there, keeps its carry flag and sets the
+  deadline to the previous service + new ``SI_MAX``. When that deadline is before *L* and the missed
+  flag is clear, one miss is counted and the missed flag is set. A previous service that is not at
+  or before *L* lies 2^15 or more frames back, as after a long carry across tick jumps. It counts as
+  before *L*, so the event moves to *L* and its deadline counts as before *L* as well. A due event
+  only takes the new deadline. When both are unchanged the event stays in its frame *f*. If it is
+  linked, is not carried and its booked amount differs from the *k* of the modify, it is re-booked
+  there: the booked amount of *f* becomes max(booked - old booked amount, 0) + *k*, the event's
+  booked amount becomes *k*, and ``ERR_BUDGET`` is flagged when the new booked amount of *f* is
+  above ``GTD_BUDGET``. The *k* of the modify is computed from the new context and the port's
+  registers at the commit, so a modify that changes ``AB_MIN``, ``PROFILE`` or ``REPORTING``, or
+  follows a change of ``MIN_GRANT``, the profile overheads or ``REPORT_BYTES``, re-books. Every
+  modify also rewrites the node's copy of the fields that the fixed pass serves from (see
+  `Fixed pass`_), wherever the event is.
 * A deactivation unlinks the event and releases its booking.
 
 A counted miss increments the statistics ``misses`` and flags ``ERR_MISS`` on the Alloc-ID's port.
@@ -711,14 +713,17 @@ previous service, so a grant made when the event fires keeps the SImax guarantee
 
 **SImin events.** After an Alloc-ID receives surplus in list *L* with ``SI_MIN`` above 1, an SImin
 event is wanted at *L* + ``SI_MIN``. An idle SImin event is linked there. A linked one is never
-moved. When it fires, it is linked again at the wanted frame if that frame is still ahead, and
-otherwise it makes the Alloc-ID eligible and becomes idle, so the next SImin event is linked anew
-however many frames later it is posted. With ``SI_MIN`` = 1 no event is posted and the Alloc-ID
-stays eligible. A deactivation leaves a linked SImin event in place. When it fires it sets no bit,
-and a later activation makes the Alloc-ID eligible on its own. When the new instance receives
-surplus before that event fires, the event takes the new wanted frame and is live again, so it is
-linked again at that frame when it fires, or makes the Alloc-ID eligible if the frame has come. An
-event is live from its posting until it fires or the Alloc-ID is deactivated.
+moved. When the walk of frame *f* finds a live SImin event, the event is linked again at its wanted
+frame *W* if *f* is before *W*. Otherwise it fires: it makes the Alloc-ID eligible and becomes idle,
+so the next SImin event is linked anew however many frames later it is posted. The comparison is
+made with the walked frame, not with the list frame of a catch-up walk, so an event walked exactly
+2^15 frames before *W* fires, and so does one walked more than 2^15 frames before *W* while *W* is
+still ahead of the list frame. With ``SI_MIN`` = 1 no event is posted and the Alloc-ID stays
+eligible. A deactivation leaves a linked SImin event in place. When it fires it sets no bit, and a
+later activation makes the Alloc-ID eligible on its own. When the new instance receives surplus
+before that event fires, the event takes the new wanted frame and is live again, so it is linked
+again at that frame when it fires, or makes the Alloc-ID eligible if the frame has come. An event is
+live from its posting until it fires or the Alloc-ID is deactivated.
 
 **Walk.** Walking frame *f* empties slot *f* mod ``WHEEL_SLOTS``. Each SImax event found there
 becomes due. An event is urgent when its missed flag is set or its deadline modulo ``WHEEL_SLOTS``
@@ -738,6 +743,12 @@ modify places more than ``WHEEL_SLOTS`` frames ahead fires at that walk, and an 
 commit after a repeated tick number places in frame *L* fires ``WHEEL_SLOTS`` frames later. An
 SImin event whose target is more than ``WHEEL_SLOTS`` frames ahead is linked again each time its
 slot is walked, until its target has come.
+
+A due event that waits long enough for its deadline to lie 2^15 or more frames back no longer
+reads as late, although it has certainly missed. Once it has stayed due while its port walked
+2^14 + ``ALLOCS_PER_PORT`` slots, its service or carry counts the miss when the missed flag is
+clear, whatever its deadline reads. A tick past the wheel walks ``WHEEL_SLOTS`` slots however
+many frames it passes.
 
 Jobs post their events to an insert queue that the calendar drains in the background, in the order
 posted. An insert counts as pending from the cycle its job posts it until the calendar has linked

@@ -28,6 +28,7 @@ class sgn_cal_model;
     service_e service;
     node_service_t fixed_service;
     held_e held;
+    int unsigned due_from;  // walked slots of the port when the SImax event became due
     bit min_linked;
     bit min_live;
     int unsigned min_frame;  // frame whose walk takes the SImin event
@@ -50,6 +51,7 @@ class sgn_cal_model;
   int later_fits;
   int least_booked;
   int over_budget[NUM_PORTS];  // placements that booked a slot past the budget
+  int unsigned walked[NUM_PORTS];  // slots walked since reset
   int slot_list[NUM_PORTS][WHEEL_SLOTS][$];  // SImax events of a slot in list order
   int held_sure;  // nodes the table holds
   int held_unsure;  // nodes the table may hold
@@ -79,6 +81,7 @@ class sgn_cal_model;
         slot_list[port][slot].delete();
       end
       on_way[port] = 0;
+      walked[port] = 0;
       misses[port].delete();
       merges.delete();
       over_budget[port] = 0;
@@ -96,6 +99,10 @@ class sgn_cal_model;
 
   static function bit at_or_before(int unsigned a, int unsigned b);
     return wrap(b - a) < 32'h8000;
+  endfunction
+
+  static function bit frame_before(int unsigned a, int unsigned b);
+    return at_or_before(a, b) && (wrap(a) != wrap(b));
   endfunction
 
   static function int unsigned slot_of(int unsigned frame);
@@ -227,6 +234,13 @@ class sgn_cal_model;
     else booked[port][slot] = 0;
   endfunction
 
+  // An event due through 2^14 walked slots has missed whatever its deadline reads. The calendar
+  // marks it within ALLOCS_PER_PORT slots more, and before that its deadline is still before the
+  // list in every case the tests make.
+  function bit aged(int port, int index);
+    return walked[port] - allocs[port][index].due_from >= (1 << 14) + ALLOCS_PER_PORT;
+  endfunction
+
   function void count_miss(int port, int index);
     allocs[port][index].missed = 1'b1;
     misses[port].push_back(index);
@@ -266,21 +280,23 @@ class sgn_cal_model;
                       int unsigned si_max, int unsigned offset, int unsigned range,
                       int unsigned amount, service_e service, node_service_t fixed_service);
     bit changed;
+    bit long_past;
     int unsigned wanted;
     forget(port, index);
     if (allocs[port][index].state == EVENT_IDLE) return 1'b0;
     if (allocs[port][index].min_linked) allocs[port][index].min_service = service;
     changed = (si_max != allocs[port][index].si_max) || (offset != allocs[port][index].offset);
     allocs[port][index].deadline = wrap(allocs[port][index].prev_service + si_max);
+    // A previous service that reads as ahead of the list frame is 2^15 or more frames back.
+    long_past = !at_or_before(allocs[port][index].prev_service, list_frame);
     if (changed && (allocs[port][index].state == EVENT_LINKED)) begin
       release_booking(port, index);
-      if (!allocs[port][index].missed && at_or_before(
-              allocs[port][index].deadline, list_frame
-          ) && (allocs[port][index].deadline != list_frame)) begin
+      if (!allocs[port][index].missed
+          && (long_past || frame_before(allocs[port][index].deadline, list_frame))) begin
         count_miss(port, index);
       end
       wanted = wrap(allocs[port][index].prev_service + offset);
-      if (at_or_before(wanted, list_frame)) wanted = list_frame;
+      if (long_past || at_or_before(wanted, list_frame)) wanted = list_frame;
       allocs[port][index].frame = place(port, wanted, 0, amount);
       link(port, index);
       allocs[port][index].booked = amount;
@@ -321,9 +337,8 @@ class sgn_cal_model;
                        service_e service, node_service_t fixed_service);
     if (allocs[port][index].state != EVENT_DUE) return;
     take(port, index);
-    if (!allocs[port][index].missed && allocs[port][index].deadline != list_frame && at_or_before(
-            allocs[port][index].deadline, list_frame
-        )) begin
+    if (!allocs[port][index].missed
+        && (aged(port, index) || frame_before(allocs[port][index].deadline, list_frame))) begin
       count_miss(port, index);
     end
     allocs[port][index].prev_service = list_frame;
@@ -349,7 +364,8 @@ class sgn_cal_model;
   function void carried(int port, int index, int unsigned list_frame);
     if (allocs[port][index].state != EVENT_DUE) return;
     take(port, index);
-    if (!allocs[port][index].missed && at_or_before(allocs[port][index].deadline, list_frame)) begin
+    if (!allocs[port][index].missed
+        && (aged(port, index) || at_or_before(allocs[port][index].deadline, list_frame))) begin
       count_miss(port, index);
     end
     allocs[port][index].carry = 1'b1;
@@ -378,16 +394,16 @@ class sgn_cal_model;
   // WALK
   // Walking a frame empties its slot, whatever frame its events were placed for. An event can be
   // found a turn late after a tick jump or a commit into the slot just walked, or early when it
-  // was placed more than a turn ahead.
+  // was placed more than a turn ahead. A live SImin event is linked again at its target when the
+  // walked frame is before it, and a target later in the same walk fires when its slot comes.
   function void walk(int port, int unsigned first_frame, int unsigned count, ref fire_t fires[$]);
-    int unsigned last_frame;
     fires.delete();
     drop_port(port);
-    last_frame = wrap(first_frame + count - 1);
     for (int unsigned step = 0; step < count; step++) begin
       int unsigned frame;
       int listed;
       frame = wrap(first_frame + step);
+      walked[port]++;
       listed = slot_list[port][slot_of(frame)].size();
       foreach (slot_list[port][slot_of(
           frame
@@ -403,6 +419,7 @@ class sgn_cal_model;
             ))) begin
           listed--;
           allocs[port][index].state = EVENT_DUE;
+          allocs[port][index].due_from = walked[port];
           fires.push_back('{index,
                           due_maps
                           (
@@ -428,7 +445,7 @@ class sgn_cal_model;
             ))) begin
           if (!allocs[port][index].min_live) begin
             allocs[port][index].min_linked = 1'b0;
-          end else if (!at_or_before(allocs[port][index].min_target, last_frame)) begin
+          end else if (frame_before(frame, allocs[port][index].min_target)) begin
             allocs[port][index].min_frame = allocs[port][index].min_target;
           end else begin
             allocs[port][index].min_linked = 1'b0;
