@@ -14,6 +14,7 @@ typedef struct {
   bit fixed_like;
   bit [FRAME_W-1:0] prev_service;
   bit [FRAME_W-1:0] deadline;
+  longint unsigned due_mark;  // slots its port had walked when it became due
 } cal_node_t;
 
 // COUNTED MISS
@@ -137,6 +138,8 @@ endclass
 // Staging and ticks are applied as they happen. Commits, walks, records and jobs of a port are replayed in
 // order when that port's next list arrives, so skipped jobs are learnt from the stream.
 class sgn_ref_model;
+  localparam longint unsigned AGED_SLOTS = 2 ** 14 + ALLOCS_PER_PORT;
+
   // SOFTWARE VIEW
   port_cfg_t cfg_now[NUM_PORTS];
   bit port_enabled[NUM_PORTS];
@@ -159,6 +162,7 @@ class sgn_ref_model;
   cal_node_t node[NUM_PORTS][ALLOCS_PER_PORT];
   simin_node_t simin[NUM_PORTS][ALLOCS_PER_PORT];
   int unsigned booked[NUM_PORTS][WHEEL_SLOTS];
+  longint unsigned walked_slots[NUM_PORTS];
   bit maps[NUM_PORTS][NUM_MAPS][ALLOCS_PER_PORT];
   longint unsigned granted[NUM_PORTS][ALLOCS_PER_PORT];
   longint unsigned used[NUM_PORTS][ALLOCS_PER_PORT];
@@ -266,6 +270,7 @@ class sgn_ref_model;
       demand_visits[p].delete();
       foreach (err_count[p][e]) err_count[p][e] = 0;
       foreach (booked[p][s]) booked[p][s] = 0;
+      walked_slots[p] = 0;
       for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) begin
         ctx[p][a] = '0;
         request[p][a] = '0;
@@ -652,6 +657,12 @@ class sgn_ref_model;
     run_slot[port] = slot;
   endfunction
 
+  // A deadline 2^15 or more frames back reads as ahead, so an event due this long counts a miss whatever its
+  // deadline reads. The slot that made it due is not counted.
+  function bit aged(int unsigned port, int unsigned local_index);
+    return walked_slots[port] - node[port][local_index].due_mark >= AGED_SLOTS;
+  endfunction
+
   function void count_miss(int unsigned port, int unsigned local_index, bit [FRAME_W-1:0] frame);
     if (misses[port][local_index] < (1 << MISS_W) - 1) misses[port][local_index]++;
     err_count[port][ERR_MISS]++;
@@ -785,16 +796,20 @@ class sgn_ref_model;
   // Walks count frames ending at the given one.
   function void walk(int unsigned port, bit [FRAME_W-1:0] frame, int unsigned count);
     bit walked[WHEEL_SLOTS];
+    int unsigned walked_after[WHEEL_SLOTS];  // slots of this walk that follow it
     for (int unsigned i = 0; i < count; i++) begin
       int unsigned slot;
       slot = slot_of(frame - FRAME_W'(i));
       walked[slot] = 1;
+      walked_after[slot] = i;
       booked[port][slot] = 0;
     end
+    walked_slots[port] += count;
     for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) held[port][a] = 0;
     for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) begin
       if (node[port][a].state == NODE_LINKED && walked[node[port][a].slot]) begin
         node[port][a].state = NODE_DUE;
+        node[port][a].due_mark = walked_slots[port] - walked_after[node[port][a].slot];
         held[port][a] = 1;
         open_frame[port].due++;
         mark_touched(port, a);
@@ -829,7 +844,8 @@ class sgn_ref_model;
 
   // SIMAX EVENTS OF A JOB
   function void serve_event(int unsigned port, int unsigned local_index, context_t value, bit [FRAME_W-1:0] frame);
-    if (frame_before(node[port][local_index].deadline, frame) && !node[port][local_index].missed)
+    if ((frame_before(node[port][local_index].deadline, frame) || aged(port, local_index)) &&
+        !node[port][local_index].missed)
       count_miss(port, local_index, frame);
     node[port][local_index].prev_service = frame;
     node[port][local_index].deadline = frame + value.si_max;
@@ -848,7 +864,8 @@ class sgn_ref_model;
     node[port][local_index].carry = 1;
     link(port, local_index, slot_of(frame + 1'b1), 0);
     note_insert(port, 0, node[port][local_index].slot);
-    if (frame_at_or_before(node[port][local_index].deadline, frame) && !node[port][local_index].missed)
+    if ((frame_at_or_before(node[port][local_index].deadline, frame) || aged(port, local_index)) &&
+        !node[port][local_index].missed)
       count_miss(port, local_index, frame);
   endfunction
 
