@@ -52,7 +52,9 @@ module sgn_formal_seal
   logic [PROFILE_W-1:0] burst_profile;
   logic chain_read;
   logic chain_follow;
+  logic chain_linked;
   ledger_ref_t chain_index;
+  ledger_ref_t chain_at;
   ledger_ref_t chain_next;
   logic [LOCAL_W-1:0] chain_local;
   logic [BYTES_W-1:0] chain_bytes;
@@ -224,8 +226,11 @@ module sgn_formal_seal
     burst_asked_slot   <= burst_slot;
     chain_asked        <= chain_read;
     chain_asked_follow <= chain_follow;
-    chain_asked_ref    <= chain_index;
+    chain_asked_ref    <= chain_at;
   end
+
+  // The ledger reads at the link it has just returned when the seal asks for it.
+  assign chain_at = chain_linked ? chain_next : chain_index;
 
   always_comb begin
     order_onu = stale_onu;
@@ -263,12 +268,12 @@ module sgn_formal_seal
       .start        (start),
       .port         (port),
       .record_count (record_count),
-      .burst_count  (burst_count),
+      .burst_count  (start ? next_burst_count : burst_count),
       .overhead     (overhead),
       .report_bytes (report_bytes),
       .alloc_flagged(flagged),
       .done         (done),
-      .window_count (window_count),
+      .window_count (start ? next_window_count : window_count),
       .windows      (windows),
       .order_read   (order_read),
       .order_index  (order_index),
@@ -280,6 +285,7 @@ module sgn_formal_seal
       .burst_profile(burst_profile),
       .chain_read   (chain_read),
       .chain_follow (chain_follow),
+      .chain_linked (chain_linked),
       .chain_index  (chain_index),
       .chain_next   (chain_next),
       .chain_local  (chain_local),
@@ -470,8 +476,11 @@ module sgn_formal_seal
       `SEAL_INVARIANT (!running || u_seal.remaining == '0
           || u_seal.walk_onu == burst_onu[RECORD_IDX_W'(popped - 1'b1)]
           && u_seal.walk_profile == burst_prof[RECORD_IDX_W'(popped - 1'b1)]);
+      seal_counts_taken :
+      `SEAL_INVARIANT (!running || u_seal.burst_total == burst_count
+          && u_seal.window_total == window_count);
       seal_chain_index :
-      `SEAL_INVARIANT (!running || !chain_read || chain_index == record_ref[RECORD_IDX_W'(issued)]
+      `SEAL_INVARIANT (!running || !chain_read || chain_at == record_ref[RECORD_IDX_W'(issued)]
           && issued < data_count);
       seal_first_stage :
       `SEAL_INVARIANT (!running || !u_seal.first_valid || chain_asked
