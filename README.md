@@ -145,37 +145,7 @@ design. `make long` ran on `a389285`, whose RTL is the current design's.
 | continuous integration on 2 processors (`taskset -c 0,1`, fresh clone, empty HOME) | 69.7 min, 139 processor-minutes, on `b5462dd` | within 90 minutes | `.ci/run` |
 | continuous integration on 8 processors | 29.6 min, 232 processor-minutes, before the regression's runs were shortened | half an hour (aim) | `.ci/run` |
 
-The SRAM allowance is 4 per due or reporting Alloc-ID plus 64 per port frame, with 25.2 due or
-reporting Alloc-IDs per port frame in `activity_sparse` and 85.1 (60.8 of them fixed services) in
-`activity_fixed8` seed 1. An access is one enabled port cycle of a RAM wrapper instance. Per port
-frame:
-
-| RAM | `activity_sparse` | `activity_fixed8` |
-| --- | ---: | ---: |
-| Alloc-ID words (`u_ctx`) | 28.3 | 152.7 |
-| SImax nodes (`u_cal`) | 13.5 | 132.8 |
-| calendar slot words (`u_cal`) | 11.1 | 13.5 |
-| SImin nodes (`u_cal`) | 16.0 | 16.0 |
-| calendar insert queue RAM (`u_cal`) | 0 | 0 |
-| ledger byte sums, chains, bursts and order (`u_grant`) | 0 | 0 |
-| list buffers (`u_grant`) | 2.3 | 32.2 |
-| contender list, received bytes and visit records (`u_sur`) | 8.3 | 15.2 |
-| statistics (`u_stat`) | 0 | 0 |
-| total | 79.6 | 362.4 |
-
-The Alloc-ID word accesses per port frame by cause, as the activity tests print them. A fixed
-service costs no word access when its node is in the walked-node table, which held at most 73 of its
-160 entries and refused no fill in any run of `activity_fixed8`.
-
-| cause | `activity_sparse` | `activity_fixed8` |
-| --- | ---: | ---: |
-| visit of a due or requesting Alloc-ID, read and write-back | 7.7 | 7.9 |
-| visit forced by a held usage record, read and write-back | 15.0 | 62.9 |
-| record applied at once, or held records written after the seal | 0 | 76.2 |
-| fixed pass, Alloc-ID not served from its node, read and write | 5.7 | 5.7 |
-| fallback after a fill refused by the walked-node table | 0 | 0 |
-| commit, statistics read, delta flush | 0 | 0 |
-| total | 28.3 | 152.7 |
+The *Implementation notes* (Activity) break the SRAM accesses down by RAM and by cause.
 
 `make formal` proves these properties at the small build (2 ports of 4 Alloc-IDs, an 8-slot wheel,
 all 1,024 ONU-IDs).
