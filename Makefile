@@ -82,6 +82,10 @@ COV_FLAGS := --coverage-line --coverage-user dv/coverage/exclusions.vlt
 # time of continuous integration.
 $(BUILD)/cov/tb/Vtb_top: SIM_OPT = $(TOP_OPT)
 
+# The calendar bench inlines its commit and walk tasks into every test, which makes one function of
+# about 250,000 lines. The compiler takes most of an hour over it at -O1 and a minute at -O0.
+$(BUILD)/unit_cal/Vtb $(BUILD)/cov/unit_cal/Vtb: SIM_OPT = -O0
+
 $(BUILD)/cov/tb/Vtb_top: $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(wildcard dv/tb/*.sv dv/tb/*.svh) $(TB_F) \
                          $(UNIT_COMMON) dv/coverage/exclusions.vlt
 	$(call verilate,$(BUILD)/cov/tb,tb_top,Vtb_top,$(COV_FLAGS) -f $(RTL_F) $(CHECKERS) -f $(TB_F))
