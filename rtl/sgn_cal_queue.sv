@@ -51,10 +51,15 @@ module sgn_cal_queue
   assign count_next = fifo_count + FIFO_COUNT_W'(push) - FIFO_COUNT_W'(pop_taken);
   assign head_entry = insert_entry_t'(head_data);
 
+  // The reset gates the flop's output too, so the port takes no insert in the first reset cycle.
+  logic ready_q;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) push_ready <= 1'b0;
-    else push_ready <= open_next && (32'(count_next) < INSERT_QUEUE_DEPTH);
+    if (!rst_n) ready_q <= 1'b0;
+    else ready_q <= open_next && (32'(count_next) < INSERT_QUEUE_DEPTH);
   end
+
+  assign push_ready = rst_n && ready_q;
 
   // STORAGE
   sgn_ram_fifo #(
