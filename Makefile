@@ -156,7 +156,9 @@ mutants: $(COV_BINARIES)
 FORMAL_PROOFS := service_gtd cal grant seal
 FORMAL_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
-formal:
+# The proofs wait for the builds of the regression, so that under one make the regression, listed
+# first, takes a job slot as soon as its builds are done.
+formal: | $(COV_BINARIES) $(BUILD)/tb/Vtb_top
 	@mkdir -p $(BUILD)/formal
 	$(call stage_time,formal) scripts/formal.sh $(BUILD)/formal $(FORMAL_JOBS) $(FORMAL_PROOFS)
 

@@ -214,43 +214,31 @@ interface ports take the cut budget (*Cuts* below). The hold figures at those po
 of the full design. A unit with a layout size is built at that size unless ``SGN_SIZE=full`` is
 given.
 
-On ``e0b8413`` the parts of ``make synth`` took 60 processor-minutes, 21 of them for ``sgn_rpt``
-with the flow's area script and 20 for ``sgn_cal``, and the joined timing took 5 processor-minutes
-and 8.3 GB. The joined netlist has 1,814,228 cells and 741 RAM macros before buffering. Its worst
-paths are these:
+On ``f1bd955`` the parts of ``make synth`` took 23 minutes of wall time with three at a time, and
+the joined timing took about 5 processor-minutes and 8.3 GB. The joined netlist has 1,861,771 cells
+and 741 RAM macros before buffering. Its worst paths are these:
 
-* WC setup, -7.1 ps. The path starts at an indirect-space flop of ``sgn_regs``, crosses the request
-  arbiter of ``sgn_ctx`` (its listed through-path from the indirect port to the ingest port's ready)
-  and the ingest of ``sgn_rpt`` (from ``ctx.req_ready`` to ``u_take.pop_done``), and ends at the
-  count of a take FIFO, at depth 49. Every other unit ends its worst path with positive slack.
+* WC setup, -101.7 ps. ``update_ref`` of the ledger front selects among its slots and drives
+  ``update_entry`` at depth 9 through a fanout in the hundreds, which keeps the slew of one driver
+  without buffers. ``make synth-unit UNIT=sgn_grant SGN_SIZE=full`` on the same RTL buffers it and
+  meets WC setup by +311.1 ps and BC hold by +10.9 ps. Every other unit ends its worst path in the
+  joined netlist with positive slack, the least ``sgn_sur`` at +142.6 ps.
 * BC hold, -2.3 ps. A word flop of a ``sgn_cal`` bank drives its word RAM directly, and the macro
-  needs 50 ps of hold, which the hold repair of layout must provide.
+  needs 50 ps of hold, which the hold repair of layout (20 ps of margin) provides.
 
-No buffer is added and no cell resized in the joined timing, so a net of high fanout keeps the slew
-of its driver there. BC setup has +1,039.2 ps and WC hold +29.2 ps.
+No buffer is added and no cell resized in the joined timing. BC setup has +1,039.3 ps and WC hold
++29.2 ps.
 
-The README's synthesis table gives the cells of each part of ``make synth``, with each unit timed
-alone by ``make synth-unit UNIT=<unit> SGN_SIZE=full``. Paths of note in those runs:
+Paths of note in the units timed alone:
 
-* ``sgn_cal``. The overflow pulse of the insert queue is registered, because without the flop it
-  runs from the insert join into the error counters of ``sgn_stat`` in one cycle and misses setup at
-  WC. At its layout size (``11dbc0e``) the 160-entry walked-node table (``u_due``) takes 137,496
-  of its 258,505 cells. That run missed WC setup by 153.1 ps (+77.1 ps before buffering and
-  resizing) on a path of depth 60 from the engine mode (``mode``) through the table's match to the
-  node RAM enable of a bank (``node_enable``). The table now registers the answer of its take
-  lookup, and the placement takes the queue head only once that answer is the head's own, a
-  cycle after the key, which the every-third-cycle issue of the placement hides. A statistics
-  read looks a cycle later for the same reason. Every output of ``u_due`` now comes from a flop. The current
-  RTL has not been timed.
-* ``sgn_grant`` (``e7948ca``, the same RTL at ``215fe8e``). None of its worst paths runs through the
-  ledger front.
-* ``sgn_pred`` (``e7948ca``, the same RTL at ``215fe8e``). It misses BC hold by 0.6 ps from
-  ``note.entry`` into the write data of its note RAM. The write data is gated with the write, which
-  keeps the note bus of the demand pass off the macro pins between writes. The macros need 50 ps of
-  hold at BC, more than a flop's clock-to-output, so a macro data pin needs a cell or a hold buffer
-  in front of it, which the hold repair of layout adds.
-* ``sgn_ctx`` has no full-size timing of its RTL at ``215fe8e``, which keeps the bytes of node-served
-  fixed grants in the SImax node rather than in the word banks.
+* ``sgn_ctx`` (``42a631d``, +132.7 ps). The report buffer sends the sums of the held records with
+  its answer, so the bank adds one sum after the port instead of two. Its worst paths run from
+  ``held.records`` into ``s3_old`` at depth 22.
+* ``sgn_seq`` (``a529c8b``, +58.8 ps). The job queue is an age matrix, and the deadline flag is
+  computed a cycle ahead. Its tightest port path runs from ``walk.inserts_pending`` to
+  ``tick.commit_list_frame``, which misses in layout.
+* ``sgn_pred`` misses BC hold by 0.6 ps from ``note.entry`` into the write data of its note RAM,
+  which the hold repair of layout covers (+12.2 ps after routing).
 
 Layout
 ------
@@ -552,9 +540,8 @@ they differ. ``make gate-cases`` writes them again. Three benches run:
 every ONU-ID, so the ledger's burst table of 1,024 entries maps onto 32 ``fakeregfile_32x46``
 macros, and the netlist benches load our own model of that macro from ``dv/gate``, because the
 platform's macro models merge a written word into the old one and its model of this shape does not
-parse. Measured
-by ``make gate`` on ``81bdeff``, before the colorless look-up of ``sgn_pred``, the statistics-read
-hold of ``sgn_gtd`` and the source flops of ``sgn_stat`` were registered:
+parse. Measured by ``make gate`` on ``f1bd955``, whose RTL differs from the current design's only in
+the reset gate of the insert queue's ready:
 
 .. list-table::
    :header-rows: 1
@@ -563,18 +550,18 @@ hold of ``sgn_gtd`` and the source flops of ``sgn_stat`` were registered:
    * - Run
      - Result
    * - Synthesis of the small build
-     - 524,040 cells (524,008 standard cells and 32 macros), 76,047 µm²
+     - 550,845 cells (550,813 standard cells and 32 macros), 79,747 µm²
    * - ``tb_gate``, netlist, Icarus
      - passes, every control output known from the first cycle after reset
    * - ``tb_gate_lists``, netlist, Icarus
-     - passes, 82 beats of 24 lists and 254 register accesses in 12,316 cycles
+     - passes, 82 beats of 24 lists in 12,316 cycles
    * - ``tb_gate_lists``, RTL, Verilator
      - passes
    * - ``tb_gate_traffic``, RTL, Verilator
-     - passes on seed 1 (160,826 cycles)
+     - passes on seed 1 (160,869 cycles)
    * - ``tb_gate_traffic``, netlist, Verilator
-     - not finished, because Verilator had written no C++ for the flat netlist after 16 minutes
-       at 5.3 GB, when the run was stopped
+     - not finished, because Verilator had written no C++ for the flat netlist after 50 minutes at
+       5.6 GB
 
 Activity
 --------

@@ -47,11 +47,10 @@ specified in the *Seginus-DBA interface specification*.
 
 The passes of a job run one after another, and four joins (`sgn_ctx_mux`, `sgn_insert_mux`,
 `sgn_bitmap_mux` and `sgn_alloc_mux`) put them on one context port, insert channel, bitmap channel
-and ledger channel. No combinational path runs through a join. Some units still answer a request
-in the cycle it arrives, so a path from one unit's flop can run through another unit into a third
-(a request of the context join through the arbitration of `sgn_ctx` to its ready). The SDC gives
-each side of a unit or partition boundary half the period, so such a path fails the timing of the
-unit it runs through, and the known issues list those that remain.
+and ledger channel. No combinational path runs through a join, nor from an input of a unit to one
+of its outputs. `make elab` checks this for every unit and for every partition that `make pnr` lays
+out alone, and fails on a path that `syn/through_paths.txt` does not list. The SDC gives each side
+of a unit or partition boundary half the period, so the two sides of every cut add up to one period.
 
 ## Features
 
@@ -164,89 +163,108 @@ reaches.
 | `service_grant_fits` | 8 | pass | 16 s |
 | `service_grant_listed` | 24 | pass | 75 s |
 
-Synthesis gives the cells of each unit's part of `make synth` on `e0b8413`, before buffering. The
-slacks of a unit are those of `make synth-unit UNIT=<unit> SGN_SIZE=full`, the unit timed alone
-after buffering and resizing with half the period on each side of its interface ports, unless the
-last column says they were measured with 30% of the period outside each port. The last column names
-the commit of those slacks, or says current where the unit's RTL has not changed since. The joined
-netlist is timed whole by `make synth`, with the top's own port delays and no budget at the cuts,
-before buffering and resizing.
+`make synth` synthesizes every unit and the top apart at full size, joins the netlists and times
+the joined netlist whole with the top's own port delays and no budget at the cuts. OpenROAD cannot
+hold the joined netlist, so OpenSTA times it before buffering and resizing, which makes its slacks
+pessimistic on nets of high fanout. The last two columns time a unit alone after buffering and
+resizing, with half the period on each side of its ports (`make synth-unit UNIT=<unit>
+SGN_SIZE=full`), where that has been run on its current RTL.
 
-| unit | standard cells | RAM macros | WC setup slack | BC hold slack | design |
-| --- | ---: | ---: | ---: | ---: | --- |
-| `sgn_rpt` | 739,817 | 0 | not timed alone | not timed alone | current |
-| `sgn_cal` | 291,837 | 288 | -276.5 ps (`inserts_held` to `walk.ready`, through the unit), +304.5 ps between its own flops | +6.5 ps | `e0b8413`, before its handshakes were registered, `make synth-unit UNIT=sgn_cal` at its layout size (250,359 cells and 136 macros) |
-| `sgn_ctx` | 218,569 | 160 | +132.7 ps | +15.9 ps | current, `make synth-unit UNIT=sgn_ctx` at its layout size |
-| `sgn_sur` | 210,534 | 45 | +554.0 ps | +16.2 ps | `1b3fb5c`, before the colorless look-up was registered, with 30% outside each port |
-| `sgn_grant` | 136,237 | 116 | +647.0 ps | +10.9 ps | current, with 30% outside each port |
-| `sgn_gtd` | 103,935 | 0 | +7.3 ps | +15.9 ps | current |
-| `sgn_stat` | 35,332 | 112 | +342.9 ps | +16.1 ps | current |
-| `sgn_regs` | 27,909 | 16 | +326.2 ps | +15.9 ps | current |
-| `sgn_pred` | 17,328 | 4 | +331.8 ps | -0.6 ps | current |
-| `sgn_seq` | 16,052 | 0 | +58.8 ps | +15.9 ps | current |
-| `sgn_act` | 5,146 | 0 | +599.2 ps | +30.3 ps | current |
-| top and joins | 12,208 | 0 | not timed alone | not timed alone | |
-| joined netlist | 1,814,228 | 741 | -7.1 ps (an indirect-space flop of `sgn_regs` through the request arbiter of `sgn_ctx` and the ingest of `sgn_rpt` into the count of a take FIFO, depth 49) | -2.3 ps (a word flop of a `sgn_cal` bank straight into its word RAM) | `e0b8413`, `make synth`, 60 processor-minutes for the parts and 5 for the joined timing |
+| unit | standard cells | RAM macros | WC setup, joined | BC hold, joined | WC setup, alone | BC hold, alone |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: |
+| `sgn_rpt` | 758,690 | 0 | +211.2 ps | +27.6 ps | not run | not run |
+| `sgn_cal` | 304,851 | 288 | +366.6 ps | -2.3 ps | not run | not run |
+| `sgn_ctx` | 226,870 | 160 | +575.7 ps | +31.5 ps | +132.7 ps | +15.9 ps |
+| `sgn_sur` | 210,534 | 45 | +142.6 ps | +2.8 ps | not run | not run |
+| `sgn_grant` | 136,337 | 116 | -101.7 ps | +2.7 ps | +311.1 ps | +10.9 ps |
+| `sgn_gtd` | 110,514 | 0 | +1,152.0 ps | +36.7 ps | not run | not run |
+| `sgn_stat` | 35,332 | 112 | +953.4 ps | +30.2 ps | +342.9 ps | +16.1 ps |
+| `sgn_regs` | 27,909 | 16 | +727.4 ps | +7.5 ps | +326.2 ps | +15.9 ps |
+| `sgn_pred` | 17,328 | 4 | +1,039.1 ps | +35.0 ps | +331.8 ps | -0.6 ps |
+| `sgn_seq` | 16,052 | 0 | +725.2 ps | +22.7 ps | +58.8 ps | +15.9 ps |
+| `sgn_act` | 5,146 | 0 | +1,349.1 ps | +51.3 ps | +599.2 ps | +30.3 ps |
+| joins and top | 12,208 | 0 | +1,237.6 ps | +50.7 ps | | |
+| joined netlist | 1,861,771 | 741 | -101.7 ps | -2.3 ps | | |
 
-Layout by `make pnr PNR_UNITS=<unit>` at 2,083 ps, WC and BC after routing, and power by
-`make power` from `surplus_saturation`. A layout that stopped gives its figures after global
-routing and the violations where detailed routing stopped. The design column reads as above.
+The joined figures are from `make synth` on `f1bd955`, whose RTL is the current design's (23 minutes
+of wall time with the units three at a time). The joined WC miss runs from `update_ref` of the
+ledger front, a select of fanout in the hundreds, which the unit alone meets by +311.1 ps once
+buffered. The BC miss is a word flop of a `sgn_cal` bank straight into its word RAM, whose 50 ps of
+macro hold the hold repair of layout covers.
 
-| unit | size | cells | area | utilisation | WC setup slack | BC hold slack | DRC | unrouted nets | power at WC | design |
-| --- | --- | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: | --- |
-| `sgn_act` | full | 5,210 | 693.6 µm² | 16.1% | +404.1 ps | +50.2 ps | 0 | 0 | not measured (1.070 mW at the flow's default activity) | current |
-| `sgn_pred` | full | 16,908 and 4 macros | 3,822.3 µm² | 30.8% | +167.1 ps | +12.2 ps | 0 | 0 | not measured | `78c4cb9`, hold repaired to 20 ps |
-| `sgn_seq` | full | 15,462 | 2,041.1 µm² | 31.6% | -267.7 ps (`ingest.busy` to `tick.commit_valid`, through the unit) | +21.6 ps | 0 | 0 | not measured | `e0b8413`, before `tick.commit_valid` was registered |
-| `sgn_regs` | full | 29,979 and 16 macros | | 21.7% | +169.7 ps | +14.0 ps | 1,447 after the second iteration, still routing | | not measured | `a4c97c3`, before the address hit of `sgn_stat` was registered, 20% core with fenced macros |
-| `sgn_stat` | full | 43,040 and 112 macros | | 51.9% | +19.8 ps | +20.3 ps | stopped at 30% of the first iteration with 2,599, the router at 15.4 GB | | not measured | `76fab8d`, macros in columns on a 50% core |
+Layout by `make pnr PNR_UNITS=<unit>` at 2,083 ps with half the period on each side of the unit's
+ports, WC and BC after routing. A layout that stopped gives its figures after global routing. Power
+is at the flow's default activity, because `make power` reads activity only into a unit whose
+layout passed at full size and no such run was made on the current design. The RTL of every unit in
+the table is the current design's.
 
-`sgn_act`, `sgn_pred` and `sgn_seq` were laid out with half the period on each side of their
-ports, as was the last attempt at `sgn_stat`. `sgn_regs` was laid out with 30% of the period
-outside each port, which left 1.4 periods to a path across a unit boundary, so its slacks do not
-bound such paths. No other unit or partition has been laid out. The *Implementation notes* give
-the size set of each large unit, its partitions and its synthesis at that size, with the synthesis,
-layout and gate-level flows.
+| unit | cells | area | utilisation | WC setup slack | BC hold slack | DRC | unrouted nets | power at WC | run on |
+| --- | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: | --- |
+| `sgn_act` | 5,210 | 693.6 µm² | 16.1% | +404.1 ps | +50.2 ps | 0 | 0 | 1.070 mW | `e0b8413`, hold repaired to 0 ps |
+| `sgn_pred` | 16,908 and 4 macros | 3,822.3 µm² | 30.8% | +167.1 ps | +12.2 ps | 0 | 0 | not read | `78c4cb9` |
+| `sgn_seq` | 16,237 | 2,130.7 µm² | 31.7% | -50.8 ps (`walk.inserts_pending` to `tick.commit_list_frame`, depth 26) | +23.6 ps | 0 | 0 | 2.900 mW | `60ca2a4` |
+| `sgn_regs` | 29,979 and 16 macros | | 21.7% | +21.2 ps | +22.3 ps | 1,844 at 30% of the first iteration, when the router was killed at 12.4 GB | | | `f471ac2`, 20% core with fenced macros, stopped |
+| `sgn_stat` | 43,040 and 112 macros | | 51.9% | +19.8 ps | +20.3 ps | 2,599 at 30% of the first iteration, the router at 15.4 GB | | | `76fab8d`, macros in columns on a 50% core, stopped |
+
+No other unit or partition has been laid out. The *Implementation notes* give the size set of each
+large unit, its partitions and its synthesis at that size, with the synthesis, layout and gate-level
+flows.
 
 ## Known issues
 
-- Paths that run from a partition input straight to an output remain in partitions of `sgn_cal`, `sgn_grant`, `sgn_gtd` and `sgn_rpt` (`syn/through_paths.txt`, *Implementation notes*, Cuts), so those partitions fail WC setup under the cut budget until each path is registered on one side.
-- The joined netlist of `make synth` is timed before buffering and resizing only, because OpenROAD held 10 GB of it before timing. It misses WC setup by 7.1 ps on a path from `sgn_regs` through the listed through-paths of `sgn_ctx` and of the ingest of `sgn_rpt`, and BC hold by 2.3 ps into a word RAM of `sgn_cal`, whose 50 ps macro hold the hold repair of layout must cover. `sgn_rpt` has not been timed alone, and `sgn_ctx` has no full-size timing of the current RTL alone.
-- The partitions of `sgn_rpt` have 45,957 to 59,549 cells at its layout size (`make partitions PNR_UNITS=sgn_rpt`), above the 30,000 that route in about an hour, because the take stage now stays in `u_ingest` and the report buffer alone has 45,957.
-- Under the cut budget, layout passes for `sgn_act` and `sgn_pred` only. `sgn_seq` missed WC setup by 267.7 ps at `e0b8413` on its path from `ingest.busy` to `tick.commit_valid`, which the current RTL registers, and has not been laid out since. `sgn_regs` was still in detailed routing on its 20% core (1,447 violations after two iterations) when it was last laid out, with 30% outside each port, after its 40% core stopped with 6,754.
-- `sgn_stat` has no layout after three attempts. On a 40% core one buffer found no site in its macro array, on a 30% core detailed routing ran out of the machine's memory at 21 GB at 40% of its first iteration, and on a 50% core with its macros in columns it held 15.4 GB at 30% of the first iteration (2,599 violations) and was stopped to leave the memory to another layout (`make pnr`). Its 47,582 nets include 2,862 hold buffers behind a clock skew of 496 ps across the macro array. Its error registers (`u_err`, 15,918 cells) are now a partition of their own, and neither `sgn_stat_err` nor `sgn_stat_rest` has been laid out.
-- `sgn_ctx` has no layout, because its 30% core left 417 µm of edge for 4,971 connected pins that need 597 µm, and its 15% core with fenced macros has not been run to the end.
-- `sgn_rpt`, `sgn_cal`, `sgn_grant`, `sgn_sur` and the partitions of `sgn_gtd` have not been laid out, and the walked-node table of `sgn_cal` alone has 137,496 cells, past what one partition routes.
-- Power has been read for `sgn_act` alone, because `make power` needs a unit laid out at full size.
-- The traffic bench of `make gate` has not run on the netlist, because Verilator wrote no C++ for the flat netlist in 45 minutes, and it has a top of its own because the test library of `tb_top` does not elaborate at the small build.
+Timing and layout:
+- Two paths remain in the rest of `sgn_rpt`, from the find-first-set start to the demand scan of the report buffer (`syn/through_paths.txt`), so `sgn_rpt_rest` fails WC setup on them under the cut budget.
+- The joined netlist of `make synth` is timed before buffering and resizing only, because OpenROAD held 10 GB of it before timing. It misses WC setup by 101.7 ps on the fanout of the ledger front, which `sgn_grant` alone meets by +311.1 ps after buffering, and BC hold by 2.3 ps into a word RAM of `sgn_cal`.
+- `sgn_seq` misses WC setup by 50.8 ps after layout on its path from `walk.inserts_pending` to `tick.commit_list_frame`, the second layout under the cut budget to miss (the first missed by 267.7 ps on a path since registered).
+- `sgn_regs` and `sgn_stat` have no finished layout: `sgn_regs` lost its detailed routing to the machine's memory at 12.4 GB, with 1,844 violations at 30% of the first iteration of its third attempt, and `sgn_stat` held 15.4 GB at 30% of its first iteration on its third floorplan. Its error registers (`u_err`) are now a partition of their own, not yet laid out.
+- `sgn_ctx` has no layout, because its 30% core left 417 µm of edge for 4,971 connected pins that need 597 µm.
+- `sgn_rpt`, `sgn_cal`, `sgn_grant`, `sgn_sur` and the partitions of `sgn_gtd` and `sgn_stat` have not been laid out. The partitions of `sgn_rpt` have 45,957 to 59,549 cells at its layout size, and the walked-node table of `sgn_cal` alone 137,496, above the 30,000 that route in about an hour.
+- The 20 ps hold margin of layout postdates the `sgn_act` layout, and power has been read at the flow's default activity only.
+- The traffic bench of `make gate` has not run on the netlist, because Verilator wrote no C++ for the flat netlist in 50 minutes (`make gate` on `f1bd955`, where the other three runs pass), and it has a top of its own because the test library of `tb_top` does not elaborate at the small build.
+- The water-fill lanes of `sgn_sur_fill` load their line and lane mask in every cycle, so a cycle without a read carries lanes never written, which made the `u_sur` request unknown in one earlier netlist replay of `tb_gate_lists` and can come back.
+
+Performance:
 - A slot whose 512 SImax and 512 SImin events all fire walks in 2,053 cycles (`tb_cal`), longer than the 1,875-cycle walk lead, so such a job starts up to 178 cycles after its cutoff.
 - A relink of an SImin event costs 6 cycles where the specification's walk bound counts 4, so a slot of 512 relinked events would walk in about 3,088 cycles, found by reading the walk and not run.
-- The proofs but the seal's and the ledger's are bounded below the 63 cycles of one turn of the wheel plus `SI_MAX` (calendar 40 and 32, service chain 22, which covers the first job only), because their k-induction did not close within the stage's time.
+- `headroom_simin` seals 24 cycles inside its budget, and the posting queue of `sgn_gtd` is exactly full in its reservation loop, so a cycle more on the context read path of `sgn_gtd` costs about one fourteenth of the guaranteed pass.
+- A burst of records just before a cutoff delays the job's launch by the time the port's FIFO takes to drain, which neither headroom test measures.
+
+Calendar:
+- The calendar keeps one open walk debt per port, so a walk that passed slots over again before coming round to the last ones would misread their nodes. `walk_debt_settled` fires on it, and the sequencer is not known to do it.
+- An event marks its age in walked slots, not frames, so one left due by skipped jobs across tick jumps of more than about 2,048 frames each can lie 2^15 frames past its deadline before it has been due for 2^14 walked slots, and then counts no miss.
+- The reference model places a modify of an event whose last service is 2^15 or more frames back by the modular maximum, where the Calendar section places it at *L*. No test reaches a case where the two differ.
+- The reference model applies a record taken between a tick and the start of its commit after the commit, where the specification applies it before, which changes only a record of an Alloc-ID that the commit changes, and the tests allow the `ERR_DROPPED` count that follows.
+
+Guarantee and admission:
 - The guarantee holds only under the admission rule of the specification, so `SI_MAX` below 3 or `RANGE` below 2 relies on `ERR_BUDGET` staying 0, and no guarantee test uses them.
 - `GTD_BUDGET` resets to 139,968, 90% of the reset `CAPACITY`, below the rule's `CAPACITY` less the window sizes, so software must write it to admit the full load.
 - The guarantee tests run with both quiet windows at 0, so the windows' share of the admission rule is not exercised at 90% load.
 - An activation of an active Alloc-ID restarts its SImax window, and the guarantee tests print the gap across it rather than check it.
-- `surplus_random` admits its contracts at 90% of `CAPACITY` without the specification's rule, so it counts over-budget placements (up to 2,254 on one port in 2,000 frames of `make long`) and its zero misses lie outside the guarantee.
-- The walked-node table holds the SImax events of two neighbouring lists up to 160 between them, and beyond that a fill falls back to a word access, which the activity tests count.
+- `surplus_random` admits its contracts at 90% of `CAPACITY` without the specification's rule, so it counts over-budget placements and its zero misses lie outside the guarantee.
+- The SImax checker (`sgn_formal_service_chk`) holds no Alloc-ID to `SI_MAX` while its port is outside the guarantee, so the rule that a miss needs urgent events that do not fit `CAPACITY` together is checked in `budget_overbook`, `deadline_first` and `surplus_random` only through the model's miss counts.
+
+Verification:
+- The proofs but the seal's and the ledger's are bounded below the 63 cycles of one turn of the wheel plus `SI_MAX` (calendar 40 and 32, service chain 22, which covers the first job only), because their k-induction did not close within the stage's time.
+- The seal proof draws ONU-IDs from 0 to 15 and 512 to 527 only, because with every 10-bit ONU-ID free its induction did not close in seven minutes.
 - `node_bytes_stat_windows`, `node_bytes_commit_windows` and `node_bytes_reset_windows` walk more nodes than the walked-node table holds, so they mostly meet node bytes in the node RAM, and `node_bytes_matrix` reaches each place by its timing.
+- The report buffer's checker samples a proxy at entry close (writes pending for the port) rather than the word a write carries at the bank, and `tb_rpt` never holds a port for a job and a commit at once.
+- `tb_ctx` reaches the rate cap of a held usage record only a few times a seed, so a one-byte error in that comparison escapes seed 3.
+
+Design limits:
+- The walked-node table holds the SImax events of two neighbouring lists up to 160 between them, and beyond that a fill falls back to a word access, which the activity tests count.
 - A reporting fixed Alloc-ID is served from its word in every fixed pass, because it can keep a request from before a modify that the pass must lower.
 - The ledger front of 96 slots is sized from the largest list of one seed of `activity_fixed8` (77 records), so a larger list goes to the ledger RAMs at a cost in accesses.
 - The in-flight FIFOs of `sgn_gtd` and `sgn_pred` take no backpressure, because they rely on the context join's bound on accesses in flight (their checkers catch an overflow).
 - When every contender of an ONU drops out of the water-fill, its reserved overhead goes to the leftover pass in round-robin order rather than by weight, because the ceiling search keeps it.
 - The layout size sets of `rtl/sgn_pkg.sv` repeat every size parameter, so a new parameter must be added to each set.
-- The reference model applies a record taken between a tick and the start of its commit after the commit, where the specification applies it before, which changes only a record of an Alloc-ID that the commit changes, and the tests allow the `ERR_DROPPED` count that follows.
-- A burst of records just before a cutoff delays the job's launch by the time the port's FIFO takes to drain, which neither headroom test measures (`headroom_simin` seals at 3,726 of 3,750 cycles with no record near its cutoffs).
-- The seal proof draws ONU-IDs from 0 to 15 and 512 to 527 only, because with every 10-bit ONU-ID free its induction did not close in seven minutes.
-- The water-fill lanes of `sgn_sur_fill` load their line and lane mask in every cycle, so a cycle without a read carries lanes never written, which made the `u_sur` request unknown in one netlist replay of `tb_gate_lists` before the last merge and can come back.
-- The SImax checker (`sgn_formal_service_chk`) holds no Alloc-ID to `SI_MAX` while its port is outside the guarantee, so the rule that a miss needs urgent events that do not fit `CAPACITY` together is checked in `budget_overbook`, `deadline_first` and `surplus_random` only through the model's miss counts.
-- The report buffer's checker samples a proxy at entry close (writes pending for the port) rather than the word a write carries at the bank.
 
 ## Release
 
 Release 1.0 has not been declared. A release has every feature of the requirements and no known
 data corruption or hang. These items stand between main and the release:
 
-- the joined netlist of `make synth` meeting WC setup, which it misses by 7.1 ps before buffering,
-- every path from a unit or partition input straight to an output registered, so that each meets the cut budget,
+- the joined netlist meeting WC setup and BC hold once buffered, and `sgn_seq` meeting WC setup in layout,
+- the two paths left in the rest of `sgn_rpt` registered,
 - `make pnr` of every unit, or of every partition of a unit too large to lay out whole,
 - the proofs but the seal's and the ledger's, which stay below one turn of the wheel plus `SI_MAX`.
 
