@@ -560,8 +560,8 @@ the reset gate of the insert queue's ready:
    * - ``tb_gate_traffic``, RTL, Verilator
      - passes on seed 1 (160,869 cycles)
    * - ``tb_gate_traffic``, netlist, Verilator
-     - not finished, because Verilator had written no C++ for the flat netlist after 50 minutes at
-       5.6 GB
+     - not finished, because Verilator had written no C++ for the flat netlist after 56 minutes at
+       5.6 GB, when the run was stopped
 
 Activity
 --------
@@ -569,7 +569,7 @@ Activity
 The SRAM allowance is 4 per due or reporting Alloc-ID plus 64 per port frame, with 25.2 due or
 reporting Alloc-IDs per port frame in ``activity_sparse`` and 85.1 (60.8 of them fixed services) in
 ``activity_fixed8`` seed 1. An access is one enabled port cycle of a RAM wrapper instance. Per port
-frame:
+frame, from the regression of ``66970aa`` in ``.ci/run``:
 
 .. list-table::
    :header-rows: 1
@@ -579,67 +579,33 @@ frame:
      - ``activity_fixed8``
    * - Alloc-ID words (``u_ctx``)
      - 28.3
-     - 152.7
+     - 152.6
    * - SImax nodes (``u_cal``)
      - 13.5
      - 132.8
    * - calendar slot words (``u_cal``)
-     - 11.1
-     - 13.5
+     - 9.8
+     - 9.4
    * - SImin nodes (``u_cal``)
      - 16.0
      - 16.0
-   * - calendar insert queue RAM (``u_cal``)
-     - 0
-     - 0
-   * - ledger byte sums, chains, bursts and order (``u_grant``)
+   * - calendar insert queue RAM, ledger RAMs (``u_grant``), statistics (``u_stat``)
      - 0
      - 0
    * - list buffers (``u_grant``)
      - 2.3
      - 32.2
    * - contender list, received bytes and visit records (``u_sur``)
-     - 8.3
+     - 8.4
      - 15.2
-   * - statistics (``u_stat``)
-     - 0
-     - 0
    * - total
-     - 79.6
-     - 362.4
+     - 78.3
+     - 358.2
 
-
-The Alloc-ID word accesses per port frame by cause, as the activity tests print them. A fixed
-service costs no word access when its node is in the walked-node table, which held at most 73 of its
-160 entries and refused no fill in any run of ``activity_fixed8``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - cause
-     - ``activity_sparse``
-     - ``activity_fixed8``
-   * - visit of a due or requesting Alloc-ID, read and write-back
-     - 7.7
-     - 7.9
-   * - visit forced by a held usage record, read and write-back
-     - 15.0
-     - 62.9
-   * - record applied at once, or held records written after the seal
-     - 0
-     - 76.2
-   * - fixed pass, Alloc-ID not served from its node, read and write
-     - 5.7
-     - 5.7
-   * - fallback after a fill refused by the walked-node table
-     - 0
-     - 0
-   * - commit, statistics read, delta flush
-     - 0
-     - 0
-   * - total
-     - 28.3
-     - 152.7
+A fixed service costs no word access when its node is in the walked-node table. The tests also
+print the word accesses by cause, but since the client ports of ``sgn_ctx`` wait in skid entries
+their probes see only the records applied at once (76.5 per port frame in ``activity_fixed8``), so
+that breakdown is not given here.
 
 Calendar state
 --------------

@@ -121,14 +121,14 @@ on the plain build (`make build/tb/Vtb_top`, then `build/tb/Vtb_top +TEST=frame_
 
 ## Measured results
 
-Targets are the requirements' figures. `make test` figures are from the regression of the current
-design. `make long` ran on `a389285`, whose RTL is the current design's.
+Targets are the requirements' figures. `make test` figures are from the regression of `.ci/run` on
+`66970aa`, the current design, and `make long` ran on the same commit.
 
 | quantity | measured | target | measured by |
 | --- | --- | --- | --- |
-| cutoff to seal, 512 reporting Alloc-IDs and 512 records on each of 8 ports, worst job | 3,035 cycles | 3,750 cycles | `make test`, `surplus_headroom` |
-| cutoff to seal, 512 non-assured Alloc-IDs all granted surplus under SImin 2 to 9 | 3,726 cycles | 3,750 cycles | `make test`, `headroom_simin` |
-| cutoff to seal, 512 due fixed Alloc-IDs on one port | 1,589 cycles | 3,750 cycles | `make test`, `fixed_512` |
+| cutoff to seal, 512 reporting Alloc-IDs and 512 records on each of 8 ports, worst job | 3,036 cycles | 3,750 cycles | `make test`, `surplus_headroom` |
+| cutoff to seal, 512 non-assured Alloc-IDs all granted surplus under SImin 2 to 9 | 3,727 cycles | 3,750 cycles | `make test`, `headroom_simin` |
+| cutoff to seal, 512 due fixed Alloc-IDs on one port | 1,590 cycles | 3,750 cycles | `make test`, `fixed_512` |
 | surplus phase of 512 contenders, worst job over seeds 1 and 2 | 1,953 cycles | 2,000 cycles (its budget within the 3,750) | `make test`, `tb_sur` |
 | unassigned bytes per saturated list, 200 frames | worst 28, mean 5.9 | below 288 (one burst overhead plus the minimum grant) | `make test`, `surplus_saturation` |
 | surplus spread of 64 equal-weight best-effort Alloc-IDs, 1,000 frames | 0.003% | within 1% | `make long`, `surplus_fairness` |
@@ -136,15 +136,15 @@ design. `make long` ran on `a389285`, whose RTL is the current design's.
 | SImax misses and over-budget placements, 2,020 lists of reporting and fixed load admitted at 90% by the rule | 0 and 0 | 0 misses | `make long`, `ingest_guarantee` (200 frames in `make test`) |
 | SImax misses, every phase on 8 ports at 90% admitted load with surplus, 2,000 frames on seeds 1 and 2 | 0 | 0 over 2,000 frames | `make long`, `surplus_random` (100 frames in `make test`) |
 | SImax misses, due events of one list at twice `CAPACITY` with the urgent ones fitting | 0 on seeds 1 and 2 | 0 | `make test`, `deadline_first` |
-| SRAM accesses, 5% reporting, fixed SImax 16 to 512, 64 port frames | 5,095 (79.6 per port frame) | below 10,544 | `make test`, `activity_sparse` |
-| SRAM accesses, 5% reporting, every fixed SImax at 8, 64 port frames, `LOOP_DELAY` 4 | 23,191 (362.4 per port frame) | below 25,892 | `make test`, `activity_fixed8` seed 1 |
-| the same at `LOOP_DELAY` 2, at `LOOP_DELAY` 8, and at `CUTOFF` 30,000 (half the frame) | 359.3, 359.1 and 363.3 per port frame | below 400.4, 403.2 and 404.2 | `make test`, `activity_fixed8` seeds 2 to 4 |
+| SRAM accesses, 5% reporting, fixed SImax 16 to 512, 64 port frames | 5,011 (78.3 per port frame) | below 10,544 | `make test`, `activity_sparse` |
+| SRAM accesses, 5% reporting, every fixed SImax at 8, 64 port frames, `LOOP_DELAY` 4 | 22,928 (358.2 per port frame) | below 25,892 | `make test`, `activity_fixed8` seed 1 |
+| the same at `LOOP_DELAY` 2, at `LOOP_DELAY` 8, and at `CUTOFF` 30,000 (half the frame) | 355.5, 355.4 and 359.4 per port frame | below 400.4, 403.2 and 404.2 | `make test`, `activity_fixed8` seeds 2 to 4 |
 | engine clock enables off | 97.6% (`u_grant`) to 100% (`u_stat`) | at least 85% | `make test`, `activity_sparse` |
 | line and branch coverage per RTL file, default arms excluded between `coverage_off` and `coverage_on` | 90% or more, lowest `sgn_regs_shadow.sv` at 92.1% of branches | 90% | `make coverage` in `.ci/run` on `b5462dd` |
 | continuous integration on 2 processors (`taskset -c 0,1`, fresh clone, empty HOME) | 69.7 min, 139 processor-minutes, on `b5462dd` | within 90 minutes | `.ci/run` |
 | continuous integration on 8 processors | 29.6 min, 232 processor-minutes, before the regression's runs were shortened | half an hour (aim) | `.ci/run` |
 
-The *Implementation notes* (Activity) break the SRAM accesses down by RAM and by cause.
+The *Implementation notes* (Activity) break the SRAM accesses down by RAM.
 
 `make formal` proves these properties at the small build (2 ports of 4 Alloc-IDs, an 8-slot wheel,
 all 1,024 ONU-IDs).
@@ -220,13 +220,13 @@ Timing and layout:
 - `sgn_ctx` has no layout, because its 30% core left 417 µm of edge for 4,971 connected pins that need 597 µm.
 - `sgn_rpt`, `sgn_cal`, `sgn_grant`, `sgn_sur` and the partitions of `sgn_gtd` and `sgn_stat` have not been laid out. The partitions of `sgn_rpt` have 45,957 to 59,549 cells at its layout size, and the walked-node table of `sgn_cal` alone 137,496, above the 30,000 that route in about an hour.
 - The 20 ps hold margin of layout postdates the `sgn_act` layout, and power has been read at the flow's default activity only.
-- The traffic bench of `make gate` has not run on the netlist, because Verilator wrote no C++ for the flat netlist in 50 minutes (`make gate` on `f1bd955`, where the other three runs pass), and it has a top of its own because the test library of `tb_top` does not elaborate at the small build.
+- The traffic bench of `make gate` has not run on the netlist, because Verilator wrote no C++ for the flat netlist in 56 minutes (`make gate` on `f1bd955`, where the other three runs pass), and it has a top of its own because the test library of `tb_top` does not elaborate at the small build.
 - The water-fill lanes of `sgn_sur_fill` load their line and lane mask in every cycle, so a cycle without a read carries lanes never written, which made the `u_sur` request unknown in one earlier netlist replay of `tb_gate_lists` and can come back.
 
 Performance:
 - A slot whose 512 SImax and 512 SImin events all fire walks in 2,053 cycles (`tb_cal`), longer than the 1,875-cycle walk lead, so such a job starts up to 178 cycles after its cutoff.
 - A relink of an SImin event costs 6 cycles where the specification's walk bound counts 4, so a slot of 512 relinked events would walk in about 3,088 cycles, found by reading the walk and not run.
-- `headroom_simin` seals 24 cycles inside its budget, and the posting queue of `sgn_gtd` is exactly full in its reservation loop, so a cycle more on the context read path of `sgn_gtd` costs about one fourteenth of the guaranteed pass.
+- `headroom_simin` seals 23 cycles inside its budget, and the posting queue of `sgn_gtd` is exactly full in its reservation loop, so a cycle more on the context read path of `sgn_gtd` costs about one fourteenth of the guaranteed pass.
 - A burst of records just before a cutoff delays the job's launch by the time the port's FIFO takes to drain, which neither headroom test measures.
 
 Calendar:
@@ -249,6 +249,7 @@ Verification:
 - `node_bytes_stat_windows`, `node_bytes_commit_windows` and `node_bytes_reset_windows` walk more nodes than the walked-node table holds, so they mostly meet node bytes in the node RAM, and `node_bytes_matrix` reaches each place by its timing.
 - The report buffer's checker samples a proxy at entry close (writes pending for the port) rather than the word a write carries at the bank, and `tb_rpt` never holds a port for a job and a commit at once.
 - `tb_ctx` reaches the rate cap of a held usage record only a few times a seed, so a one-byte error in that comparison escapes seed 3.
+- The activity tests' count of word accesses by cause sees only records applied at once, because its probes watch the client requests of `sgn_ctx` ahead of the skid entries where they now wait. The counts by RAM are taken at the RAM wrappers and stand.
 
 Design limits:
 - The walked-node table holds the SImax events of two neighbouring lists up to 160 between them, and beyond that a fill falls back to a word access, which the activity tests count.
@@ -270,4 +271,4 @@ data corruption or hang. These items stand between main and the release:
 
 Met on the current design: the fixed-service accesses with no held state that grows with the loop
 delay or the cutoff, with `activity_fixed8` within its allowance at every loop delay and cutoff of
-the regression, `make long` passing, and `.ci/run` within 90 minutes on two processors.
+the regression, and `make long` passing on `66970aa`.
