@@ -1210,9 +1210,10 @@ outcome. Where the order is free, the outcome holds in every order.
        takes it.
    * - A report or usage record and a commit of the same Alloc-ID
      - A record taken before the port's commit starts is applied before it, whether it is held in
-       the report buffer or not, and a record taken later after it. The commit waits for every
-       record taken before it starts, those still in the FIFO included. A held record that the
-       commit drops flags ``ERR_DROPPED`` at the commit.
+       the report buffer or not, unless it is taken at or after the cutoff of a job of the port
+       that is queued, which holds it until the seal. A record taken later is applied after the
+       commit. The commit waits for every other record taken before it starts, those still in the
+       FIFO included. A held record that the commit drops flags ``ERR_DROPPED`` at the commit.
    * - A report or usage record and the job of its port
      - A record taken at or after the cutoff waits in the port's FIFO until the list is sealed. A
        record taken before the cutoff is applied before the job starts, including one still in
