@@ -139,6 +139,10 @@ reads neither busy in the cycle of a cut and a job launches at the earliest a cy
 cutoff. A commit cut under a job hold counts only the records that the job hold still lets out,
 and a job cut under a commit hold counts every record taken before it. Each busy therefore
 needs no hold, and after a commit the job's own records still drain before it launches.
+The take stage picks a port whose hold waits for its fenced records ahead of every other port,
+in round-robin order among such ports from the common pointer, so the wait does not grow with the
+traffic of the other ports. A second rotate pick over the held ports with an open head wins when
+it finds one, which adds one mux level to the pick.
 
 The report buffer and the ingest meet at registers on both sides, and the ingest still decides one
 record a cycle:

@@ -111,6 +111,9 @@ module sgn_rpt_take
   // A port's next record is its FIFO head, or a flush of an entry left behind by its last job. An
   // orphan is taken once the port has been free for two cycles, and not again in the cycle
   // before the buffer closes the entry of the last one.
+  // A port whose job or commit waits for its fenced records goes ahead of every other port, so the
+  // wait does not grow with the traffic of the others. Under a hold the head is open only while
+  // the fence of that hold lasts, so an open head of a held port marks exactly such a port.
   logic [NUM_PORTS-1:0] orphan_ready;
   logic orphan_take_q;
   logic [PORT_W-1:0] orphan_port_q;
@@ -121,6 +124,11 @@ module sgn_rpt_take
   ingest_record_t take_record_q;
   logic [PORT_W-1:0] take_pointer_q;
   logic take_advance;
+  logic [NUM_PORTS-1:0] urgent;  // the port's hold waits for its fenced records
+  logic urgent_found;
+  logic [PORT_W-1:0] urgent_port;
+  logic any_found;
+  logic [PORT_W-1:0] any_port;
   logic pick_found;
   logic [PORT_W-1:0] pick_port;
   logic pick_orphan;
@@ -137,18 +145,31 @@ module sgn_rpt_take
           !(orphan_take_q && (orphan_port_q == PORT_W'(p)));
     end
 
-    pick_found = 1'b0;
-    pick_port  = take_pointer_q;
+    urgent = head_open & (job_hold | commit_hold);
+
+    // Both picks rotate from the same pointer
+    urgent_found = 1'b0;
+    urgent_port = take_pointer_q;
+    any_found = 1'b0;
+    any_port = take_pointer_q;
     for (int offset = 0; offset < NUM_PORTS; offset++) begin
       int unsigned index;
       index = int'(take_pointer_q) + offset;
       if (index >= NUM_PORTS) index -= NUM_PORTS;
-      if (!pick_found && (head_open[index] || orphan_ready[index])) begin
-        pick_found = 1'b1;
-        pick_port  = PORT_W'(index);
+      if (!urgent_found && urgent[index]) begin
+        urgent_found = 1'b1;
+        urgent_port  = PORT_W'(index);
+      end
+      if (!any_found && (head_open[index] || orphan_ready[index])) begin
+        any_found = 1'b1;
+        any_port  = PORT_W'(index);
       end
     end
-    pick_orphan = orphan_ready[pick_port];
+
+    // A held port has no orphan ready
+    pick_found  = any_found;
+    pick_port   = urgent_found ? urgent_port : any_port;
+    pick_orphan = !urgent_found && orphan_ready[any_port];
 
     pick_record = head[pick_port];
     if (pick_orphan) begin

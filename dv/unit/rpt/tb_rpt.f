@@ -23,6 +23,8 @@ dv/checkers/sgn_rpt_chk.sv
 dv/checkers/sgn_rpt_bind.sv
 dv/checkers/sgn_rpt_fifo_chk.sv
 dv/checkers/sgn_rpt_fifo_bind.sv
+dv/checkers/sgn_rpt_take_chk.sv
+dv/checkers/sgn_rpt_take_bind.sv
 dv/checkers/sgn_rpt_ingest_chk.sv
 dv/checkers/sgn_rpt_ingest_bind.sv
 dv/checkers/sgn_rpt_held_chk.sv
