@@ -76,7 +76,10 @@ Each unit testbench runs on seeds 1 and 2.
        records of the port are still put, applied at once and flushed in the start cycle and the
        cycle after. The scan visits the Alloc-IDs held before its start, an entry made from the
        start on is not flushed before the next scan, and the entries held before it leave with the
-       job.
+       job. As ``tb_rpt_take_wait`` it makes a job cut and then a commit cut on port 0 with every
+       buffer full, port 0's FIFO full of records of distinct Alloc-IDs, the entries full of
+       records of the other ports and those ports streaming on, and checks the wait until the busy
+       of the cut's kind drops against the bound derived in the bench.
    * - tb_sur
      - Water-fill, final and leftover passes and the write-back against an independent water-fill
        model, ties, lists that run out of records, a late ledger state, a surplus phase of 512

@@ -4,6 +4,8 @@ module tb_rpt;
   import sgn_pkg::*;
   import sgn_rpt_pkg::held_t;
   import sgn_rpt_pkg::HELD_ENTRIES;
+  import sgn_rpt_pkg::ENTRIES;
+  import sgn_rpt_pkg::ENTRY_COUNT_W;
   import sgn_unit_pkg::*;
 
   localparam int unsigned HALF_PERIOD = 5;
@@ -349,14 +351,23 @@ module tb_rpt;
   endtask
 
   // STREAM DRIVERS
-  // Valid and payload stay until the transfer, as the framer must do.
+  // Valid and payload stay until the transfer, as the framer must do. The transfer is taken from
+  // the last edge, because ready at the falling edge already belongs to the next one.
+  logic [NUM_PORTS-1:0] rpt_sent;
+  logic [NUM_PORTS-1:0] usg_sent;
+
+  always @(posedge clk) begin
+    rpt_sent <= rpt_valid & rpt_ready;
+    usg_sent <= usg_valid & usg_ready;
+  end
+
   always @(negedge clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (!rst_n) begin
         rpt_valid[p] <= 1'b0;
         usg_valid[p] <= 1'b0;
       end else begin
-        if ((!rpt_valid[p] || rpt_ready[p]) && script_report[p].size() != 0 && $urandom_range(
+        if ((!rpt_valid[p] || rpt_sent[p]) && script_report[p].size() != 0 && $urandom_range(
                 99
             ) < offer_rate) begin
           record_t record;
@@ -365,10 +376,10 @@ module tb_rpt;
           rpt_alloc_id[p] <= ALLOC_W'(record.alloc_id);
           rpt_bytes[p] <= REPORT_W'(record.bytes);
           rpt_frame[p] <= FRAME_W'(record.frame);
-        end else if (rpt_ready[p]) begin
+        end else if (rpt_sent[p]) begin
           rpt_valid[p] <= 1'b0;
         end
-        if ((!usg_valid[p] || usg_ready[p]) && script_usage[p].size() != 0 && $urandom_range(
+        if ((!usg_valid[p] || usg_sent[p]) && script_usage[p].size() != 0 && $urandom_range(
                 99
             ) < offer_rate) begin
           record_t record;
@@ -378,7 +389,7 @@ module tb_rpt;
           usg_used_bytes[p] <= BYTES_W'(record.bytes);
           usg_idle_bytes[p] <= BYTES_W'(record.idle_bytes);
           usg_frame[p] <= FRAME_W'(record.frame);
-        end else if (usg_ready[p]) begin
+        end else if (usg_sent[p]) begin
           usg_valid[p] <= 1'b0;
         end
       end
@@ -628,7 +639,10 @@ module tb_rpt;
     end
   end
 
-  always @(negedge clk) ctx_ready_q <= $urandom_range(99) < ctx_ready_rate;
+  // The random draw comes first, so a stall leaves the sequence of the other tests as it was
+  logic ctx_stall;  // the banks take no request
+
+  always @(negedge clk) ctx_ready_q <= ($urandom_range(99) < ctx_ready_rate) && !ctx_stall;
 
 
   // ERRORS
@@ -1209,12 +1223,22 @@ module tb_rpt;
     end
   endtask
 
+  // A deactivation goes to an Alloc-ID with held records when the port has one, because a random
+  // pick among the hot Alloc-IDs met a held entry too rarely on some seeds.
+  function automatic int unsigned deactivate_target(int unsigned port);
+    for (int i = 0; i < int'(HELD_ENTRIES); i++) begin
+      if (u_dut.u_held.entry_valid[port][i] && !u_dut.u_held.entry_visited[port][i])
+        return int'(u_dut.u_held.entry_local[port][i]);
+    end
+    return hot_local($urandom_range(HOT_LOCALS - 1));
+  endfunction
+
   // Records keep coming while jobs and deactivations of their ports are emulated.
   task automatic jobs_under_traffic(int unsigned rounds);
     repeat (rounds) begin
       int unsigned port;
       port = $urandom_range(NUM_PORTS - 1);
-      if ($urandom_range(9) == 0) deactivate(port, hot_local($urandom_range(HOT_LOCALS - 1)));
+      if ($urandom_range(9) == 0) deactivate(port, deactivate_target(port));
       else run_job(port);
       repeat ($urandom_range(40, 5)) @(posedge clk);
     end
@@ -1356,6 +1380,192 @@ module tb_rpt;
       fail("a report buffer hazard was reached too rarely");
   endtask
 
+  // TAKE WAIT
+  // A cut on port 0 finds its FIFO full, the entries full of records of the other ports, and those
+  // ports streaming on. Every buffer is full, so each record is applied at once by a read and a
+  // write of its word. The records of a cut go ahead of the other ports in the take, so the
+  // wait from the cut until the busy of its kind drops is bounded by the records that pass the
+  // ingest ahead of the port's last one, times the accesses that each takes:
+  // - ENTRIES records in the entries, one each in the take and pop stages, and one picked in the
+  //   cut cycle, in which the head of the cut port is closed, all of other ports
+  // - INGEST_DEPTH records of the port itself
+  // Each needs a read and a write, and the one request flop of the ingest sends an access a
+  // cycle. On top comes the path of the last record from its read to the busy: the read in the
+  // request flop, CTX_RSP_LATENCY, the response and classify stages, the two rate stages, the
+  // result, the write in the request flop and the write waiting in sgn_ctx. Without the priority
+  // the port gets one pick in NUM_PORTS, which takes about NUM_PORTS times as long.
+  localparam int unsigned STREAM_FIRST = 300;  // Alloc-IDs above those that fill the buffers
+  localparam int unsigned STREAM_LOCALS = 200;
+  localparam int unsigned STREAM_RECORDS = 120;  // per streaming port and cut
+  localparam int unsigned ACCESSES_PER_RECORD = 2;
+  localparam int unsigned RECORDS_AHEAD = ENTRIES + 3 + INGEST_DEPTH;
+  localparam int unsigned RECORD_PATH = 1 + CTX_RSP_LATENCY + 2 + 2 + 1 + 1 + 1;
+  localparam int unsigned TAKE_WAIT_BOUND = RECORDS_AHEAD * ACCESSES_PER_RECORD + RECORD_PATH;
+  localparam int unsigned SETUP_CYCLES = 2000;
+
+  int unsigned stream_next[NUM_PORTS];
+  longint take_waits[2];
+
+  function automatic logic others_idle_held();
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      if (!hold[p] || hold_first[p] || held_busy[p]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  int unsigned fifo_count[NUM_PORTS];
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_fifo_count
+    assign fifo_count[p] = int'(u_dut.u_ingest.u_take.g_fifo[p].u_fifo.count_q);
+  end
+
+  // Records that are never dropped and always write their word, on Alloc-IDs outside the buffers
+  function automatic record_t stream_record(int unsigned port, int unsigned local_index,
+                                            logic report);
+    record_t record;
+    record.report = report;
+    record.alloc_id = port * ALLOCS_PER_PORT + local_index;
+    record.frame = $urandom_range((1 << FRAME_W) - 1);
+    record.bytes = $urandom_range(1, 20_000);
+    record.idle_bytes = (!report && $urandom_range(1) == 1) ? $urandom_range(1, 5000) : 0;
+    return record;
+  endfunction
+
+  task automatic stream_others(int unsigned count);
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      for (int n = 0; n < int'(count); n++) begin
+        int unsigned local_index;
+        local_index = STREAM_FIRST + stream_next[p] % STREAM_LOCALS;
+        stream_next[p]++;
+        if (n % 2 == 0) script_usage[p].push_back(stream_record(p, local_index, 1'b0));
+        else script_report[p].push_back(stream_record(p, local_index, 1'b1));
+      end
+    end
+  endtask
+
+  // Cycles from a cut of port 0 until the busy of its kind drops
+  task automatic measure_take_wait(logic commit, output longint wait_cycles);
+    int unsigned waited;
+    int unsigned popped_before;
+    longint cut_cycle;
+    string kind;
+
+    // Ports 1 to 7 are held until their FIFOs are full
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      bench_commit[p] = 1'b0;
+      bench_hold[p]   = 1'b1;
+    end
+    waited = 0;
+    do begin
+      @(posedge clk);
+      if (++waited > SETUP_CYCLES) fail("ports 1 to 7 not idle under their holds");
+    end while (!others_idle_held());
+    stream_others(STREAM_RECORDS);
+    waited = 0;
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      while (fifo_count[p] < INGEST_DEPTH - 1) begin
+        @(posedge clk);
+        if (++waited > SETUP_CYCLES) fail($sformatf("FIFO of port %0d not filled", p));
+      end
+    end
+
+    // Released together, their records fill every entry in a burst of reads. The banks stop as the
+    // last entry is taken, with its read in the request flop.
+    @(negedge clk);
+    for (int p = 1; p < NUM_PORTS; p++) bench_hold[p] = 1'b0;
+    waited = 0;
+    forever begin
+      @(posedge clk);
+      if (u_dut.u_ingest.alloc_take && u_dut.u_ingest.needs_read &&
+          u_dut.u_ingest.entry_count_q == ENTRY_COUNT_W'(ENTRIES - 1)) begin
+        ctx_stall = 1'b1;
+        break;
+      end
+      if (++waited > SETUP_CYCLES) fail("entries never filled");
+    end
+    repeat (2) @(posedge clk);
+    if (u_dut.u_ingest.entry_count_q != ENTRY_COUNT_W'(ENTRIES) || !u_dut.u_ingest.u_take.take_valid_q ||
+        !u_dut.u_ingest.u_take.pop_valid_q)
+      fail("entries and take stages not full at the stall");
+    for (int i = 0; i < int'(ENTRIES); i++) begin
+      if (u_dut.u_ingest.entry_port[i] == '0) fail("a record of port 0 in the entries");
+    end
+
+    // Port 0 takes records of distinct Alloc-IDs until its FIFO is full
+    for (int n = 0; n < int'(INGEST_DEPTH); n++) begin
+      int unsigned local_index;
+      local_index = STREAM_FIRST + stream_next[0] % STREAM_LOCALS;
+      stream_next[0]++;
+      if (n % 2 == 0) script_usage[0].push_back(stream_record(0, local_index, 1'b0));
+      else script_report[0].push_back(stream_record(0, local_index, 1'b1));
+    end
+    waited = 0;
+    while (fifo_count[0] != INGEST_DEPTH || script_usage[0].size() != 0 ||
+           script_report[0].size() != 0 || rpt_valid[0] || usg_valid[0]) begin
+      @(posedge clk);
+      if (++waited > SETUP_CYCLES) fail("FIFO of port 0 not filled");
+    end
+    repeat (2) @(posedge clk);
+    if (u_dut.u_ingest.u_take.take_port_q == '0 || u_dut.u_ingest.u_take.pop_port_q == '0 ||
+        u_dut.u_ingest.entry_count_q != ENTRY_COUNT_W'(ENTRIES))
+      fail("records of port 0 left the FIFO before the cut");
+
+    // The cut and the banks' restart show in the same cycle
+    bench_commit[0] = commit;
+    bench_hold[0] = 1'b1;
+    ctx_stall = 1'b0;
+    popped_before = popped[0];
+    do @(posedge clk); while (!hold_first[0]);
+    cut_cycle = cycle;
+    do @(posedge clk); while (held_busy[0]);
+    wait_cycles = cycle - cut_cycle;
+    kind = commit ? "commit" : "job";
+    if (hold_mark[0] - popped_before != INGEST_DEPTH || popped[0] != hold_mark[0])
+      fail($sformatf(
+           "cut of port 0 fenced %0d records and let out %0d",
+           hold_mark[0] - popped_before,
+           popped[0] - popped_before
+           ));
+    $display("tb_rpt: %s cut of port 0 with %0d records in its FIFO waited %0d cycles, bound %0d",
+             kind, INGEST_DEPTH, wait_cycles, TAKE_WAIT_BOUND);
+    if (wait_cycles > longint'(TAKE_WAIT_BOUND))
+      fail($sformatf("%s cut waited %0d cycles, bound %0d", kind, wait_cycles, TAKE_WAIT_BOUND));
+    release_port(0);
+  endtask
+
+  task automatic take_wait_test();
+    ctx_ready_rate = 100;
+    hit_ready_rate = 100;
+    offer_rate = 100;
+    hold_rate = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      stream_next[p] = 0;
+      for (int l = STREAM_FIRST; l < int'(STREAM_FIRST + STREAM_LOCALS); l++) begin
+        context_store[p][l].active = 1'b1;
+        context_store[p][l].reporting = 1'b1;
+        if (context_store[p][l].service == SVC_FIXED) context_store[p][l].service = SVC_BEST_EFFORT;
+        request_store[p][l].guard = 1'b0;
+        request_store[p][l].request = '0;
+        model_request[p][l] = request_store[p][l];
+      end
+    end
+
+    // Every buffer full
+    for (int p = 0; p < NUM_PORTS; p++) fill_buffer(p, HELD_ENTRIES + 8);
+    wait_quiet();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (u_dut.u_held.entry_valid[p] != '1) fail($sformatf("buffer of port %0d not full", p));
+    end
+
+    measure_take_wait(1'b0, take_waits[0]);
+    measure_take_wait(1'b1, take_waits[1]);
+    $display("tb_rpt: worst wait %0d cycles, bound %0d",
+             (take_waits[0] > take_waits[1]) ? take_waits[0] : take_waits[1], TAKE_WAIT_BOUND);
+    wait_quiet();
+    flush_buffers();
+    check_results("take wait");
+  endtask
+
   initial begin
     string test;
     if (!$value$plusargs("TEST=%s", test)) test = "tb_rpt";
@@ -1380,6 +1590,7 @@ module tb_rpt;
     hit_ready_rate = 100;
     bench_hold = '0;
     bench_commit = '0;
+    ctx_stall = 1'b0;
     holds_on_records = 0;
     bench_writing = '0;
     bench_look_valid = '0;
@@ -1418,6 +1629,7 @@ module tb_rpt;
     cfg.init_done <= 1'b1;
 
     if (test == "tb_rpt_scan_start") scan_start_test();
+    else if (test == "tb_rpt_take_wait") take_wait_test();
     else if (test == "tb_rpt") ingest_test();
     else fail($sformatf("no test %s", test));
     $display("TEST PASSED: %s", test);
