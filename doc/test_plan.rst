@@ -428,6 +428,21 @@ Each top-level test runs on seed 1, and a few also on seed 2.
        must be judged by the fixed context and dropped, so *L* + 1 holds no surplus. The same
        report taken in the next frame must give 3,000 bytes of surplus in *L* + 2, with one
        ``ERR_DROPPED``, worked by hand and compared with the model.
+   * - commit_after_burst
+     - All eight ports tick in the same cycle with sixteen activations or modifies due at their list
+       frame, and ``STAGE`` of every port is read in turn until it reaches 0. Four rounds alternate
+       quiet and burst. In a burst round every port is offered usage records and reports of 16
+       reporting Alloc-IDs from 48 cycles before the tick, so its input FIFO is full at the tick,
+       while its report buffer holds reports of 32 other Alloc-IDs, so every record of the burst is
+       applied by a read and a write of its word. The cycles from the tick to an empty shadow FIFO
+       must stay within 2,064 + 64 × *E* + (16 + *W*) × *C*, with *W* = ``COMMIT_RECORD_WAIT``
+       (128) in burst rounds and 0 in quiet ones. *C* comes from the order in which the levels reach
+       0, and a port that may have emptied either side of another between two reads takes the later
+       position. The test prints the cycles of every port and what the burst adds at each position
+       of the order, and the lists and the words read back after each commit follow the model. On
+       seeds 1 and 2 the last port empties at most 4,716 cycles after the tick in quiet rounds and
+       4,989 in burst rounds, and the burst adds 246 to 312 cycles at every position, so its
+       records delay the first commit and are not paid again by the later ones.
    * - node_service_stats
      - Fixed and non-reporting Alloc-IDs on four ports, served by the fixed pass every one to eight
        frames with report loops of 1 to 4 frames, and 28 watched Alloc-IDs whose statistics are read
