@@ -40,6 +40,7 @@ module sgn_sur
   // CLOCK GATE
   phase_e phase;
   logic   push_valid;
+  logic   grants_done;
   logic   passes_done;
   logic   gate_enable;
   logic   gated_clk;
@@ -214,8 +215,10 @@ module sgn_sur
       tier <= TIER_NA;
       overloaded_na <= 1'b0;
       tier_short <= '0;
+      grants_done <= 1'b0;
       passes_done <= 1'b0;
     end else begin
+      grants_done <= 1'b0;
       passes_done <= 1'b0;
 
       case (phase)
@@ -280,6 +283,7 @@ module sgn_sur
             tier <= TIER_BE;
           end else begin
             phase <= PHASE_WRITE_GO;
+            grants_done <= 1'b1;
           end
         end
 
@@ -290,6 +294,7 @@ module sgn_sur
               tier  <= TIER_BE;
             end else begin
               phase <= PHASE_WRITE_GO;
+              grants_done <= 1'b1;
             end
           end
         end
@@ -312,6 +317,9 @@ module sgn_sur
     end
   end
 
+  // Every pass has its answers when it ends, so the ledger is final as the write-back starts, and
+  // the seal runs beside it.
+  assign job.grants_done = grants_done && rst_n;
   assign job.passes_done = passes_done && rst_n;
 
   // The ledger has answered every earlier request when a tier starts, so its used bytes are final.

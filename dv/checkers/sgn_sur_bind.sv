@@ -3,6 +3,7 @@ bind sgn_sur sgn_sur_chk u_sur_chk (
     .rst_n(rst_n),
     .job_start(job.start),
     .colorless_done(job.colorless_done),
+    .grants_done(job.grants_done),
     .passes_done(job.passes_done),
     .idle(phase == PHASE_IDLE),
     .collecting(phase == PHASE_COLLECT),

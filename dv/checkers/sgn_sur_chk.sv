@@ -9,6 +9,7 @@ module sgn_sur_chk
     // JOB
     input logic job_start,
     input logic colorless_done,
+    input logic grants_done,
     input logic passes_done,
     input logic idle,
     input logic collecting,
@@ -72,6 +73,7 @@ module sgn_sur_chk
   // surplus passes are counted.
   logic job_open;
   logic colorless_seen;
+  logic grants_seen;
   logic alloc_accept;
   logic [UNANSWERED_W-1:0] outstanding;  // sent to the ledger, not answered
 
@@ -81,15 +83,18 @@ module sgn_sur_chk
     if (!rst_n) begin
       job_open <= 1'b0;
       colorless_seen <= 1'b0;
+      grants_seen <= 1'b0;
       outstanding <= '0;
     end else begin
       if (job_start) begin
         job_open <= 1'b1;
         colorless_seen <= 1'b0;
+        grants_seen <= 1'b0;
       end else if (passes_done) begin
         job_open <= 1'b0;
       end
       if (colorless_done && job_open) colorless_seen <= 1'b1;
+      if (grants_done) grants_seen <= 1'b1;
       outstanding <= outstanding + UNANSWERED_W'(alloc_accept) -
           UNANSWERED_W'(alloc_rsp_valid && passing);
     end
@@ -128,9 +133,21 @@ module sgn_sur_chk
   start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !job_open && idle);
 
+  // The seal starts on grants_done, so no request may follow it until the next job.
+  grants_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grants_done |-> job_open && colorless_seen && !grants_seen && !job_start);
+
+  grants_after_answers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grants_done |-> outstanding == '0 && !alloc_req_valid);
+
+  no_request_after_grants :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_req_valid |-> !grants_seen);
+
   done_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-    passes_done |-> job_open && colorless_seen && !job_start);
+    passes_done |-> job_open && colorless_seen && !job_start && (grants_seen || grants_done));
 
   done_after_everything :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -208,6 +225,6 @@ module sgn_sur_chk
   // CLOCK GATE
   work_clocked :
   assert property (@(posedge clk) disable iff (!rst_n)
-    job_start || visit_valid || colorless_done || passing || passes_done |-> clock_enable);
+    job_start || visit_valid || colorless_done || passing || grants_done || passes_done |-> clock_enable);
 
 endmodule

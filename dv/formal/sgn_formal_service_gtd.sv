@@ -117,6 +117,7 @@ module sgn_formal_service_gtd
   assign job.late = job_late;
   assign job.windows_done = job_running && fixed_seen && !windows_sent && windows_offer;
   assign job.colorless_done = 1'b0;
+  assign job.grants_done = 1'b0;
   assign job.passes_done = 1'b0;
   assign job.sealed = 1'b0;
   assign job.buffer_free = '1;

@@ -105,6 +105,9 @@ module tb_sur;
   ctx_answer_t ctx_answers[$];
   longint surplus_started;
   longint surplus_cycles;
+  bit grants_seen;  // grants_done of the running job has come
+  longint grants_cycle;
+  longint write_cycles;  // grants_done to passes_done
   longint last_due;
 
   // Images kept by the responders
@@ -123,6 +126,7 @@ module tb_sur;
   longint writes_checked;
   longint inserts_checked;
   longint bit_ops;
+  longint grants_checked;
   longint overload_jobs[2];
   longint leftover_bytes;
   longint leftover_jobs;
@@ -145,6 +149,7 @@ module tb_sur;
     inserts_due.delete();
     phase = 0;
     plan = null;
+    grants_seen = 0;
   endtask
 
   function automatic string request_text(int unsigned local_index, int unsigned onu, int unsigned profile,
@@ -172,6 +177,8 @@ module tb_sur;
                        request_index, seen, alloc.kind,
                        request_text(expected.local_index, expected.onu, expected.profile, expected.bytes,
                                     expected.report, 0)));
+      if (grants_seen)
+        fail($sformatf("port %0d frame %0d: request after grants_done (%s)", job_port, job_frame, seen));
       request_index++;
       requests_checked++;
       answer.granted = live.request(make_request(alloc.local_index, alloc.onu_id, alloc.profile, alloc.bytes,
@@ -325,10 +332,29 @@ module tb_sur;
     bit_ops++;
   endtask
 
+  // The seal starts on grants_done, so every request of the job must have been answered by then.
+  task automatic check_grants();
+    if (job.grants_done !== 1'b1) return;
+    if (phase != 2) fail($sformatf("grants_done in phase %0d", phase));
+    if (grants_seen) fail($sformatf("port %0d frame %0d: grants_done twice", job_port, job_frame));
+    if (alloc.req_valid === 1'b1)
+      fail($sformatf("port %0d frame %0d: request beside grants_done", job_port, job_frame));
+    if (request_index != plan.requests.size())
+      fail($sformatf("port %0d frame %0d: grants done after %0d of %0d requests", job_port, job_frame, request_index,
+                     plan.requests.size()));
+    if (answers.size() != 0) fail($sformatf("port %0d frame %0d: grants done with %0d answers still to come",
+                                            job_port, job_frame, answers.size()));
+    grants_seen = 1;
+    grants_cycle = cycle;
+    grants_checked++;
+  endtask
+
   task automatic check_done();
     if (job.passes_done !== 1'b1) return;
     if (phase != 2) fail($sformatf("passes_done in phase %0d", phase));
+    if (!grants_seen) fail($sformatf("port %0d frame %0d: passes_done before grants_done", job_port, job_frame));
     surplus_cycles = cycle - surplus_started;
+    write_cycles = cycle - grants_cycle;
     if (request_index != plan.requests.size())
       fail($sformatf("port %0d frame %0d: passes done after %0d of %0d requests", job_port, job_frame, request_index,
                      plan.requests.size()));
@@ -351,6 +377,7 @@ module tb_sur;
   task automatic check_edge();
     if (rst_n !== 1'b1) begin
       if (alloc.req_valid === 1'b1) fail("allocation request in reset");
+      if (job.grants_done === 1'b1) fail("grants_done in reset");
       if (job.passes_done === 1'b1) fail("passes_done in reset");
       alloc.rsp_valid <= 1'b0;
       ctx.rsp_valid <= 1'b0;
@@ -360,6 +387,7 @@ module tb_sur;
     check_ctx();
     check_insert();
     check_bits();
+    check_grants();
     check_done();
   endtask
 
@@ -495,6 +523,7 @@ module tb_sur;
     write_index = 0;
     last_due = 0;
     inserts_due.delete();
+    grants_seen = 0;
     phase = 1;
     job.start <= 1'b1;
     job.active <= 1'b1;
@@ -1038,6 +1067,8 @@ module tb_sur;
       run_job(3, visits, fixed_grants, colorless_grants, 0, cycles_taken);
       $display("tb_sur: %0d contenders, %s: %0d cycles from colorless_done to passes_done, %0d requests, budget %0d",
                visits.size(), names[kind], cycles_taken, plan.requests.size(), SURPLUS_BUDGET);
+      $display("tb_sur: %0d contenders, %s: write-back %0d cycles from grants_done to passes_done", visits.size(),
+               names[kind], write_cycles);
       if (cycles_taken > most_cycles) most_cycles = cycles_taken;
     end
     if (most_cycles > SURPLUS_BUDGET)
@@ -1117,6 +1148,8 @@ module tb_sur;
     writes_checked = 0;
     inserts_checked = 0;
     bit_ops = 0;
+    grants_checked = 0;
+    grants_seen = 0;
     overload_jobs = '{0, 0};
     leftover_bytes = 0;
     leftover_jobs = 0;
@@ -1161,6 +1194,7 @@ module tb_sur;
     if (leftover_jobs == 0) fail("no job gave bytes in the leftover pass");
     $display("tb_sur: %0d jobs, %0d requests, %0d write-backs, %0d SImin inserts, %0d bitmap operations checked",
              jobs_run, requests_checked, writes_checked, inserts_checked, bit_ops);
+    $display("tb_sur: grants_done checked in %0d jobs, once each, after the last answer", grants_checked);
     $display("tb_sur: overload in %0d non-assured and %0d best-effort tiers, %0d leftover bytes in %0d jobs",
              overload_jobs[0], overload_jobs[1], leftover_bytes, leftover_jobs);
     $display("tb_sur: surplus phase of 512 contenders at most %0d cycles, budget %0d", most_cycles, SURPLUS_BUDGET);
