@@ -24,10 +24,13 @@ module sgn_grant
     PHASE_OPEN  = 3'd1,  // requests taken
     PHASE_DRAIN = 3'd2,  // last requests still in the ledger pipeline
     PHASE_SEAL  = 3'd3,
-    PHASE_DONE  = 3'd4   // list published, sealed pulse
+    PHASE_LAID  = 3'd4,  // list laid out, write-back of the passes still running
+    PHASE_DONE  = 3'd5   // list published, sealed pulse
   } phase_e;
 
   phase_e phase;
+  logic passes_seen;  // passes_done of the running job has come
+  logic passes_over;
   logic job_start;
   logic seal_start;
   logic seal_done;
@@ -90,9 +93,17 @@ module sgn_grant
   list_word_t stream_word;
 
   // PHASE
-  // The phase runs on the free clock because the clock enable is built from it.
-  assign job_start  = job.start && phase == PHASE_IDLE;
-  assign seal_start = phase == PHASE_DRAIN && drained;
+  // The phase runs on the free clock because the clock enable is built from it. The seal starts
+  // once the passes have their last answer and runs beside the write-back, which can end before,
+  // with or after it. The list is published when both are over.
+  assign job_start   = job.start && phase == PHASE_IDLE;
+  assign seal_start  = phase == PHASE_DRAIN && drained;
+  assign passes_over = passes_seen || job.passes_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_start) passes_seen <= 1'b0;
+    else if (job.passes_done) passes_seen <= 1'b1;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -100,9 +111,10 @@ module sgn_grant
     end else begin
       unique case (phase)
         PHASE_IDLE:  if (job.start) phase <= PHASE_OPEN;
-        PHASE_OPEN:  if (job.passes_done) phase <= PHASE_DRAIN;
+        PHASE_OPEN:  if (job.grants_done) phase <= PHASE_DRAIN;
         PHASE_DRAIN: if (drained) phase <= PHASE_SEAL;
-        PHASE_SEAL:  if (seal_done) phase <= PHASE_DONE;
+        PHASE_SEAL:  if (seal_done) phase <= passes_over ? PHASE_DONE : PHASE_LAID;
+        PHASE_LAID:  if (passes_over) phase <= PHASE_DONE;
         PHASE_DONE:  phase <= PHASE_IDLE;
         /* verilator coverage_off */  // unreachable, the state is reset and loaded with named states only
         default:     phase <= PHASE_IDLE;

@@ -3,6 +3,7 @@ bind sgn_grant sgn_grant_chk u_grant_chk (
     .rst_n          (rst_n),
     .port_cfg       (cfg.port_cfg),
     .job_start      (job.start),
+    .job_grants_done(job.grants_done),
     .job_passes_done(job.passes_done),
     .job_sealed     (job.sealed),
     .job_port       (job.port),

@@ -10,6 +10,7 @@ module sgn_grant_chk
 
     // JOB
     input logic               job_start,
+    input logic               job_grants_done,
     input logic               job_passes_done,
     input logic               job_sealed,
     input logic [ PORT_W-1:0] job_port,
@@ -97,8 +98,38 @@ module sgn_grant_chk
   start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) job_start |-> idle);
 
-  passes_done_when_open :
-  assert property (@(posedge clk) disable iff (!rst_n) job_passes_done |-> open);
+  // HAND-OVER
+  // The seal starts on grants_done and the list is published once passes_done has come too, in
+  // whichever order the seal and the write-back end.
+  logic job_open;
+  logic grants_seen;
+  logic passes_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_open    <= 1'b0;
+      grants_seen <= 1'b0;
+      passes_seen <= 1'b0;
+    end else if (job_start && idle) begin
+      job_open    <= 1'b1;
+      grants_seen <= 1'b0;
+      passes_seen <= 1'b0;
+    end else begin
+      if (job_sealed) job_open <= 1'b0;
+      if (job_grants_done) grants_seen <= 1'b1;
+      if (job_passes_done) passes_seen <= 1'b1;
+    end
+  end
+
+  grants_done_when_open :
+  assert property (@(posedge clk) disable iff (!rst_n) job_grants_done |-> open && !grants_seen);
+
+  passes_done_after_grants :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_passes_done |-> job_open && (grants_seen || job_grants_done) && !passes_seen && !job_sealed);
+
+  sealed_after_both :
+  assert property (@(posedge clk) disable iff (!rst_n) job_sealed |-> job_open && grants_seen && passes_seen);
 
   sealed_once :
   assert property (@(posedge clk) disable iff (!rst_n) job_sealed |=> !job_sealed);

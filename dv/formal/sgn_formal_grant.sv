@@ -8,6 +8,7 @@ module sgn_formal_grant
     input logic [   PORT_W-1:0] job_port,
     input logic [  FRAME_W-1:0] job_frame,
     input logic                 job_late,
+    input logic                 grants_offer,
     input logic                 passes_offer,
     input logic                 request_offer,
     input logic [  LOCAL_W-1:0] request_local,
@@ -65,19 +66,24 @@ module sgn_formal_grant
   assign cfg.ranging_restart = '0;
 
   // JOBS
-  // One job at a time, as the sequencer runs them. A job ends its passes at any cycle after its start.
+  // One job at a time, as the sequencer runs them. A job ends its requests at any cycle after its
+  // start, and its write-back in that cycle or any later one, before, during or after the seal.
   logic job_running;
+  logic grants_sent;
   logic passes_sent;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_running <= 1'b0;
+      grants_sent <= 1'b0;
       passes_sent <= 1'b0;
     end else if (job.start) begin
       job_running <= 1'b1;
+      grants_sent <= 1'b0;
       passes_sent <= 1'b0;
     end else begin
       if (job.sealed) job_running <= 1'b0;
+      if (job.grants_done) grants_sent <= 1'b1;
       if (job.passes_done) passes_sent <= 1'b1;
     end
   end
@@ -87,7 +93,9 @@ module sgn_formal_grant
   assign job.port = job_port;
   assign job.list_frame = job_frame;
   assign job.late = job_late;
-  assign job.passes_done = job_running && !passes_sent && !job.start && passes_offer && !alloc.req_valid;
+  assign job.grants_done = job_running && !grants_sent && !job.start && grants_offer && !alloc.req_valid;
+  assign job.passes_done = job_running && (grants_sent || job.grants_done) && !passes_sent && !job.start
+      && passes_offer;
   assign job.fixed_done = 1'b0;
   assign job.windows_done = 1'b0;
   assign job.demand_done = 1'b0;
@@ -114,7 +122,7 @@ module sgn_formal_grant
     held_whole   <= alloc.whole;
   end
 
-  assign alloc.req_valid = rst_n && (request_hold || (request_offer && job_running && !passes_sent));
+  assign alloc.req_valid = rst_n && (request_hold || (request_offer && job_running && !grants_sent));
   assign alloc.kind = REC_DATA;
   assign alloc.local_index = request_hold ? held_local : request_local;
   assign alloc.onu_id = request_hold ? held_onu : request_onu;

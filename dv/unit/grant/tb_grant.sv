@@ -13,6 +13,15 @@ module tb_grant;
   localparam int unsigned SEAL_BUDGET = 560;  // seal share of the job budget at 512 records
   localparam int unsigned LEDGER_FLOPS = 96;  // Alloc-IDs and bursts of a job that touch no ledger RAM
   localparam int unsigned LANES = 4;  // records per list-buffer word
+  localparam int unsigned LATE_GAP = 64;  // cycles from the seal's end that count as long after it
+
+  // Where the write-back of a job ends against its seal
+  typedef enum int unsigned {
+    PASSES_WITH_GRANTS,  // in the cycle of grants_done
+    PASSES_RANDOM,  // a random number of cycles after grants_done, up to about the seal's length
+    PASSES_AT_SEAL_END,  // in the last cycle of the seal
+    PASSES_LATE  // LATE_GAP cycles or more after the seal
+  } passes_mode_e;
 
   typedef sgn_grant_model::request_t request_t;
 
@@ -64,6 +73,11 @@ module tb_grant;
   assign cfg.port_cfg = port_cfg;
   assign cfg.init_done = 1'b1;
 
+  // The write-back end is pulsed by the job task, or it rides on the last cycle of the seal.
+  logic passes_pulse;
+  bit passes_on_seal_end;
+  assign job.passes_done = passes_pulse || (passes_on_seal_end && u_dut.seal_done === 1'b1);
+
   // Interface signals that sgn_grant leaves unread
   logic unused_signals;
   assign unused_signals = &{1'b0, cfg.init_done};
@@ -92,6 +106,9 @@ module tb_grant;
   expected_list sealing;  // list of the running job, handed to its stream at the seal
   expected_list lists[NUM_PORTS][$];
   int unsigned beat_index[NUM_PORTS];
+  longint grants_at;  // cycles of the running job's hand-over pulses and of its seal's end, -1 until seen
+  longint passes_at;
+  longint seal_end_at;
   int unsigned held[NUM_PORTS];  // sealed lists not yet streamed out
   bit running;
   int unsigned running_port;
@@ -112,6 +129,10 @@ module tb_grant;
   longint windows_sent;
   longint windows_granted;
   longint ledger_checks;
+  longint passes_before;  // write-back ends against the seal, as seen
+  longint passes_with;
+  longint passes_after;
+  longint passes_long_after;
   int unsigned most_records;
   int unsigned seal_of_512;
   int unsigned granule_jobs[MAX_GRANULE_LOG+1];
@@ -171,6 +192,9 @@ module tb_grant;
       answers.delete();
       running = 0;
       sealing = null;
+      grants_at = -1;
+      passes_at = -1;
+      seal_end_at = -1;
       for (int port = 0; port < NUM_PORTS; port++) begin
         lists[port].delete();
         beat_index[port] = 0;
@@ -198,9 +222,34 @@ module tb_grant;
                          held[port]));
       end
 
+      // Hand-over. The list must be published in the cycle after the later of the seal's end and
+      // passes_done.
+      if (job.grants_done === 1'b1) begin
+        if (!running || grants_at >= 0) fail("grants_done outside a job or twice");
+        grants_at = cycle;
+      end
+      if (u_dut.seal_done === 1'b1) begin
+        if (grants_at < 0 || seal_end_at >= 0) fail("seal ended before grants_done or twice");
+        seal_end_at = cycle;
+      end
+      if (job.passes_done === 1'b1) begin
+        if (grants_at < 0 || passes_at >= 0) fail("passes_done before grants_done or twice");
+        passes_at = cycle;
+        if (seal_end_at < 0) passes_before++;
+        else if (seal_end_at == cycle) passes_with++;
+        else passes_after++;
+        if (seal_end_at >= 0 && cycle - seal_end_at >= LATE_GAP) passes_long_after++;
+      end
+
       // Seal
       if (job.sealed === 1'b1) begin
         if (!running || sealing == null) fail("sealed with no seal asked for");
+        if (passes_at < 0 || seal_end_at < 0)
+          fail($sformatf("sealed with the seal %0s and the write-back %0s", seal_end_at < 0 ? "running" : "over",
+                         passes_at < 0 ? "running" : "over"));
+        else if (cycle != ((passes_at > seal_end_at) ? passes_at : seal_end_at) + 1)
+          fail($sformatf("sealed at cycle %0d, seal ended at %0d and passes_done came at %0d", cycle, seal_end_at,
+                         passes_at));
         sealing.late = job.late;
         lists[running_port].push_back(sealing);
         held[running_port]++;
@@ -272,7 +321,9 @@ module tb_grant;
   task automatic idle_job();
     job.start <= 1'b0;
     job.active <= 1'b0;
-    job.passes_done <= 1'b0;
+    job.grants_done <= 1'b0;
+    passes_pulse <= 1'b0;
+    passes_on_seal_end = 0;
     job.late <= 1'($urandom);
     job.port <= PORT_W'($urandom);
     job.list_frame <= FRAME_W'($urandom);
@@ -341,15 +392,22 @@ module tb_grant;
     end
   endtask
 
-  // A whole job: start, requests, passes done, seal. The expected list goes to the stream at the seal.
-  // The late level changes during the seal when late_flip is set, and the seal takes the level it sees.
+  // A whole job: start, requests, grants done, seal, with the write-back ending at a random point against
+  // the seal. The expected list goes to the stream at the seal. The late level changes during the seal when
+  // late_flip is set, and the seal takes the level it sees. The seal's cycles run from grants_done to the
+  // sealed pulse that its end alone would give.
   task automatic run_job(int unsigned port, request_t items[$], int unsigned gap_percent, bit late, bit late_flip,
                          output int unsigned seal_cycles, input bit wait_free = 1);
     int unsigned epoch;
     int unsigned waited;
     int unsigned flip_at;
+    int unsigned pulse_at;
+    int unsigned late_gap;
     int unsigned end_byte;
     bit taken;
+    bit pulse;
+    bit pulsed;
+    passes_mode_e passes_mode;
     expected_list list;
 
     epoch = reset_epoch;
@@ -360,6 +418,9 @@ module tb_grant;
     // Start
     model.start(port, port_cfg[port]);
     seen_answers.delete();
+    grants_at = -1;
+    passes_at = -1;
+    seal_end_at = -1;
     job.start <= 1'b1;
     job.active <= 1'b1;
     job.port <= PORT_W'(port);
@@ -401,23 +462,40 @@ module tb_grant;
                port, items.size(), list.records.size(), model.used, model.capacity, 1 << model.granule_log);
     granule_jobs[model.granule_log]++;
 
-    // Passes done, then the seal
+    // Grants done, then the seal beside the write-back
+    passes_mode = passes_mode_e'($urandom_range(PASSES_LATE));
     wait_edges($urandom_range(3));
     if (aborted(epoch)) return;
     sealing = list;
-    job.passes_done <= 1'b1;
+    job.grants_done <= 1'b1;
+    passes_pulse <= passes_mode == PASSES_WITH_GRANTS;
     @(posedge clk);
     if (aborted(epoch)) return;
-    job.passes_done <= 1'b0;
+    job.grants_done <= 1'b0;
+    passes_on_seal_end = passes_mode == PASSES_AT_SEAL_END;
     flip_at = late_flip ? $urandom_range(2 * list.records.size() + 4) : 0;
+    pulse_at = $urandom_range(list.records.size() + 8);
+    late_gap = $urandom_range(4 * LATE_GAP, LATE_GAP);
+    pulsed = 0;
     waited = 0;
     while (job.sealed !== 1'b1) begin
       if (late_flip && waited == flip_at) job.late <= !late;
+      pulse = 0;
+      if (passes_mode == PASSES_RANDOM) begin
+        pulse = waited == pulse_at;
+      end else if (passes_mode == PASSES_LATE && seal_end_at >= 0 && !pulsed) begin
+        pulse = late_gap == 0;
+        if (late_gap > 0) late_gap--;
+      end
+      if (pulse) pulsed = 1;
+      passes_pulse <= pulse;
       @(posedge clk);
       if (aborted(epoch)) return;
-      seal_cycles++;
       if (++waited > WAIT_LIMIT) fail($sformatf("port %0d: seal never ends", port));
     end
+    passes_pulse <= 1'b0;
+    passes_on_seal_end = 0;
+    seal_cycles = int'(seal_end_at + 1 - grants_at);
     job.active <= 1'b0;
     job.late <= 1'($urandom);
     jobs_run++;
@@ -991,6 +1069,10 @@ module tb_grant;
     windows_granted = 0;
     ledger_checks = 0;
     most_records = 0;
+    passes_before = 0;
+    passes_with = 0;
+    passes_after = 0;
+    passes_long_after = 0;
     seal_of_512 = 0;
     ledger_ram_cycles = 0;
     list_ram_cycles = 0;
@@ -1025,6 +1107,10 @@ module tb_grant;
     phase_reset();
 
     foreach (granule_jobs[g]) if (granule_jobs[g] == 0) fail($sformatf("no job ran with granule log %0d", g));
+    $display("tb_grant: passes_done before the seal ended in %0d jobs, with its end in %0d, after it in %0d (%0d of them %0d cycles or more after)",
+             passes_before, passes_with, passes_after, passes_long_after, LATE_GAP);
+    if (passes_before == 0 || passes_with == 0 || passes_long_after == 0)
+      fail("passes_done not seen before, with and long after the end of the seal");
     if (most_records != MAX_RECORDS) fail($sformatf("largest list had %0d records", most_records));
     $display("tb_grant: %0d jobs, %0d requests (%0d granted, %0d partial, %0d polls), %0d stall cycles", jobs_run,
              requests_sent, granted_count, partial_count, poll_count, request_stalls);
