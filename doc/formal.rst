@@ -490,8 +490,10 @@ Calendar
 Burst builder
 ^^^^^^^^^^^^^
 
-* One job runs at a time, as the sequencer runs them, and its passes end at any cycle after its
-  start. Only data requests are sent, and the serial-number and ranging windows are off.
+* One job runs at a time, as the sequencer runs them. Its requests end (``grants_done``) at any
+  cycle after its start with none waiting, and its write-back ends (``passes_done``) in that cycle
+  or any later one, so before, with or after the seal. Only data requests are sent, and the
+  serial-number and ranging windows are off.
 * The ONU-ID of a request is below ``NUM_ONUS``, which at the small build takes in every 10-bit value.
 * Reduction: the ``ledger`` task keeps requests below 2^10 bytes and leaves the capacity free.
 * Reduction: the service tasks (``FIXED_FRAME``) fix the capacity at 500 bytes and keep requests

@@ -766,8 +766,10 @@ A job builds the list of one port for list frame *L*. It runs these phases one a
 4. the colorless pass,
 5. surplus, non-assured tier then best-effort tier,
 6. the leftover pass,
-7. write-back of request words and bitmaps,
-8. the seal.
+7. write-back of request words and bitmaps, with the seal beside it.
+
+The seal starts once the ledger has answered the job's last request, and it runs beside the
+write-back, which asks the ledger nothing. The list is sealed, and the job ends, when both are over.
 
 Each phase asks the capacity ledger for allocations one at a time, and the ledger's answer is final.
 The list depends only on the sequence of requests, which this section defines. The bitmaps are
@@ -979,8 +981,13 @@ of first appearance. Each adds the overhead of its burst profile to the offset, 
 Alloc-IDs in order of first appearance gives one record with ``start`` at the offset, ``size`` the
 accumulated size, ``profile`` the burst profile and ``report`` the flagged bit. The record adds its
 size and, when flagged, ``REPORT_BYTES`` to the offset. The final offset equals *U*, so bursts
-never overlap and the list never exceeds ``CAPACITY``. The list goes into a free buffer of the
-port and streams out.
+never overlap and the list never exceeds ``CAPACITY``.
+
+The seal reads only the ledger, which no request changes once the job's last one has been
+answered. It therefore starts then and runs beside the write-back. The list goes into a free buffer
+of the port, and it counts as sealed and streams out only when the write-back is over too. Records
+of the port thus wait in its FIFO until every request word of the job has been written, and
+``JOB_CYCLES`` ends at the later of the two.
 
 Reports, usage and outstanding bytes
 ------------------------------------

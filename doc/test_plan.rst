@@ -64,8 +64,11 @@ Each unit testbench runs on seeds 1 and 2.
    * - tb_grant
      - Ledger answers, the seal and the grant streams against the list model, for every granule,
        a list of 512 records sealed within the seal budget, random jobs with stream backpressure,
-       and reset. Built at the small build, the bench runs ``tb_grant_small`` instead: two jobs
-       whose ONU-IDs share their low three or nine bits (8, 9 and 1, then 1, 1023 and 513), with
+       and reset. Each job ends its write-back (``passes_done``) with ``grants_done``, at a random
+       cycle after it, in the last cycle of the seal or 64 to 256 cycles after the seal, and the
+       list must be published in the cycle after the later of the seal's end and ``passes_done``.
+       Built at the small build, the bench runs ``tb_grant_small`` instead: two jobs whose
+       ONU-IDs share their low three or nine bits (8, 9 and 1, then 1, 1023 and 513), with
        the records worked by hand, each ONU in its own burst.
    * - tb_rpt
      - Report and usage ingest against a reference of the ingest rules, with backpressure, holds,
@@ -80,7 +83,9 @@ Each unit testbench runs on seeds 1 and 2.
    * - tb_sur
      - Water-fill, final and leftover passes and the write-back against an independent water-fill
        model, ties, lists that run out of records, a late ledger state, a surplus phase of 512
-       contenders within its 2,000-cycle budget, and reset.
+       contenders within its 2,000-cycle budget, and reset. ``grants_done`` must come once per job,
+       after the last answer of the job's requests and ahead of ``passes_done``, with no request
+       after it.
    * - tb_act
      - Window timers, granted and deferred windows, ``ERR_WINDOW`` after a period of deferral,
        restarts by register writes, saturated job counters, and reset.
