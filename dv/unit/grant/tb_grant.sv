@@ -238,7 +238,7 @@ module tb_grant;
         if (seal_end_at < 0) passes_before++;
         else if (seal_end_at == cycle) passes_with++;
         else passes_after++;
-        if (seal_end_at >= 0 && cycle - seal_end_at >= LATE_GAP) passes_long_after++;
+        if (seal_end_at >= 0 && cycle - seal_end_at >= longint'(LATE_GAP)) passes_long_after++;
       end
 
       // Seal
