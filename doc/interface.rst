@@ -204,6 +204,11 @@ until the commit is done, and the commit makes its first access only once every 
 before it has been applied. A commit that runs while the port's job is queued waits only for the
 records taken before that job's cutoff.
 
+While a port's job or commit waits for its records, the port's records are taken ahead of those of
+every other port. At most one job and one commit wait at a time, so such a wait covers the records
+already in flight and the FIFOs of two ports, 43 records of a read and a write each. It lasts at
+most 98 cycles while the context banks of those records are free.
+
 Register map
 ------------
 
@@ -574,7 +579,7 @@ deactivation list frame or after it, even with a report or a calendar event pend
 **When the FIFO has room.** The commit removes each entry from the FIFO as it applies it, so a
 command staged while the commit runs can still find the FIFO full. ``STAGE`` shows the level at
 every moment. The commit of a tick starts once the port's previous job has sealed, the port has no
-insert pending and the records taken before the tick have been applied. It then waits for the commit
+insert pending and the records taken before the commit starts have been applied. It then waits for the commit
 or walk in progress, if any, and for the commits of other ports that are ready when the calendar is
 free and come first in round-robin order, starting from the port after the last one served. No walk
 is started while a commit is ready, so a commit waits for at most one walk. These bounds hold:
@@ -586,8 +591,9 @@ is started while a commit is ready, so a commit waits for at most one walk. Thes
 
 When the port's previous job has sealed and linked its inserts before the tick and no port has a
 catch-up walk pending, the entries due at *L* have therefore left the FIFO within
-2,064 + 64 × *E* + 16 × *C* cycles of the tick, where *C* counts the commits served up to the
-port's own and *E* their entries. With 16 entries due on every port that is 10,384 cycles.
+2,064 + 64 × *E* + 114 × *C* cycles of the tick, where *C* counts the commits served up to the
+port's own and *E* their entries. Each commit served adds 16 cycles and at most 98 cycles of its
+wait for records. With 16 entries due on every port that is 11,168 cycles.
 Software that stages for a port sooner after its tick reads ``STAGE`` first.
 
 Calendar
@@ -768,8 +774,9 @@ A job builds the list of one port for list frame *L*. It runs these phases one a
 6. the leftover pass,
 7. write-back of request words and bitmaps, with the seal beside it.
 
-The seal starts once the ledger has answered the job's last request, and it runs beside the
-write-back, which asks the ledger nothing. The list is sealed, and the job ends, when both are over.
+The seal reads only the ledger, which no request changes once the job's last one has been
+answered, and the write-back asks the ledger nothing. The seal therefore starts then and runs beside
+the write-back. The list is sealed, and the job ends, when both are over.
 
 Each phase asks the capacity ledger for allocations one at a time, and the ledger's answer is final.
 The list depends only on the sequence of requests, which this section defines. The bitmaps are
@@ -981,13 +988,10 @@ of first appearance. Each adds the overhead of its burst profile to the offset, 
 Alloc-IDs in order of first appearance gives one record with ``start`` at the offset, ``size`` the
 accumulated size, ``profile`` the burst profile and ``report`` the flagged bit. The record adds its
 size and, when flagged, ``REPORT_BYTES`` to the offset. The final offset equals *U*, so bursts
-never overlap and the list never exceeds ``CAPACITY``.
-
-The seal reads only the ledger, which no request changes once the job's last one has been
-answered. It therefore starts then and runs beside the write-back. The list goes into a free buffer
-of the port, and it counts as sealed and streams out only when the write-back is over too. Records
-of the port thus wait in its FIFO until every request word of the job has been written, and
-``JOB_CYCLES`` ends at the later of the two.
+never overlap and the list never exceeds ``CAPACITY``. The list goes into a free buffer of the
+port. It counts as sealed, and streams out, only once the write-back is over too, so records of the
+port wait in its FIFO until every request word of the job has been written, and ``JOB_CYCLES`` ends
+at the later of the two.
 
 Reports, usage and outstanding bytes
 ------------------------------------

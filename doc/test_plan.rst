@@ -443,8 +443,8 @@ Each top-level test runs on seed 1, and a few also on seed 2.
        reporting Alloc-IDs from 48 cycles before the tick, so its input FIFO is full at the tick,
        while its report buffer holds reports of 32 other Alloc-IDs, so every record of the burst is
        applied by a read and a write of its word. The cycles from the tick to an empty shadow FIFO
-       must stay within 2,064 + 64 × *E* + (16 + *W*) × *C*, with *W* = ``COMMIT_RECORD_WAIT``
-       (128) in burst rounds and 0 in quiet ones. *C* comes from the order in which the levels reach
+       must stay within 2,064 + 64 × *E* + (16 + *W*) × *C*, with *W* = 98 in burst rounds, the
+       specification's wait for records, and 0 in quiet ones. *C* comes from the order in which the levels reach
        0, and a port that may have emptied either side of another between two reads takes the later
        position. The test prints the cycles of every port and what the burst adds at each position
        of the order, and the lists and the words read back after each commit follow the model. On

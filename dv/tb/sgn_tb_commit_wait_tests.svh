@@ -12,7 +12,7 @@
 // order in which the levels reach 0. Ports that may have emptied in either order between two reads are
 // both given the later position, so C is never below the true count.
 class sgn_test_commit_after_burst extends sgn_buffer_test;
-  localparam int unsigned COMMIT_RECORD_WAIT = 128;  // cycles per commit served, until the specification sets it
+  localparam int unsigned COMMIT_RECORD_WAIT = 98;  // cycles per commit served
   localparam int unsigned WALK_CYCLES = 2_064;
   localparam int unsigned ENTRY_CYCLES = 64;
   localparam int unsigned COMMIT_CYCLES = 16;
