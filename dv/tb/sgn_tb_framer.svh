@@ -11,6 +11,12 @@ typedef struct {
   longint unsigned cycle;
 } taken_record_t;
 
+// TIMED RECORD
+typedef struct {
+  ingest_record_t record;
+  longint unsigned from;  // first edge at which the block sees it offered
+} timed_record_t;
+
 // FRAMER
 class sgn_framer;
   int unsigned port;
@@ -38,6 +44,8 @@ class sgn_framer;
   bit ready_now;
   sgn_grant_list current;
   int unsigned lists_received;
+  sgn_grant_list last_list;
+  event list_done;
   bit holding;
   bit [GRANT_TDATA_W-1:0] held_data;
   bit held_last;
@@ -83,6 +91,17 @@ class sgn_framer;
   bit keep_taken;  // log every record taken with its cycle
   taken_record_t taken_log[$];
 
+  // TIMED RECORDS
+  // The test's own, each held until its edge and then offered ahead of every other record of its stream,
+  // ungated and in the order given.
+  timed_record_t timed_usage[$];
+  timed_record_t timed_reports[$];
+  bit usage_timed;
+  bit report_timed;
+  bit keep_refused;  // log the edges where an offered record was not taken
+  longint unsigned usage_refused[$];
+  longint unsigned reports_refused[$];
+
   // RECORDS PER JOB
   // Alloc-IDs of this port with records taken between two cutoffs, in order of their first record, keyed by
   // the list whose job takes them in.
@@ -120,6 +139,10 @@ class sgn_framer;
     report_queue.delete();
     early_usage.delete();
     early_reports.delete();
+    timed_usage.delete();
+    timed_reports.delete();
+    usage_timed = 0;
+    report_timed = 0;
     usage_valid = 0;
     usage_driven = 0;
     report_valid = 0;
@@ -246,6 +269,8 @@ class sgn_framer;
         list_seen = current.frame;
         if (usage_enable || report_enable) queue_loop(current);
         scoreboard.check_list(current);
+        last_list = current;
+        -> list_done;
         current = null;
       end
     end
@@ -318,8 +343,15 @@ class sgn_framer;
     else early_reports.push_back('{record: record, batch: batches, immediate: 1});
   endfunction
 
+  // A record of the test's own, offered from the given edge on.
+  function void offer_at(ingest_record_t record, longint unsigned from);
+    if (record.usage) timed_usage.push_back('{record: record, from: from});
+    else timed_reports.push_back('{record: record, from: from});
+  endfunction
+
   function int unsigned waiting();
-    return usage_queue.size() + report_queue.size() + early_usage.size() + early_reports.size();
+    return usage_queue.size() + report_queue.size() + early_usage.size() + early_reports.size() + timed_usage.size() +
+        timed_reports.size();
   endfunction
 
   function bit loop_started(longint unsigned cycle);
@@ -391,9 +423,12 @@ class sgn_framer;
     ingest_record_t record;
     bit usage_now;
     usage_now = 0;
+    if (keep_refused && usage_valid && !vif.cb.usg_ready) usage_refused.push_back(cycle);
+    if (keep_refused && report_valid && !vif.cb.rpt_ready) reports_refused.push_back(cycle);
     if (usage_valid && vif.cb.usg_ready) begin
       note_take(cycle);
-      record = usage_early ? early_usage.pop_front().record : usage_queue.pop_front().record;
+      if (usage_timed) record = timed_usage.pop_front().record;
+      else record = usage_early ? early_usage.pop_front().record : usage_queue.pop_front().record;
       note_span(cycle, record);
       model.take_record(port, record, cycle);
       if (keep_taken) taken_log.push_back('{record: record, cycle: cycle});
@@ -404,7 +439,8 @@ class sgn_framer;
     end
     if (report_valid && vif.cb.rpt_ready) begin
       note_take(cycle);
-      record = report_early ? early_reports.pop_front().record : report_queue.pop_front().record;
+      if (report_timed) record = timed_reports.pop_front().record;
+      else record = report_early ? early_reports.pop_front().record : report_queue.pop_front().record;
       note_span(cycle, record);
       model.take_record(port, record, cycle);
       if (keep_taken) taken_log.push_back('{record: record, cycle: cycle});
@@ -429,10 +465,18 @@ class sgn_framer;
       report_driven = report_valid;
       return;
     end
+    if (!usage_valid && timed_usage.size() > 0 && cycle + 1 >= timed_usage[0].from) begin
+      usage_valid = 1;
+      usage_new = 1;
+      usage_timed = 1;
+      usage_early = 0;
+      usage_offered++;
+    end
     if (!usage_valid && early_usage.size() > 0 && open &&
         (offer_percent >= 100 || $urandom_range(99) < offer_percent)) begin
       usage_valid = 1;
       usage_new = 1;
+      usage_timed = 0;
       usage_early = 1;
       usage_offered++;
     end
@@ -441,13 +485,22 @@ class sgn_framer;
         (offer_percent >= 100 || $urandom_range(99) < offer_percent)) begin
       usage_valid = 1;
       usage_new = 1;
+      usage_timed = 0;
       usage_early = 0;
       usage_offered++;
+    end
+    if (!report_valid && timed_reports.size() > 0 && cycle + 1 >= timed_reports[0].from) begin
+      report_valid = 1;
+      report_new = 1;
+      report_timed = 1;
+      report_early = 0;
+      reports_offered++;
     end
     if (!report_valid && early_reports.size() > 0 && early_usage.size() == 0 && open &&
         (offer_percent >= 100 || $urandom_range(99) < offer_percent)) begin
       report_valid = 1;
       report_new = 1;
+      report_timed = 0;
       report_early = 1;
       reports_offered++;
     end
@@ -457,6 +510,7 @@ class sgn_framer;
         (offer_percent >= 100 || $urandom_range(99) < offer_percent)) begin
       report_valid = 1;
       report_new = 1;
+      report_timed = 0;
       report_early = 0;
       reports_offered++;
     end
@@ -465,7 +519,8 @@ class sgn_framer;
     usage_driven = usage_valid;
     if (usage_new) begin
       ingest_record_t record;
-      record = usage_early ? early_usage[0].record : usage_queue[0].record;
+      if (usage_timed) record = timed_usage[0].record;
+      else record = usage_early ? early_usage[0].record : usage_queue[0].record;
       vif.usg_alloc_id <= record.alloc_id;
       vif.usg_used_bytes <= record.used;
       vif.usg_idle_bytes <= record.idle;
@@ -475,7 +530,8 @@ class sgn_framer;
     report_driven = report_valid;
     if (report_new) begin
       ingest_record_t record;
-      record = report_early ? early_reports[0].record : report_queue[0].record;
+      if (report_timed) record = timed_reports[0].record;
+      else record = report_early ? early_reports[0].record : report_queue[0].record;
       vif.rpt_alloc_id <= record.alloc_id;
       vif.rpt_bytes <= record.bytes;
       vif.rpt_frame <= record.frame;
