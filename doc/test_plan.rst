@@ -289,6 +289,29 @@ Each top-level test runs on seed 1, and a few also on seed 2.
        SImin 2 to 9, so each job also posts its SImin events. Reports start once all 512 are active,
        so one list grants surplus to all of them. Every job runs alone and must seal within 3,750
        cycles of its cutoff, with lists of 512 records.
+   * - headroom_late
+     - The headroom_simin load on port 0 (``CUTOFF`` 6,000, ``DEADLINE`` 9,750, ``GTD_BUDGET``
+       155,520, ``LOOP_DELAY`` 2, ticks 16,000 cycles apart) with each report drawn from 2,000 to
+       60,000 bytes. In every frame the reports of 0x000 to 0x1DF are offered from 5 cycles after
+       the tick and those of 0x1E0 to 0x1FF are taken one a cycle from 39 to 8 cycles before the
+       cutoff, and the usage records of each list are offered once it has streamed. The first list
+       after the reports start must give all 512 Alloc-IDs 128 bytes (ABmin and ABsur), every list
+       follows the model, and ``JOB_CYCLES`` must stay within 3,750 cycles for every list.
+   * - headroom_late_full
+     - As headroom_late, but the late reports are taken one a cycle in the 32 cycles before the
+       cutoff, and the usage records of the last list are offered from 2 cycles before it. Both
+       streams then transfer together in the last two cycles and the input FIFO is full at the
+       cutoff, which the handshakes must show in every frame, and the usage records taken from
+       the cutoff on count for the next list. The checks are those of headroom_late.
+   * - headroom_late_ports
+     - Port 0 as in headroom_late_full while ports 1 to 7 carry the same load, with the cutoffs
+       3,750 cycles apart in 30,000-cycle frames. Every other port sends all the reports and usage
+       records of a frame from 400 cycles before port 0's cutoff, so port 0's FIFO drains about one
+       record in nine cycles. Its last 14 late reports are taken one a cycle up to the cutoff with
+       usage records beside the last three, and the other 18 from 400 cycles before it. Every list
+       of every port must seal within 3,750 cycles of its cutoff. ``ERR_QUEUE`` is counted but not
+       checked. Provisioning 512 Alloc-IDs on each port takes 32 of these frames, so the test runs
+       for about 80 s.
    * - deadline_first
      - Ports 0 and 1 at about 57% admitted load, where the due events of one list need twice
        ``CAPACITY`` (32,352 of 16,000 bytes on port 0) and its urgent ones 10,232. Alloc-IDs that
@@ -635,8 +658,9 @@ The measured figures are in the README, each with the make target that measured 
      - Tests
      - Status
    * - Headroom: each list sealed within 3,750 cycles of its cutoff
-     - surplus_headroom, fixed_512, headroom_simin
-     - met
+     - surplus_headroom, fixed_512, headroom_simin, headroom_late, headroom_late_full,
+       headroom_late_ports
+     - met in the first three, missed in the last three, which are known failures
    * - Guarantees: no SImax miss over 2,000 frames at 90% admitted load
      - fixed_guarantee, ingest_guarantee, surplus_random, overhead_booking
      - checked by each test, which fails on any miss, and the guarantee tests also fail on any

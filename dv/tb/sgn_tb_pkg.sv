@@ -42,6 +42,7 @@ package sgn_tb_pkg;
   `include "sgn_tb_guarantee_tests.svh"
   `include "sgn_tb_wrap_tests.svh"
   `include "sgn_tb_model_rule_tests.svh"
+  `include "sgn_tb_late_tests.svh"
 endpackage
 // verilator lint_on UNDRIVEN
 // verilator lint_on UNUSEDSIGNAL

@@ -187,6 +187,7 @@ module tb_top;
         if (chosen == null) chosen = make_guarantee_test(name, env);
         if (chosen == null) chosen = make_wrap_test(name, env);
         if (chosen == null) chosen = make_model_rule_test(name, env);
+        if (chosen == null) chosen = make_late_test(name, env);
         return chosen;
       end
     endcase
