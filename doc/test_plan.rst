@@ -683,7 +683,8 @@ The measured figures are in the README, each with the make target that measured 
    * - Headroom: each list sealed within 3,750 cycles of its cutoff
      - surplus_headroom, fixed_512, headroom_simin, headroom_late, headroom_late_full,
        headroom_late_ports
-     - met in the first three, missed in the last three, which are known failures
+     - met in the first five, missed in headroom_late_ports, a known failure whose jobs fall
+       behind the calendar's insert queue from the second list on
    * - Guarantees: no SImax miss over 2,000 frames at 90% admitted load
      - fixed_guarantee, ingest_guarantee, surplus_random, overhead_booking
      - checked by each test, which fails on any miss, and the guarantee tests also fail on any
