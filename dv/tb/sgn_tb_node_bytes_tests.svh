@@ -156,7 +156,7 @@ class sgn_test_node_bytes_reads extends sgn_node_bytes_test;
         0: env.wait_cycles($urandom_range(400, 1));
         1: begin
           next_cutoff(0);
-          env.wait_cycles($urandom_range(400));
+          env.wait_cycles($urandom_range(120));
         end
         2: begin
           next_cutoff(1);
