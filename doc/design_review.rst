@@ -11,7 +11,9 @@ was built, and row W6 is a fault of the first admission rule that the guarantee 
 of these faults is fixed in the specification and, except where its row says otherwise, in the
 RTL, and each row names the tests of ``dv/tests/regress.txt`` that cover it.
 Rows C1 to C3 are the faults found while closing the flow (integration time, layout and proof
-depth), and each names the make target or script that covers it. The activity rows R10, S6, T3 and
+depth), and each names the make target or script that covers it. Rows H1 and H2 are faults of the headroom
+target, H1 found by a test of records taken just before a cutoff and H2 by reading the fix of H1
+as built. The activity rows R10, S6, T3 and
 T4 are measured by ``activity_sparse`` and ``activity_fixed8``, and both meet their targets.
 
 .. list-table::
@@ -371,3 +373,25 @@ T4 are measured by ``activity_sparse`` and ``activity_fixed8``, and both meet th
        invariants over its SImax lists and events. k-induction with them does not close, so they
        are checked to a bound, which ``doc/formal.rst`` gives with the other depths.
      - ``make formal`` (``seal`` ``prove``, ``cal`` ``lists``)
+   * - H1
+     - A job launches only once the records of its port taken before the cutoff have been applied.
+       With the ``headroom_simin`` load, 32 reports taken from 39 to 8 cycles before the cutoff,
+       each applied by a read and a write of its word, held the launch back 41 cycles and the list
+       sealed 3,768 cycles after its cutoff. With other ports streaming, the waiting port had one
+       pick in eight at the ingest's take stage, so a full FIFO could wait for hundreds of cycles.
+     - high
+     - The seal starts once the ledger has answered the job's last request and runs beside the
+       write-back, which took ``headroom_simin`` from 3,727 to 3,208 cycles. The take stage picks
+       the records of a port whose job or commit waits for them ahead of other ports, so the wait
+       covers at most 43 records and 98 cycles, and the staging bound counts it per commit.
+     - headroom_late, headroom_late_full, tb_rpt_take_wait, commit_after_burst
+   * - H2
+     - Eight ports of the ``headroom_simin`` load in 30,000-cycle frames, cutoffs 3,750 cycles
+       apart. A list posts up to 1,024 inserts, which the calendar links about one every three
+       cycles and not during walks, so one job's inserts and the next port's walk overrun the slot
+       between two cutoffs. The insert queue fills on every port and the lists seal up to 9,499
+       cycles after their cutoffs.
+     - high
+     - None yet. The calendar needs an insert rate that fits one job's inserts and one walk into
+       ``JOB_BUDGET``, and the README lists the miss.
+     - headroom_late_ports (``make long``, a known failure)

@@ -620,8 +620,10 @@ stopped. Beyond that table, from ``make pnr PNR_UNITS=<unit>``:
   output. Its detailed routing on that core reached the 8 GB memory cap at 10%
   of the first iteration, where it held 5.8 GB with no violation yet, and was stopped there, 10
   minutes into routing. It needs a lighter power grid or a further cut before it can route.
-* ``sgn_gtd_word_fifo``, ``sgn_gtd_post_post_low`` and ``sgn_gtd_post_post_high`` have not been laid
-  out.
+* ``sgn_gtd_word_fifo`` (``d90d471``) routed on a 41% core with the grid of ``syn/pdn.tcl`` in
+  39 minutes, with 14,608 cells, 0 DRC violations, +233.8 ps of WC setup from a FIFO pointer to the
+  pop data through 8 cells, and +42.6 ps of BC hold.
+* ``sgn_gtd_post_post_low`` and ``sgn_gtd_post_post_high`` have not been laid out.
 
 Power
 -----

@@ -319,7 +319,7 @@ Each top-level test runs on seed 1, and a few also on seed 2.
        usage records beside the last three, and the other 18 from 400 cycles before it. Every list
        of every port must seal within 3,750 cycles of its cutoff. ``ERR_QUEUE`` is counted but not
        checked. Provisioning 512 Alloc-IDs on each port takes 32 of these frames, so the test runs
-       for about 80 s.
+       for about 80 s, in ``make long``.
    * - deadline_first
      - Ports 0 and 1 at about 57% admitted load, where the due events of one list need twice
        ``CAPACITY`` (32,352 of 16,000 bytes on port 0) and its urgent ones 10,232. Alloc-IDs that

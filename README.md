@@ -108,7 +108,7 @@ make lint test elab coverage formal mutants
 | `make coverage` | checks every RTL file against 90% of lines and branches, at the top level or in its unit testbench, and the test plan's cover points |
 | `make formal` | runs the proofs of `dv/formal/` at the small build, `FORMAL_JOBS` tasks at a time |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its tests until one kills it |
-| `make long` | runs the full-length measurements of `dv/tests/regress_long.txt`: 2,000 frames of `surplus_random` on seeds 1 and 2 and of `fixed_guarantee` and `ingest_guarantee` on seed 1, and 1,000 frames of `surplus_fairness` |
+| `make long` | runs the full-length measurements of `dv/tests/regress_long.txt`: 2,000 frames of `surplus_random` on seeds 1 and 2 and of `fixed_guarantee` and `ingest_guarantee` on seed 1, 1,000 frames of `surplus_fairness`, and `headroom_late_ports` |
 | `make synth` | synthesizes every unit and the top apart at full size, buffers each unit, joins the netlists and times them at WC and BC |
 | `make synth-unit UNIT=<unit>` | synthesizes and times one unit, with half the period on each side of its interface ports |
 | `make synth-join` | joins the netlists of the last `make synth` and times them again at WC and BC |
@@ -126,9 +126,12 @@ Targets are the requirements' figures. `make test` figures are from the regressi
 
 | quantity | measured | target | measured by |
 | --- | --- | --- | --- |
-| cutoff to seal, 512 reporting Alloc-IDs and 512 records on each of 8 ports, worst job | 3,036 cycles | 3,750 cycles | `make test`, `surplus_headroom` |
-| cutoff to seal, 512 non-assured Alloc-IDs all granted surplus under SImin 2 to 9 | 3,727 cycles | 3,750 cycles | `make test`, `headroom_simin` |
-| cutoff to seal, 512 due fixed Alloc-IDs on one port | 1,590 cycles | 3,750 cycles | `make test`, `fixed_512` |
+| cutoff to seal, 512 reporting Alloc-IDs and 512 records on each of 8 ports, worst job | 2,696 cycles | 3,750 cycles | `make test`, `surplus_headroom` |
+| cutoff to seal, 512 non-assured Alloc-IDs all granted surplus under SImin 2 to 9 | 3,208 cycles | 3,750 cycles | `make test`, `headroom_simin` |
+| the same with 32 reports taken from 39 to 8 cycles before the cutoff | 3,249 cycles | 3,750 cycles | `make test`, `headroom_late` |
+| the same with the last report taken in the cycle before the cutoff and the input FIFO full there | 3,269 cycles | 3,750 cycles | `make test`, `headroom_late_full` |
+| the same load on each of 8 ports in 30,000-cycle frames, cutoffs 3,750 cycles apart | 9,499 cycles, missed | 3,750 cycles | `make long`, `headroom_late_ports` |
+| cutoff to seal, 512 due fixed Alloc-IDs on one port | 1,587 cycles | 3,750 cycles | `make test`, `fixed_512` |
 | surplus phase of 512 contenders, worst job over seeds 1 and 2 | 1,953 cycles | 2,000 cycles (its budget within the 3,750) | `make test`, `tb_sur` |
 | unassigned bytes per saturated list, 200 frames | worst 28, mean 5.9 | below 288 (one burst overhead plus the minimum grant) | `make test`, `surplus_saturation` |
 | surplus spread of 64 equal-weight best-effort Alloc-IDs, 1,000 frames | 0.003% | within 1% | `make long`, `surplus_fairness` |
@@ -139,7 +142,7 @@ Targets are the requirements' figures. `make test` figures are from the regressi
 | SRAM accesses, 5% reporting, fixed SImax 16 to 512, 64 port frames | 5,011 (78.3 per port frame) | below 10,544 | `make test`, `activity_sparse` |
 | SRAM accesses, 5% reporting, every fixed SImax at 8, 64 port frames, `LOOP_DELAY` 4 | 22,928 (358.2 per port frame) | below 25,892 | `make test`, `activity_fixed8` seed 1 |
 | the same at `LOOP_DELAY` 2, at `LOOP_DELAY` 8, and at `CUTOFF` 30,000 (half the frame) | 355.5, 355.4 and 359.4 per port frame | below 400.4, 403.2 and 404.2 | `make test`, `activity_fixed8` seeds 2 to 4 |
-| engine clock enables off | 97.5% (`u_grant`) to 100% (`u_stat`) | at least 85% | `make test`, `activity_sparse` |
+| engine clock enables off | 97.7% (`u_grant`) to 100% (`u_stat`) | at least 85% | `make test`, `activity_sparse` |
 | line and branch coverage per RTL file, default arms excluded between `coverage_off` and `coverage_on` | 90% or more, lowest `sgn_regs_shadow.sv` at 90.5% of branches | 90% | `make coverage` in `.ci/run` on `04b4cb9` |
 | continuous integration on 2 processors (`taskset -c 0,1`, fresh clone, empty HOME) | 83.3 min, 162 processor-minutes, on `04b4cb9` | within 90 minutes | `.ci/run` |
 | continuous integration on 8 processors | 29.6 min, 232 processor-minutes, before the regression's runs were shortened | half an hour (aim) | `.ci/run` |
@@ -173,16 +176,16 @@ reaches.
 `make synth` synthesizes every unit and the top apart at full size, buffers each unit alone, joins
 the netlists and times the joined netlist whole in OpenSTA, with the top's own port delays and no
 budget at the cuts. The buffering has no placement and no wire load, and no hold is repaired there.
-The figures are from `make synth` on `19c8bf8`, the current design (31 minutes of wall time with
+The figures are from `make synth` on `db8df07`, the current design (39 minutes of wall time with
 two parts at a time, the units whose sources had not changed not synthesized again).
 
 | unit | standard cells, buffered | RAM macros | WC setup, joined | BC hold, joined |
 | --- | ---: | ---: | ---: | ---: |
-| `sgn_rpt` | 825,744 | 0 | +114.8 ps | +36.7 ps |
+| `sgn_rpt` | 824,488 | 0 | +193.3 ps | +36.7 ps |
 | `sgn_cal` | 346,652 | 288 | +383.6 ps | +11.4 ps |
-| `sgn_ctx` | 256,708 | 160 | +428.7 ps | +25.1 ps |
-| `sgn_sur` | 230,247 | 45 | +554.0 ps | +26.6 ps |
-| `sgn_grant` | 150,226 | 116 | +736.9 ps | +10.9 ps |
+| `sgn_ctx` | 256,708 | 160 | +413.2 ps | +25.1 ps |
+| `sgn_sur` | 230,352 | 45 | +544.9 ps | +26.6 ps |
+| `sgn_grant` | 150,439 | 116 | +645.1 ps | +10.9 ps |
 | `sgn_gtd` | 119,860 | 0 | +997.7 ps | +36.7 ps |
 | `sgn_stat` | 41,926 | 112 | +925.5 ps | +31.4 ps |
 | `sgn_regs` | 31,102 | 16 | +933.0 ps | +27.6 ps |
@@ -190,16 +193,17 @@ two parts at a time, the units whose sources had not changed not synthesized aga
 | `sgn_seq` | 18,111 | 0 | +687.3 ps | +34.4 ps |
 | `sgn_act` | 6,122 | 0 | +1,218.1 ps | +51.3 ps |
 | joins and top | 12,208 | 0 | +1,225.8 ps | +50.2 ps |
-| joined netlist | 2,057,924 | 741 | +114.8 ps | +10.9 ps |
+| joined netlist | 2,056,986 | 741 | +193.3 ps | +10.9 ps |
 
-Before buffering the joined netlist has 1,886,460 cells and misses WC setup by 101.7 ps on the
+Before buffering the joined netlist has 1,884,811 cells and misses WC setup by 361.1 ps on the
 fanout of the ledger front and BC hold by 2.3 ps into a word RAM of `sgn_cal`. The worst path after
-buffering runs from `tick.commit_port` of `sgn_seq` into the take FIFOs of `sgn_rpt` at depth 54.
+buffering runs from `tick.commit_port` of `sgn_seq` into the take FIFOs of `sgn_rpt` at depth 53.
 
 Layout by `make pnr PNR_UNITS=<unit>` at 2,083 ps with half the period on each side of the unit's
 ports, WC and BC after routing, hold repaired to a margin of 20 ps. A layout that stopped gives its
 figures after global routing. Power is at the flow's default activity. The RTL of every unit in the
-table is the current design's.
+table is the current design's, except that of `sgn_sur`, which was laid out before the seal moved
+beside the write-back.
 
 | unit | cells | area | utilisation | WC setup slack | BC hold slack | DRC | unrouted nets | power at WC | run on |
 | --- | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: | --- |
@@ -212,6 +216,7 @@ table is the current design's.
 | `sgn_stat_err` | 15,759 | 2,102.9 µm² | 41.5% | +149.3 ps | +41.3 ps | 0 | 0 | 2.790 mW | `3dded7d`, sparse rail vias |
 | `sgn_gtd_post_pending_low` | 12,386 | 1,795.8 µm² | 41.6% | +258.8 ps | +43.4 ps | 0 | 0 | 2.940 mW | `393ebad` |
 | `sgn_gtd_post_pending_high` | 12,473 | 1,803.4 µm² | 41.8% | +245.7 ps | +45.2 ps | 0 | 0 | 2.960 mW | `393ebad` |
+| `sgn_gtd_word_fifo` | 14,608 | 2,282.9 µm² | 41.0% | +233.8 ps | +42.6 ps | 0 | 0 | 3.870 mW | `d90d471`, sparse rail vias |
 
 No other unit or partition has been laid out to the end. The *Implementation notes* give the size
 set of each large unit, its partitions and its synthesis at that size, with the synthesis, layout
@@ -225,9 +230,9 @@ Timing and layout:
 - The rest of `sgn_stat` (`sgn_stat_rest`, with its 112 macros) has not been laid out. The whole unit held 15.4 GB at 30% of its first routing iteration on the platform's power grid, whose M1 to M2 rail vias filled most of the router's memory, and every layout now takes the sparse rail vias of `syn/pdn.tcl`.
 - `sgn_regs` needed 9.2 GB to route even on the sparse rail vias.
 - `sgn_regs` meets WC setup by only +3.5 ps after layout, on the path from the `tick.list_frame` port to `push_target`.
-- The layouts of `sgn_act`, `sgn_pred`, `sgn_seq` and the `sgn_gtd` partitions predate the sparse rail vias of `syn/pdn.tcl` and were made on the platform's power grid.
+- The layouts of `sgn_act`, `sgn_pred`, `sgn_seq` and the pending halves of `sgn_gtd` predate the sparse rail vias of `syn/pdn.tcl` and were made on the platform's power grid.
 - `sgn_ctx` has no routed layout. On its 15% core with fenced macros its pins fit and it was placed and through clock tree synthesis, but the run was stopped in global routing. It now synthesizes to 35,035 cells at its layout size, where the size table of the *Implementation notes* still gives 25,939 cells and -452.2 ps from an older design.
-- `sgn_rpt`, `sgn_cal` and `sgn_grant` have not been laid out, nor the post queues, the word FIFO and the rest of `sgn_gtd`, whose rest reached +55.0 ps and +20.0 ps after global routing on a 13% core and was stopped by its 8 GB memory cap at 10% of its first routing iteration, on the platform's power grid. The partitions of `sgn_rpt` have 45,957 to 59,549 cells at its layout size, and the walked-node table of `sgn_cal` alone 137,496, above the 30,000 that route in about an hour.
+- `sgn_rpt`, `sgn_cal` and `sgn_grant` have not been laid out, nor the post queues and the rest of `sgn_gtd`, whose rest reached +55.0 ps and +20.0 ps after global routing on a 13% core and was stopped by its 8 GB memory cap at 10% of its first routing iteration, on the platform's power grid. The partitions of `sgn_rpt` have 45,957 to 59,549 cells at its layout size, and the walked-node table of `sgn_cal` alone 137,496, above the 30,000 that route in about an hour.
 - Power has been read at the flow's default activity only.
 - The traffic bench of `make gate` has not run on the netlist, because Verilator wrote no C++ for the flat netlist in 56 minutes, and on `0016787` it sat 56 minutes at its 6 GB memory cap before it was stopped (the other four runs of `make gate` pass there), and it has a top of its own because the test library of `tb_top` does not elaborate at the small build.
 - The water-fill lanes of `sgn_sur_fill` load their line and lane mask in every cycle, so a cycle without a read carries lanes never written, which made the `u_sur` request unknown in one earlier netlist replay of `tb_gate_lists` and can come back.
@@ -235,8 +240,8 @@ Timing and layout:
 Performance:
 - A slot whose 512 SImax and 512 SImin events all fire walks in 2,053 cycles (`tb_cal`), longer than the 1,875-cycle walk lead, so such a job starts up to 178 cycles after its cutoff.
 - A relink of an SImin event costs 6 cycles where the specification's walk bound counts 4, so a slot of 512 relinked events would walk in about 3,088 cycles, found by reading the walk and not run.
-- `headroom_simin` seals 23 cycles inside its budget, and the posting queue of `sgn_gtd` is exactly full in its reservation loop, so a cycle more on the context read path of `sgn_gtd` costs about one fourteenth of the guaranteed pass.
-- A burst of records just before a cutoff delays the job's launch by the time the port's FIFO takes to drain, which neither headroom test measures.
+- Eight ports of the `headroom_simin` load (512 reporting Alloc-IDs each under SImax 1 and SImin 2 to 9) in 30,000-cycle frames fill the calendar's insert queue on every port, because a list posts up to 1,024 inserts, the queue links about one every three cycles and stops during walks, and a 3,750-cycle slot between cutoffs holds one job's inserts or one walk but not both. From the second list on the jobs launch late and seal up to 9,499 cycles after their cutoffs (`headroom_late_ports`, a known failure in `make long`).
+- The wait of a job or commit for the records taken before its cut is bounded by the specification at 98 cycles only while the context banks of those records are free, because statistics flushes and indirect reads at the same banks can slow it further.
 
 Calendar:
 - The calendar keeps one open walk debt per port, so a walk that passed slots over again before coming round to the last ones would misread their nodes. `walk_debt_settled` fires on it, and the sequencer is not known to do it.
@@ -278,6 +283,7 @@ data corruption or hang. These items stand between main and the release:
 
 - `make pnr` of every unit, or of every partition of a unit too large to lay out whole,
 - the calendar's properties and the service chain, which stay below one turn of the wheel plus `SI_MAX` until the placement's linking, the walked-node table and the fixed pass are proved alone.
+- the headroom target with eight ports of the `headroom_simin` load in 30,000-cycle frames, which needs a faster insert drain in the calendar.
 
 Met on the current design: the fixed-service accesses with no held state that grows with the loop
 delay or the cutoff, with `activity_fixed8` within its allowance at every loop delay and cutoff of
