@@ -569,13 +569,12 @@ stopped. Beyond that table, from ``make pnr PNR_UNITS=<unit>``:
   found 755.6 µm of free edge for 5,013 connected pins. It was placed and through clock tree
   synthesis, with 16% utilisation and 230 hold buffers, and was stopped in global routing. It has
   no routed layout.
-* ``sgn_sur`` (``0016787``) routed on its 40% core with the grid of ``syn/pdn.tcl``, clean after
-  iteration 6 of the detailed router. Iterations 0 to 3 left 8,384, 798, 413 and 8 violations. The
-  router peaked at 8.6 GB with two threads and took 65 minutes of the 90-minute layout. On the
-  platform grid the same floorplan had held 4.5 GB at 10% of the first iteration, where the sparse
-  vias held 3.0 GB, and that run was stopped at 7 GB. It meets WC setup by +155.4 ps, from the
-  ``visit.valid`` port into the unit's clock gate enable, and BC hold by +23.8 ps between stages of
-  the water-fill lanes.
+* ``sgn_sur`` (``db8df07``) routed on its 40% core with the grid of ``syn/pdn.tcl``, clean after
+  iteration 6 of the detailed router. Iterations 0 to 3 left 8,578, 775, 339 and 7 violations. The
+  router peaked at 8.8 GB with three threads, and the layout took 60 minutes. On the platform grid
+  an earlier floorplan had held 4.5 GB at 10% of the first iteration, where the sparse vias held
+  3.0 GB. It meets WC setup by +106.6 ps, from the ``visit.valid`` port into the unit's clock gate
+  enable, and BC hold by +27.5 ps.
 * ``sgn_rpt``, ``sgn_cal`` and ``sgn_grant`` stay above 30,000 cells at their sizes, so they are
   laid out as partitions, of which none has been laid out.
 * The two halves of the pending queue of ``sgn_gtd`` (``393ebad``, the RTL of ``19dcb0f``) routed

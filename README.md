@@ -122,7 +122,7 @@ on the plain build (`make build/tb/Vtb_top`, then `build/tb/Vtb_top +TEST=frame_
 ## Measured results
 
 Targets are the requirements' figures. `make test` figures are from the regression of `.ci/run` on
-`04b4cb9`, the current design, and `make long` ran on `50cffa1`, whose RTL is the same.
+`5f6b0af`, the current design, and `make long` ran on the same commit.
 
 | quantity | measured | target | measured by |
 | --- | --- | --- | --- |
@@ -143,8 +143,8 @@ Targets are the requirements' figures. `make test` figures are from the regressi
 | SRAM accesses, 5% reporting, every fixed SImax at 8, 64 port frames, `LOOP_DELAY` 4 | 22,928 (358.2 per port frame) | below 25,892 | `make test`, `activity_fixed8` seed 1 |
 | the same at `LOOP_DELAY` 2, at `LOOP_DELAY` 8, and at `CUTOFF` 30,000 (half the frame) | 355.5, 355.4 and 359.4 per port frame | below 400.4, 403.2 and 404.2 | `make test`, `activity_fixed8` seeds 2 to 4 |
 | engine clock enables off | 97.7% (`u_grant`) to 100% (`u_stat`) | at least 85% | `make test`, `activity_sparse` |
-| line and branch coverage per RTL file, default arms excluded between `coverage_off` and `coverage_on` | 90% or more, lowest `sgn_regs_shadow.sv` at 90.5% of branches | 90% | `make coverage` in `.ci/run` on `04b4cb9` |
-| continuous integration on 2 processors (`taskset -c 0,1`, fresh clone, empty HOME) | 83.3 min, 162 processor-minutes, on `04b4cb9` | within 90 minutes | `.ci/run` |
+| line and branch coverage per RTL file, default arms excluded between `coverage_off` and `coverage_on` | 90% or more, lowest `sgn_regs_shadow.sv` at 90.5% of branches | 90% | `make coverage` in `.ci/run` on `5f6b0af` |
+| continuous integration on 2 processors (`taskset -c 0,1`, fresh clone, empty HOME) | 88.1 min, 171 processor-minutes, on `5f6b0af` with the other six processors busy | within 90 minutes | `.ci/run` |
 | continuous integration on 8 processors | 29.6 min, 232 processor-minutes, before the regression's runs were shortened | half an hour (aim) | `.ci/run` |
 
 The *Implementation notes* (Activity) break the SRAM accesses down by RAM.
@@ -155,23 +155,23 @@ The seal's and the ledger's close by k-induction, the seal taken alone with the 
 as free inputs under its proved invariants, and so do those of the calendar's walk, insert queue,
 RAM banks, placement choice, commit sequencer and mode, each taken alone. The others are bounded in cycles from reset, short of
 the 63 cycles of one turn of the wheel plus `SI_MAX`. The *Formal proofs* note says what each depth
-reaches.
+reaches. The processor times are from `.ci/run` on `5f6b0af`.
 
 | property | depth | result | processor time |
 | --- | --- | --- | ---: |
-| `seal_no_overlap`, `seal_within_capacity`, `seal_burst_per_onu` | unbounded | pass | 22 s |
-| `ledger_room` | unbounded | pass | 1 s |
+| `seal_no_overlap`, `seal_within_capacity`, `seal_burst_per_onu` | unbounded | pass | 31 s |
+| `ledger_room` | unbounded | pass | 3 s |
 | calendar walk (slots in order and in bounded time, every listed node marked due once, other lists kept) | unbounded | pass | 6 s |
-| calendar insert queue (every insert leaves once, in order and unchanged, pending until retired) | unbounded | pass | 23 s |
-| calendar placement (every SImax insert in a slot of its window, by its deadline, with the stamp of that walk; retires in pop order) | unbounded | pass | 2 s |
-| calendar commit sequencer (a removed event leaves its list, every other list kept whole; placement operation held, done with the placement idle) | unbounded | pass | 56 s |
-| calendar mode (sweep once, one engine at the banks at a time, no start while an insert is pending, no walk beside a placement or commit) | unbounded | pass | 1 s |
+| calendar insert queue (every insert leaves once, in order and unchanged, pending until retired) | unbounded | pass | 28 s |
+| calendar placement (every SImax insert in a slot of its window, by its deadline, with the stamp of that walk; retires in pop order) | unbounded | pass | 3 s |
+| calendar commit sequencer (a removed event leaves its list, every other list kept whole; placement operation held, done with the placement idle) | unbounded | pass | 77 s |
+| calendar mode (sweep once, one engine at the banks at a time, no start while an insert is pending, no walk beside a placement or commit) | unbounded | pass | 2 s |
 | calendar RAM bank (every read answers the last write) | unbounded | pass | 2 s |
-| `cal_due_once`, `cal_due_in_time` | 40 | pass | 121 s |
-| calendar list invariants (links agree, every linked node reached from its slot's head, one place per event) | 30 | pass | 169 s |
-| `service_urgent_first`, `service_urgent_sized`, `service_urgent_outcome`, `service_due_settled`, `service_access_order` | 22 | pass | 87 s |
+| `cal_due_once`, `cal_due_in_time` | 40 | pass | 153 s |
+| calendar list invariants (links agree, every linked node reached from its slot's head, one place per event) | 30 | pass | 241 s |
+| `service_urgent_first`, `service_urgent_sized`, `service_urgent_outcome`, `service_due_settled`, `service_access_order` | 22 | pass | 97 s |
 | `service_grant_fits` | 8 | pass | 9 s |
-| `service_grant_listed` | 24 | pass | 34 s |
+| `service_grant_listed` | 24 | pass | 64 s |
 
 `make synth` synthesizes every unit and the top apart at full size, buffers each unit alone, joins
 the netlists and times the joined netlist whole in OpenSTA, with the top's own port delays and no
@@ -202,8 +202,7 @@ buffering runs from `tick.commit_port` of `sgn_seq` into the take FIFOs of `sgn_
 Layout by `make pnr PNR_UNITS=<unit>` at 2,083 ps with half the period on each side of the unit's
 ports, WC and BC after routing, hold repaired to a margin of 20 ps. A layout that stopped gives its
 figures after global routing. Power is at the flow's default activity. The RTL of every unit in the
-table is the current design's, except that of `sgn_sur`, which was laid out before the seal moved
-beside the write-back.
+table is the current design's.
 
 | unit | cells | area | utilisation | WC setup slack | BC hold slack | DRC | unrouted nets | power at WC | run on |
 | --- | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: | --- |
@@ -211,7 +210,7 @@ beside the write-back.
 | `sgn_pred` | 16,908 and 4 macros | 3,822.3 µm² | 30.8% | +167.1 ps | +12.2 ps | 0 | 0 | not read | `78c4cb9` |
 | `sgn_seq` | 16,144 | 2,129.4 µm² | 31.5% | +249.9 ps | +27.1 ps | 0 | 0 | 2.700 mW | `9cb8033` |
 | `sgn_regs` | 30,075 and 16 macros | 5,330.1 µm² | 21.4% | +3.5 ps | +24.2 ps | 0 | 0 | 48.600 mW | `051d630`, sparse rail vias |
-| `sgn_sur` at its layout size | 37,380 | 5,695.2 µm² | 41.8% | +155.4 ps | +23.8 ps | 0 | 0 | 9.360 mW | `0016787`, sparse rail vias |
+| `sgn_sur` at its layout size | 37,400 | 5,690.3 µm² | 41.7% | +106.6 ps | +27.5 ps | 0 | 0 | 9.170 mW | `db8df07`, sparse rail vias |
 | `sgn_stat` | 43,040 and 112 macros | | 51.9% | +19.8 ps | +20.3 ps | 2,599 at 30% of the first iteration, the router at 15.4 GB | | | `76fab8d`, whole unit on the platform grid, stopped |
 | `sgn_stat_err` | 15,759 | 2,102.9 µm² | 41.5% | +149.3 ps | +41.3 ps | 0 | 0 | 2.790 mW | `3dded7d`, sparse rail vias |
 | `sgn_gtd_post_pending_low` | 12,386 | 1,795.8 µm² | 41.6% | +258.8 ps | +43.4 ps | 0 | 0 | 2.940 mW | `393ebad` |
@@ -257,6 +256,7 @@ Guarantee and admission:
 - The SImax checker (`sgn_formal_service_chk`) holds no Alloc-ID to `SI_MAX` while its port is outside the guarantee, so the rule that a miss needs urgent events that do not fit `CAPACITY` together is checked in `budget_overbook`, `deadline_first` and `surplus_random` only through the model's miss counts.
 
 Verification:
+- `.ci/run` on 2 processors took 88.1 minutes on `5f6b0af`, 1.9 minutes inside its limit. It ran while the other six processors carried layouts and long runs, under which the proofs took about a third longer than before.
 - The calendar's properties and the service chain are bounded below the 63 cycles of one turn of the wheel plus `SI_MAX` (calendar 40 and 30, service chain 22, which covers the first job only), because their k-induction did not close within the stage's time. The walk, the insert queue, the RAM banks, the commit sequencer, the mode of `sgn_cal` and the placement's choice of slot are proved alone at every depth, but the placement's linking of lists, the walked-node table, the walk positions and the fixed pass of `sgn_gtd` are not, so the chain to `cal_due_in_time` rests on the bounded tasks and simulation at those links.
 - The walk proof assumes that every SImin list ends within `ALLOCS_PER_PORT` nodes, which only simulation checks.
 - The list invariants are bounded at 30 cycles rather than 32 to pay for the proofs of the calendar's parts, so the placement's linking of lists, which only they and `cal_due_once` and `cal_due_in_time` check formally, is covered by them for two cycles fewer.
@@ -287,4 +287,4 @@ data corruption or hang. These items stand between main and the release:
 
 Met on the current design: the fixed-service accesses with no held state that grows with the loop
 delay or the cutoff, with `activity_fixed8` within its allowance at every loop delay and cutoff of
-the regression, the joined netlist of `make synth` meeting WC setup and BC hold once buffered, and `make long` passing on `50cffa1`.
+the regression, the joined netlist of `make synth` meeting WC setup and BC hold once buffered, and `make long` passing on `5f6b0af`.
