@@ -424,10 +424,10 @@ and before buffering, and slacks after buffering and resizing:
      - ``e7948ca``, the same RTL at ``215fe8e``, with 30% outside each port
    * - ``sgn_ctx``
      - 1 bank of 64 Alloc-IDs
-     - 25,939
+     - 35,033
      - 2
-     - -452.2 ps
-     - +3.4 ps
+     - +132.7 ps
+     - +15.9 ps
      - current
    * - ``sgn_cal``
      - 2 wheels
@@ -438,9 +438,9 @@ and before buffering, and slacks after buffering and resizing:
      - ``11dbc0e``, before the walk cleared fired SImin nodes, with 30% outside each port
    * - ``sgn_grant``
      - 1 port
-     - 81,975
+     - 81,592
      - 60
-     - +371.0 ps
+     - +594.1 ps
      - +10.9 ps
      - current
    * - ``sgn_rpt``
