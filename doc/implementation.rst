@@ -622,7 +622,11 @@ stopped. Beyond that table, from ``make pnr PNR_UNITS=<unit>``:
 * ``sgn_gtd_word_fifo`` (``d90d471``) routed on a 41% core with the grid of ``syn/pdn.tcl`` in
   39 minutes, with 14,608 cells, 0 DRC violations, +233.8 ps of WC setup from a FIFO pointer to the
   pop data through 8 cells, and +42.6 ps of BC hold.
-* ``sgn_gtd_post_post_low`` and ``sgn_gtd_post_post_high`` have not been laid out.
+* ``sgn_gtd_post_post_low`` (``db8df07``) routed on a 41% core with the grid of ``syn/pdn.tcl`` in
+  42 minutes, clean after iteration 6 of the detailed router, whose first three iterations left
+  5,592, 739 and 416 violations, with a router peak of 7.1 GB. It has 20,817 cells and meets WC
+  setup by +197.5 ps to the pop data through 8 cells and BC hold by +30.4 ps.
+* ``sgn_gtd_post_post_high`` has not been laid out.
 
 Power
 -----

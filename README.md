@@ -216,6 +216,7 @@ table is the current design's.
 | `sgn_gtd_post_pending_low` | 12,386 | 1,795.8 µm² | 41.6% | +258.8 ps | +43.4 ps | 0 | 0 | 2.940 mW | `393ebad` |
 | `sgn_gtd_post_pending_high` | 12,473 | 1,803.4 µm² | 41.8% | +245.7 ps | +45.2 ps | 0 | 0 | 2.960 mW | `393ebad` |
 | `sgn_gtd_word_fifo` | 14,608 | 2,282.9 µm² | 41.0% | +233.8 ps | +42.6 ps | 0 | 0 | 3.870 mW | `d90d471`, sparse rail vias |
+| `sgn_gtd_post_post_low` | 20,817 | 3,142.6 µm² | 41.0% | +197.5 ps | +30.4 ps | 0 | 0 | 4.680 mW | `db8df07`, sparse rail vias |
 
 No other unit or partition has been laid out to the end. The *Implementation notes* give the size
 set of each large unit, its partitions and its synthesis at that size, with the synthesis, layout
@@ -231,7 +232,7 @@ Timing and layout:
 - `sgn_regs` meets WC setup by only +3.5 ps after layout, on the path from the `tick.list_frame` port to `push_target`.
 - The layouts of `sgn_act`, `sgn_pred`, `sgn_seq` and the pending halves of `sgn_gtd` predate the sparse rail vias of `syn/pdn.tcl` and were made on the platform's power grid.
 - `sgn_ctx` has no routed layout. On its 15% core with fenced macros its pins fit and it was placed and through clock tree synthesis, but the run was stopped in global routing. It synthesizes to 35,033 cells at its layout size.
-- `sgn_rpt`, `sgn_cal` and `sgn_grant` have not been laid out, nor the post queues and the rest of `sgn_gtd`, whose rest reached +55.0 ps and +20.0 ps after global routing on a 13% core and was stopped by its 8 GB memory cap at 10% of its first routing iteration, on the platform's power grid. The partitions of `sgn_rpt` have 45,957 to 59,549 cells at its layout size, and the walked-node table of `sgn_cal` alone 137,496, above the 30,000 that route in about an hour.
+- `sgn_rpt`, `sgn_cal` and `sgn_grant` have not been laid out, nor the upper post queue and the rest of `sgn_gtd`, whose rest reached +55.0 ps and +20.0 ps after global routing on a 13% core and was stopped by its 8 GB memory cap at 10% of its first routing iteration, on the platform's power grid. The partitions of `sgn_rpt` have 45,957 to 59,549 cells at its layout size, and the walked-node table of `sgn_cal` alone 137,496, above the 30,000 that route in about an hour.
 - Power has been read at the flow's default activity only.
 - The traffic bench of `make gate` has not run on the netlist, because Verilator writes no C++ for the flat netlist in reasonable time. On `5f6b0af` it held 6.1 GB for 50 minutes under an 8 GB cap and was stopped, while the other four runs of `make gate` passed there. The bench has a top of its own because the test library of `tb_top` does not elaborate at the small build.
 - The water-fill lanes of `sgn_sur_fill` load their line and lane mask in every cycle, so a cycle without a read carries lanes never written, which made the `u_sur` request unknown in one earlier netlist replay of `tb_gate_lists` and can come back.
