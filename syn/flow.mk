@@ -265,6 +265,11 @@ GATE_TRAFFIC_TB = dv/tb/sgn_tb_if.sv dv/gate/sgn_gate_tb_pkg.sv dv/gate/tb_gate_
 GATE_TRAFFIC_SOURCES = $(GATE_TRAFFIC_TB) dv/gate/sgn_gate_traffic_test.svh $(wildcard dv/tb/*.svh) $(UNIT_COMMON)
 GATE_RTL_TRAFFIC = $(BUILD)/gate/rtl_traffic/Vtb_gate_traffic
 GATE_NETLIST_TRAFFIC = $(GATE_WORK)/traffic/Vtb_gate_traffic
+# Verilator takes the netlist with every standard cell written out as the function of its Liberty
+# cell, because it wrote no C++ for the 549,199 cell instances in 56 minutes with the platform's
+# models, nor in 15 minutes with cell modules that Yosys wrote from Liberty.
+GATE_LIBERTY = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*)
+GATE_FUNCTIONS = $(GATE_WORK)/sgn_top_functions.v
 
 $(GATE_GENERATOR): rtl/sgn_pkg.sv dv/gate/sgn_gate_model_pkg.sv dv/gate/sgn_gate_gen.sv dv/gate/sgn_gate_format.svh \
                    $(GATE_MODEL)
@@ -280,11 +285,15 @@ $(GATE_RTL_TRAFFIC): $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(GATE_TRAFFI
 	$(call verilate,$(BUILD)/gate/rtl_traffic,tb_gate_traffic,Vtb_gate_traffic,$(GATE_TRAFFIC_FLAGS) -f $(RTL_F) \
 	  $(CHECKERS) $(GATE_TRAFFIC_TB))
 
+$(GATE_FUNCTIONS): $(GATE_NETLIST) dv/gate/sgn_gate_functions.py
+	python3 dv/gate/sgn_gate_functions.py $@ $(GATE_NETLIST) $(GATE_LIBERTY) > $(GATE_WORK)/functions.log 2>&1 || \
+	  { rm -f $@; tail -20 $(GATE_WORK)/functions.log; exit 1; }
+
 # The netlist build of the traffic bench comes last in make gate, because Verilator takes long over the
-# flat netlist, and the Icarus results should not wait for it.
-$(GATE_NETLIST_TRAFFIC): $(GATE_NETLIST) $(GATE_MACROS) $(GATE_TRAFFIC_SOURCES)
-	$(call verilate,$(GATE_WORK)/traffic,tb_gate_traffic,Vtb_gate_traffic,-Wno-lint -Wno-style -Wno-SPECIFYIGN \
-	  $(GATE_TRAFFIC_FLAGS) rtl/sgn_pkg.sv $(GATE_NETLIST) $(GATE_CELLS) $(GATE_MACROS) $(GATE_TRAFFIC_TB))
+# netlist, and the Icarus results should not wait for it.
+$(GATE_NETLIST_TRAFFIC): $(GATE_FUNCTIONS) dv/gate/icg_asap7.sv $(GATE_MACROS) $(GATE_TRAFFIC_SOURCES)
+	$(call verilate,$(GATE_WORK)/traffic,tb_gate_traffic,Vtb_gate_traffic,-Wno-lint -Wno-style \
+	  $(GATE_TRAFFIC_FLAGS) rtl/sgn_pkg.sv $(GATE_FUNCTIONS) dv/gate/icg_asap7.sv $(GATE_MACROS) $(GATE_TRAFFIC_TB))
 
 gate-cases: $(GATE_GENERATOR)
 	$(GATE_GENERATOR) +stimulus=dv/tests/cases/gate_stimulus.hex +lists=dv/tests/cases/gate_lists.hex
