@@ -641,10 +641,11 @@ Gate level
 ----------
 
 ``make gate`` synthesizes the small build (``SGN_SMALL``: 2 ports of 4 Alloc-IDs, an 8-slot wheel)
-from the same configuration and simulates the netlist with the platform's cell models (``*RVT*.v``
-and ``empty.v``). It first checks that the committed case files in ``dv/tests/cases/`` equal what
-the generator (``dv/gate/sgn_gate_gen.sv``) writes from the reference model alone, and fails when
-they differ. ``make gate-cases`` writes them again. Three benches run:
+from the same configuration and simulates the netlist in Icarus with the platform's cell models
+(``*RVT*.v`` and ``empty.v``) and in Verilator with the cells' Liberty functions. It first checks
+that the committed case files in ``dv/tests/cases/`` equal what the generator
+(``dv/gate/sgn_gate_gen.sv``) writes from the reference model alone, and fails when they differ.
+``make gate-cases`` writes them again. Three benches run:
 
 * ``tb_gate`` runs on the netlist in Icarus with every flop starting at X. It holds reset for 16
   cycles, reads ``ID`` in the first cycle after it, waits for ``INIT_DONE``, and reads the reset
@@ -668,11 +669,25 @@ they differ. ``make gate-cases`` writes them again. Three benches run:
   are ten times as long as those of the replay. The test library of ``tb_top`` does not elaborate
   at the small build, so the bench has a top of its own.
 
+Verilator does not take the netlist with the platform's cell models. It wrote no C++ for a netlist
+of about 549,000 cells in 56 minutes with those models, nor in 15 minutes (at 5.3 GB) with cell
+modules that Yosys wrote from the Liberty files. Flattening in Yosys went over 8 GB, and a netlist
+with the cells inlined into each of its 54 modules (240 MB) took Verilator over 8 GB within half a
+minute. We therefore rewrite the netlist with ``dv/gate/sgn_gate_functions.py``, which puts the
+function of its Liberty cell (the RVT TT files of the platform) in place of every standard cell
+instance, as one assignment per output, and as a register clocked as the ``ff`` group gives for a
+flop. Net and instance names are kept. The clock gate, whose Liberty cell has a state table, takes
+the latch model in ``dv/gate/icg_asap7.sv``, and the macros keep our own model. Verilator writes the
+rewritten netlist (62 MB) in about 5.5 minutes at 4.2 GB, and its C++ compiles in about 7 minutes
+on three jobs. The bench fails on the rewritten netlist when one cell on bit 2 of the port 0 grant
+data is inverted.
+
 ``make gate`` fails when any run fails. It runs the traffic bench on seed 1. The small build keeps
 every ONU-ID, so the ledger's burst table of 1,024 entries maps onto 32 ``fakeregfile_32x46``
 macros, and the netlist benches load our own model of that macro from ``dv/gate``, because the
 platform's macro models merge a written word into the old one and its model of this shape does not
-parse. Measured by ``make gate`` on ``0016787``, the current design's RTL:
+parse. Measured by ``make gate`` on ``966e987``, the current design's RTL, with the synthesis up to
+date from an earlier run on the same RTL:
 
 .. list-table::
    :header-rows: 1
@@ -681,7 +696,7 @@ parse. Measured by ``make gate`` on ``0016787``, the current design's RTL:
    * - Run
      - Result
    * - Synthesis of the small build
-     - 549,491 cells (549,459 standard cells and 32 macros), 79,615 µm²
+     - 549,231 cells (549,199 standard cells and 32 macros), 79,590 µm²
    * - ``tb_gate``, netlist, Icarus
      - passes, every control output known from the first cycle after reset
    * - ``tb_gate_lists``, netlist, Icarus
@@ -689,10 +704,9 @@ parse. Measured by ``make gate`` on ``0016787``, the current design's RTL:
    * - ``tb_gate_lists``, RTL, Verilator
      - passes
    * - ``tb_gate_traffic``, RTL, Verilator
-     - passes on seed 1 (160,869 cycles)
+     - passes on seed 1 (160,822 cycles)
    * - ``tb_gate_traffic``, netlist, Verilator
-     - not built, because Verilator sat at its 6 GB memory cap for 56 minutes without writing C++
-       for the flat netlist, when the run was stopped
+     - passes on seed 1 (160,822 cycles in 10 s)
 
 Activity
 --------

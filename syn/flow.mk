@@ -266,7 +266,7 @@ GATE_TRAFFIC_SOURCES = $(GATE_TRAFFIC_TB) dv/gate/sgn_gate_traffic_test.svh $(wi
 GATE_RTL_TRAFFIC = $(BUILD)/gate/rtl_traffic/Vtb_gate_traffic
 GATE_NETLIST_TRAFFIC = $(GATE_WORK)/traffic/Vtb_gate_traffic
 # Verilator takes the netlist with every standard cell written out as the function of its Liberty
-# cell, because it wrote no C++ for the 549,199 cell instances in 56 minutes with the platform's
+# cell, because it wrote no C++ for about 549,000 cell instances in 56 minutes with the platform's
 # models, nor in 15 minutes with cell modules that Yosys wrote from Liberty.
 GATE_LIBERTY = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*)
 GATE_FUNCTIONS = $(GATE_WORK)/sgn_top_functions.v

@@ -233,7 +233,7 @@ Timing and layout:
 - `sgn_ctx` has no routed layout. On its 15% core with fenced macros its pins fit and it was placed and through clock tree synthesis, but the run was stopped in global routing. It synthesizes to 35,033 cells at its layout size.
 - `sgn_rpt`, `sgn_cal` and `sgn_grant` have not been laid out, nor the post queues and the rest of `sgn_gtd`, whose rest reached +55.0 ps and +20.0 ps after global routing on a 13% core and was stopped by its 8 GB memory cap at 10% of its first routing iteration, on the platform's power grid. The partitions of `sgn_rpt` have 45,957 to 59,549 cells at its layout size, and the walked-node table of `sgn_cal` alone 137,496, above the 30,000 that route in about an hour.
 - Power has been read at the flow's default activity only.
-- The traffic bench of `make gate` has not run on the netlist, because Verilator wrote no C++ for the flat netlist in 56 minutes, and on `0016787` it sat 56 minutes at its 6 GB memory cap before it was stopped (the other four runs of `make gate` pass there), and it has a top of its own because the test library of `tb_top` does not elaborate at the small build.
+- The traffic bench of `make gate` runs on the netlist in Verilator with every standard cell written out as the function of its Liberty cell (`dv/gate/sgn_gate_functions.py`) and the clock gate as a latch model, not with the platform's cell models, on which Verilator wrote no C++ in 56 minutes. The bench has a top of its own because the test library of `tb_top` does not elaborate at the small build.
 - The water-fill lanes of `sgn_sur_fill` load their line and lane mask in every cycle, so a cycle without a read carries lanes never written, which made the `u_sur` request unknown in one earlier netlist replay of `tb_gate_lists` and can come back.
 
 Performance:
