@@ -576,7 +576,15 @@ stopped. Beyond that table, from ``make pnr PNR_UNITS=<unit>``:
   3.0 GB. It meets WC setup by +106.6 ps, from the ``visit.valid`` port into the unit's clock gate
   enable, and BC hold by +27.5 ps.
 * ``sgn_rpt``, ``sgn_cal`` and ``sgn_grant`` stay above 30,000 cells at their sizes, so they are
-  laid out as partitions, of which none has been laid out.
+  laid out as partitions. Only the rest of ``sgn_grant`` has been laid out.
+* ``sgn_grant_rest`` (``db8df07``) has 16,962 cells and the 8 list-buffer macros of its port on a
+  20% core. It routed clean after iteration 4 of the detailed router, whose first three iterations
+  left 4,186, 589 and 328 violations, with a router peak of 6.3 GB, in 41 minutes. It misses WC
+  setup by 231.8 ps from the ledger's ``chain_local`` pin through 20 cells of the seal's placement,
+  which in the whole unit starts at a ledger register and here gets half the period, and BC setup
+  by 133.4 ps on ``order_onu``, which the seal returns to the ledger's ``burst_slot`` pin as a
+  wire, so the two cut budgets leave it no time. BC hold misses by 8.0 ps on nets from the unit's
+  ``cfg`` ports to the ledger's pins.
 * The two halves of the pending queue of ``sgn_gtd`` (``393ebad``, the RTL of ``19dcb0f``) routed
   at the sixth iteration of the detailed router, whose first three left about 2,100, 130 and 40
   violations. Their worst setup paths run through 8 cells from one flop to the pop data. The
