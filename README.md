@@ -233,7 +233,7 @@ Timing and layout:
 - `sgn_regs` meets WC setup by only +3.5 ps after layout, on the path from the `tick.list_frame` port to `push_target`.
 - The layouts of `sgn_act`, `sgn_pred`, `sgn_seq` and the pending halves of `sgn_gtd` predate the sparse rail vias of `syn/pdn.tcl` and were made on the platform's power grid.
 - `sgn_ctx` has no routed layout. On its 15% core with fenced macros its pins fit and it was placed and through clock tree synthesis, but the run was stopped in global routing. It synthesizes to 35,033 cells at its layout size.
-- The rest of `sgn_grant` (`sgn_grant_rest`) routes clean but misses WC setup by 231.8 ps and BC setup by 133.4 ps at its cut from the ledger. The seal's placement logic after the ledger's `chain_local` pin needs more than the half period that the cut leaves it, the ledger's `order_onu` runs through the seal straight back to its `burst_slot` pin, which the cut leaves no time for and `make elab` does not report because it is a wire, and nets from the unit's ports straight to the ledger's pins miss BC hold by 8.0 ps.
+- The rest of `sgn_grant` (`sgn_grant_rest`) routes clean but misses WC setup by 231.8 ps and BC setup by 133.4 ps at its cut from the ledger. The seal's placement logic after the ledger's `chain_local` pin needs more than the half period that the cut leaves it, the ledger's `order_onu` runs through the seal straight back to its `burst_slot` pin, which the cut leaves no time for. `make elab` passes such a copied bit as a feed-through that `syn/partition.tcl` drops, but the script drops only the copy of a whole port, and this one is a slice, and nets from the unit's ports straight to the ledger's pins miss BC hold by 8.0 ps.
 - `sgn_rpt`, `sgn_cal` and the ledger of `sgn_grant` have not been laid out, nor the upper post queue and the rest of `sgn_gtd`, whose rest reached +55.0 ps and +20.0 ps after global routing on a 13% core and was stopped by its 8 GB memory cap at 10% of its first routing iteration, on the platform's power grid. The partitions of `sgn_rpt` have 45,957 to 59,549 cells at its layout size, and the walked-node table of `sgn_cal` alone 137,496, above the 30,000 that route in about an hour.
 - Power has been read at the flow's default activity only.
 - The traffic bench of `make gate` runs on the netlist in Verilator with every standard cell written out as the function of its Liberty cell (`dv/gate/sgn_gate_functions.py`) and the clock gate as a latch model, not with the platform's cell models, on which Verilator wrote no C++ in 56 minutes. The bench has a top of its own because the test library of `tb_top` does not elaborate at the small build.
