@@ -32,7 +32,8 @@ define verilate
 	@mkdir -p $(dir $(1))
 	+@$(call stage_time,build $(1)) { \
 	  $(VERILATOR) $(VFLAGS) $(4) --top-module $(2) --Mdir $(1) -o $(3) > $(1).build.log 2>&1 && \
-	  $(MAKE) -s -C $(1) -f V$(2).mk OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 $(SIM_JOBS) >> $(1).build.log 2>&1 || \
+	  $(MAKE) -s -C $(1) -f V$(2).mk -f $(CURDIR)/scripts/verilated_large.mk OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 \
+	    $(SIM_JOBS) >> $(1).build.log 2>&1 || \
 	  { tail -40 $(1).build.log; false; }; }
 endef
 
@@ -81,10 +82,6 @@ COV_FLAGS := --coverage-line --coverage-user dv/coverage/exclusions.vlt
 # The top-level coverage model is compiled at TOP_OPT, because its runs take most of the processor
 # time of continuous integration.
 $(BUILD)/cov/tb/Vtb_top: SIM_OPT = $(TOP_OPT)
-
-# The calendar bench inlines its commit and walk tasks into every test, which makes one function of
-# about 250,000 lines. The compiler takes most of an hour over it at -O1 and a minute at -O0.
-$(BUILD)/unit_cal/Vtb $(BUILD)/cov/unit_cal/Vtb: SIM_OPT = -O0
 
 $(BUILD)/cov/tb/Vtb_top: $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(wildcard dv/tb/*.sv dv/tb/*.svh) $(TB_F) \
                          $(UNIT_COMMON) dv/coverage/exclusions.vlt
