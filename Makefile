@@ -79,9 +79,9 @@ $(foreach u,$(UNIT_TBS),$(eval $(call unit_rule,$(u))))
 # The regression runs on these, with line and branch coverage and assertions on, but no toggles.
 COV_FLAGS := --coverage-line --coverage-user dv/coverage/exclusions.vlt
 
-# The top-level coverage model is compiled at TOP_OPT, because its runs take most of the processor
-# time of continuous integration.
-$(BUILD)/cov/tb/Vtb_top: SIM_OPT = $(TOP_OPT)
+# The top-level models, plain and coverage, are compiled at TOP_OPT, because their runs take most of
+# the processor time of continuous integration.
+$(BUILD)/tb/Vtb_top $(BUILD)/cov/tb/Vtb_top: SIM_OPT = $(TOP_OPT)
 
 $(BUILD)/cov/tb/Vtb_top: $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(wildcard dv/tb/*.sv dv/tb/*.svh) $(TB_F) \
                          $(UNIT_COMMON) dv/coverage/exclusions.vlt

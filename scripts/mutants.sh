@@ -250,6 +250,10 @@ target_of() {
 }
 export -f target_of
 
+# The top-level copy is compiled at -O1 rather than the regression's level, because the compile takes a
+# third longer at -O2 and its runs are short.
+export copy_opt=-O1
+
 # Builds the shared copy of one testbench with the rows listed in its rows.tsv. Rows that cannot be
 # switched go to unswitched.txt, and a copy that does not build leaves no "built" mark, so that its
 # rows fall back to builds of their own.
@@ -270,7 +274,7 @@ group() {
 
   local started=$SECONDS
   if [ ${#switched[@]} -gt 0 ] &&
-    make -C "$copy" -s BUILD=build "$target" > "$copy/build.log" 2>&1; then
+    make -C "$copy" -s BUILD=build TOP_OPT="$copy_opt" "$target" > "$copy/build.log" 2>&1; then
     touch "$copy/built"
     echo "$binary: shared build of ${switched[*]} in $((SECONDS - started)) s"
   elif [ ${#switched[@]} -gt 0 ]; then
@@ -352,7 +356,7 @@ run_row() {
       fi
       local built=$SECONDS
       if [ ! -x "$exe" ] &&
-        ! make -C "$copy" -s BUILD=build JOBS=1 "$target" >> "$copy/build.log" 2>&1; then
+        ! make -C "$copy" -s BUILD=build JOBS=1 TOP_OPT="$copy_opt" "$target" >> "$copy/build.log" 2>&1; then
         verdict="BROKEN, does not build"
         break
       fi
