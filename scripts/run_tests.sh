@@ -18,8 +18,8 @@ rm -f "$logs/finished"
 trap 'touch "$logs/finished"' EXIT
 
 # Longest tests at their lengths in the list and on their builds, by CPU time
-longest=(fixed_eight_ports surplus_simin surplus_random activity_fixed8 activity_sparse window_sizes
-  window_full_frame ingest_eight_ports ingest_random surplus_headroom)
+longest=(surplus_simin fixed_eight_ports surplus_random activity_fixed8 node_service_reactivate activity_sparse
+  window_sizes surplus_headroom ingest_eight_ports window_full_frame node_bytes_walks ingest_random tb_cal)
 
 # A log appears under its final name only once its run has ended, because the mutant stage can read
 # it while the regression still runs.
