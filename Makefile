@@ -37,8 +37,8 @@ define verilate
 	  { tail -40 $(1).build.log; false; }; }
 endef
 
-# Mutant copies of a unit testbench differ from its coverage build in a few modules, so the compiler
-# cache hands them every other object file.
+# The compiler cache serves the Verilator runtime to every build with the same flags, and a rebuild
+# whatever objects an edit leaves alone.
 CCACHE := $(shell command -v ccache 2>/dev/null)
 ifneq ($(CCACHE),)
   export OBJCACHE := $(CCACHE)
@@ -134,10 +134,10 @@ elab:
 	  $(YOSYS) -q -l $(BUILD)/elab.log -c syn/elab.tcl
 
 # MUTANTS
-# The unit copies are coverage builds that start from the compiler cache that the regression's
-# builds fill, so those come first. When the regression runs beside this stage under one make, the
-# mutant runs wait for its logs, and the builds and runs take a lower priority so that the long tests
-# keep their processors. The equivalence proofs keep the normal priority, because a proof past its
+# The stage waits for the coverage builds, whose binaries run a test without its fault when the
+# regression has left no log of that run. When the regression runs beside this stage under one make,
+# the mutant runs wait for its logs, and the builds and runs take a lower priority so that the long
+# tests keep their processors. The equivalence proofs keep the normal priority, because a proof past its
 # wall-clock limit fails.
 mutants: $(COV_BINARIES)
 	$(call stage_time,mutants) { \
