@@ -32,12 +32,13 @@ define verilate
 	@mkdir -p $(dir $(1))
 	+@$(call stage_time,build $(1)) { \
 	  $(VERILATOR) $(VFLAGS) $(4) --top-module $(2) --Mdir $(1) -o $(3) > $(1).build.log 2>&1 && \
-	  $(MAKE) -s -C $(1) -f V$(2).mk OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 $(SIM_JOBS) >> $(1).build.log 2>&1 || \
+	  $(MAKE) -s -C $(1) -f V$(2).mk -f $(CURDIR)/scripts/verilated_large.mk OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 \
+	    $(SIM_JOBS) >> $(1).build.log 2>&1 || \
 	  { tail -40 $(1).build.log; false; }; }
 endef
 
-# Mutant copies of a unit testbench differ from its coverage build in a few modules, so the compiler
-# cache hands them every other object file.
+# The compiler cache serves the Verilator runtime to every build with the same flags, and a rebuild
+# whatever objects an edit leaves alone.
 CCACHE := $(shell command -v ccache 2>/dev/null)
 ifneq ($(CCACHE),)
   export OBJCACHE := $(CCACHE)
@@ -78,13 +79,9 @@ $(foreach u,$(UNIT_TBS),$(eval $(call unit_rule,$(u))))
 # The regression runs on these, with line and branch coverage and assertions on, but no toggles.
 COV_FLAGS := --coverage-line --coverage-user dv/coverage/exclusions.vlt
 
-# The top-level coverage model is compiled at TOP_OPT, because its runs take most of the processor
-# time of continuous integration.
-$(BUILD)/cov/tb/Vtb_top: SIM_OPT = $(TOP_OPT)
-
-# The calendar bench inlines its commit and walk tasks into every test, which makes one function of
-# about 250,000 lines. The compiler takes most of an hour over it at -O1 and a minute at -O0.
-$(BUILD)/unit_cal/Vtb $(BUILD)/cov/unit_cal/Vtb: SIM_OPT = -O0
+# The top-level models, plain and coverage, are compiled at TOP_OPT, because their runs take most of
+# the processor time of continuous integration.
+$(BUILD)/tb/Vtb_top $(BUILD)/cov/tb/Vtb_top: SIM_OPT = $(TOP_OPT)
 
 $(BUILD)/cov/tb/Vtb_top: $(shell cat $(RTL_F) 2>/dev/null) $(CHECKERS) $(wildcard dv/tb/*.sv dv/tb/*.svh) $(TB_F) \
                          $(UNIT_COMMON) dv/coverage/exclusions.vlt
@@ -137,10 +134,10 @@ elab:
 	  $(YOSYS) -q -l $(BUILD)/elab.log -c syn/elab.tcl
 
 # MUTANTS
-# The unit copies are coverage builds that start from the compiler cache that the regression's
-# builds fill, so those come first. When the regression runs beside this stage under one make, the
-# mutant runs wait for its logs, and the builds and runs take a lower priority so that the long tests
-# keep their processors. The equivalence proofs keep the normal priority, because a proof past its
+# The stage waits for the coverage builds, whose binaries run a test without its fault when the
+# regression has left no log of that run. When the regression runs beside this stage under one make,
+# the mutant runs wait for its logs, and the builds and runs take a lower priority so that the long
+# tests keep their processors. The equivalence proofs keep the normal priority, because a proof past its
 # wall-clock limit fails.
 mutants: $(COV_BINARIES)
 	$(call stage_time,mutants) { \
