@@ -252,10 +252,10 @@ T4 are measured by ``activity_sparse`` and ``activity_fixed8``, and both meet th
      - Continuous integration took 32.0 minutes against its half-hour aim, because the mutant stage
        kept plain builds of its own beside the coverage builds of the regression.
      - low
-     - The mutant copies are coverage builds that take every unchanged object from the compiler
-       cache the regression fills, and the proofs run half as many at a time as there are jobs.
-       The aim is still missed and listed, because the copies build slowly and the regression
-       has grown.
+     - The mutant unit copies are plain models built at ``-O0``, because as coverage builds their
+       generated headers differed from the regression's and the compiler cache gave back almost no
+       objects. The proofs run half as many at a time as there are jobs. The aim is still missed
+       and listed, because the copies build slowly and the regression has grown.
      - ``.ci/run``
    * - W1
      - A fixed Alloc-ID had *B* bytes in its SImax node. The demand pass of job *L* read its word to

@@ -628,7 +628,7 @@ gives the higher figure. Branches count Verilator's block points beside its if, 
 The rows marked ``plain`` in ``dv/tests/regress.txt`` run on the plain build and give no coverage
 data. A row is marked so when the data of the other rows gives every file the same line and branch
 figures without it and still reaches every cover point. The top-level coverage model is compiled
-at ``-O2`` and the plain one at ``-O1``, so a plain run takes between a third and two thirds of the
+at ``-O2``, and so is the plain one, so a plain run takes between a third and two thirds of the
 processor time of a coverage run.
 
 The unreachable ``default:`` arm of each state machine is excluded in the RTL, between
