@@ -634,7 +634,10 @@ stopped. Beyond that table, from ``make pnr PNR_UNITS=<unit>``:
   42 minutes, clean after iteration 6 of the detailed router, whose first three iterations left
   5,592, 739 and 416 violations, with a router peak of 7.1 GB. It has 20,817 cells and meets WC
   setup by +197.5 ps to the pop data through 8 cells and BC hold by +30.4 ps.
-* ``sgn_gtd_post_post_high`` has not been laid out.
+* ``sgn_gtd_post_post_high`` (``db8df07``) routed the same way in 25 minutes, clean after
+  iteration 4, whose first three iterations left 3,684, 287 and 112 violations, with a router peak
+  of 5.4 GB. It has 21,474 cells and meets WC setup by +146.3 ps to the pop data through 9 cells
+  and BC hold by +37.3 ps.
 
 Power
 -----
