@@ -617,16 +617,13 @@ stopped. Beyond that table, from ``make pnr PNR_UNITS=<unit>``:
        - 0
        - 0
 
-* ``sgn_gtd_rest`` (``393ebad``, before the buses between the post and pending queues were
-  dropped) was placed and globally routed on an 8% core of 232.5 µm, with 9.6% utilisation,
-  -63.0 ps of setup and -7.9 ps of hold slack as the flow estimates them after global routing, both
-  on those buses. Its detailed routing ran out of a 6 GB memory cap as the first iteration began.
-  With the buses dropped, on its 13% core (``f89ae6e``), it was placed and globally routed with
-  14.8% utilisation, +55.0 ps of setup and +20.0 ps of hold slack as the flow estimates them after
-  global routing. Its worst setup path runs from the head queue of ``u_post`` to the ``visit``
-  output. Its detailed routing on that core reached the 8 GB memory cap at 10%
-  of the first iteration, where it held 5.8 GB with no violation yet, and was stopped there, 10
-  minutes into routing. It needs a lighter power grid or a further cut before it can route.
+* ``sgn_gtd_rest`` (``db8df07``) routed on its 13% core with the grid of ``syn/pdn.tcl`` in 64
+  minutes, clean after iteration 4 of the detailed router, whose first three iterations left 6,880,
+  810 and 381 violations, with a router peak of 10.3 GB. It has 30,074 cells and meets WC setup by
+  +60.8 ps from the head queue of ``u_post`` to the ``visit`` output through 7 cells, and BC hold
+  by +16.9 ps, 3.1 ps short of the repair margin, from the ``node`` answer port into the answer
+  FIFO. On the platform grid an earlier run had reached the 8 GB cap at 10% of its first
+  iteration.
 * ``sgn_gtd_word_fifo`` (``d90d471``) routed on a 41% core with the grid of ``syn/pdn.tcl`` in
   39 minutes, with 14,608 cells, 0 DRC violations, +233.8 ps of WC setup from a FIFO pointer to the
   pop data through 8 cells, and +42.6 ps of BC hold.

@@ -218,6 +218,7 @@ table is the current design's.
 | `sgn_gtd_word_fifo` | 14,608 | 2,282.9 µm² | 41.0% | +233.8 ps | +42.6 ps | 0 | 0 | 3.870 mW | `d90d471`, sparse rail vias |
 | `sgn_gtd_post_post_low` | 20,817 | 3,142.6 µm² | 41.0% | +197.5 ps | +30.4 ps | 0 | 0 | 4.680 mW | `db8df07`, sparse rail vias |
 | `sgn_gtd_post_post_high` | 21,474 | 3,131.9 µm² | 41.6% | +146.3 ps | +37.3 ps | 0 | 0 | 4.750 mW | `db8df07`, sparse rail vias |
+| `sgn_gtd_rest` | 30,074 | 4,743.1 µm² | 14.8% | +60.8 ps | +16.9 ps | 0 | 0 | 11.100 mW | `db8df07`, sparse rail vias |
 | `sgn_grant_rest` at its layout size | 16,962 and 8 macros | 4,513.3 µm² | 21.8% | -231.8 ps | -8.0 ps | 0 | 0 | 24.500 mW | `db8df07`, sparse rail vias, misses at its cut |
 
 No other unit or partition has been laid out to the end. The *Implementation notes* give the size
@@ -235,7 +236,7 @@ Timing and layout:
 - The layouts of `sgn_act`, `sgn_pred`, `sgn_seq` and the pending halves of `sgn_gtd` predate the sparse rail vias of `syn/pdn.tcl` and were made on the platform's power grid.
 - `sgn_ctx` has no routed layout. On its 15% core with fenced macros its pins fit and it was placed and through clock tree synthesis, but the run was stopped in global routing. It synthesizes to 35,033 cells at its layout size.
 - The rest of `sgn_grant` (`sgn_grant_rest`) routes clean but misses WC setup by 231.8 ps and BC setup by 133.4 ps at its cut from the ledger. The seal's placement logic after the ledger's `chain_local` pin needs more than the half period that the cut leaves it, the ledger's `order_onu` runs through the seal straight back to its `burst_slot` pin, which the cut leaves no time for. `make elab` passes such a copied bit as a feed-through that `syn/partition.tcl` drops, but the script drops only the copy of a whole port, and this one is a slice, and nets from the unit's ports straight to the ledger's pins miss BC hold by 8.0 ps.
-- `sgn_rpt`, `sgn_cal` and the ledger of `sgn_grant` have not been laid out, nor the rest of `sgn_gtd`, whose rest reached +55.0 ps and +20.0 ps after global routing on a 13% core and was stopped by its 8 GB memory cap at 10% of its first routing iteration, on the platform's power grid. The partitions of `sgn_rpt` have 45,957 to 59,549 cells at its layout size, and the walked-node table of `sgn_cal` alone 137,496, above the 30,000 that route in about an hour.
+- `sgn_rpt`, `sgn_cal` and the ledger of `sgn_grant` have not been laid out. Every partition of `sgn_gtd` has, and its rest meets BC hold by +16.9 ps, inside the 20 ps repair margin, and needed 10.3 GB to route. The partitions of `sgn_rpt` have 45,957 to 59,549 cells at its layout size, and the walked-node table of `sgn_cal` alone 137,496, above the 30,000 that route in about an hour.
 - Power has been read at the flow's default activity only.
 - The traffic bench of `make gate` runs on the netlist in Verilator with every standard cell written out as the function of its Liberty cell (`dv/gate/sgn_gate_functions.py`) and the clock gate as a latch model, not with the platform's cell models, on which Verilator wrote no C++ in 56 minutes. The bench has a top of its own because the test library of `tb_top` does not elaborate at the small build.
 - The water-fill lanes of `sgn_sur_fill` load their line and lane mask in every cycle, so a cycle without a read carries lanes never written, which made the `u_sur` request unknown in one earlier netlist replay of `tb_gate_lists` and can come back.
