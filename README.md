@@ -143,8 +143,8 @@ Targets are the requirements' figures. `make test` figures are from the regressi
 | SRAM accesses, 5% reporting, every fixed SImax at 8, 64 port frames, `LOOP_DELAY` 4 | 22,928 (358.2 per port frame) | below 25,892 | `make test`, `activity_fixed8` seed 1 |
 | the same at `LOOP_DELAY` 2, at `LOOP_DELAY` 8, and at `CUTOFF` 30,000 (half the frame) | 355.5, 355.4 and 359.4 per port frame | below 400.4, 403.2 and 404.2 | `make test`, `activity_fixed8` seeds 2 to 4 |
 | engine clock enables off | 97.7% (`u_grant`) to 100% (`u_stat`) | at least 85% | `make test`, `activity_sparse` |
-| line and branch coverage per RTL file, default arms excluded between `coverage_off` and `coverage_on` | 90% or more, lowest `sgn_regs_shadow.sv` at 90.5% of branches | 90% | `make coverage` in `.ci/run` on `5f6b0af` |
-| continuous integration on 2 processors (`taskset -c 0,1`, fresh clone, empty HOME) | 88.1 min, 171 processor-minutes, on `5f6b0af` with the other six processors busy | within 90 minutes | `.ci/run` |
+| line and branch coverage per RTL file, default arms excluded between `coverage_off` and `coverage_on` | 90% or more, lowest `sgn_regs_shadow.sv` at 90.5% of branches | 90% | `make coverage` in `.ci/run` on `08dd3fc` |
+| continuous integration on 2 processors (`taskset -c 0,1`, fresh clone, empty HOME) | 83.0 min, 157 processor-minutes, on `08dd3fc` | within 90 minutes | `.ci/run` |
 | continuous integration on 8 processors | 29.6 min, 232 processor-minutes, before the regression's runs were shortened | half an hour (aim) | `.ci/run` |
 
 The *Implementation notes* (Activity) break the SRAM accesses down by RAM.
@@ -155,23 +155,23 @@ The seal's and the ledger's close by k-induction, the seal taken alone with the 
 as free inputs under its proved invariants, and so do those of the calendar's walk, insert queue,
 RAM banks, placement choice, commit sequencer and mode, each taken alone. The others are bounded in cycles from reset, short of
 the 63 cycles of one turn of the wheel plus `SI_MAX`. The *Formal proofs* note says what each depth
-reaches. The processor times are from `.ci/run` on `5f6b0af`.
+reaches. The processor times are from `.ci/run` on `08dd3fc`.
 
 | property | depth | result | processor time |
 | --- | --- | --- | ---: |
-| `seal_no_overlap`, `seal_within_capacity`, `seal_burst_per_onu` | unbounded | pass | 31 s |
-| `ledger_room` | unbounded | pass | 3 s |
+| `seal_no_overlap`, `seal_within_capacity`, `seal_burst_per_onu` | unbounded | pass | 25 s |
+| `ledger_room` | unbounded | pass | 2 s |
 | calendar walk (slots in order and in bounded time, every listed node marked due once, other lists kept) | unbounded | pass | 6 s |
-| calendar insert queue (every insert leaves once, in order and unchanged, pending until retired) | unbounded | pass | 28 s |
-| calendar placement (every SImax insert in a slot of its window, by its deadline, with the stamp of that walk; retires in pop order) | unbounded | pass | 3 s |
-| calendar commit sequencer (a removed event leaves its list, every other list kept whole; placement operation held, done with the placement idle) | unbounded | pass | 77 s |
+| calendar insert queue (every insert leaves once, in order and unchanged, pending until retired) | unbounded | pass | 24 s |
+| calendar placement (every SImax insert in a slot of its window, by its deadline, with the stamp of that walk; retires in pop order) | unbounded | pass | 2 s |
+| calendar commit sequencer (a removed event leaves its list, every other list kept whole; placement operation held, done with the placement idle) | unbounded | pass | 58 s |
 | calendar mode (sweep once, one engine at the banks at a time, no start while an insert is pending, no walk beside a placement or commit) | unbounded | pass | 2 s |
-| calendar RAM bank (every read answers the last write) | unbounded | pass | 2 s |
-| `cal_due_once`, `cal_due_in_time` | 40 | pass | 153 s |
-| calendar list invariants (links agree, every linked node reached from its slot's head, one place per event) | 30 | pass | 241 s |
-| `service_urgent_first`, `service_urgent_sized`, `service_urgent_outcome`, `service_due_settled`, `service_access_order` | 22 | pass | 97 s |
+| calendar RAM bank (every read answers the last write) | unbounded | pass | 3 s |
+| `cal_due_once`, `cal_due_in_time` | 40 | pass | 107 s |
+| calendar list invariants (links agree, every linked node reached from its slot's head, one place per event) | 30 | pass | 172 s |
+| `service_urgent_first`, `service_urgent_sized`, `service_urgent_outcome`, `service_due_settled`, `service_access_order` | 22 | pass | 85 s |
 | `service_grant_fits` | 8 | pass | 9 s |
-| `service_grant_listed` | 24 | pass | 64 s |
+| `service_grant_listed` | 24 | pass | 54 s |
 
 `make synth` synthesizes every unit and the top apart at full size, buffers each unit alone, joins
 the netlists and times the joined netlist whole in OpenSTA, with the top's own port delays and no
@@ -261,7 +261,7 @@ Guarantee and admission:
 - The SImax checker (`sgn_formal_service_chk`) holds no Alloc-ID to `SI_MAX` while its port is outside the guarantee, so the rule that a miss needs urgent events that do not fit `CAPACITY` together is checked in `budget_overbook`, `deadline_first` and `surplus_random` only through the model's miss counts.
 
 Verification:
-- `.ci/run` on 2 processors took 88.1 minutes on `5f6b0af`, 1.9 minutes inside its limit. It ran while the other six processors carried layouts and long runs, under which the proofs took about a third longer than before.
+- `.ci/run` on 2 processors takes 83.0 minutes, 7 minutes inside its limit, and took 88.1 minutes on `5f6b0af` before its builds were made faster, while the other six processors carried layouts and long runs.
 - The calendar's properties and the service chain are bounded below the 63 cycles of one turn of the wheel plus `SI_MAX` (calendar 40 and 30, service chain 22, which covers the first job only), because their k-induction did not close within the stage's time. The walk, the insert queue, the RAM banks, the commit sequencer, the mode of `sgn_cal` and the placement's choice of slot are proved alone at every depth, but the placement's linking of lists, the walked-node table, the walk positions and the fixed pass of `sgn_gtd` are not, so the chain to `cal_due_in_time` rests on the bounded tasks and simulation at those links.
 - The walk proof assumes that every SImin list ends within `ALLOCS_PER_PORT` nodes, which only simulation checks.
 - The list invariants are bounded at 30 cycles rather than 32 to pay for the proofs of the calendar's parts, so the placement's linking of lists, which only they and `cal_due_once` and `cal_due_in_time` check formally, is covered by them for two cycles fewer.
