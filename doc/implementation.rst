@@ -562,7 +562,12 @@ stopped. Beyond that table, from ``make pnr PNR_UNITS=<unit>``:
   with 2,599 violations, and was stopped there.
 * ``sgn_stat_err`` (``3dded7d``) has 15,759 cells and a 75 µm die. It routed clean after iteration 6
   of the detailed router, whose first three iterations left 3,837, 393 and 290 violations, and the
-  router peaked at 3.9 GB. ``sgn_stat_rest`` has not been laid out on its own.
+  router peaked at 3.9 GB.
+* ``sgn_stat_rest`` (``db8df07``) has 26,269 cells and the 112 macros in columns on its 50% core. It
+  routed with the grid of ``syn/pdn.tcl`` in 80 minutes, with 7,483, 1,012 and 703 violations left
+  by the first three iterations of the detailed router and 0 after the fifteenth, and a router peak
+  of 12.4 GB. It meets WC setup by +93.5 ps from the ``ctx_port.valid`` port into the clock gate
+  enable and BC hold by +27.0 ps.
 * ``sgn_ctx`` (``215fe8e``) stopped at pin placement on its 30% core, where ``syn/pins.tcl`` found
   417 µm of free edge for 4,971 connected pins that need 597 µm. On its 15% core with fenced macros
   and the grid of ``syn/pdn.tcl`` (``0016787``) it has 35,035 cells after synthesis, and the pins

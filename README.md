@@ -213,6 +213,7 @@ table is the current design's.
 | `sgn_sur` at its layout size | 37,400 | 5,690.3 µm² | 41.7% | +106.6 ps | +27.5 ps | 0 | 0 | 9.170 mW | `db8df07`, sparse rail vias |
 | `sgn_stat` | 43,040 and 112 macros | | 51.9% | +19.8 ps | +20.3 ps | 2,599 at 30% of the first iteration, the router at 15.4 GB | | | `76fab8d`, whole unit on the platform grid, stopped |
 | `sgn_stat_err` | 15,759 | 2,102.9 µm² | 41.5% | +149.3 ps | +41.3 ps | 0 | 0 | 2.790 mW | `3dded7d`, sparse rail vias |
+| `sgn_stat_rest` | 26,269 and 112 macros | 34,807.4 µm² | 51.8% | +93.5 ps | +27.0 ps | 0 | 0 | 206.000 mW | `db8df07`, sparse rail vias |
 | `sgn_gtd_post_pending_low` | 12,386 | 1,795.8 µm² | 41.6% | +258.8 ps | +43.4 ps | 0 | 0 | 2.940 mW | `393ebad` |
 | `sgn_gtd_post_pending_high` | 12,473 | 1,803.4 µm² | 41.8% | +245.7 ps | +45.2 ps | 0 | 0 | 2.960 mW | `393ebad` |
 | `sgn_gtd_word_fifo` | 14,608 | 2,282.9 µm² | 41.0% | +233.8 ps | +42.6 ps | 0 | 0 | 3.870 mW | `d90d471`, sparse rail vias |
@@ -230,7 +231,7 @@ and gate-level flows.
 Timing and layout:
 - The joined netlist of `make synth` is timed after each unit is buffered alone, with no placement, no wire load and no hold repair, because OpenROAD held over 10 GB of the joined netlist before timing. Each unit input carries a buffer there that a flat netlist would not have.
 - The buffering step of `make synth` reports `sgn_rpt` 10.5% smaller in area with no cell resized, which has not been explained.
-- The rest of `sgn_stat` (`sgn_stat_rest`, with its 112 macros) has not been laid out. The whole unit held 15.4 GB at 30% of its first routing iteration on the platform's power grid, whose M1 to M2 rail vias filled most of the router's memory, and every layout now takes the sparse rail vias of `syn/pdn.tcl`.
+- The rest of `sgn_stat` (`sgn_stat_rest`, with its 112 macros) needed 12.4 GB to route even on the sparse rail vias.
 - `sgn_regs` needed 9.2 GB to route even on the sparse rail vias.
 - `sgn_regs` meets WC setup by only +3.5 ps after layout, on the path from the `tick.list_frame` port to `push_target`.
 - The layouts of `sgn_act`, `sgn_pred`, `sgn_seq` and the pending halves of `sgn_gtd` predate the sparse rail vias of `syn/pdn.tcl` and were made on the platform's power grid.
