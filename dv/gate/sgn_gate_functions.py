@@ -158,7 +158,7 @@ def instance_name(text):
     return text[1:].rstrip() if text.startswith("\\") else text
 
 
-def write_cell(output, cell_type, name, connections, cell):
+def write_cell(output, name, connections, cell):
     # An escaped name ends at white space, so one is kept before the closing parenthesis.
     nets = {pin: f"({net} )" if net else "1'bx" for pin, net in connections.items()}
     for pin in cell["inputs"]:
@@ -205,7 +205,7 @@ def main():
                 elif line.strip() == ");":
                     cell = cells.get(block["type"])
                     if cell is not None and usable(cell):
-                        write_cell(output, block["type"], block["name"], block["connections"], cell)
+                        write_cell(output, block["name"], block["connections"], cell)
                         replaced[block["type"]] = replaced.get(block["type"], 0) + 1
                     else:
                         output.writelines(block["lines"])
