@@ -579,7 +579,8 @@ deactivation list frame or after it, even with a report or a calendar event pend
 **When the FIFO has room.** The commit removes each entry from the FIFO as it applies it, so a
 command staged while the commit runs can still find the FIFO full. ``STAGE`` shows the level at
 every moment. The commit of a tick starts once the port's previous job has sealed, the port has no
-insert pending and the records taken before the commit starts have been applied. It then waits for the commit
+insert pending and every record taken before the commit starts has been applied, but for those
+that a queued job of the port holds until its seal. It then waits for the commit
 or walk in progress, if any, and for the commits of other ports that are ready when the calendar is
 free and come first in round-robin order, starting from the port after the last one served. No walk
 is started while a commit is ready, so a commit waits for at most one walk. These bounds hold:
