@@ -150,7 +150,8 @@ mutants: $(COV_BINARIES)
 # there are jobs, so that under one make with the regression the proofs fill the processors that the
 # tests leave free rather than hold back the coverage builds. The proofs whose tasks take longest
 # come first, so that the stage ends soon after its longest task.
-FORMAL_PROOFS := service_gtd cal grant seal cal_commit cal_queue cal_walk cal_place cal_mode cal_bank
+FORMAL_PROOFS := service_gtd cal grant seal cal_commit cal_queue cal_walk cal_place cal_mode cal_bank cal_due \
+                 cal_wheel
 FORMAL_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
 # The proofs wait for the builds of the regression, so that under one make the regression, listed

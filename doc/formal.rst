@@ -44,6 +44,12 @@ that every top-level test checks at full size.
    * - ``sgn_formal_cal_bank``
      - ``sgn_cal_bank``
      - ``cal_bank``: ``prove``
+   * - ``sgn_formal_cal_due``
+     - ``sgn_cal_due``
+     - ``cal_due``: ``prove``, ``reach``
+   * - ``sgn_formal_cal_wheel``
+     - ``visit`` and ``stamp_reached`` of ``sgn_cal_pkg``, as ``sgn_cal`` applies them
+     - ``cal_wheel``: ``prove``, ``reach``
    * - ``sgn_formal_service_gtd``
      - ``sgn_gtd``
      - ``service_gtd``: ``links``, ``reach``
@@ -62,8 +68,9 @@ three cycles per slot and three more per request, and the reset and the initiali
 nine cycles, so a trace needs 63 cycles to end the walk of the 16th frame. The times below are
 from ``make formal`` with ``FORMAL_JOBS=2`` on processors shared with other work, in two runs:
 ``make formal FORMAL_PROOFS="service_gtd cal grant"`` and ``make formal FORMAL_PROOFS="seal
-cal_commit cal_queue cal_walk cal_place cal_mode cal_bank"``. The processor time of a task is what
-its processes used, Yosys included.
+cal_commit cal_queue cal_walk cal_place cal_mode cal_bank"``. The tasks of ``cal_due`` and
+``cal_wheel`` were run on their own by ``scripts/formal.sh``, two at a time, as ``make formal``
+runs them. The processor time of a task is what its processes used, Yosys included.
 
 .. list-table::
    :header-rows: 1
@@ -120,6 +127,20 @@ its processes used, Yosys included.
      - Every sequence of walks, commits, inserts and statistics reads. ``cal_mode`` ``reach``
        ends a commit after a walk and a drain at cycle 16.
      - 1 s
+   * - Walked-node table (``cal_due`` ``prove``)
+     - k-induction
+     - 2, unbounded
+     - Every sequence of fills, drops, forgets, takes, statistics reads and fixed-pass lookups.
+       ``cal_due`` ``reach`` answers a fixed-pass hit on a node filled after a refused fill and a
+       take at cycle 6.
+     - 6 s
+   * - Walk positions (``cal_wheel`` ``prove``)
+     - k-induction
+     - 2, unbounded
+     - Every sequence of walked slots, jumps past the wheel included, with one linked stamp
+       followed from its link. ``cal_wheel`` ``reach`` reaches a stamp that a jump passed over at
+       cycle 4.
+     - 1 s
    * - ``cal_due_once``, ``cal_due_in_time`` (``cal`` ``prove``)
      - bounded
      - 40
@@ -152,12 +173,13 @@ its processes used, Yosys included.
      - 34 s
 
 The two runs took 654 s of processor time for all 23 tasks, 121 s of it in the reach tasks, and
-the calendar's parts 109 s of it. The seal's proof and the commit sequencer's run on bitwuzla,
-which needs less processor time for them than yices, and their reach tasks on yices.
+the calendar's parts 109 s of it. The four tasks of ``cal_due`` and ``cal_wheel`` took 7 s more.
+The seal's proof and the commit sequencer's run on bitwuzla, which needs less processor time for
+them than yices, and their reach tasks on yices.
 
 The seal and the ledger are proved at every depth, and so are the calendar's walk, insert queue,
-RAM banks, commit sequencer, mode and the placement's choice of slot (see *Calendar parts*). The
-calendar's two properties and the service chain are not. No bounded task reaches the 63 cycles of
+RAM banks, commit sequencer, mode, walked-node table, walk positions and the placement's choice of
+slot (see *Calendar parts*). The calendar's two properties and the service chain are not. No bounded task reaches the 63 cycles of
 one turn of the wheel plus ``SI_MAX``: ``cal`` ``prove`` stops at 40, ``cal`` ``lists`` at 30 and
 ``service_gtd`` ``links`` at 22, which is one job of the sequence of 16 that the bound stands for. With ``abc bmc3`` each step of ``cal`` ``prove`` past the
 30th costs about 1.1 to 1.4 times the one before, and its last step took about a minute of
@@ -265,8 +287,8 @@ before. Both would take hours, so neither is part of the stage, and the ``lists`
 invariants to depth 30 from reset, with every operation of the environment below. It stops at 30
 rather than 32 to pay for the proofs of the calendar's parts, because the commits and the mode
 now keep the lists at every depth (C1 and M1 to M6 in *Calendar parts*). What rests on this
-bound and ``cal`` ``prove`` alone is the linking of the placement, the walked-node table and the
-walk positions. With the three
+bound and ``cal`` ``prove`` alone is the linking of the placement and the joins of ``sgn_cal``
+around the walked-node table (see *Calendar parts*). With the three
 added invariants the ``lists`` task passed its first 30 cycles in 8 processor-minutes and was
 stopped, so the stage keeps the set listed above.
 
@@ -284,7 +306,7 @@ the parts that close on their own. Each part runs in a harness of its own in whi
 are free inputs held to what the neighbour's proof shows, and the walk and the commit sequencer see
 their RAMs through a model. The logic of ``sgn_cal`` that joins the parts is proved with the parts
 cut out of it by the script (``cutpoint``), so their outputs are free and held to their own
-guarantees. The six proofs below close by k-induction, so they hold at every depth.
+guarantees. The eight proofs below close by k-induction, so they hold at every depth.
 
 .. list-table::
    :header-rows: 1
@@ -390,6 +412,44 @@ guarantees. The six proofs below close by k-induction, so they hold at every dep
        Sources hold their requests until taken.
      - W4 by ``cal_walk``, C2 by ``cal_commit``, P4 by ``cal_place``, Q3 by ``cal_queue``. The
        source rule by the sequencer in simulation.
+   * - Walked-node table, ``sgn_cal_due`` (``cal_due``)
+     - D1: The table holds at most one entry per Alloc-ID. It holds exactly the Alloc-IDs of its
+       model, each with the node of the last fill that found a free entry since the Alloc-ID was
+       last removed.
+
+       D2: A take removes the entry of its Alloc-ID, a forget the entry of its Alloc-ID and a drop
+       every entry of its port, unless a fill of the same cycle brings the Alloc-ID back. A fill
+       that finds a free entry at the start of its cycle adds its node, and one that finds none
+       adds nothing.
+
+       D3: In the cycle after a key, ``present`` and ``hit_node`` give whether the table held that
+       Alloc-ID and its node. The key is that of the statistics read while it runs, and that of
+       the take otherwise.
+
+       D4: A fixed-pass lookup is answered exactly two cycles after its request. It hits when the
+       table held the Alloc-ID in the cycle after the request, and it then carries that node's
+       fixed service, service, ``SI_MAX``, ``OFFSET`` and ``RANGE``.
+     - No fill finds its Alloc-ID held unless the same cycle removes it. No take comes during a
+       statistics read.
+     - The fill rule by ``due_fill_unique`` of ``sgn_cal_chk`` in simulation. It also follows from
+       the drop when a walk is taken, W2, W4 and whole lists, the last bounded by ``cal``
+       ``lists``. The take rule by ``cal_mode``, in which the placement is busy only in the
+       commit and drain modes (``mode_place_where``), and by ``sgn_cal_place``, which takes only
+       when its entry register issues.
+   * - Walk positions, ``visit`` and ``stamp_reached`` of ``sgn_cal_pkg`` (``cal_wheel``)
+     - V1: A stamp set as the placement sets it, the count of the port's last visit plus the slots
+       from the last visited slot to its own, reads as linked by ``node_state`` and ``min_linked``
+       until the first visit of its slot after the link. From that visit on it reads as reached,
+       as long as it is less than 2^15 - 16 counts behind. This holds across visits that jump
+       past slots, whose stamps then wait a turn.
+     - A visit that is not of the slot after the port's last visit is followed by
+       ``WHEEL_SLOTS - 1`` visits of consecutive slots. The first walk of a port starts at the
+       slot after the one that a link took as walked.
+     - The jump rule by the catch-up of ``sgn_seq``, whose walk of the skipped frames and walk of
+       the list frame cover the wheel once (*Tick errors* and *Overrun* in ``doc/interface.rst``),
+       and W1. No checker of its own covers it, the ``cal`` tasks walk no jumps, and only the
+       calendar's checkers in the ``tick_jump`` tests see it. The first walk by the sequencer
+       (``cal`` tasks, simulation). The stamp by P1.
 
 The walk harness keeps the RAM contents of the walked port as its model, free between walks, and
 applies the walk's own writes. The SImax list assumption is stated on the model in every cycle,
@@ -420,33 +480,69 @@ reads are free and held until taken, and the guarantees of the cut parts that th
 are assumptions. The miss FIFO and the statistics read sequencer stay in. The fields of commits
 and the configuration are left at zero, because only the cut parts read them.
 
-The parts above do not yet make a proof of the two calendar properties at every depth, because two
-pieces are not proved alone:
+The table harness keeps the contract as a model, a set of held Alloc-IDs with the node of each
+one's last kept fill. The removals of a cycle are applied before its fill, and a fill is kept when
+the model held fewer than ``DUE_DEPTH`` nodes at the start of the cycle. Every input is free but
+for the two assumptions, and both clocks of the table run on every edge. D1 and D2 are asserted on
+the entries and D3 and D4 on the outputs against the model. One added invariant, that the lookup
+stages hold the key and hit of the request on its way, lets the induction close at depth 2. The
+proof does not need the rule in the RTL that a fill never meets a take, because the contract
+applies a fill after the removals of its cycle. Without the fill rule the solver finds a second
+entry of one Alloc-ID, and without the take rule a take during a read removes the read's
+Alloc-ID. At the small build the table has two entries, so a full table and a refused fill are
+reached, but the prefix OR that finds the free entry runs only its first step. Its wider steps are
+checked at full size in simulation (``due_fill_room`` of ``sgn_cal_chk``).
+
+The walk-position harness applies ``visit`` to one port's position at free walked slots, as
+``sgn_cal`` does at each slot done of the walk, and links one node in a free cycle with a free
+slot. It follows whether the walk has visited that slot since the link and asserts V1 on
+``node_state`` and ``min_linked``. The invariants that close the induction at depth 2 state that
+the count and the slot move together modulo the wheel, that a debt stands exactly while visits are
+owed after a jump and its base and slots agree with the count, and where the stamp lies: one to
+``WHEEL_SLOTS`` counts ahead, less than a turn behind after a jump passed over its slot, or outside
+the debt once reached. Without the jump rule the solver finds a second jump within a turn of the
+first, after which a stamp that the first jump passed over reads as reached before its slot is
+walked. The stamp is followed until it is 2^15 - 16 counts behind. From ``SCRUB_AGE`` (2^14) the
+walk's scrub writes the node back as due, and the state of a due node does not depend on its
+stamp. That the scrub reaches every node within that age rests on the walk's round of its scrub
+index, which no proof covers. The statement of ``sgn_cal`` that updates the walked port's position
+at each slot done is covered by the bounded ``cal`` tasks only.
+
+The parts above do not yet make a proof of the two calendar properties at every depth, because
+one piece is not proved alone and some assumptions of the parts rest on other units:
 
 * The linking of the placement (``sgn_cal_place``): that the node goes to the tail of the chosen
   slot's list with both links, that every other list is kept, and that the node and word written
   reach the RAMs. Its word cache, held node and old-tail rewrites keep list state outside the RAMs
   between operations, so the inductive invariant of the linking is the set of list invariants of
   the ``lists`` task, which did not close (see *Calendar lists*).
-* The walked-node table (``sgn_cal_due``), from which the placement takes a walked node, and the
-  walk positions kept in ``sgn_cal`` (``visit`` at each walked slot), against which the commit and
-  the placement judge a node linked or due.
+* The joins of ``sgn_cal`` around the walked-node table: the placement uses an answer only when
+  the key and the table stood still in the cycle before (``due_looked``), the table is filled with
+  the node that the walk read, and it drops and forgets in the cycle of a walk's and a commit's
+  ready. The single statement that updates the walk positions is also part of ``sgn_cal``.
+* The sequencer's rules: a port's inserts come from the job of the frame it walked last, every
+  source holds its request until taken, and a walk that jumps past slots is followed by
+  consecutive slots until the wheel has been covered once.
 
 The chain to the two properties runs as follows. A served or carried event for deadline *D* is
 given a slot and stamp that the walk of *D* or an earlier frame reaches (P1 and P2 at every depth),
-and is linked into that slot's list (the linking, bounded by ``cal`` ``lists``). The lists stay
-whole between walks (the commits, C1 at every depth, the walk, W3 at every depth, and the linking,
-bounded). The walk of that slot marks every node of its list due and ends (W1 and W2 at every
-depth, given B and whole lists), which is ``cal_due_in_time``. The walk marks no node that is not
-on the walked list (W2), and a node is on a list only while its event is linked (C1 for the
-commits at every depth, the linking bounded), which is ``cal_due_once``. Inserts reach the
-placement unchanged and in order, and a port's walk or commit waits while any of its inserts is
-pending (Q1 to Q3 and M5 at every depth). The engines take turns at the banks and each sees its own
-answers (M1 to M6 at every depth). Every link that rests on the linking of the placement, the
-walked-node table or the walk positions is therefore still held to 40 and 30 cycles by ``cal``
-``prove`` and ``cal`` ``lists``, and beyond that to simulation. So are the sequencer's rules that
-the harnesses take as assumptions: a port's inserts come from the job of the frame it walked last,
-and every source holds its request until taken.
+and is linked into that slot's list (the linking, bounded by ``cal`` ``lists``). Its stamp reads as
+linked until the walk visits that slot and as reached from then on, jumps included (V1 at every
+depth, given the jump rule), so the commit and the placement judge it as its list holds it. The
+lists stay whole between walks (the commits, C1 at every depth, the walk, W3 at every depth, and
+the linking, bounded). The walk of that slot marks every node of its list due and ends (W1 and W2
+at every depth, given B and whole lists), which is ``cal_due_in_time``. The walk marks no node that
+is not on the walked list (W2), and a node is on a list only while its event is linked (C1 for the
+commits at every depth, the linking bounded), which is ``cal_due_once``. A walked node that the
+placement takes instead of reading its RAM is the node of the last fill of its Alloc-ID, removed by
+a commit of that Alloc-ID and by the port's next walk (D1 to D3 at every depth, the joins in
+``sgn_cal`` bounded). Inserts reach the placement unchanged and in order, and a port's walk or
+commit waits while any of its inserts is pending (Q1 to Q3 and M5 at every depth). The engines
+take turns at the banks and each sees its own answers (M1 to M6 at every depth). Every link that
+rests on the linking of the placement or the joins of ``sgn_cal`` is therefore still held to 40
+and 30 cycles by ``cal`` ``prove`` and ``cal`` ``lists``, and beyond that to simulation. So are the
+sequencer's rules, but for the jump rule, which is checked only in simulation (the ``tick_jump``
+tests), because the walks of the bounded tasks cover consecutive frames.
 
 The fixed pass of ``sgn_gtd`` has not been split in the same way, so ``service_gtd`` ``links``
 stays bounded at 22 and covers the first job only.
@@ -625,11 +721,10 @@ The chain holds for every job only as far as each link does. ``service_gtd`` ``l
 fixed pass of the first job after reset, ``grant`` ``fits`` and ``listed`` the first job of the
 ledger and its list, and ``cal`` ``prove`` the first nine walks. Within link C, the walk's marking
 of every listed event, the insert queue, the RAM banks, the commits' unlinking, the mode of
-``sgn_cal`` and the placement's choice of slot hold at every depth (*Calendar parts*), and the
-placement's linking, the walked-node table and the walk positions hold to the bound of ``cal``
-``prove``. Between two services at
-the bound lie 16 jobs of the port, so a job that starts from what an earlier job left behind is
-checked only in simulation.
+``sgn_cal``, the placement's choice of slot, the walked-node table and the walk positions hold at
+every depth (*Calendar parts*), and the placement's linking and the joins of ``sgn_cal`` hold to
+the bound of ``cal`` ``prove``. Between two services at the bound lie 16 jobs of the port, so a
+job that starts from what an earlier job left behind is checked only in simulation.
 
 Two steps rest on the specification rather than a proof of ours. The walk marks an event whose
 deadline is the walked frame, or whose missed flag is set, in ``MAP_DUE_CARRY``, and the bitmaps

@@ -153,9 +153,11 @@ The *Implementation notes* (Activity) break the SRAM accesses down by RAM.
 all 1,024 ONU-IDs).
 The seal's and the ledger's close by k-induction, the seal taken alone with the ledger's answers
 as free inputs under its proved invariants, and so do those of the calendar's walk, insert queue,
-RAM banks, placement choice, commit sequencer and mode, each taken alone. The others are bounded in cycles from reset, short of
+RAM banks, placement choice, commit sequencer, mode, walked-node table and walk positions, each
+taken alone. The others are bounded in cycles from reset, short of
 the 63 cycles of one turn of the wheel plus `SI_MAX`. The *Formal proofs* note says what each depth
-reaches. The processor times are from `.ci/run` on `08dd3fc`.
+reaches. The processor times are from `.ci/run` on `08dd3fc`, and those of the walked-node table
+and the walk positions from `scripts/formal.sh` run on their own.
 
 | property | depth | result | processor time |
 | --- | --- | --- | ---: |
@@ -167,6 +169,8 @@ reaches. The processor times are from `.ci/run` on `08dd3fc`.
 | calendar commit sequencer (a removed event leaves its list, every other list kept whole; placement operation held, done with the placement idle) | unbounded | pass | 58 s |
 | calendar mode (sweep once, one engine at the banks at a time, no start while an insert is pending, no walk beside a placement or commit) | unbounded | pass | 2 s |
 | calendar RAM bank (every read answers the last write) | unbounded | pass | 3 s |
+| calendar walked-node table (one entry per Alloc-ID, each the node of its last accepted fill; takes, forgets and drops remove; answers in one and two cycles) | unbounded | pass | 5 s |
+| calendar walk positions (a stamp reads as linked until the first visit of its slot and as reached from it, across jumps) | unbounded | pass | 1 s |
 | `cal_due_once`, `cal_due_in_time` | 40 | pass | 107 s |
 | calendar list invariants (links agree, every linked node reached from its slot's head, one place per event) | 30 | pass | 172 s |
 | `service_urgent_first`, `service_urgent_sized`, `service_urgent_outcome`, `service_due_settled`, `service_access_order` | 22 | pass | 85 s |
@@ -263,7 +267,7 @@ Guarantee and admission:
 
 Verification:
 - `.ci/run` on 2 processors takes 83.0 minutes, 7 minutes inside its limit, and took 88.1 minutes on `5f6b0af` before its builds were made faster, while the other six processors carried layouts and long runs.
-- The calendar's properties and the service chain are bounded below the 63 cycles of one turn of the wheel plus `SI_MAX` (calendar 40 and 30, service chain 22, which covers the first job only), because their k-induction did not close within the stage's time. The walk, the insert queue, the RAM banks, the commit sequencer, the mode of `sgn_cal` and the placement's choice of slot are proved alone at every depth, but the placement's linking of lists, the walked-node table, the walk positions and the fixed pass of `sgn_gtd` are not, so the chain to `cal_due_in_time` rests on the bounded tasks and simulation at those links.
+- The calendar's properties and the service chain are bounded below the 63 cycles of one turn of the wheel plus `SI_MAX` (calendar 40 and 30, service chain 22, which covers the first job only), because their k-induction did not close within the stage's time. The walk, the insert queue, the RAM banks, the commit sequencer, the mode of `sgn_cal`, the walked-node table, the walk positions and the placement's choice of slot are proved alone at every depth, but the placement's linking of lists, the joins of `sgn_cal` around the walked-node table and the fixed pass of `sgn_gtd` are not, so the chain to `cal_due_in_time` rests on the bounded tasks and simulation at those links.
 - The walk proof assumes that every SImin list ends within `ALLOCS_PER_PORT` nodes, which only simulation checks.
 - The list invariants are bounded at 30 cycles rather than 32 to pay for the proofs of the calendar's parts, so the placement's linking of lists, which only they and `cal_due_once` and `cal_due_in_time` check formally, is covered by them for two cycles fewer.
 - The commit proof assumes that the lists are whole and hold exactly the linked nodes when a commit starts, which rests on the placement's linking (bounded) and simulation.
@@ -288,7 +292,7 @@ Release 1.0 has not been declared. A release has every feature of the requiremen
 data corruption or hang. These items stand between main and the release:
 
 - `make pnr` of every unit, or of every partition of a unit too large to lay out whole,
-- the calendar's properties and the service chain, which stay below one turn of the wheel plus `SI_MAX` until the placement's linking, the walked-node table and the fixed pass are proved alone.
+- the calendar's properties and the service chain, which stay below one turn of the wheel plus `SI_MAX` until the placement's linking and the fixed pass are proved alone.
 - the headroom target with eight ports of the `headroom_simin` load in 30,000-cycle frames, which needs a faster insert drain in the calendar.
 
 Met on the current design: the fixed-service accesses with no held state that grows with the loop
