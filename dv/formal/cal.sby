@@ -7,7 +7,8 @@ reach
 # plus an SI_MAX of 8 takes at least 63 cycles, and each step past 38 takes minutes with abc bmc3,
 # so the bounds stop short of it. The list invariants stop at 30 to pay for cal_commit and
 # cal_mode, which keep the lists through commits and the mode at every depth, so what rests on
-# this bound is the linking of the placement, the walked-node table and the walk positions.
+# this bound is the linking of the placement and the joins of sgn_cal around the walked-node
+# table, whose table and walk positions cal_due and cal_wheel prove alone.
 [options]
 mode bmc
 prove: depth 40
