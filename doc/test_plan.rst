@@ -435,6 +435,34 @@ Each top-level test runs on seed 1, and a few also on seed 2.
        middle one. The neighbours must be served in that list and 8 frames later, the middle one
        as its commit says, seven misses must be counted over the three jumps, and a last jump must
        walk the wheel again without a hang.
+   * - tick_jump_twice
+     - Port 0 jumps past the wheel twice within one turn. Each trial puts a crowd of fixed
+       Alloc-IDs in the slot of the first jump's list and scattered fixed, assured and SImin events
+       over the wheel, and stages an activation, a modify that books again, a deactivation and a
+       moving modify for both jumped lists. The second jump comes while the walk of the first list
+       waits for its lead, while it walks the crowd, while the first job waits behind the catch-up
+       walk and after it sealed, with second jumps of one and two turns and of a few frames. Every
+       list, the statistics and misses of every Alloc-ID and every error count must equal the
+       model with every checker on.
+   * - tick_jump_twice_queued
+     - As tick_jump_twice, while port 1 holds port 0 back: port 1's job of 300 fixed Alloc-IDs runs
+       when port 0's cutoff queues its job, or port 1's catch-up walk holds the calendar when port
+       0 jumps, so both of port 0's jumps merge. The checks are those of tick_jump_twice.
+   * - tick_jump_twice_merge
+     - As tick_jump_twice, with the second jump 150 or 1,500 cycles into the first one's catch-up
+       walk, before the first commit, so the two must merge into one commit at the second list and
+       the activation staged for the first list takes the second as its frame. A known failure.
+   * - tick_jump_twice_behind
+     - Port 1's catch-up walk holds the calendar when port 0 jumps past the wheel to list *L1*, whose
+       cutoff queues its job behind the waiting work. Port 0 then jumps to *L2*, past the wheel on
+       odd seeds and by exactly ``WHEEL_SLOTS`` on even ones. The job of *L1* must see the commit of
+       *L1* and not that of *L2*, and the Alloc-ID activated for *L1* must be served again within
+       its ``SI_MAX``.
+   * - tick_walk_wait
+     - The smallest case of tick_jump_twice_behind: port 0's job of list *L* is queued while its
+       walk waits for port 1's catch-up walk, and port 0 then ticks a jump of one, ``WHEEL_SLOTS``
+       or ``WHEEL_SLOTS`` + 1 frames. List *L* must hold none of the Alloc-IDs activated for the
+       later list.
    * - tick_behind_simin
      - Eight best-effort Alloc-IDs with ``SI_MIN`` 3 each take surplus, two of them again under
        another ``SI_MIN`` so that the wanted frame leaves the slot of the linked event, and the

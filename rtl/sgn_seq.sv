@@ -20,7 +20,8 @@ module sgn_seq
 
   localparam int unsigned GAP_W = $clog2(JOB_BUDGET + 1);
   localparam logic [GAP_W-1:0] GAP_LIMIT = GAP_W'(JOB_BUDGET);
-  localparam logic [CATCHUP_W:0] CATCHUP_LIMIT = (CATCHUP_W + 1)'(WHEEL_SLOTS);
+  localparam int unsigned WORK_W = CATCHUP_W + 1;
+  localparam logic [WORK_W-1:0] CATCHUP_LIMIT = WORK_W'(WHEEL_SLOTS);
   localparam logic [CYCLE_W-1:0] CYCLE_MAX = '1;
 
   // The walk of a list frame starts this many cycles ahead of the cutoff, so that its nodes stay in
@@ -55,7 +56,7 @@ module sgn_seq
 
   // TICK WORK NOT STARTED
   logic [NUM_PORTS-1:0] work_pending_q;
-  logic [NUM_PORTS-1:0][CATCHUP_W-1:0] work_count_q;  // slots ending at list_frame_q
+  logic [NUM_PORTS-1:0][WORK_W-1:0] work_count_q;  // slots ending at list_frame_q
 
   // WALK AFTER THE COMMIT
   logic [NUM_PORTS-1:0] walk_waiting_q;
@@ -124,8 +125,9 @@ module sgn_seq
   logic [NUM_PORTS-1:0]                walk_parked;  // left for its lead or other commits
   logic [NUM_PORTS-1:0]                walk_picked;
   logic [NUM_PORTS-1:0]                remaining_valid;
-  logic [NUM_PORTS-1:0][CATCHUP_W-1:0] remaining_count;
-  logic [NUM_PORTS-1:0][CATCHUP_W-1:0] merged_count;
+  logic [NUM_PORTS-1:0][   WORK_W-1:0] remaining_count;
+  logic [NUM_PORTS-1:0][   WORK_W-1:0] job_share;  // of those, up to an unwalked job's list
+  logic [NUM_PORTS-1:0][   WORK_W-1:0] merged_count;
   logic [NUM_PORTS-1:0]                outstanding_after;
 
   always_comb begin
@@ -253,15 +255,11 @@ module sgn_seq
   // Work queued behind a job that still waits for its own walk is split at the job's list frame.
   // The job then starts on a wheel that holds nothing of later frames.
   always_comb begin
-    logic [FRAME_W-1:0] span_to_job;
-
-    take_first = list_frame_q[serve_port_q] - FRAME_W'(work_count_q[serve_port_q]) + FRAME_W'(1);
-    span_to_job = job_frame_q[serve_port_q] - list_frame_q[serve_port_q] +
-        FRAME_W'(work_count_q[serve_port_q]);
-    take_partial = job_outstanding_q[serve_port_q] && !job_walked_q[serve_port_q] &&
-        (span_to_job < FRAME_W'(work_count_q[serve_port_q]));
-    take_count = take_partial ? CATCHUP_W'(span_to_job) : work_count_q[serve_port_q];
+    take_partial = job_share[serve_port_q] != '0;
+    take_count = take_partial ? CATCHUP_W'(job_share[serve_port_q]) :
+        CATCHUP_W'(work_count_q[serve_port_q]);
     take_last = take_partial ? job_frame_q[serve_port_q] : list_frame_q[serve_port_q];
+    take_first = take_last - FRAME_W'(take_count) + FRAME_W'(1);
   end
 
   // INGEST HOLD
@@ -452,21 +450,45 @@ module sgn_seq
   end
 
   // WORK LEFT AFTER THE SERVICE TOOK ITS SHARE
-  // The share is taken the cycle after it was sized. A tick merged meanwhile only adds newer
-  // frames at the end, so removing the served count from the front stays right.
+  // The share is taken the cycle after it was sized. While a job waits for its walk, the work is
+  // the job's share, which ends at the job's list frame, followed by the frames of later ticks.
+  // Those are capped at WHEEL_SLOTS on their own and may leave a gap after the share, so the work
+  // can exceed WHEEL_SLOTS but neither part can.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       logic               taken_here;
-      logic [CATCHUP_W:0] sum;
+      logic [FRAME_W-1:0] later_span;
+      logic [ WORK_W-1:0] later_count;
 
       taken_here = taken_q && (serve_port_q == PORT_W'(p));
       if (!taken_here) remaining_count[p] = work_count_q[p];
-      else if (work_count_q[p] > serve_count_q)
-        remaining_count[p] = work_count_q[p] - serve_count_q;
+      else if (work_count_q[p] > WORK_W'(serve_count_q))
+        remaining_count[p] = work_count_q[p] - WORK_W'(serve_count_q);
       else remaining_count[p] = '0;
       remaining_valid[p] = work_pending_q[p] && !(taken_here && (remaining_count[p] == '0));
-      sum = {1'b0, remaining_count[p]} + {1'b0, tick_count[p]};
-      merged_count[p] = (sum > CATCHUP_LIMIT) ? CATCHUP_W'(WHEEL_SLOTS) : CATCHUP_W'(sum);
+
+      later_span = list_frame_q[p] - job_frame_q[p];
+      later_count = (later_span > FRAME_W'(WHEEL_SLOTS)) ? CATCHUP_LIMIT : WORK_W'(later_span);
+      if (job_outstanding_q[p] && !job_walked_q[p] && (remaining_count[p] > later_count))
+        job_share[p] = remaining_count[p] - later_count;
+      else job_share[p] = '0;
+    end
+  end
+
+  // A merged tick caps only the frames behind those served first, which are the share being sized,
+  // the share of a job waiting for its walk, or all the work when that job is queued in this cycle.
+  // Removing the served count from the front then stays right.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic [WORK_W-1:0] served_first;
+      logic [WORK_W-1:0] sum;
+
+      if ((serve_state_q == SERVE_PREPARE) && (serve_port_q == PORT_W'(p)))
+        served_first = WORK_W'(take_count);
+      else if (queue_now[p] && !walked_now[p]) served_first = remaining_count[p];
+      else served_first = job_share[p];
+      sum = remaining_count[p] + WORK_W'(tick_count[p]);
+      merged_count[p] = (sum > served_first + CATCHUP_LIMIT) ? served_first + CATCHUP_LIMIT : sum;
       outstanding_after[p] = (job_outstanding_q[p] && !seal_now[p]) || queue_now[p];
     end
   end
@@ -512,7 +534,7 @@ module sgn_seq
           deadline_armed_q[p] <= 1'b1;
           list_overdue_q[p]   <= 1'b0;
           work_pending_q[p]   <= 1'b1;
-          work_count_q[p]     <= remaining_valid[p] ? merged_count[p] : tick_count[p];
+          work_count_q[p]     <= remaining_valid[p] ? merged_count[p] : WORK_W'(tick_count[p]);
         end else begin
           if (cutoff_event[p]) cutoff_armed_q[p] <= 1'b0;
           if (deadline_event[p]) begin

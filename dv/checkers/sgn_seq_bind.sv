@@ -8,6 +8,8 @@ bind sgn_seq sgn_seq_chk u_seq_chk (
     .job_list_frame    (job.list_frame),
     .job_outstanding   (job_outstanding_q),
     .job_walked        (job_walked_q),
+    .job_frame         (job_frame_q),
+    .list_frame        (list_frame_q),
     .commit_valid      (tick.commit_valid),
     .commit_ready      (tick.commit_ready),
     .commit_port       (tick.commit_port),

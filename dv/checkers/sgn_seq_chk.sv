@@ -13,6 +13,8 @@ module sgn_seq_chk
     input logic [  FRAME_W-1:0] job_list_frame,
     input logic [NUM_PORTS-1:0] job_outstanding,
     input logic [NUM_PORTS-1:0] job_walked,
+    input logic [NUM_PORTS-1:0][FRAME_W-1:0] job_frame,
+    input logic [NUM_PORTS-1:0][FRAME_W-1:0] list_frame,
 
     // COMMIT AND WALK
     input logic                 commit_valid,
@@ -181,6 +183,31 @@ module sgn_seq_chk
     push_only_when_free :
     assert property (@(posedge clk) disable iff (!rst_n)
       queue_push[port] |-> !job_outstanding[port] || job_sealed);
+  end
+
+  // LATER TICKS WAIT FOR THE SEAL
+  // While a port's job is queued or running, its commits and walks end at or before the job's list
+  // frame. A frame counts as later when it lies after the job's and no further than the port's last
+  // list, which keeps the older work of a tick number restart out of the rule.
+  function automatic logic after_job(input logic [FRAME_W-1:0] frame, input logic [FRAME_W-1:0] job,
+                                     input logic [FRAME_W-1:0] last);
+    return (frame != job) && (frame - job <= last - job);
+  endfunction
+
+  logic [FRAME_W-1:0] walk_last_frame;
+
+  assign walk_last_frame = walk_first_frame + FRAME_W'(walk_count) - FRAME_W'(1);
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_later
+    no_later_commit_before_seal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && (commit_port == PORT_W'(port)) && job_outstanding[port] |->
+        !after_job(commit_list_frame, job_frame[port], list_frame[port]));
+
+    no_later_walk_before_seal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      walk_valid && (walk_port == PORT_W'(port)) && job_outstanding[port] |->
+        !after_job(walk_last_frame, job_frame[port], list_frame[port]));
   end
 
   // DEADLINE

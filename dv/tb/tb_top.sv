@@ -189,6 +189,7 @@ module tb_top;
         if (chosen == null) chosen = make_model_rule_test(name, env);
         if (chosen == null) chosen = make_commit_wait_test(name, env);
         if (chosen == null) chosen = make_late_test(name, env);
+        if (chosen == null) chosen = make_jump_test(name, env);
         return chosen;
       end
     endcase

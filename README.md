@@ -122,7 +122,8 @@ on the plain build (`make build/tb/Vtb_top`, then `build/tb/Vtb_top +TEST=frame_
 ## Measured results
 
 Targets are the requirements' figures. `make test` figures are from the regression of `.ci/run` on
-`5f6b0af`, the current design, and `make long` ran on the same commit.
+`5f6b0af`, and `make long` ran on the same commit. The design has since changed only in the
+sequencer's split of work behind a queued job, which none of these runs exercises.
 
 | quantity | measured | target | measured by |
 | --- | --- | --- | --- |
@@ -180,7 +181,8 @@ and the walk positions from `scripts/formal.sh` run on their own.
 `make synth` synthesizes every unit and the top apart at full size, buffers each unit alone, joins
 the netlists and times the joined netlist whole in OpenSTA, with the top's own port delays and no
 budget at the cuts. The buffering has no placement and no wire load, and no hold is repaired there.
-The figures are from `make synth` on `db8df07`, the current design (39 minutes of wall time with
+The figures are from `make synth` on `db8df07`, before the sequencer's split of work behind a queued
+job was mended (39 minutes of wall time with
 two parts at a time, the units whose sources had not changed not synthesized again).
 
 | unit | standard cells, buffered | RAM macros | WC setup, joined | BC hold, joined |
@@ -206,7 +208,8 @@ buffering runs from `tick.commit_port` of `sgn_seq` into the take FIFOs of `sgn_
 Layout by `make pnr PNR_UNITS=<unit>` at 2,083 ps with half the period on each side of the unit's
 ports, WC and BC after routing, hold repaired to a margin of 20 ps. A layout that stopped gives its
 figures after global routing. Power is at the flow's default activity. The RTL of every unit in the
-table is the current design's.
+table is the current design's, except that of `sgn_seq`, which predates the mend of its split of
+work behind a queued job.
 
 | unit | cells | area | utilisation | WC setup slack | BC hold slack | DRC | unrouted nets | power at WC | run on |
 | --- | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: | --- |
@@ -253,9 +256,10 @@ Performance:
 - The wait of a job or commit for the records taken before its cut is bounded by the specification at 98 cycles only while the context banks of those records are free, because statistics flushes and indirect reads at the same banks can slow it further.
 
 Calendar:
-- The calendar keeps one open walk debt per port, so a walk that passed slots over again before coming round to the last ones would misread their nodes. `walk_debt_settled` fires on it, and the sequencer is not known to do it.
+- The calendar keeps one open walk debt per port, so a walk that passed slots over again before coming round to the last ones would misread their nodes. `walk_debt_settled` fires on it, and neither the sequencer nor the double-jump tests (`tick_jump_twice` and the four after it) are known to do it.
 - An event marks its age in walked slots, not frames, so one left due by skipped jobs across tick jumps of more than about 2,048 frames each can lie 2^15 frames past its deadline before it has been due for 2^14 walked slots, and then counts no miss.
 - The reference model takes a commit to start at its tick unless the test gives the start, as `record_before_commit` does from `JOB_CYCLES`, because the seal and the insert drain that a commit waits for are not seen at the ports. The tests therefore allow the `ERR_DROPPED` count of a record taken within 1,000 cycles after a tick that commits its Alloc-ID.
+- A tick that comes during an earlier tick's catch-up walk, before that tick's commit, is not merged with it as the specification says, so the earlier list's activations keep the earlier list as their frame and one more miss is counted (`tick_jump_twice_merge`, a known failure).
 
 Guarantee and admission:
 - The guarantee holds only under the admission rule of the specification, so `SI_MAX` below 3 or `RANGE` below 2 relies on `ERR_BUDGET` staying 0, and no guarantee test uses them.
