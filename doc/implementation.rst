@@ -572,8 +572,12 @@ stopped. Beyond that table, from ``make pnr PNR_UNITS=<unit>``:
   417 µm of free edge for 4,971 connected pins that need 597 µm. On its 15% core with fenced macros
   and the grid of ``syn/pdn.tcl`` (``0016787``) it has 35,035 cells after synthesis, and the pins
   found 755.6 µm of free edge for 5,013 connected pins. It was placed and through clock tree
-  synthesis, with 16% utilisation and 230 hold buffers, and was stopped in global routing. It has
-  no routed layout.
+  synthesis, with 16% utilisation and 230 hold buffers, and was stopped in global routing. Its
+  first routed layout (``df3d845``) has 40,250 cells after repair at 16.7% utilisation. The
+  detailed router left 11,931, 2,067 and 1,615 violations after its first three iterations and 0
+  after the seventh, in 65 minutes with a peak of 15.2 GB. It misses WC setup by 4.5 ps from the
+  ``held.records`` port through 20 cells into the old-word register of bank 0, a path that the
+  cut gives half the period, and meets BC hold by +7.2 ps on the ``bytes.read_bytes`` ports.
 * ``sgn_sur`` (``db8df07``) routed on its 40% core with the grid of ``syn/pdn.tcl``, clean after
   iteration 6 of the detailed router. Iterations 0 to 3 left 8,578, 775, 339 and 7 violations. The
   router peaked at 8.8 GB with three threads, and the layout took 60 minutes. On the platform grid

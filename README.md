@@ -218,6 +218,7 @@ work behind a queued job.
 | `sgn_seq` | 16,144 | 2,129.4 µm² | 31.5% | +249.9 ps | +27.1 ps | 0 | 0 | 2.700 mW | `9cb8033` |
 | `sgn_regs` | 30,075 and 16 macros | 5,330.1 µm² | 21.4% | +3.5 ps | +24.2 ps | 0 | 0 | 48.600 mW | `051d630`, sparse rail vias |
 | `sgn_sur` at its layout size | 37,400 | 5,690.3 µm² | 41.7% | +106.6 ps | +27.5 ps | 0 | 0 | 9.170 mW | `db8df07`, sparse rail vias |
+| `sgn_ctx` at its layout size | 40,250 and 2 macros | 9,033.0 µm² | 16.7% | -4.5 ps | +7.2 ps | 0 | 0 | 9.980 mW | `df3d845`, sparse rail vias, misses at its input port |
 | `sgn_stat` | 43,040 and 112 macros | | 51.9% | +19.8 ps | +20.3 ps | 2,599 at 30% of the first iteration, the router at 15.4 GB | | | `76fab8d`, whole unit on the platform grid, stopped |
 | `sgn_stat_err` | 15,759 | 2,102.9 µm² | 41.5% | +149.3 ps | +41.3 ps | 0 | 0 | 2.790 mW | `3dded7d`, sparse rail vias |
 | `sgn_stat_rest` | 26,269 and 112 macros | 34,807.4 µm² | 51.8% | +93.5 ps | +27.0 ps | 0 | 0 | 206.000 mW | `db8df07`, sparse rail vias |
@@ -242,7 +243,7 @@ Timing and layout:
 - `sgn_regs` needed 9.2 GB to route even on the sparse rail vias.
 - `sgn_regs` meets WC setup by only +3.5 ps after layout, on the path from the `tick.list_frame` port to `push_target`.
 - The layouts of `sgn_act`, `sgn_pred`, `sgn_seq` and the pending halves of `sgn_gtd` predate the sparse rail vias of `syn/pdn.tcl` and were made on the platform's power grid.
-- `sgn_ctx` has no routed layout. On its 15% core with fenced macros its pins fit and it was placed and through clock tree synthesis, but the run was stopped in global routing. It synthesizes to 35,033 cells at its layout size.
+- `sgn_ctx` routes clean at its layout size on its 15% core with fenced macros, with a router peak of 15.2 GB, but misses WC setup by 4.5 ps from its `held.records` input port, which the cut gives half the period, through 20 cells into the old-word register of a bank, and meets BC hold by only +7.2 ps, inside the 20 ps repair margin. It is the first routed attempt.
 - The rest of `sgn_grant` (`sgn_grant_rest`) routes clean but misses WC setup by 231.8 ps and BC setup by 133.4 ps at its cut from the ledger. The seal's placement logic after the ledger's `chain_local` pin needs more than the half period that the cut leaves it, the ledger's `order_onu` runs through the seal straight back to its `burst_slot` pin, which the cut leaves no time for. `make elab` passes such a copied bit as a feed-through that `syn/partition.tcl` drops, but the script drops only the copy of a whole port, and this one is a slice, and nets from the unit's ports straight to the ledger's pins miss BC hold by 8.0 ps.
 - `sgn_rpt`, `sgn_cal` and the ledger of `sgn_grant` have not been laid out. Every partition of `sgn_gtd` has, and its rest meets BC hold by +16.9 ps, inside the 20 ps repair margin, and needed 10.3 GB to route. The partitions of `sgn_rpt` have 45,957 to 59,549 cells at its layout size, and the walked-node table of `sgn_cal` alone 137,496, above the 30,000 that route in about an hour.
 - Power has been read at the flow's default activity only.
