@@ -48,7 +48,6 @@ module sgn_cal
   logic preempt_q;
   logic drain;
   logic drain_stop;
-  logic [NODE_BYTES_W-1:0] keep_bytes;
 
   logic clock_enable;
   logic engine_clk;
@@ -101,7 +100,7 @@ module sgn_cal
   logic [LOCAL_W-1:0] due_fill_local;
   logic due_take;
   logic due_present;
-  logic due_looked;  // the lookup answer belongs to the queue head
+  logic due_steady;  // the table and its key change only by the placement's take
   node_t due_node;
   logic [PORT_W-1:0] read_port;
   logic [LOCAL_W-1:0] read_local;
@@ -135,7 +134,8 @@ module sgn_cal
   assign read_start = rst_n && (mode == MODE_IDLE) && read_eligible && !commit_eligible
       && !walk_eligible;
   // The drain stops for a waiting walk, commit or statistics read a cycle after the request
-  // arrives, which keeps the channel inputs off the RAM enables.
+  // arrives, which keeps the channel inputs off the RAM enables. The placement pops by the drain of
+  // the cycle before, so the drain mode ends only in a cycle without a pop.
   assign preempt = commit_eligible || walk_eligible || read_eligible;
   assign drain_stop = preempt_q || (queue_count == '0);
   assign drain = (mode == MODE_DRAIN) && !preempt_q;
@@ -183,7 +183,7 @@ module sgn_cal
         MODE_WALK: if (walk_done) mode <= MODE_IDLE;
         MODE_COMMIT: if (commit_done) mode <= MODE_IDLE;
         MODE_READ: if (bytes.read_release) mode <= MODE_IDLE;
-        default: if (drain_stop && !place_busy) mode <= MODE_IDLE;
+        default: if (drain_stop && !place_busy && !queue_pop) mode <= MODE_IDLE;
       endcase
     end
   end
@@ -234,50 +234,6 @@ module sgn_cal
       .count      (queue_count)
   );
 
-  // NODE BYTES KEPT BY AN INSERT
-  // A served insert whose node the fixed pass did not find held leaves the node's own bytes in
-  // place. When the table does not hold the node either, the drain reads them from the node RAM
-  // first, in a cycle that the placement leaves the node RAM free. Nothing else of the port
-  // touches the node while its insert is pending, so the bytes stay good until the issue.
-  typedef enum logic [1:0] {
-    KEEP_IDLE,
-    KEEP_WAIT,
-    KEEP_TAKE,
-    KEEP_READY
-  } keep_state_e;
-
-  keep_state_e keep_state;
-  logic keep_needed;
-  logic keep_issue;
-  logic keep_ready;
-  logic [NODE_BYTES_W-1:0] keep_now;
-
-  assign keep_needed = (mode == MODE_DRAIN) && queue_head_valid && due_looked
-      && (queue_head.kind == INSERT_SERVED) && queue_head.fixed_service.keep_granted && !due_present;
-  assign keep_issue = keep_needed && (keep_state == KEEP_IDLE) && !place_req.node.enable;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      keep_state <= KEEP_IDLE;
-    end else begin
-      case (keep_state)
-        KEEP_IDLE: if (keep_issue) keep_state <= KEEP_WAIT;
-        KEEP_WAIT: keep_state <= KEEP_TAKE;
-        KEEP_TAKE: keep_state <= KEEP_READY;
-        default:   if (queue_pop) keep_state <= KEEP_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (keep_state == KEEP_TAKE) keep_bytes <= rsp.node.fixed_service.granted;
-  end
-
-  // The placement takes the bytes straight from the read data as they arrive, which saves the
-  // cycle of the flop on every insert that needs them.
-  assign keep_ready = (keep_state == KEEP_TAKE) || (keep_state == KEEP_READY);
-  assign keep_now = (keep_state == KEEP_TAKE) ? rsp.node.fixed_service.granted : keep_bytes;
-
   // PLACEMENT
   assign place_valid = (mode == MODE_COMMIT) && commit_place_valid;
 
@@ -294,8 +250,6 @@ module sgn_cal
       .head_valid (queue_head_valid),
       .head       (queue_head),
       .pop        (queue_pop),
-      .keep_ready (keep_ready),
-      .keep_bytes (keep_now),
       .miss_count (miss_count),
       .op_valid   (place_valid),
       .op_ready   (place_ready),
@@ -303,7 +257,7 @@ module sgn_cal
       .req        (place_req),
       .rsp        (rsp),
       .due_take   (due_take),
-      .due_looked (due_looked),
+      .due_steady (due_steady),
       .due_present(due_present),
       .due_node   (due_node),
       .retire     (place_retire),
@@ -377,19 +331,12 @@ module sgn_cal
   );
 
   // WALKED-NODE LOOKUP
-  // The placement takes the entry of the insert it issues, with the pop, and a statistics read
-  // only looks. The table answers a cycle after the key, so the head enters the placement only
-  // when the key stood still and the table did not change in the cycle before. The placement
-  // takes an insert every third cycle at most, so the wait costs no throughput. A commit never
-  // takes an entry.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      due_looked <= 1'b0;
-    end else begin
-      due_looked <= queue_head_valid && !queue_pop && (mode != MODE_READ) && !due_fill
-          && !walk_taken && !commit_taken;
-    end
-  end
+  // The placement takes the entry of the insert it loads, with the pop, and a statistics read only
+  // looks. The table answers a cycle after the key, so the head enters the placement only when the
+  // key stood still and the table did not change in the cycle before, which the placement keeps
+  // track of. That is every second cycle at most, the rate at which the placement issues. A commit
+  // never takes an entry.
+  assign due_steady = (mode != MODE_READ) && !due_fill && !walk_taken && !commit_taken;
 
   // STATISTICS READS
   // A read of node bytes waits until its port has no insert pending, no fixed-pass write on its
@@ -517,12 +464,6 @@ module sgn_cal
     else if ((mode == MODE_COMMIT) && !place_busy) req = commit_req;
     else if (mode == MODE_READ) req = read_req;
     else req = place_req;
-    if (keep_issue) begin
-      req.node.enable = 1'b1;
-      req.node.write  = 1'b0;
-      req.node.port   = queue_head.port;
-      req.node.addr   = queue_head.local_index;
-    end
   end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_bank

@@ -31,7 +31,7 @@ package sgn_cal_pkg;
 
   // QUEUE
   // The flop head takes the inserts of a job of 60 fixed services without spilling to the RAM,
-  // while the drain links one every three cycles and walks of other ports hold it. The small
+  // while the drain links one every second cycle and walks of other ports hold it. The small
   // build keeps a head of eight.
   localparam int unsigned QUEUE_HEAD_DEPTH = (INSERT_QUEUE_DEPTH > 128) ? 64 : 8;
   localparam int unsigned QUEUE_ADDR_W = $clog2(INSERT_QUEUE_DEPTH);

@@ -16,8 +16,6 @@ module sgn_cal_place
     input  logic                             head_valid,
     input  insert_entry_t                    head,
     output logic                             pop,
-    input  logic                             keep_ready,  // node bytes of the head read
-    input  logic          [NODE_BYTES_W-1:0] keep_bytes,
     input  logic          [MISS_COUNT_W-1:0] miss_count,
 
     // COMMIT OPERATIONS
@@ -31,7 +29,7 @@ module sgn_cal_place
 
     // WALKED NODES
     output logic  due_take,
-    input  logic  due_looked,   // the answer belongs to the queue head
+    input  logic  due_steady,   // no other change of the table or its key in this cycle
     input  logic  due_present,
     input  node_t due_node,
 
@@ -46,13 +44,18 @@ module sgn_cal_place
 );
 
   localparam int unsigned PAIRS = CANDIDATES * (CANDIDATES - 1) / 2;
+  localparam int unsigned WRITE_BACK_DELAY = 8;  // idle drain cycles before a write-back
+  localparam int unsigned IDLE_W = $clog2(WRITE_BACK_DELAY + 1);
 
-  // An operation enters every third cycle. It reads its own node and the one or two slot words
-  // of its window, and writes in its choose stage, which is never a cycle in which another
-  // operation enters. The slot word last linked into stays in the word cache, and the SImax node
-  // last linked is held until the next SImax link of the port is known, so a run of inserts into
-  // one slot writes each node once with both links and the slot word once. An operation that
-  // reads a word or node in the cycle before it is written takes it from the write record.
+  // An operation issues only in a cycle with no operation in the pick stage, so operations issue
+  // every second cycle, the pick stage writes in the cycles between, and no RAM is read and written
+  // in one cycle. An operation reads its own node and the one or two slot words of its window,
+  // captures and compares them two cycles later and links in the cycle after. The slot word last
+  // linked into stays in the word cache, and the SImax node last linked is held until the next
+  // SImax link of the port is known, so a run of inserts into one slot writes each node once with
+  // both links and the slot word once. The operation behind another reads in the cycle the other
+  // links, before that write lands, so its capture takes the word or node from the write record,
+  // the word cache or the held node.
   typedef struct packed {
     logic [PORT_W-1:0]  port;
     logic [LOCAL_W-1:0] tail;
@@ -71,9 +74,10 @@ module sgn_cal_place
   logic                                          load;
   logic                                          drain_load;
   logic                                          entry_valid;
-  logic                                          entry_due;
+  logic                                          entry_due;  // walked node taken
   node_t                                         entry_due_node;
   place_op_t                                     entry_op;
+  logic                                          entry_max;
   logic                                          issue;
   logic                                          due_hit;
 
@@ -96,43 +100,32 @@ module sgn_cal_place
   place_op_t                                     take_op;
   wheel_t                                        take_wheel;
   logic        [    SLOT_W-1:0]                  take_from;
-  logic                                          take_book;
+  logic                                          take_book;  // placement books its slot
   logic                                          take_over_budget;
   logic        [   BYTES_W-1:0]                  take_limit;
   logic        [WORD_BANKS-1:0][BANK_ADDR_W-1:0] take_addr;
 
-  logic                                          s1_valid;
-  place_op_t                                     s1_op;
-  wheel_t                                        s1_wheel;
-  logic        [    SLOT_W-1:0]                  s1_from;
-  logic                                          s1_book;  // placement books its slot
-  logic                                          s1_over_budget;
-  logic        [   BYTES_W-1:0]                  s1_limit;
-  node_t                                         s1_node;
-  min_node_t                                     s1_min_node;
-  slot_word_t  [WORD_BANKS-1:0]                  s1_words;
-
-  logic                                          s2_valid;
-  logic        [   STAMP_W-1:0]                  s2_count;
-  logic        [    SLOT_W-1:0]                  s2_from;  // slot walked last
-  place_kind_e                                   s2_kind;
-  logic        [    PORT_W-1:0]                  s2_port;
-  logic        [   LOCAL_W-1:0]                  s2_local;
-  logic        [   FRAME_W-1:0]                  s2_base;
-  service_e                                      s2_service;
-  node_t                                         s2_template;
-  logic                                          s2_apply;
-  logic                                          s2_min_update;
-  logic                                          s2_miss;
-  logic                                          s2_book;
-  node_t                                         s2_node;
-  min_node_t                                     s2_min_node;
-  logic        [CANDIDATES-1:0]                  s2_fit;
-  logic        [CANDIDATES-1:0]                  s2_in_window;
-  logic        [     PAIRS-1:0]                  s2_not_above;
-  logic        [CANDIDATES-1:0][     BOOK_W-1:0] s2_sum;
-  logic        [CANDIDATES-1:0][     SLOT_W-1:0] s2_slots;
-  slot_word_t  [WORD_BANKS-1:0]                  s2_words;
+  logic                                          pick_valid;
+  logic        [   STAMP_W-1:0]                  pick_count;
+  logic        [    SLOT_W-1:0]                  pick_from;  // slot walked last
+  place_kind_e                                   pick_kind;
+  logic        [    PORT_W-1:0]                  pick_port;
+  logic        [   LOCAL_W-1:0]                  pick_local;
+  logic        [   FRAME_W-1:0]                  pick_base;
+  service_e                                      pick_service;
+  node_t                                         pick_template;
+  logic                                          pick_apply;
+  logic                                          pick_min_update;
+  logic                                          pick_miss;
+  logic                                          pick_book;
+  node_t                                         pick_node;
+  min_node_t                                     pick_min_node;
+  logic        [CANDIDATES-1:0]                  pick_fit;
+  logic        [CANDIDATES-1:0]                  pick_in_window;
+  logic        [     PAIRS-1:0]                  pick_not_above;
+  logic        [CANDIDATES-1:0][     BOOK_W-1:0] pick_sum;
+  logic        [CANDIDATES-1:0][     SLOT_W-1:0] pick_slots;
+  slot_word_t  [WORD_BANKS-1:0]                  pick_words;
 
   // Word cache
   logic                                          cache_valid;
@@ -172,24 +165,31 @@ module sgn_cal_place
   logic                                          fix_write;
 
   logic                                          stages_busy;
+  logic                                          node_read;
   logic                                          node_write;
   logic                                          held_flush;
   logic                                          word_flush;
+  logic        [    IDLE_W-1:0]                  idle_cycles;
+  logic                                          write_back;
 
   assign fix_busy = fix_valid != '0;
-  assign issue = entry_valid && !read_valid && !take_valid && !s2_valid && !fix_busy;
-  assign stages_busy = entry_valid || read_valid || take_valid || s1_valid || s2_valid;
+  assign issue = entry_valid && !read_valid && !pick_valid && !fix_busy;
+  assign stages_busy = entry_valid || read_valid || take_valid || pick_valid;
   assign busy = stages_busy || cache_valid || held_valid || fix_busy;
 
   // DRAIN
-  // An insert is built from the queue head into the entry register, and the queue is popped and
-  // the walked node taken when the entry issues. The head and the table's answer therefore stay
-  // those of the entry until its issue, and the next head is looked up while the entry is on its
-  // way, so an insert still enters every third cycle.
+  // An insert is built from the queue head into the entry register, which pops the queue and takes
+  // the walked node as it loads. The table answers a cycle after its key, so the next head is looked
+  // up while the entry issues, and an insert enters every second cycle.
   place_op_t drain_op;
-  logic keep_wait;
   logic drain_room;
+  logic drain_q;
+  logic head_looked;  // the head stood still and the table answers for it
+  logic head_max;  // kind of that head
+  logic [MISS_COUNT_W:0] miss_bound;
 
+  // A served insert that keeps its node's bytes carries keep_granted in its template, and the
+  // pick stage takes the bytes from the node that the placement reads or takes as walked.
   always_comb begin
     drain_op = '0;
     drain_op.port = head.port;
@@ -206,11 +206,6 @@ module sgn_cal_place
     drain_op.node.range = head.range;
     drain_op.node.service = head.service;
     drain_op.node.fixed_service = head.fixed_service;
-    drain_op.node.fixed_service.keep_granted = 1'b0;
-    if (head.fixed_service.keep_granted) begin
-      drain_op.node.fixed_service.granted = due_present ? due_node.fixed_service.granted
-          : keep_bytes;
-    end
     case (head.kind)
       INSERT_SERVED: begin
         drain_op.kind   = PLACE_SERVED;
@@ -228,16 +223,38 @@ module sgn_cal_place
     endcase
   end
 
+  // The pop and the walked-node take leave the partition, so they are decoded from flops alone.
+  // The drain, the head and the miss count are therefore taken as they were a cycle before. The
+  // head then still stands, the table's answer is for it, and the calendar leaves its drain mode
+  // only after a pop of that cycle. The miss count can only have fallen since, because no commit
+  // pushes a miss in the cycle before a drain.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_q <= 1'b0;
+      head_looked <= 1'b0;
+    end else begin
+      drain_q <= drain;
+      head_looked <= head_valid && !pop && due_steady;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    head_max   <= (head.kind == INSERT_SERVED) || (head.kind == INSERT_CARRY);
+    miss_bound <= (MISS_COUNT_W + 1)'(miss_count) + (MISS_COUNT_W + 1)'(miss);
+  end
+
   // An insert enters only with room for its own miss and those of the inserts ahead of it. The
-  // one in its choose stage pushes its miss in this cycle, and the one behind it has still to.
-  assign keep_wait = (head.kind == INSERT_SERVED) && head.fixed_service.keep_granted
-      && !due_present && !keep_ready;
-  assign drain_room = 32'(miss_count) + 32'(miss) + 32'(read_valid || take_valid || s1_valid)
-      < MISS_DEPTH;
-  assign drain_load = drain && head_valid && due_looked && !entry_valid && drain_room && !keep_wait;
+  // one in the pick stage pushes its miss in this cycle, and the one behind it has still to.
+  assign drain_room = 32'(miss_bound) + 32'(miss) + 32'(read_valid || take_valid) < MISS_DEPTH;
+  assign drain_load = drain_q && head_looked && !entry_valid && drain_room;
   assign op_ready = !entry_valid;
   assign load = drain_load || (op_valid && !entry_valid);
-  assign pop = issue && (entry_op.kind != PLACE_COMMIT);
+  assign pop = drain_load;
+
+  // An SImax insert takes its node as the walk read it, and reads the RAM only when the walked
+  // nodes had no room for it.
+  assign due_take = drain_load && head_max;
+  assign due_hit = due_take && due_present;
 
   // ENTRY REGISTER
   always_ff @(posedge clk) begin
@@ -251,7 +268,7 @@ module sgn_cal_place
   always_ff @(posedge clk) begin
     if (load) begin
       entry_op <= drain_load ? drain_op : op;
-      entry_due <= drain_load && due_present;
+      entry_due <= due_hit;
       entry_due_node <= due_node;
     end
   end
@@ -264,10 +281,8 @@ module sgn_cal_place
   logic spans_words;
   logic [FRAME_W-1:0] walked_frame;
 
-  // An SImax insert takes its node as the walk read it, and reads the RAM only when the walked
-  // nodes had no room for it.
-  assign due_take = issue && ((entry_op.kind == PLACE_SERVED) || (entry_op.kind == PLACE_CARRY));
-  assign due_hit = due_take && entry_due;
+  assign entry_max = (entry_op.kind == PLACE_SERVED) || (entry_op.kind == PLACE_CARRY);
+  assign node_read = issue && entry_max && !entry_due;
 
   // A stamp counts the slots from the port's last visit to the slot linked, so it is never more
   // than a turn ahead. A port that has not walked since reset walks the list frame of a commit
@@ -283,7 +298,7 @@ module sgn_cal_place
       slot_of(entry_op.base)
   )) + 32'(entry_op.window)) >= SLOTS_PER_WORD;
 
-  // A word held in the word cache is not read. The capture stage finds it in the cache, or in the
+  // A word held in the word cache is not read. The take stage finds it in the cache, or in the
   // write record when the operation ahead links another word and evicts it.
   logic [WORD_BANKS-1:0] word_cached;
 
@@ -309,7 +324,7 @@ module sgn_cal_place
   always_ff @(posedge clk) begin
     if (issue) begin
       read_op <= entry_op;
-      read_due <= due_hit;
+      read_due <= entry_due;
       read_due_node <= entry_due_node;
       read_wheel <= wheel[entry_op.port];
       read_from <= slot_of(walked_frame);
@@ -330,7 +345,9 @@ module sgn_cal_place
     end
   end
 
-  // CAPTURE READ DATA
+  // STAGE 1: CAPTURE AND COMPARE
+  // The read data passes the forwarding muxes and goes straight into the candidate compares and
+  // the node's state, with every other operand from flops.
   logic forward_held;
   logic forward_node;
   logic forward_min_node;
@@ -338,6 +355,9 @@ module sgn_cal_place
   logic [WORD_BANKS-1:0] forward_cache;
   logic [WORD_BANKS-1:0] forward_word;
   node_t take_node;
+  node_state_e take_state;
+  min_node_t take_min_node;
+  slot_word_t [WORD_BANKS-1:0] take_words;
 
   assign forward_held = held_valid && (held_port == take_op.port)
       && (held_local == take_op.local_index);
@@ -345,12 +365,16 @@ module sgn_cal_place
       && (written_node_local == take_op.local_index);
   assign forward_min_node = written_min_node && (written_min_port == take_op.port)
       && (written_min_local == take_op.local_index);
+
   always_comb begin
     if (take_due) take_node = take_due_node;
     else if (forward_held) take_node = held_data;
     else if (forward_node) take_node = written_node_data;
     else take_node = rsp.node;
   end
+
+  assign take_state = node_state(take_node, take_wheel);
+  assign take_min_node = forward_min_node ? written_min_data : rsp.min_node;
 
   always_comb begin
     for (int unsigned bank = 0; bank < WORD_BANKS; bank++) begin
@@ -359,37 +383,12 @@ module sgn_cal_place
           && (cache_word == take_word[bank]);
       forward_word[bank] = written_word && (written_word_port == take_op.port)
           && (written_word_index == take_word[bank]);
+      if (forward_cache[bank]) take_words[bank] = cache_data;
+      else if (forward_word[bank]) take_words[bank] = written_word_data;
+      else take_words[bank] = rsp.word[bank];
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s1_valid <= 1'b0;
-    end else begin
-      s1_valid <= take_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take_valid) begin
-      s1_op <= take_op;
-      s1_wheel <= take_wheel;
-      s1_from <= take_from;
-      s1_book <= take_book;
-      s1_over_budget <= take_over_budget;
-      s1_limit <= take_limit;
-      s1_node <= take_node;
-      s1_node.state <= node_state(take_node, take_wheel);
-      s1_min_node <= forward_min_node ? written_min_data : rsp.min_node;
-      for (int unsigned bank = 0; bank < WORD_BANKS; bank++) begin
-        if (forward_cache[bank]) s1_words[bank] <= cache_data;
-        else if (forward_word[bank]) s1_words[bank] <= written_word_data;
-        else s1_words[bank] <= rsp.word[bank];
-      end
-    end
-  end
-
-  // STAGE 1: COMPARE CANDIDATES
   logic [CANDIDATES-1:0][BOOK_W-1:0] value;
   logic [CANDIDATES-1:0] fit;
   logic [CANDIDATES-1:0] in_window;
@@ -404,13 +403,13 @@ module sgn_cal_place
   always_comb begin
     for (int unsigned cand = 0; cand < CANDIDATES; cand++) begin
       logic [WORD_W-1:0] cand_word;
-      cand_slot[cand] = slot_of(s1_op.base) + SLOT_W'(cand);
+      cand_slot[cand] = slot_of(take_op.base) + SLOT_W'(cand);
       cand_word = word_of(cand_slot[cand]);
-      value[cand] = s1_words[bank_of(cand_word)][lane_of(cand_slot[cand])].booked;
-      in_window[cand] = cand <= 32'(s1_op.window);
-      fit[cand] = in_window[cand] && s1_book && !s1_over_budget
-          && (value[cand] <= BOOK_W'(s1_limit));
-      sum[cand] = value[cand] + BOOK_W'(s1_op.booking);
+      value[cand] = take_words[bank_of(cand_word)][lane_of(cand_slot[cand])].booked;
+      in_window[cand] = cand <= 32'(take_op.window);
+      fit[cand] = in_window[cand] && take_book && !take_over_budget
+          && (value[cand] <= BOOK_W'(take_limit));
+      sum[cand] = value[cand] + BOOK_W'(take_op.booking);
     end
   end
 
@@ -428,56 +427,56 @@ module sgn_cal_place
   end
 
   always_comb begin
-    case (s1_op.kind)
-      PLACE_SERVED, PLACE_CARRY: apply = s1_node.state == NODE_DUE;
-      PLACE_SI_MIN: apply = s1_min_node.active;
+    case (take_op.kind)
+      PLACE_SERVED, PLACE_CARRY: apply = take_state == NODE_DUE;
+      PLACE_SI_MIN: apply = take_min_node.active;
       default: apply = 1'b1;
     endcase
-    min_update = (s1_op.kind == PLACE_SI_MIN) && min_linked(s1_min_node, s1_wheel);
-    carry_miss = (s1_op.kind == PLACE_CARRY) && apply && !s1_node.missed &&
-        (s1_node.aged || frame_at_or_before(s1_node.deadline, s1_op.list_frame));
+    min_update = (take_op.kind == PLACE_SI_MIN) && min_linked(take_min_node, take_wheel);
+    carry_miss = (take_op.kind == PLACE_CARRY) && apply && !take_node.missed &&
+        (take_node.aged || frame_at_or_before(take_node.deadline, take_op.list_frame));
 
     // A service after the deadline, as after a skipped job or a tick jump, still counts its miss
-    late_miss = (s1_op.kind == PLACE_SERVED) && apply && !s1_node.missed && (s1_node.aged ||
-        frame_before(s1_node.deadline, s1_op.list_frame));
+    late_miss = (take_op.kind == PLACE_SERVED) && apply && !take_node.missed && (take_node.aged ||
+        frame_before(take_node.deadline, take_op.list_frame));
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s2_valid <= 1'b0;
+      pick_valid <= 1'b0;
     end else begin
-      s2_valid <= s1_valid;
+      pick_valid <= take_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_valid) begin
-      s2_kind       <= s1_op.kind;
-      s2_count      <= s1_wheel.count;
-      s2_from       <= s1_wheel.started ? s1_wheel.slot : s1_from;
-      s2_port       <= s1_op.port;
-      s2_local      <= s1_op.local_index;
-      s2_base       <= s1_op.base;
-      s2_service    <= s1_op.service;
-      s2_template   <= s1_op.node;
-      s2_apply      <= apply;
-      s2_min_update <= min_update;
-      s2_miss       <= carry_miss || late_miss;
-      s2_book       <= s1_book;
-      s2_node       <= s1_node;
-      s2_min_node   <= s1_min_node;
-      s2_fit        <= fit;
-      s2_in_window  <= in_window;
-      s2_not_above  <= not_above;
-      s2_sum        <= sum;
-      s2_slots      <= cand_slot;
-      s2_words      <= s1_words;
+    if (take_valid) begin
+      pick_kind       <= take_op.kind;
+      pick_count      <= take_wheel.count;
+      pick_from       <= take_wheel.started ? take_wheel.slot : take_from;
+      pick_port       <= take_op.port;
+      pick_local      <= take_op.local_index;
+      pick_base       <= take_op.base;
+      pick_service    <= take_op.service;
+      pick_template   <= take_op.node;
+      pick_apply      <= apply;
+      pick_min_update <= min_update;
+      pick_miss       <= carry_miss || late_miss;
+      pick_book       <= take_book;
+      pick_node       <= take_node;
+      pick_min_node   <= take_min_node;
+      pick_fit        <= fit;
+      pick_in_window  <= in_window;
+      pick_not_above  <= not_above;
+      pick_sum        <= sum;
+      pick_slots      <= cand_slot;
+      pick_words      <= take_words;
     end
   end
 
   // STAGE 2: CHOOSE, BOOK AND LINK
   logic [CANDIDATES-1:0] least;
-  logic [RANGE_W-1:0] pick;
+  logic [RANGE_W-1:0] choice;
   logic [SLOT_W-1:0] chosen_slot;
   logic [WORD_W-1:0] chosen_word;
   logic [LANE_W-1:0] chosen_lane;
@@ -497,94 +496,101 @@ module sgn_cal_place
   always_comb begin
     int unsigned pair;
     pair  = 0;
-    least = s2_in_window;
+    least = pick_in_window;
     for (int unsigned first = 0; first < CANDIDATES; first++) begin
       for (int unsigned second = first + 1; second < CANDIDATES; second++) begin
-        if (s2_in_window[second] && !s2_not_above[pair]) least[first] = 1'b0;
-        if (s2_in_window[first] && s2_not_above[pair]) least[second] = 1'b0;
+        if (pick_in_window[second] && !pick_not_above[pair]) least[first] = 1'b0;
+        if (pick_in_window[first] && pick_not_above[pair]) least[second] = 1'b0;
         pair++;
       end
     end
 
-    pick = '0;
-    if (s2_fit != '0) begin
+    choice = '0;
+    if (pick_fit != '0) begin
       for (int cand = CANDIDATES - 1; cand >= 0; cand--) begin
-        if (s2_fit[cand]) pick = RANGE_W'(cand);
+        if (pick_fit[cand]) choice = RANGE_W'(cand);
       end
     end else begin
       for (int cand = CANDIDATES - 1; cand >= 0; cand--) begin
-        if (least[cand]) pick = RANGE_W'(cand);
+        if (least[cand]) choice = RANGE_W'(cand);
       end
     end
   end
 
-  assign chosen_slot = s2_slots[pick];
+  assign chosen_slot = pick_slots[choice];
   assign chosen_word = word_of(chosen_slot);
   assign chosen_lane = lane_of(chosen_slot);
-  assign old_lane = s2_words[bank_of(chosen_word)][chosen_lane];
+  assign old_lane = pick_words[bank_of(chosen_word)][chosen_lane];
 
-  assign link = s2_valid && s2_apply && !s2_min_update;
-  assign link_max = link && (s2_kind != PLACE_SI_MIN);
-  assign hit = cache_valid && (cache_port == s2_port) && (cache_word == chosen_word);
-  assign tail_held = held_valid && (held_port == s2_port) && old_lane.max_valid
+  assign link = pick_valid && pick_apply && !pick_min_update;
+  assign link_max = link && (pick_kind != PLACE_SI_MIN);
+  assign hit = cache_valid && (cache_port == pick_port) && (cache_word == chosen_word);
+  assign tail_held = held_valid && (held_port == pick_port) && old_lane.max_valid
       && (old_lane.max_tail == held_local);
-  assign min_node_write = s2_valid && s2_apply && (s2_kind == PLACE_SI_MIN);
+  assign min_node_write = pick_valid && pick_apply && (pick_kind == PLACE_SI_MIN);
 
   always_comb begin
-    linked_word = s2_words[bank_of(chosen_word)];
-    if (s2_book) linked_word[chosen_lane].booked = s2_sum[pick];
-    if (s2_kind == PLACE_SI_MIN) begin
+    linked_word = pick_words[bank_of(chosen_word)];
+    if (pick_book) linked_word[chosen_lane].booked = pick_sum[choice];
+    if (pick_kind == PLACE_SI_MIN) begin
       linked_word[chosen_lane].min_valid = 1'b1;
-      linked_word[chosen_lane].min_head  = s2_local;
+      linked_word[chosen_lane].min_head  = pick_local;
     end else begin
-      if (!old_lane.max_valid) linked_word[chosen_lane].max_head = s2_local;
+      if (!old_lane.max_valid) linked_word[chosen_lane].max_head = pick_local;
       linked_word[chosen_lane].max_valid = 1'b1;
-      linked_word[chosen_lane].max_tail  = s2_local;
+      linked_word[chosen_lane].max_tail  = pick_local;
     end
   end
 
   always_comb begin
-    node_new = s2_template;
-    case (s2_kind)
-      PLACE_SERVED: node_new.fixed_like = s2_node.fixed_like;
+    node_new = pick_template;
+    case (pick_kind)
+      PLACE_SERVED: begin
+        node_new.fixed_like = pick_node.fixed_like;
+        if (pick_template.fixed_service.keep_granted) begin
+          node_new.fixed_service.granted = pick_node.fixed_service.granted;
+        end
+      end
       PLACE_CARRY: begin
-        node_new        = s2_node;
+        node_new        = pick_node;
         node_new.state  = NODE_LINKED;
         node_new.carry  = 1'b1;
-        node_new.missed = s2_node.missed || s2_miss;
+        node_new.missed = pick_node.missed || pick_miss;
         node_new.aged   = 1'b0;
         node_new.booked = '0;
       end
-      default:      ;
+      default: ;
     endcase
-    node_new.slot  = chosen_slot;
-    node_new.stamp = s2_count + slot_distance(chosen_slot, s2_from);
-    node_new.prev  = old_lane.max_valid ? old_lane.max_tail : '0;
-    node_new.next  = '0;
+    node_new.fixed_service.keep_granted = 1'b0;
+    node_new.slot = chosen_slot;
+    node_new.stamp = pick_count + slot_distance(chosen_slot, pick_from);
+    node_new.prev = old_lane.max_valid ? old_lane.max_tail : '0;
+    node_new.next = '0;
   end
 
   always_comb begin
-    min_node_new = s2_min_node;
+    min_node_new = pick_min_node;
     min_node_new.live = 1'b1;
-    min_node_new.service = s2_service;
-    min_node_new.target = s2_base;
-    if (!s2_min_update) begin
+    min_node_new.service = pick_service;
+    min_node_new.target = pick_base;
+    if (!pick_min_update) begin
       min_node_new.linked = 1'b1;
-      min_node_new.stamp = s2_count + slot_distance(slot_of(s2_base), s2_from);
+      min_node_new.stamp = pick_count + slot_distance(slot_of(pick_base), pick_from);
       min_node_new.next_valid = old_lane.min_valid;
       min_node_new.next = old_lane.min_head;
     end
   end
 
-  assign miss = s2_valid && s2_miss;
-  assign miss_port = s2_port;
-  assign miss_local = s2_local;
-  assign retire = s2_valid && (s2_kind != PLACE_COMMIT);
-  assign retire_port = s2_port;
+  assign miss = pick_valid && pick_miss;
+  assign miss_port = pick_port;
+  assign miss_local = pick_local;
+  assign retire = pick_valid && (pick_kind != PLACE_COMMIT);
+  assign retire_port = pick_port;
 
   // No candidate fits, so the slot taken ends up booked past the budget.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_over_budget
-    assign over_budget[port] = link && s2_book && (s2_fit == '0) && (s2_port == PORT_W'(port));
+    assign over_budget[port] = link && pick_book && (pick_fit == '0)
+        && (pick_port == PORT_W'(port));
   end
 
   // HELD NODE
@@ -594,13 +600,13 @@ module sgn_cal_place
   node_t held_out;
 
   assign node_write = (link_max && held_valid) || held_flush;
-  assign held_flush = held_valid && !stages_busy && !fix_busy;
+  assign held_flush = held_valid && !stages_busy && !fix_busy && write_back;
   assign fix_push = link_max && old_lane.max_valid && !tail_held;
-  assign fix_new = '{port: s2_port, tail: old_lane.max_tail, next: s2_local};
+  assign fix_new = '{port: pick_port, tail: old_lane.max_tail, next: pick_local};
 
   always_comb begin
     held_out = held_data;
-    if (link_max && tail_held) held_out.next = s2_local;
+    if (link_max && tail_held) held_out.next = pick_local;
   end
 
   always_ff @(posedge clk) begin
@@ -615,14 +621,14 @@ module sgn_cal_place
 
   always_ff @(posedge clk) begin
     if (link_max) begin
-      held_port  <= s2_port;
-      held_local <= s2_local;
+      held_port  <= pick_port;
+      held_local <= pick_local;
       held_data  <= node_new;
     end
   end
 
   // OLD TAILS
-  // A rewrite holds back new operations, so only the choose stage of the one already on its way
+  // A rewrite holds back new operations, so only the pick stage of the one already on its way
   // competes for the node RAM.
   assign fix_read  = (fix_state == FIX_READ) && !node_write;
   assign fix_write = (fix_state == FIX_WRITE) && !node_write;
@@ -661,8 +667,22 @@ module sgn_cal_place
     end
   end
 
+  // WRITE-BACK
+  // The cached word and the held node stay while the drain runs with the pipeline empty for a few
+  // cycles, so that an insert posted after a short gap in its job still finds them and costs no
+  // write and read of them again. A stopped drain or a commit has them written back at once.
+  always_ff @(posedge clk) begin
+    if (!rst_n || stages_busy || fix_busy) begin
+      idle_cycles <= '0;
+    end else if (32'(idle_cycles) < WRITE_BACK_DELAY) begin
+      idle_cycles <= idle_cycles + 1'b1;
+    end
+  end
+
+  assign write_back = !drain_q || (32'(idle_cycles) == WRITE_BACK_DELAY);
+
   // WORD CACHE
-  assign word_flush = cache_valid && !stages_busy;
+  assign word_flush = cache_valid && !stages_busy && write_back;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -676,7 +696,7 @@ module sgn_cal_place
 
   always_ff @(posedge clk) begin
     if (link) begin
-      cache_port <= s2_port;
+      cache_port <= pick_port;
       cache_word <= chosen_word;
       cache_data <= linked_word;
     end
@@ -710,8 +730,8 @@ module sgn_cal_place
       written_node_data  <= fix_data;
     end
     if (min_node_write) begin
-      written_min_port  <= s2_port;
-      written_min_local <= s2_local;
+      written_min_port  <= pick_port;
+      written_min_local <= pick_local;
       written_min_data  <= min_node_new;
     end
     if (word_write) begin
@@ -726,7 +746,7 @@ module sgn_cal_place
     req = '0;
 
     // Stage 0 reads
-    req.node.enable = due_take && !due_hit;
+    req.node.enable = node_read;
     req.node.port = entry_op.port;
     req.node.addr = entry_op.local_index;
     req.min_node.enable = issue && (entry_op.kind == PLACE_SI_MIN);
@@ -757,8 +777,8 @@ module sgn_cal_place
     if (min_node_write) begin
       req.min_node.enable = 1'b1;
       req.min_node.write  = 1'b1;
-      req.min_node.port   = s2_port;
-      req.min_node.addr   = s2_local;
+      req.min_node.port   = pick_port;
+      req.min_node.addr   = pick_local;
       req.min_node.data   = min_node_new;
     end
 

@@ -67,6 +67,31 @@ module sgn_cal_chk
     input logic                      place_take_due,
     input node_t                     place_take_due_node,
     input wheel_t                    place_take_wheel,
+    input logic                      place_take_valid,
+    input place_kind_e               place_take_kind,
+    input logic  [       PORT_W-1:0] place_take_port,
+    input logic  [      LOCAL_W-1:0] place_take_local,
+    input logic  [   WORD_BANKS-1:0][WORD_W-1:0] place_take_word,
+    input node_t                     place_take_node,
+    input min_node_t                 place_take_min_node,
+    input slot_word_t [WORD_BANKS-1:0] place_take_words,
+    input logic  [   WORD_BANKS-1:0] place_word_read,
+    input logic                      place_cache_valid,
+    input logic  [       PORT_W-1:0] place_cache_port,
+    input logic  [       WORD_W-1:0] place_cache_word,
+    input slot_word_t                place_cache_data,
+    input logic                      place_held_valid,
+    input logic  [       PORT_W-1:0] place_held_port,
+    input logic  [      LOCAL_W-1:0] place_held_local,
+    input node_t                     place_held_data,
+    input logic  [              3:0] place_node_sources,
+    input logic  [              1:0] place_min_sources,
+    input logic  [   WORD_BANKS-1:0] place_word_reads,
+    input logic                      place_word_write,
+    input logic                      place_word_write_bank,
+    input logic                      place_retire,
+    input logic  [              2:0] place_write_backs,  // word cache, held node, old tail
+    input logic  [       SLOT_W-1:0] sweep_index,
     input logic  [    DUE_DEPTH-1:0] due_matches,
 
     // WALKED NODES
@@ -325,6 +350,115 @@ module sgn_cal_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (skipped_take & ~place_word_forwarded) == '0);
 
+  // PLACEMENT TIMING
+  // Operations issue at least two cycles apart, and the placement never asks one RAM for two
+  // accesses in a cycle, so no read of a bank meets a write of it.
+  place_issue_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) place_issue |=> !place_issue);
+
+  place_one_node_access :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(place_node_sources));
+
+  place_one_min_node_access :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(place_min_sources));
+
+  place_one_word_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !place_word_write || !place_word_reads[place_word_write_bank]);
+
+  // NEWEST COPIES
+  // Every write that reaches a bank is kept here, so the placement's capture is held to the newest
+  // copy of each word and node: the word cache or the held node while it holds one, else the last
+  // write, whether or not the read came after it. A walked node taken from the table is left out.
+  node_t shadow_node[NUM_PORTS][ALLOCS_PER_PORT];
+  min_node_t shadow_min_node[NUM_PORTS][ALLOCS_PER_PORT];
+  slot_word_t shadow_word[NUM_PORTS][SLOT_WORDS];
+  logic [WORD_BANKS-1:0] window_read;  // banks of the window, a cycle after the issue
+  logic [WORD_BANKS-1:0] window_take;
+  logic take_node_newest;
+  logic take_min_node_newest;
+  logic [WORD_BANKS-1:0] take_word_newest;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && sweep) begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (32'(sweep_index) < ALLOCS_PER_PORT) begin
+          shadow_node[port][LOCAL_W'(sweep_index)] <= '0;
+          shadow_min_node[port][LOCAL_W'(sweep_index)] <= '0;
+        end
+        if (32'(sweep_index) < BANK_DEPTH) begin
+          for (int unsigned bank = 0; bank < WORD_BANKS; bank++) begin
+            shadow_word[port][WORD_W'({BANK_ADDR_W'(sweep_index), bank[0]})] <= '0;
+          end
+        end
+      end
+    end else if (rst_n) begin
+      if (req.node.enable && req.node.write) begin
+        shadow_node[req.node.port][req.node.addr] <= req.node.data;
+      end
+      if (req.min_node.enable && req.min_node.write) begin
+        shadow_min_node[req.min_node.port][req.min_node.addr] <= req.min_node.data;
+      end
+      for (int unsigned bank = 0; bank < WORD_BANKS; bank++) begin
+        if (req.word[bank].enable && req.word[bank].write) begin
+          shadow_word[req.word[bank].port][WORD_W'({req.word[bank].addr, bank[0]})]
+              <= req.word[bank].data;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_read <= '0;
+      window_take <= '0;
+    end else begin
+      window_read <= place_issue ? place_word_read : '0;
+      window_take <= window_read;
+    end
+  end
+
+  always_comb begin
+    take_node_newest = 1'b1;
+    take_min_node_newest = 1'b1;
+    take_word_newest = '1;
+    if (place_take_valid) begin
+      if (((place_take_kind == PLACE_SERVED) || (place_take_kind == PLACE_CARRY))
+          && !place_take_due) begin
+        if (place_held_valid && (place_held_port == place_take_port)
+            && (place_held_local == place_take_local)) begin
+          take_node_newest = place_take_node == place_held_data;
+        end else begin
+          take_node_newest = place_take_node == shadow_node[place_take_port][place_take_local];
+        end
+      end
+      if (place_take_kind == PLACE_SI_MIN) begin
+        take_min_node_newest =
+            place_take_min_node == shadow_min_node[place_take_port][place_take_local];
+      end
+      for (int unsigned bank = 0; bank < WORD_BANKS; bank++) begin
+        if (window_take[bank]) begin
+          if (place_cache_valid && (place_cache_port == place_take_port)
+              && (place_cache_word == place_take_word[bank])) begin
+            take_word_newest[bank] = place_take_words[bank] == place_cache_data;
+          end else begin
+            take_word_newest[bank] =
+                place_take_words[bank] == shadow_word[place_take_port][place_take_word[bank]];
+          end
+        end
+      end
+    end
+  end
+
+  place_takes_newest_node :
+  assert property (@(posedge clk) disable iff (!rst_n || !init_done) take_node_newest);
+
+  place_takes_newest_min_node :
+  assert property (@(posedge clk) disable iff (!rst_n || !init_done) take_min_node_newest);
+
+  place_takes_newest_word :
+  assert property (@(posedge clk) disable iff (!rst_n || !init_done) take_word_newest == '1);
+
   due_node_held_once :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(due_matches));
 
@@ -497,6 +631,56 @@ module sgn_cal_chk
       $display(
           "sgn_cal_chk: walked-node table of %0d entries: %0d fills, %0d refused when full, at most %0d held, %0d lookups, %0d hits",
           DUE_DEPTH, fills, fills_refused, most_held, lookups, lookup_hits);
+    end
+  end
+
+  // DRAIN RATE
+  // Printed with +cal_drain_stats: inserts linked per cycle of the drain mode and per cycle with an
+  // insert queued, the cycles that queued inserts waited while other work held the banks, and the
+  // write-backs of the word cache and held node and the old tails rewritten.
+  logic print_drain;
+  longint drain_cycles;
+  longint drain_queued_cycles;
+  longint walk_waits;
+  longint other_waits;
+  longint links;
+  longint write_backs[3];
+  int unsigned deepest;
+
+  initial print_drain = $test$plusargs("cal_drain_stats");
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_cycles <= 0;
+      drain_queued_cycles <= 0;
+      walk_waits <= 0;
+      other_waits <= 0;
+      links <= 0;
+      write_backs <= '{default: 0};
+      deepest <= 0;
+    end else begin
+      if (draining) drain_cycles <= drain_cycles + 1;
+      if (draining && (queue_count != '0)) drain_queued_cycles <= drain_queued_cycles + 1;
+      if (!draining && (queue_count != '0) && walking) walk_waits <= walk_waits + 1;
+      if (!draining && (queue_count != '0) && !walking) other_waits <= other_waits + 1;
+      if (place_retire) links <= links + 1;
+      for (int unsigned kind = 0; kind < 3; kind++) begin
+        if (place_write_backs[kind]) write_backs[kind] <= write_backs[kind] + 1;
+      end
+      if (32'(queue_count) > deepest) deepest <= 32'(queue_count);
+    end
+  end
+
+  final begin
+    if (print_drain) begin
+      $display(
+          "sgn_cal_chk: drain linked %0d inserts in %0d drain cycles (%.2f each), %0d of them with an insert queued (%.2f each), queued inserts held %0d cycles by walks and %0d by commits, reads and mode changes, deepest queue %0d",
+          links, drain_cycles, (links == 0) ? 0.0 : real'(drain_cycles) / real'(links),
+          drain_queued_cycles, (links == 0) ? 0.0 : real'(drain_queued_cycles) / real'(links),
+          walk_waits, other_waits, deepest);
+      $display(
+          "sgn_cal_chk: placement wrote the word cache back %0d times and the held node %0d times, and rewrote %0d old tails",
+          write_backs[2], write_backs[1], write_backs[0]);
     end
   end
 

@@ -344,12 +344,12 @@ module sgn_formal_cal
     end
   end
 
-  // Walk, commit, old-tail and kept-bytes sequencers idle, no bitmap operation registered, and no
-  // insert counted as pending
+  // Walk, commit and old-tail sequencers idle, no bitmap operation registered, and no insert
+  // counted as pending
   assign engines_idle = u_cal.u_walk.state == '0 && !u_cal.u_walk.finishing && !u_cal.u_walk.done
       && !u_cal.u_walk.max_active && !u_cal.u_walk.max_wait && !u_cal.u_walk.min_active
       && !u_cal.u_walk.min_wait && !u_cal.u_walk.relinking && u_cal.u_commit.state == '0
-      && u_cal.u_place.fix_state == '0 && u_cal.keep_state == '0 && !bits.valid
+      && u_cal.u_place.fix_state == '0 && !bits.valid
       && u_cal.u_queue.port_count == '0;
 
   always_comb begin

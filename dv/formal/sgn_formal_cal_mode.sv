@@ -162,6 +162,8 @@ module sgn_formal_cal_mode
   logic place_busy_q;
   wheel_t [NUM_PORTS-1:0] wheel_q;
   logic load_q;
+  logic drain_q;
+  logic head_valid_q;
   logic commit_place_q;
   logic commit_offer_q;
   place_op_t commit_op_q;
@@ -172,6 +174,8 @@ module sgn_formal_cal_mode
       commit_running <= 1'b0;
       place_busy_q   <= 1'b0;
       load_q         <= 1'b0;
+      drain_q        <= 1'b0;
+      head_valid_q   <= 1'b0;
       commit_place_q <= 1'b0;
       commit_offer_q <= 1'b0;
     end else begin
@@ -180,7 +184,9 @@ module sgn_formal_cal_mode
       if (u_cal.commit_start) commit_running <= 1'b1;
       else if (u_cal.commit_done) commit_running <= 1'b0;
       place_busy_q   <= u_cal.place_busy;
-      load_q         <= u_cal.drain && u_cal.queue_head_valid || u_cal.place_valid;
+      load_q         <= u_cal.queue_pop || u_cal.place_valid && u_cal.place_ready;
+      drain_q        <= u_cal.drain;
+      head_valid_q   <= u_cal.queue_head_valid;
       commit_place_q <= u_cal.place_valid && !u_cal.place_ready;
       commit_offer_q <= u_cal.commit_place_valid && !u_cal.place_ready;
     end
@@ -204,13 +210,14 @@ module sgn_formal_cal_mode
       end
       // Insert queue, as cal_queue shows (queue_head_counted): a head is counted.
       if (u_cal.queue_head_valid) assume (u_cal.queue_count != '0);
-      // Placement, as cal_place shows (place_busy_after_load, place_quiet): it is busy only after
-      // it took work, and idle it sends no request and pops, retires and misses nothing.
+      // Placement, as cal_place shows (place_busy_after_load, place_quiet, place_pop_drains): it
+      // is busy only after it took work, idle it sends no request and retires and misses nothing,
+      // and it pops only when the calendar drained and the head stood in the cycle before.
       if (u_cal.place_busy && !place_busy_q) assume (load_q);
       if (!u_cal.place_busy) begin
-        assume (quiet_req(u_cal.place_req) && !u_cal.queue_pop && !u_cal.place_retire
-            && !u_cal.place_miss);
+        assume (quiet_req(u_cal.place_req) && !u_cal.place_retire && !u_cal.place_miss);
       end
+      if (u_cal.queue_pop) assume (drain_q && head_valid_q && u_cal.queue_head_valid);
       // Commit sequencer, as cal_commit shows (commit_quiet, commit_op_held, commit_done_idle):
       // outside a commit it is idle, it holds a placement operation until taken, and it ends only
       // once the placement is idle.
@@ -311,10 +318,7 @@ module sgn_formal_cal_mode
       if (u_cal.mode == 3'(3) && !u_cal.place_busy) begin
         mode_commit_alone : assert (u_cal.req == u_cal.commit_req);
       end
-      if (u_cal.place_busy && !u_cal.keep_issue) begin
-        mode_place_alone : assert (u_cal.req == u_cal.place_req);
-      end
-      if (u_cal.keep_issue) mode_keep_read : assert (u_cal.mode == 3'(4) && !u_cal.req.node.write);
+      if (u_cal.place_busy) mode_place_alone : assert (u_cal.req == u_cal.place_req);
       if (started[1]) mode_routed : assert (routed);
     end
   end

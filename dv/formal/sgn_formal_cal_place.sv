@@ -14,13 +14,11 @@ module sgn_formal_cal_place
     input logic          [          2:0]              head_si_max,
     input logic          [          2:0]              head_si_min,
     input logic          [          2:0]              head_offset,
-    input logic                                       keep_ready,
-    input logic          [NODE_BYTES_W-1:0]           keep_bytes,
     input logic          [          1:0]              miss_count,
     input logic                                       op_offer,
     input place_op_t                                  op,
     input ram_rsp_t                                   rsp,
-    input logic                                       due_looked,
+    input logic                                       due_steady,
     input logic                                       due_present,
     input node_t                                      due_node
 );
@@ -57,8 +55,6 @@ module sgn_formal_cal_place
       .head_valid (head_valid),
       .head       (head_entry),
       .pop        (pop),
-      .keep_ready (keep_ready),
-      .keep_bytes (keep_bytes),
       .miss_count (2'(miss_count)),
       .op_valid   (op_valid),
       .op_ready   (op_ready),
@@ -66,7 +62,7 @@ module sgn_formal_cal_place
       .req        (req),
       .rsp        (rsp),
       .due_take   (due_take),
-      .due_looked (due_looked),
+      .due_steady (due_steady),
       .due_present(due_present),
       .due_node   (due_node),
       .retire     (retire),
@@ -109,17 +105,26 @@ module sgn_formal_cal_place
 
   // COMMITS
   // A commit operation is held until it is taken, and the calendar drains the queue only outside
-  // its commit mode.
+  // its commit mode, which never follows a drain in the next cycle.
   logic op_held;
   place_op_t op_q;
+  logic drain_q;
+  logic head_valid_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) op_held <= 1'b0;
-    else op_held <= op_valid && !op_ready;
+    if (!rst_n) begin
+      op_held <= 1'b0;
+      drain_q <= 1'b0;
+      head_valid_q <= 1'b0;
+    end else begin
+      op_held <= op_valid && !op_ready;
+      drain_q <= drain;
+      head_valid_q <= head_valid;
+    end
     op_q <= op;
   end
 
-  assign op_valid = rst_n && (op_held || op_offer) && !drain;
+  assign op_valid = rst_n && (op_held || op_offer) && !drain && !drain_q;
 
   always_comb begin
     if (rst_n) begin
@@ -204,15 +209,15 @@ module sgn_formal_cal_place
     if (!rst_n) begin
       flight_valid <= '0;
     end else begin
-      if (u_place.s2_valid) begin
+      if (u_place.pick_valid) begin
         flight_valid <= {1'b0, flight_valid[1]};
         flight[0] <= flight[1];
         flight_wheel[0] <= flight_wheel[1];
       end
       if (issue) begin
-        flight_valid[u_place.s2_valid ? flight_valid[1] : flight_valid[0]] <= 1'b1;
-        flight[u_place.s2_valid ? flight_valid[1] : flight_valid[0]] <= entry;
-        flight_wheel[u_place.s2_valid ? flight_valid[1] : flight_valid[0]] <= wheel[entry.port];
+        flight_valid[u_place.pick_valid ? flight_valid[1] : flight_valid[0]] <= 1'b1;
+        flight[u_place.pick_valid ? flight_valid[1] : flight_valid[0]] <= entry;
+        flight_wheel[u_place.pick_valid ? flight_valid[1] : flight_valid[0]] <= wheel[entry.port];
       end
     end
   end
@@ -249,12 +254,10 @@ module sgn_formal_cal_place
     endcase
   endfunction
 
-  logic [1:0] ahead_s1;
   logic [1:0] ahead_take;
   logic [1:0] ahead_read;
 
-  assign ahead_s1 = 2'(u_place.s2_valid);
-  assign ahead_take = ahead_s1 + 2'(u_place.s1_valid);
+  assign ahead_take = 2'(u_place.pick_valid);
   assign ahead_read = ahead_take + 2'(u_place.take_valid);
 
   always_comb begin
@@ -264,8 +267,9 @@ module sgn_formal_cal_place
       place_flight_legal : assert ((!flight_valid[0] || record_legal(flight[0], flight_wheel[0]))
           && (!flight_valid[1] || record_legal(flight[1], flight_wheel[1])));
       place_flight_count : assert (flight_valid != 2'b10 && 32'(flight_valid[0]) + 32'(flight_valid[1])
-          == 32'(u_place.read_valid) + 32'(u_place.take_valid) + 32'(u_place.s1_valid)
-          + 32'(u_place.s2_valid));
+          == 32'(u_place.read_valid) + 32'(u_place.take_valid) + 32'(u_place.pick_valid));
+      // Operations issue two cycles apart, so the take stage never has a neighbour.
+      place_spaced : assert (!u_place.take_valid || !u_place.read_valid && !u_place.pick_valid);
       if (u_place.read_valid) begin
         place_read_kept : assert (op_agrees(u_place.read_op, flight[ahead_read[0]])
             && u_place.read_wheel == flight_wheel[ahead_read[0]]
@@ -276,21 +280,16 @@ module sgn_formal_cal_place
             && u_place.take_wheel == flight_wheel[ahead_take[0]]
             && u_place.take_from == walked_slot(flight[ahead_take[0]]));
       end
-      if (u_place.s1_valid) begin
-        place_s1_kept : assert (op_agrees(u_place.s1_op, flight[ahead_s1[0]])
-            && u_place.s1_wheel == flight_wheel[ahead_s1[0]]
-            && u_place.s1_from == walked_slot(flight[ahead_s1[0]]));
-      end
-      if (u_place.s2_valid) begin
-        place_s2_kept : assert (u_place.s2_kind == flight[0].kind
-            && u_place.s2_port == flight[0].port && u_place.s2_local == flight[0].local_index
-            && u_place.s2_base == flight[0].base && u_place.s2_count == flight_wheel[0].count
-            && u_place.s2_from == (flight_wheel[0].started ? flight_wheel[0].slot
+      if (u_place.pick_valid) begin
+        place_pick_kept : assert (u_place.pick_kind == flight[0].kind
+            && u_place.pick_port == flight[0].port && u_place.pick_local == flight[0].local_index
+            && u_place.pick_base == flight[0].base && u_place.pick_count == flight_wheel[0].count
+            && u_place.pick_from == (flight_wheel[0].started ? flight_wheel[0].slot
             : walked_slot(flight[0]))
-            && (flight[0].kind == PLACE_COMMIT || u_place.s2_template.si_max == flight[0].si_max
-            && u_place.s2_template.prev_service == flight[0].list_frame
-            && u_place.s2_template.deadline == flight[0].list_frame + FRAME_W'(flight[0].si_max))
-            && (u_place.s2_in_window == CANDIDATES'((1 << (32'(flight[0].window) + 1)) - 1)));
+            && (flight[0].kind == PLACE_COMMIT || u_place.pick_template.si_max == flight[0].si_max
+            && u_place.pick_template.prev_service == flight[0].list_frame
+            && u_place.pick_template.deadline == flight[0].list_frame + FRAME_W'(flight[0].si_max))
+            && (u_place.pick_in_window == CANDIDATES'((1 << (32'(flight[0].window) + 1)) - 1)));
       end
     end
   end
@@ -313,10 +312,10 @@ module sgn_formal_cal_place
 
   always_comb begin
     if (rst_n) begin
-      place_in_order : assert (!u_place.s2_valid || flight_valid[0]);
+      place_in_order : assert (!u_place.pick_valid || flight_valid[0]);
       place_retire_order : assert (!retire || flight[0].kind != PLACE_COMMIT
           && retire_port == flight[0].port);
-      place_retire_each : assert (!u_place.s2_valid || flight[0].kind == PLACE_COMMIT || retire);
+      place_retire_each : assert (!u_place.pick_valid || flight[0].kind == PLACE_COMMIT || retire);
       if (insert_link) begin
         place_in_window : assert (chosen_offset <= SLOT_W'(flight[0].window));
         place_ahead : assert (ahead_of_walk != '0 && 32'(ahead_of_walk) <= WHEEL_SLOTS);
@@ -334,11 +333,18 @@ module sgn_formal_cal_place
   end
 
   // The placement is busy only from the cycle after it took an insert or a commit operation, and
-  // while idle it sends no request and pops, retires and misses nothing, which the proof of the
-  // calendar's mode assumes.
+  // while idle it sends no request and retires and misses nothing. It pops only as it loads an
+  // insert, when the calendar drained and the head stood in the cycle before, and with two popped
+  // inserts on their way only in a cycle in which the first retires. The proofs of the calendar's
+  // mode and insert queue assume these.
   logic busy_q;
   logic load_q;
   logic asking;
+  int unsigned inserts_ahead;  // popped and not retired
+
+  assign inserts_ahead = 32'(u_place.read_valid && u_place.read_op.kind != PLACE_COMMIT)
+      + 32'(u_place.take_valid && u_place.take_op.kind != PLACE_COMMIT)
+      + 32'(u_place.pick_valid && u_place.pick_kind != PLACE_COMMIT);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -346,7 +352,7 @@ module sgn_formal_cal_place
       load_q <= 1'b0;
     end else begin
       busy_q <= busy;
-      load_q <= drain && head_valid || op_valid;
+      load_q <= pop || op_valid && op_ready;
     end
   end
 
@@ -357,7 +363,10 @@ module sgn_formal_cal_place
       place_fix_idle : assert (u_place.fix_valid[0] || u_place.fix_state == '0
           && u_place.fix_valid == '0);
       place_busy_after_load : assert (!busy || busy_q || load_q);
-      place_quiet : assert (busy || !asking && !pop && !retire && !miss);
+      place_quiet : assert (busy || !asking && !retire && !miss);
+      place_pop_drains : assert (!pop || drain_q && head_valid_q && head_valid
+          && !u_place.entry_valid);
+      place_pop_room : assert (!pop || retire || inserts_ahead < 2);
     end
   end
 `else

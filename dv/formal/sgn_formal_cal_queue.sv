@@ -76,8 +76,9 @@ module sgn_formal_cal_queue
   end
 
   // PLACEMENT
-  // The placement retires its inserts in the order it pops them, at any later cycle. It issues an
-  // insert only while its read and capture stages are empty, so at most two are on their way.
+  // The placement retires its inserts in the order it pops them, at any later cycle. It pops an
+  // insert as it loads it and issues only while its read and pick stages are empty, so at most two
+  // are on their way, and a third is popped only in the cycle the first retires.
   logic [FLIGHT_DEPTH-1:0] flight_valid;
   logic [FLIGHT_DEPTH-1:0][PORT_W-1:0] flight_port;
   logic popped;

@@ -45,6 +45,7 @@ package sgn_tb_pkg;
   `include "sgn_tb_commit_wait_tests.svh"
   `include "sgn_tb_late_tests.svh"
   `include "sgn_tb_jump_tests.svh"
+  `include "sgn_tb_ports_tests.svh"
 endpackage
 // verilator lint_on UNDRIVEN
 // verilator lint_on UNUSEDSIGNAL

@@ -190,6 +190,7 @@ module tb_top;
         if (chosen == null) chosen = make_commit_wait_test(name, env);
         if (chosen == null) chosen = make_late_test(name, env);
         if (chosen == null) chosen = make_jump_test(name, env);
+        if (chosen == null) chosen = make_ports_test(name, env);
         return chosen;
       end
     endcase

@@ -109,6 +109,12 @@ module tb_cal;
   localparam int SHORT_GAP = 100;
   localparam int LONG_GAP = 33_000;  // walks past the 2^15 reach of a node stamp
   localparam int DEAD_GAP = 33;  // catch-up walks of a whole wheel, 33,792 slots in all
+  localparam int RATE_ALLOCS = 128;  // Alloc-IDs of the drain-rate run, two inserts each
+  // From the first insert of a run reaching the idle queue to the pending bit of its port falling
+  // after the last link: a cycle for the queue head, one for the drain mode, one for the placement
+  // to see the drain and the walked-node answer, one from the load to the issue, three from the
+  // issue to the link, and one for the pending count. Each insert after the first adds two cycles.
+  localparam int DRAIN_LATENCY = 6;
 
   logic   clk;
   logic   rst_n;
@@ -396,8 +402,8 @@ module tb_cal;
     if ((u_dut.u_commit.state.name() == "COMMIT_UNLINK") && !u_dut.u_commit.middle) unlink_end++;
     if (u_dut.u_place.link_max && u_dut.u_place.tail_held) chained_links++;
     if (u_dut.u_place.fix_push) tail_rewrites++;
-    if (u_dut.u_place.s2_valid && u_dut.u_place.s2_apply && u_dut.u_place.s2_min_update) begin
-      min_updates[u_dut.u_place.s2_port][u_dut.u_place.s2_local]++;
+    if (u_dut.u_place.pick_valid && u_dut.u_place.pick_apply && u_dut.u_place.pick_min_update) begin
+      min_updates[u_dut.u_place.pick_port][u_dut.u_place.pick_local]++;
     end
     if (u_dut.u_place.due_take && u_dut.u_place.due_hit) walked_takes++;
     if (u_dut.u_place.due_take && !u_dut.u_place.due_hit) node_reads++;
@@ -1174,6 +1180,71 @@ module tb_cal;
     set_budget(port, 5000);
   endtask
 
+  // A run of inserts of one port into an idle calendar, a served re-insert and an SImin insert of
+  // each Alloc-ID in turn, so that the word cache changes words on every link and each capture
+  // takes the word its predecessor evicted. The run must be linked within two cycles per insert
+  // of its first reaching the queue, and the walks that follow find every event where the model
+  // placed it.
+  longint rate_first_push;
+  bit rate_watch;
+
+  always @(negedge clk) begin
+    if (rst_n && rate_watch && (rate_first_push < 0) && insert.valid && insert.ready) begin
+      rate_first_push = cycle;
+    end
+  end
+
+  task automatic drain_rate(int port);
+    int unsigned list_frame;
+    int inserts;
+    int waited;
+    longint linked_after;
+    params_t values;
+    wait_quiet();
+    list_frame = next_frame[port];
+    values = fixed_params(8, 8, 0, 10);
+    values.service = SVC_BEST_EFFORT;
+    values.si_min = 3;
+    for (int index = 0; index < RATE_ALLOCS; index++) begin
+      values.fixed_service = random_service(1'b1);
+      commit_op(COMMIT_ACTIVATE, port, index, list_frame, values);
+    end
+    walk_frames(port, list_frame, 1);
+    next_frame[port] = sgn_cal_model::wrap(list_frame + 1);
+
+    rate_first_push = -1;
+    rate_watch = 1'b1;
+    insert_burst = 1'b1;
+    inserts = 0;
+    for (int index = 0; index < RATE_ALLOCS; index++) begin
+      post(INSERT_SERVED, port, index, list_frame);
+      post(INSERT_SI_MIN, port, index, list_frame);
+      apply_clear(port, index);
+      inserts += 2;
+    end
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > OP_TIMEOUT) fail("the drain-rate run never drained");
+    end while ((insert_items.size() != 0) || inserts_pending[port]);
+    linked_after = cycle - rate_first_push;
+    rate_watch = 1'b0;
+    insert_burst = 1'b0;
+    $display("tb_cal: %0d inserts of one port linked %0d cycles after the first reached the queue, bound %0d",
+             inserts, linked_after, 2 * inserts + DRAIN_LATENCY);
+    if (linked_after > longint'(2 * inserts + DRAIN_LATENCY)) begin
+      fail($sformatf("%0d inserts of one port took %0d cycles to link, over two cycles each plus %0d",
+                     inserts, linked_after, DRAIN_LATENCY));
+    end
+
+    for (int frame = 0; frame < 9; frame++) tick(port, 1, 0, 100, 0, 0);
+    for (int index = 0; index < RATE_ALLOCS; index++) begin
+      commit_op(COMMIT_DEACTIVATE, port, index, next_frame[port], values);
+    end
+    wait_quiet();
+  endtask
+
   // Commits in the frame their slot fires: a shorter SImax into a walked slot, a move to a later
   // frame, and a deactivation.
   task automatic commit_races(int port);
@@ -1861,6 +1932,7 @@ module tb_cal;
     next_frame[1] = sgn_cal_model::wrap(next_frame[1] + WHEEL_SLOTS);
 
     full_slot(0, 1);
+    drain_rate(6);
     interval_edges(2);
     booking_race(3);
     commit_races(4);

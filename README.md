@@ -122,8 +122,10 @@ on the plain build (`make build/tb/Vtb_top`, then `build/tb/Vtb_top +TEST=frame_
 ## Measured results
 
 Targets are the requirements' figures. `make test` figures are from the regression of `.ci/run` on
-`5f6b0af`, and `make long` ran on the same commit. The design has since changed only in the
-sequencer's split of work behind a queued job, which none of these runs exercises.
+`5f6b0af`, and `make long` ran on the same commit. The headroom and activity tests, `surplus_headroom`
+included, and `headroom_late_ports` were run again on the current design, whose calendar links an
+insert every second cycle, and their rows give those runs. The other rows predate that change and the sequencer's mend of its
+split of work behind a queued job.
 
 | quantity | measured | target | measured by |
 | --- | --- | --- | --- |
@@ -131,7 +133,9 @@ sequencer's split of work behind a queued job, which none of these runs exercise
 | cutoff to seal, 512 non-assured Alloc-IDs all granted surplus under SImin 2 to 9 | 3,208 cycles | 3,750 cycles | `make test`, `headroom_simin` |
 | the same with 32 reports taken from 39 to 8 cycles before the cutoff | 3,249 cycles | 3,750 cycles | `make test`, `headroom_late` |
 | the same with the last report taken in the cycle before the cutoff and the input FIFO full there | 3,269 cycles | 3,750 cycles | `make test`, `headroom_late_full` |
-| the same load on each of 8 ports in 30,000-cycle frames, cutoffs 3,750 cycles apart | 9,499 cycles, missed | 3,750 cycles | `make long`, `headroom_late_ports` |
+| the same load on each of 8 ports, every report early, cutoffs 3,750 cycles apart, in 30,000-cycle frames | 3,208 cycles | 3,750 cycles | `make test`, `headroom_ports` |
+| the same in 60,000-cycle frames | 3,208 cycles | 3,750 cycles | `make test`, `headroom_ports_rated` |
+| the same in 30,000-cycle frames with port 0's late reports as in `headroom_late_full` and the other ports' records 400 cycles before its cutoff | 3,257 cycles | 3,750 cycles | `make long`, `headroom_late_ports` |
 | cutoff to seal, 512 due fixed Alloc-IDs on one port | 1,587 cycles | 3,750 cycles | `make test`, `fixed_512` |
 | surplus phase of 512 contenders, worst job over seeds 1 and 2 | 1,953 cycles | 2,000 cycles (its budget within the 3,750) | `make test`, `tb_sur` |
 | unassigned bytes per saturated list, 200 frames | worst 28, mean 5.9 | below 288 (one burst overhead plus the minimum grant) | `make test`, `surplus_saturation` |
@@ -140,9 +144,9 @@ sequencer's split of work behind a queued job, which none of these runs exercise
 | SImax misses and over-budget placements, 2,020 lists of reporting and fixed load admitted at 90% by the rule | 0 and 0 | 0 misses | `make long`, `ingest_guarantee` (200 frames in `make test`) |
 | SImax misses, every phase on 8 ports at 90% admitted load with surplus, 2,000 frames on seeds 1 and 2 | 0 | 0 over 2,000 frames | `make long`, `surplus_random` (100 frames in `make test`) |
 | SImax misses, due events of one list at twice `CAPACITY` with the urgent ones fitting | 0 on seeds 1 and 2 | 0 | `make test`, `deadline_first` |
-| SRAM accesses, 5% reporting, fixed SImax 16 to 512, 64 port frames | 5,011 (78.3 per port frame) | below 10,544 | `make test`, `activity_sparse` |
-| SRAM accesses, 5% reporting, every fixed SImax at 8, 64 port frames, `LOOP_DELAY` 4 | 22,928 (358.2 per port frame) | below 25,892 | `make test`, `activity_fixed8` seed 1 |
-| the same at `LOOP_DELAY` 2, at `LOOP_DELAY` 8, and at `CUTOFF` 30,000 (half the frame) | 355.5, 355.4 and 359.4 per port frame | below 400.4, 403.2 and 404.2 | `make test`, `activity_fixed8` seeds 2 to 4 |
+| SRAM accesses, 5% reporting, fixed SImax 16 to 512, 64 port frames | 4,994 (78.0 per port frame) | below 10,544 | `make test`, `activity_sparse` |
+| SRAM accesses, 5% reporting, every fixed SImax at 8, 64 port frames, `LOOP_DELAY` 4 | 22,944 (358.5 per port frame) | below 25,892 | `make test`, `activity_fixed8` seed 1 |
+| the same at `LOOP_DELAY` 2, at `LOOP_DELAY` 8, and at `CUTOFF` 30,000 (half the frame) | 355.7, 355.5 and 359.8 per port frame | below 400.4, 403.2 and 404.2 | `make test`, `activity_fixed8` seeds 2 to 4 |
 | engine clock enables off | 97.7% (`u_grant`) to 100% (`u_stat`) | at least 85% | `make test`, `activity_sparse` |
 | line and branch coverage per RTL file, default arms excluded between `coverage_off` and `coverage_on` | 90% or more, lowest `sgn_regs_shadow.sv` at 90.5% of branches | 90% | `make coverage` in `.ci/run` on `08dd3fc` |
 | continuous integration on 2 processors (`taskset -c 0,1`, fresh clone, empty HOME) | 83.0 min, 157 processor-minutes, on `08dd3fc` | within 90 minutes | `.ci/run` |
@@ -253,7 +257,6 @@ Timing and layout:
 Performance:
 - A slot whose 512 SImax and 512 SImin events all fire walks in 2,053 cycles (`tb_cal`), longer than the 1,875-cycle walk lead, so such a job starts up to 178 cycles after its cutoff.
 - A relink of an SImin event costs 6 cycles where the specification's walk bound counts 4, so a slot of 512 relinked events would walk in about 3,088 cycles, found by reading the walk and not run.
-- Eight ports of the `headroom_simin` load (512 reporting Alloc-IDs each under SImax 1 and SImin 2 to 9) in 30,000-cycle frames fill the calendar's insert queue on every port, because a list posts up to 1,024 inserts, the queue links about one every three cycles and stops during walks, and a 3,750-cycle slot between cutoffs holds one job's inserts or one walk but not both. From the second list on the jobs launch late and seal up to 9,499 cycles after their cutoffs (`headroom_late_ports`, a known failure in `make long`).
 - The wait of a job or commit for the records taken before its cut is bounded by the specification at 98 cycles only while the context banks of those records are free, because statistics flushes and indirect reads at the same banks can slow it further.
 
 Calendar:
@@ -298,7 +301,6 @@ data corruption or hang. These items stand between main and the release:
 
 - `make pnr` of every unit, or of every partition of a unit too large to lay out whole,
 - the calendar's properties and the service chain, which stay below one turn of the wheel plus `SI_MAX` until the placement's linking and the fixed pass are proved alone.
-- the headroom target with eight ports of the `headroom_simin` load in 30,000-cycle frames, which needs a faster insert drain in the calendar.
 
 Met on the current design: the fixed-service accesses with no held state that grows with the loop
 delay or the cutoff, with `activity_fixed8` within its allowance at every loop delay and cutoff of
