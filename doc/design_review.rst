@@ -386,12 +386,14 @@ T4 are measured by ``activity_sparse`` and ``activity_fixed8``, and both meet th
        covers at most 43 records and 98 cycles, and the staging bound counts it per commit.
      - headroom_late, headroom_late_full, tb_rpt_take_wait, commit_after_burst
    * - H2
-     - Eight ports of the ``headroom_simin`` load in 30,000-cycle frames, cutoffs 3,750 cycles
-       apart. A list posts up to 1,024 inserts, which the calendar links about one every three
-       cycles and not during walks, so one job's inserts and the next port's walk overrun the slot
-       between two cutoffs. The insert queue fills on every port and the lists seal up to 9,499
-       cycles after their cutoffs.
+     - Eight ports of the ``headroom_simin`` load with cutoffs 3,750 cycles apart. A list posts up
+       to 1,024 inserts, which the calendar linked about one every three cycles and not during
+       walks, so one job's inserts and the next port's walk overran the gap between two cutoffs.
+       The insert queue filled, and lists sealed up to 11,670 cycles after their cutoffs in
+       30,000-cycle frames and 8,988 in 60,000-cycle frames.
      - high
-     - None yet. The calendar needs an insert rate that fits one job's inserts and one walk into
-       ``JOB_BUDGET``, and the README lists the miss.
-     - headroom_late_ports (``make long``, a known failure)
+     - The placement captures and compares in one stage and issues every second cycle, with its
+       writes in the cycles between, and pops the queue as an insert loads. The drain links 2.09
+       cycles per insert where it took 4.06, so one job's inserts and the next port's walk fit
+       between two cutoffs, and every list seals within 3,208 cycles with ``ERR_QUEUE`` 0.
+     - headroom_ports, headroom_ports_rated, headroom_late_ports (``make long``), tb_cal

@@ -268,7 +268,7 @@ placement pipeline empty and no RAM write on its way, they state the following f
 * Every list, followed from its head, reaches its tail within four hops through linked nodes of
   its own slot, each met once, and every linked node is reached from the head of its slot.
 * Every event is linked, due or idle in exactly the place that the checker's model gives it.
-* The walk, commit, old-tail and kept-bytes sequencers are idle, no insert is counted as pending,
+* The walk, commit and old-tail sequencers are idle, no insert is counted as pending,
   and the port's count of walked slots matches the frames that the harness has walked.
 
 These invariants do not close by k-induction within the stage budget. For the attempt we added
@@ -349,10 +349,12 @@ guarantees. The eight proofs below close by k-induction, so they hold at every d
        P2: The frame of a served insert is at or before its deadline, list frame plus ``SI_MAX``,
        and that of a carried insert is the next frame.
 
-       P3: Inserts retire in the order they were popped, each once, with at most two on their way.
+       P3: Inserts retire in the order they were popped, each once. Operations issue at least two
+       cycles apart, and a third popped insert is taken only in a cycle in which the first retires.
 
        P4: The placement turns busy only in the cycle after a drain with a queue head or an
-       offered commit operation, and while idle it sends no request and pops, retires and misses
+       offered commit operation. It pops only as it loads an insert, after a drain with a head that
+       stood in the cycle before, and while idle it sends no request and retires and misses
        nothing.
      - The queue head stands still until it is popped (Q1). The insert fields follow the context
        rules (``OFFSET`` + ``RANGE`` at most ``SI_MAX``, at most ``WHEEL_SLOTS``). No walk moves
@@ -372,7 +374,8 @@ guarantees. The eight proofs below close by k-induction, so they hold at every d
        retired, so a port is pending from the push of an insert until its retire. A head is
        counted in the queue's count.
      - The source holds a push with its entry until it is taken. The queue opens once and stays
-       open. The placement retires inserts in pop order, with at most two on their way.
+       open. The placement retires inserts in pop order, and takes a third popped insert only as the
+       first retires.
      - The source rule by the sequencer and its checkers in simulation. The opening by M2 of
        ``cal_mode``. The retire rule by P3 of ``cal_place``.
    * - Commit sequencer, ``sgn_cal_commit`` (``cal_commit``)
@@ -406,8 +409,7 @@ guarantees. The eight proofs below close by k-induction, so they hold at every d
        M5: No walk, commit or statistics read starts while an insert of its port is pending.
 
        M6: During a walk the banks see only the walk's requests, during a commit with the
-       placement idle only the commit's, and while the placement is busy only its own, but for the
-       kept-bytes read of a drain. Each answer comes from the bank of the port its request named.
+       placement idle only the commit's, and while the placement is busy only its own. Each answer comes from the bank of the port its request named.
      - The walk as W4, the commit sequencer as C2, the placement as P4 and the queue as Q3.
        Sources hold their requests until taken.
      - W4 by ``cal_walk``, C2 by ``cal_commit``, P4 by ``cal_place``, Q3 by ``cal_queue``. The
@@ -435,7 +437,7 @@ guarantees. The eight proofs below close by k-induction, so they hold at every d
        the drop when a walk is taken, W2, W4 and whole lists, the last bounded by ``cal``
        ``lists``. The take rule by ``cal_mode``, in which the placement is busy only in the
        commit and drain modes (``mode_place_where``), and by ``sgn_cal_place``, which takes only
-       when its entry register issues.
+       as its entry register loads an insert in the drain mode (P4).
    * - Walk positions, ``visit`` and ``stamp_reached`` of ``sgn_cal_pkg`` (``cal_wheel``)
      - V1: A stamp set as the placement sets it, the count of the port's last visit plus the slots
        from the last visited slot to its own, reads as linked by ``node_state`` and ``min_linked``
@@ -578,7 +580,7 @@ Calendar
   over budget, window full) and keep the solver off wide sums.
 * Reduction: the node-bytes paths are left out. No fixed-pass lookup or statistics read of node
   bytes is sent, a modify's merge is taken at once, and inserts and commits carry no fixed-service
-  fields, so the kept-bytes read of a served insert never runs. These paths move no event, and
+  fields, so no served insert keeps the bytes of its node. These paths move no event, and
   ``tb_cal`` and the ``node_bytes`` tests check them.
 * Reduction: every event is of the fixed type, and ``fixed_like`` is free. The type steers only the
   SImin events, which the properties do not follow and simulation checks.

@@ -104,11 +104,18 @@ popped unused in the next cycle.
 cycle. A statistics read therefore starts a cycle later, and every move started before the pass
 saw the hold is counted in ``words_open``.
 The calendar's drain lives in its placement (``u_place``). The placement builds an insert from
-the queue head into an entry register, and it pops the queue and takes the walked node when the
-entry issues its RAM reads a cycle or more later. The head and the walked-node answer therefore
-stay those of the entry until it issues. The next head is looked up while the entry is on its way,
-so an insert still enters every third cycle, and each insert or commit placement takes one cycle
-more. The insert queue (``u_queue``, laid out whole) raises ``insert.ready`` from a flop set from
+the queue head into an entry register, and it pops the queue and takes the walked node as the
+entry loads. The pop and the take are decided from flops, from the drain, the head and the
+table's answer of the cycle before, so that no path runs from the queue or the table through the
+placement back to them. The next head is looked up while the entry issues. An operation reads its
+node and slot words when it issues, captures the data and compares the candidate slots two cycles
+later, and chooses, books, links and writes in the pick stage after that. It issues only when no
+operation is in the pick stage, so operations issue every second cycle and the pick stage writes
+in the cycles between, and no RAM is read and written in one cycle. The operation behind another
+reads before that one's write and captures after it, from the word cache, the write record or the
+held node. The cached word and the held node are written back after eight idle cycles of the
+drain, or at once when the drain stops, so that the inserts of a job that come after a short gap
+find them still there. The insert queue (``u_queue``, laid out whole) raises ``insert.ready`` from a flop set from
 the count of the next cycle. The walked-node table drops a port's entries and forgets a commit's
 entry in the cycle of ready, from the request that the source still holds, and it chooses
 between the queue head and a statistics read as its key itself. The placement decodes the

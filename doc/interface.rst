@@ -473,7 +473,12 @@ than ``WALK_LEAD`` cycles before its cutoff, whatever ``CUTOFF`` and the tick st
 commit or another walk can only delay the walk. When the cutoffs of the enabled ports are spaced at
 least ``JOB_BUDGET`` apart, as software must space them, and every job's inserts are linked
 within 2 × ``JOB_BUDGET`` - ``WALK_LEAD`` = 5,625 cycles of its cutoff, a port starts its walk only
-after the port two cutoffs before it has released its nodes. The table then holds the nodes of at most two
+after the port two cutoffs before it has released its nodes. The calendar links an insert every
+second cycle while no walk, commit or statistics read holds it, so the inserts keep up when one
+job's inserts at two cycles each, the walk of the next port and the commits between two cutoffs
+take at most ``JOB_BUDGET``. A job of 512 Alloc-IDs that all take surplus under SImax 1 posts
+1,024 inserts, which take 2,048 cycles, and the next port's walk of its 512 SImax events about
+1,040. The table then holds the nodes of at most two
 ports, the one whose job runs or drains its inserts and the next in cutoff order. No fill is refused
 when the SImax events walked for any two lists with neighbouring cutoffs number at most 160,
 whatever ``CUTOFF``, the tick stagger, ``LOOP_DELAY`` or the number of Alloc-IDs provisioned. A job
@@ -1342,7 +1347,7 @@ the answer:
   at their head while their RAM is empty, of eight entries for statistics and 64 for inserts. Each
   queue RAM is written and read only behind a deeper backlog. The insert head is sized to hold
   every insert of one job, because the passes post up to one insert a cycle while the drain links
-  one every three cycles and stops while a walk or commit holds the calendar. A job that posts at
+  one every second cycle and stops while a walk or commit holds the calendar. A job that posts at
   most 64 inserts into an empty queue therefore never reaches the queue RAM. A job of the second
   mix posts about 60.
 * The calendar keeps the SImax nodes that a walk reads, up to 160 of them for all ports, until

@@ -35,7 +35,9 @@ Each unit testbench runs on seeds 1 and 2.
    * - tb_cal
      - Commits, walks and queued inserts against the calendar model, a full slot of 512 SImax and
        512 SImin events walked within the walk budget, flexible-interval edges, booking and commit
-       races, and resets in mid-traffic. Three tests of their own post an SImin insert after a
+       races, and resets in mid-traffic. A run of 256 inserts of one port into an idle calendar, a
+       served re-insert and an SImin insert per Alloc-ID in alternating slot words, must be linked
+       within 2 × 256 + 6 cycles of the first reaching the queue. Three tests of their own post an SImin insert after a
        gap and check that only the walk of the frame ``SI_MIN`` after its list sets the eligible
        bit. In ``tb_cal_simin_short`` and ``tb_cal_simin_long`` the Alloc-ID's previous SImin
        event fired 100 and 33,000 one-slot walks before. In ``tb_cal_simin_dead`` it was found
@@ -317,9 +319,20 @@ Each top-level test runs on seed 1, and a few also on seed 2.
        records of a frame from 400 cycles before port 0's cutoff, so port 0's FIFO drains about one
        record in nine cycles. Its last 14 late reports are taken one a cycle up to the cutoff with
        usage records beside the last three, and the other 18 from 400 cycles before it. Every list
-       of every port must seal within 3,750 cycles of its cutoff. ``ERR_QUEUE`` is counted but not
-       checked. Provisioning 512 Alloc-IDs on each port takes 32 of these frames, so the test runs
-       for about 80 s, in ``make long``.
+       of every port must seal within 3,750 cycles of its cutoff. ``ERR_QUEUE`` is printed.
+       Provisioning 512 Alloc-IDs on each port takes 32 of these frames, so the test runs for about
+       90 s, in ``make long``.
+   * - headroom_ports
+     - The headroom_late load on all eight ports, with ``PORT_ENABLE`` 0xFF and port *p* ticking
+       3,750 × *p* cycles after port 0 in 30,000-cycle frames, so the cutoffs come exactly
+       ``JOB_BUDGET`` apart and no ``ERR_SPACING`` is flagged. Every Alloc-ID reports once a frame
+       from 5 cycles after its port's tick, and the usage records of each list follow once it has
+       streamed. For three frames, every list of every port from the first with reports must seal
+       within 3,750 cycles of its cutoff and carry no late flag, ``ERR_LATE`` and ``ERR_QUEUE``
+       must stay 0 on every port, and every list follows the model.
+   * - headroom_ports_rated
+     - As headroom_ports in the rated 60,000-cycle frames, with the cutoffs still 3,750 cycles
+       apart.
    * - deadline_first
      - Ports 0 and 1 at about 57% admitted load, where the due events of one list need twice
        ``CAPACITY`` (32,352 of 16,000 bytes on port 0) and its urgent ones 10,232. Alloc-IDs that
@@ -710,9 +723,8 @@ The measured figures are in the README, each with the make target that measured 
      - Status
    * - Headroom: each list sealed within 3,750 cycles of its cutoff
      - surplus_headroom, fixed_512, headroom_simin, headroom_late, headroom_late_full,
-       headroom_late_ports
-     - met in the first five, missed in headroom_late_ports, a known failure whose jobs fall
-       behind the calendar's insert queue from the second list on
+       headroom_ports, headroom_ports_rated, headroom_late_ports
+     - met in every one
    * - Guarantees: no SImax miss over 2,000 frames at 90% admitted load
      - fixed_guarantee, ingest_guarantee, surplus_random, overhead_booking
      - checked by each test, which fails on any miss, and the guarantee tests also fail on any
