@@ -567,6 +567,11 @@ stopped. Beyond that table, from ``make pnr PNR_UNITS=<unit>``:
   global routing. Clock tree synthesis put in 2,806 hold buffers against a clock skew of 461 ps
   across the macro array. Its detailed routing held 15.4 GB at 30% of the first iteration,
   with 2,599 violations, and was stopped there.
+* ``sgn_seq`` (``79e49ff``) has 19,677 cells after repair on its 30% core. It routed on the grid
+  of ``syn/pdn.tcl`` clean after the fifth iteration of the detailed router, whose first three
+  left 5,074, 682 and 360 violations, with a router peak of 5.0 GB. It meets WC setup by +0.6 ps
+  through 32 cells from ``serve_count_q`` to the work count of a port, which the split of work
+  behind a queued job lengthened, and BC hold by +28.0 ps.
 * ``sgn_stat_err`` (``3dded7d``) has 15,759 cells and a 75 µm die. It routed clean after iteration 6
   of the detailed router, whose first three iterations left 3,837, 393 and 290 violations, and the
   router peaked at 3.9 GB.

@@ -212,14 +212,13 @@ buffering runs from `tick.commit_port` of `sgn_seq` into the take FIFOs of `sgn_
 Layout by `make pnr PNR_UNITS=<unit>` at 2,083 ps with half the period on each side of the unit's
 ports, WC and BC after routing, hold repaired to a margin of 20 ps. A layout that stopped gives its
 figures after global routing. Power is at the flow's default activity. The RTL of every unit in the
-table is the current design's, except that of `sgn_seq`, which predates the mend of its split of
-work behind a queued job.
+table is the current design's.
 
 | unit | cells | area | utilisation | WC setup slack | BC hold slack | DRC | unrouted nets | power at WC | run on |
 | --- | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: | --- |
 | `sgn_act` | 5,210 | 693.6 µm² | 16.1% | +404.1 ps | +50.2 ps | 0 | 0 | 1.070 mW | `c35645e` |
 | `sgn_pred` | 16,908 and 4 macros | 3,822.3 µm² | 30.8% | +167.1 ps | +12.2 ps | 0 | 0 | not read | `78c4cb9` |
-| `sgn_seq` | 16,144 | 2,129.4 µm² | 31.5% | +249.9 ps | +27.1 ps | 0 | 0 | 2.700 mW | `9cb8033` |
+| `sgn_seq` | 19,677 | 2,518.4 µm² | 31.6% | +0.6 ps | +28.0 ps | 0 | 0 | 3.600 mW | `79e49ff`, sparse rail vias |
 | `sgn_regs` | 30,075 and 16 macros | 5,330.1 µm² | 21.4% | +3.5 ps | +24.2 ps | 0 | 0 | 48.600 mW | `051d630`, sparse rail vias |
 | `sgn_sur` at its layout size | 37,400 | 5,690.3 µm² | 41.7% | +106.6 ps | +27.5 ps | 0 | 0 | 9.170 mW | `db8df07`, sparse rail vias |
 | `sgn_ctx` at its layout size | 40,250 and 2 macros | 9,033.0 µm² | 16.7% | -4.5 ps | +7.2 ps | 0 | 0 | 9.980 mW | `df3d845`, sparse rail vias, misses at its input port |
@@ -246,7 +245,8 @@ Timing and layout:
 - The rest of `sgn_stat` (`sgn_stat_rest`, with its 112 macros) needed 12.4 GB to route even on the sparse rail vias.
 - `sgn_regs` needed 9.2 GB to route even on the sparse rail vias.
 - `sgn_regs` meets WC setup by only +3.5 ps after layout, on the path from the `tick.list_frame` port to `push_target`.
-- The layouts of `sgn_act`, `sgn_pred`, `sgn_seq` and the pending halves of `sgn_gtd` predate the sparse rail vias of `syn/pdn.tcl` and were made on the platform's power grid.
+- `sgn_seq` meets WC setup by only +0.6 ps after layout, through 32 cells from the served count of a share to the work count of its port, which the split of work behind a queued job made deeper.
+- The layouts of `sgn_act`, `sgn_pred` and the pending halves of `sgn_gtd` predate the sparse rail vias of `syn/pdn.tcl` and were made on the platform's power grid.
 - `sgn_ctx` routes clean at its layout size on its 15% core with fenced macros, with a router peak of 15.2 GB, but misses WC setup by 4.5 ps from its `held.records` input port, which the cut gives half the period, through 20 cells into the old-word register of a bank, and meets BC hold by only +7.2 ps, inside the 20 ps repair margin. It is the first routed attempt.
 - The rest of `sgn_grant` (`sgn_grant_rest`) routes clean but misses WC setup by 231.8 ps and BC setup by 133.4 ps at its cut from the ledger. The seal's placement logic after the ledger's `chain_local` pin needs more than the half period that the cut leaves it, the ledger's `order_onu` runs through the seal straight back to its `burst_slot` pin, which the cut leaves no time for. `make elab` passes such a copied bit as a feed-through that `syn/partition.tcl` drops, but the script drops only the copy of a whole port, and this one is a slice, and nets from the unit's ports straight to the ledger's pins miss BC hold by 8.0 ps.
 - `sgn_rpt`, `sgn_cal` and the ledger of `sgn_grant` have not been laid out. Every partition of `sgn_gtd` has, and its rest meets BC hold by +16.9 ps, inside the 20 ps repair margin, and needed 10.3 GB to route. The partitions of `sgn_rpt` have 45,957 to 59,549 cells at its layout size, and the walked-node table of `sgn_cal` alone 137,496, above the 30,000 that route in about an hour.
