@@ -433,13 +433,15 @@ no error.
 
 **Overrun.** A tick that finds the port's previous job queued or running flags ``ERR_OVERRUN``. Its
 commit and walk wait for that job to seal. A tick that comes while an earlier tick's commit or
-walk is still pending also flags ``ERR_OVERRUN``. When that commit has not started and its job has
-not been queued, the two merge into one commit at the newer *L* and one walk that ends at it,
-capped at ``WHEEL_SLOTS`` slots. As for a tick error, the frames before *L* are walked before the
-commit and *L* after it. Otherwise the new tick's commit and walk follow once the earlier walk has
-ended. When the earlier tick's job has been queued, its commit and walk, skipped frames included,
-run first and the new tick's wait for the seal, so the job sees no change that targets a later
-list.
+walk is still pending also flags ``ERR_OVERRUN``. When neither that commit nor that walk has
+started and its job has not been queued, the two merge into one commit at the newer *L* and one
+walk that ends at it, capped at ``WHEEL_SLOTS`` slots. As for a tick error, the frames before *L*
+are walked before the commit and *L* after it. Otherwise the new tick's commit and walk follow once
+the earlier walk has ended. This holds also for a tick that comes while the skipped frames of the
+earlier tick are walked ahead of its commit. The calendar keeps one open walk per port, and a
+merged walk would start again from slots that the running one has already passed. When the earlier
+tick's job has been queued, its commit and walk, skipped frames included, run first and the new
+tick's wait for the seal, so the job sees no change that targets a later list.
 
 **Walk timing.** A walk that waits for its lead starts at once when the port's job of *L* has been
 queued, when the cutoff has been dropped or when a later tick of the port has been taken, so a

@@ -463,8 +463,9 @@ Each top-level test runs on seed 1, and a few also on seed 2.
        0 jumps, so both of port 0's jumps merge. The checks are those of tick_jump_twice.
    * - tick_jump_twice_merge
      - As tick_jump_twice, with the second jump 150 or 1,500 cycles into the first one's catch-up
-       walk, before the first commit, so the two must merge into one commit at the second list and
-       the activation staged for the first list takes the second as its frame. A known failure.
+       walk, before the first commit. That walk has started, so the two must not merge. The first
+       commit and walk end before the second tick's start, the first list is skipped, and the
+       activation staged for the first list keeps it as its frame and counts the miss that follows.
    * - tick_jump_twice_behind
      - Port 1's catch-up walk holds the calendar when port 0 jumps past the wheel to list *L1*, whose
        cutoff queues its job behind the waiting work. Port 0 then jumps to *L2*, past the wheel on

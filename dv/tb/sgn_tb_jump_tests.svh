@@ -301,22 +301,20 @@ virtual class sgn_jump_twice_test extends sgn_wrap_test;
     trial.first_listed = 0;
     trial.overruns = 0;
     case (kind)
-      // Before the first list's cutoff, inside the catch-up walk
-      "merge_early": begin
+      // Inside the catch-up walk, before the first list's cutoff. The walk has started, so no merge.
+      "catch_up": begin
         trial.first_cutoff = CUTOFF;
         trial.second_cutoff = CUTOFF;
         trial.gap = 150;
-        trial.merge = 1;
         trial.overruns = 1;
       end
       // Inside the catch-up walk, the first list's cutoff far off
-      "merge_walk": begin
+      "catch_up_long": begin
         trial.first_cutoff = LONG_CUTOFF;
         trial.second_cutoff = LONG_CUTOFF;
         trial.deadline = LONG_DEADLINE;
         trial.gap = 1_500;
         trial.settle = LONG_DEADLINE;
-        trial.merge = 1;
         trial.overruns = 1;
       end
       // The commit done and the walk of the first list waiting for its lead
@@ -406,9 +404,10 @@ class sgn_test_tick_jump_twice extends sgn_jump_twice_test;
 endclass
 
 // TICK_JUMP_TWICE_MERGE
-// The second jump comes inside the first one's catch-up walk, before or after the first list's
-// cutoff, so the first commit has not started and the two merge into one commit at the second list
-// frame. The activation staged for the first list must take the second as its activation frame.
+// The second jump comes inside the first one's catch-up walk, before the first commit, with the first
+// list's cutoff near or far off. That walk has started, so the two ticks do not merge. The first
+// commit and walk end before the second tick's start, and the activation staged for the first list
+// keeps the first as its activation frame.
 class sgn_test_tick_jump_twice_merge extends sgn_jump_twice_test;
   function new(sgn_env env);
     super.new("tick_jump_twice_merge", env);
@@ -418,11 +417,11 @@ class sgn_test_tick_jump_twice_merge extends sgn_jump_twice_test;
     jump_trial_t trials[$];
     start_port0_alone();
     start_reporters();
-    trials.push_back(timing("merge_early", WHEEL_SLOTS));
-    trials.push_back(timing("merge_early", $urandom_range(60, 2)));
-    trials.push_back(timing("merge_walk", WHEEL_SLOTS));
-    trials.push_back(timing("merge_walk", 2 * WHEEL_SLOTS));
-    trials.push_back(timing("merge_walk", WHEEL_SLOTS + $urandom_range(WHEEL_SLOTS - 1, 1)));
+    trials.push_back(timing("catch_up", WHEEL_SLOTS));
+    trials.push_back(timing("catch_up", $urandom_range(60, 2)));
+    trials.push_back(timing("catch_up_long", WHEEL_SLOTS));
+    trials.push_back(timing("catch_up_long", 2 * WHEEL_SLOTS));
+    trials.push_back(timing("catch_up_long", WHEEL_SLOTS + $urandom_range(WHEEL_SLOTS - 1, 1)));
     trials.shuffle();
     foreach (trials[i]) run_trial(trials[i]);
     finish_test();
@@ -625,8 +624,7 @@ class sgn_test_tick_walk_wait extends sgn_jump_twice_test;
     wait_ticks(0, 1);
     env.framer[0].next_frame = lists[1] - 1'b1;
     env.framer[0].next_tick_cycle = env.framer[0].last_tick_cycle + 150;
-    // Inside the catch-up walk, ahead of its commit, so the two merge
-    env.model.merge_next[0] = 1;
+    // Inside the catch-up walk, so no merge
     wait_ticks(0, 1);
     env.framer[0].next_frame = lists[2] - 1'b1;
     env.framer[0].next_tick_cycle = env.framer[0].last_tick_cycle + 600;

@@ -154,7 +154,7 @@ class sgn_ref_model;
   stage_entry_t shadow[NUM_PORTS][$];
   bit [FRAME_W-1:0] last_target[NUM_PORTS];
   sgn_port_event events[NUM_PORTS][$];
-  bit merge_next[NUM_PORTS];  // set by a test whose next tick finds the last commit still waiting
+  bit merge_next[NUM_PORTS];  // set by a test whose next tick finds the last commit and walk both not started
   longint unsigned cutoff_cycles[NUM_PORTS][$];
 
   // ENGINE STATE
@@ -407,7 +407,8 @@ class sgn_ref_model;
     end
     if (pending != null && pending.deadline_cycle > cycle) pending.deadline_cycle = cycle;
 
-    // A commit that has not started merges into this tick's commit and walk
+    // A commit and walk that have not started merge into this tick's. A test sets merge_next only from
+    // its own timing, because a tick during the skipped frames' walk ahead of a commit does not merge.
     if (merge_next[port] && pending != null) begin
       event_item.walk_count += pending.walk_count;
       if (event_item.walk_count > WHEEL_SLOTS) event_item.walk_count = WHEEL_SLOTS;

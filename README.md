@@ -263,7 +263,6 @@ Calendar:
 - The calendar keeps one open walk debt per port, so a walk that passed slots over again before coming round to the last ones would misread their nodes. `walk_debt_settled` fires on it, and neither the sequencer nor the double-jump tests (`tick_jump_twice` and the four after it) are known to do it.
 - An event marks its age in walked slots, not frames, so one left due by skipped jobs across tick jumps of more than about 2,048 frames each can lie 2^15 frames past its deadline before it has been due for 2^14 walked slots, and then counts no miss.
 - The reference model takes a commit to start at its tick unless the test gives the start, as `record_before_commit` does from `JOB_CYCLES`, because the seal and the insert drain that a commit waits for are not seen at the ports. The tests therefore allow the `ERR_DROPPED` count of a record taken within 1,000 cycles after a tick that commits its Alloc-ID.
-- A tick that comes during an earlier tick's catch-up walk, before that tick's commit, is not merged with it as the specification says, so the earlier list's activations keep the earlier list as their frame and one more miss is counted (`tick_jump_twice_merge`, a known failure).
 
 Guarantee and admission:
 - The guarantee holds only under the admission rule of the specification, so `SI_MAX` below 3 or `RANGE` below 2 relies on `ERR_BUDGET` staying 0, and no guarantee test uses them.
