@@ -185,14 +185,14 @@ and the walk positions from `scripts/formal.sh` run on their own.
 `make synth` synthesizes every unit and the top apart at full size, buffers each unit alone, joins
 the netlists and times the joined netlist whole in OpenSTA, with the top's own port delays and no
 budget at the cuts. The buffering has no placement and no wire load, and no hold is repaired there.
-The figures are from `make synth` on `db8df07`, before the sequencer's split of work behind a queued
-job was mended (39 minutes of wall time with
-two parts at a time, the units whose sources had not changed not synthesized again).
+The figures are from `make synth` on `05fa4b0`, the current design (27 minutes of wall time with
+two parts at a time, only `sgn_cal` and `sgn_seq` synthesized again, the other units from their
+synthesis at `df3d845`, whose sources are the same).
 
 | unit | standard cells, buffered | RAM macros | WC setup, joined | BC hold, joined |
 | --- | ---: | ---: | ---: | ---: |
-| `sgn_rpt` | 824,488 | 0 | +193.3 ps | +36.7 ps |
-| `sgn_cal` | 346,652 | 288 | +383.6 ps | +11.4 ps |
+| `sgn_rpt` | 824,488 | 0 | +160.6 ps | +36.7 ps |
+| `sgn_cal` | 335,870 | 288 | +400.4 ps | +11.4 ps |
 | `sgn_ctx` | 256,708 | 160 | +413.2 ps | +25.1 ps |
 | `sgn_sur` | 230,352 | 45 | +544.9 ps | +26.6 ps |
 | `sgn_grant` | 150,439 | 116 | +645.1 ps | +10.9 ps |
@@ -200,14 +200,15 @@ two parts at a time, the units whose sources had not changed not synthesized aga
 | `sgn_stat` | 41,926 | 112 | +925.5 ps | +31.4 ps |
 | `sgn_regs` | 31,102 | 16 | +933.0 ps | +27.6 ps |
 | `sgn_pred` | 19,018 | 4 | +885.5 ps | +49.2 ps |
-| `sgn_seq` | 18,111 | 0 | +687.3 ps | +34.4 ps |
+| `sgn_seq` | 21,697 | 0 | +71.2 ps | +34.4 ps |
 | `sgn_act` | 6,122 | 0 | +1,218.1 ps | +51.3 ps |
 | joins and top | 12,208 | 0 | +1,225.8 ps | +50.2 ps |
-| joined netlist | 2,056,986 | 741 | +193.3 ps | +10.9 ps |
+| joined netlist | 2,049,790 | 741 | +71.2 ps | +10.9 ps |
 
-Before buffering the joined netlist has 1,884,811 cells and misses WC setup by 361.1 ps on the
+Before buffering the joined netlist has 1,879,020 cells and misses WC setup by 361.1 ps on the
 fanout of the ledger front and BC hold by 2.3 ps into a word RAM of `sgn_cal`. The worst path after
-buffering runs from `tick.commit_port` of `sgn_seq` into the take FIFOs of `sgn_rpt` at depth 53.
+buffering runs inside `sgn_seq`, from the served count of a share to the work count of a port, at
+depth 50.
 
 Layout by `make pnr PNR_UNITS=<unit>` at 2,083 ps with half the period on each side of the unit's
 ports, WC and BC after routing, hold repaired to a margin of 20 ps. A layout that stopped gives its
@@ -252,7 +253,7 @@ Timing and layout:
 - `sgn_rpt`, `sgn_cal` and the ledger of `sgn_grant` have not been laid out. Every partition of `sgn_gtd` has, and its rest meets BC hold by +16.9 ps, inside the 20 ps repair margin, and needed 10.3 GB to route. The partitions of `sgn_rpt` have 45,957 to 59,549 cells at its layout size, and the walked-node table of `sgn_cal` alone 137,496, above the 30,000 that route in about an hour.
 - Power has been read at the flow's default activity only.
 - The traffic bench of `make gate` runs on the netlist in Verilator with every standard cell written out as the function of its Liberty cell (`dv/gate/sgn_gate_functions.py`) and the clock gate as a latch model, not with the platform's cell models, on which Verilator wrote no C++ in 56 minutes. The bench has a top of its own because the test library of `tb_top` does not elaborate at the small build.
-- The water-fill lanes of `sgn_sur_fill` load their line and lane mask in every cycle, so a cycle without a read carries lanes never written, which made the `u_sur` request unknown in one earlier netlist replay of `tb_gate_lists` and can come back.
+- `make gate` on `eafbfb4` fails in the netlist replay of `tb_gate_lists`: from cycle 2,528 the handshake outputs are unknown. The unknown value enters the water-fill lanes of `sgn_sur_fill` from a list line of the job (cycle 2,479) and reaches the ledger through the surplus requests. The replay fails the same way on the netlists of `79e49ff` and of `05fa4b0` without the sequencer's mend, so neither the calendar's faster drain nor that mend alone brings it. Its first source has not been found. The other four runs pass, the traffic bench on the netlist included.
 
 Performance:
 - A slot whose 512 SImax and 512 SImin events all fire walks in 2,053 cycles (`tb_cal`), longer than the 1,875-cycle walk lead, so such a job starts up to 178 cycles after its cutoff.
