@@ -149,7 +149,7 @@ split of work behind a queued job.
 | the same at `LOOP_DELAY` 2, at `LOOP_DELAY` 8, and at `CUTOFF` 30,000 (half the frame) | 355.7, 355.5 and 359.8 per port frame | below 400.4, 403.2 and 404.2 | `make test`, `activity_fixed8` seeds 2 to 4 |
 | engine clock enables off | 97.7% (`u_grant`) to 100% (`u_stat`) | at least 85% | `make test`, `activity_sparse` |
 | line and branch coverage per RTL file, default arms excluded between `coverage_off` and `coverage_on` | 90% or more, lowest `sgn_regs_shadow.sv` at 90.5% of branches | 90% | `make coverage` in `.ci/run` on `08dd3fc` |
-| continuous integration on 2 processors (`taskset -c 0,1`, fresh clone, empty HOME) | 83.0 min, 157 processor-minutes, on `08dd3fc` | within 90 minutes | `.ci/run` |
+| continuous integration on 2 processors (`taskset -c 0,1`, fresh clone, empty HOME) | 84.4 min, 168 processor-minutes, on `eafbfb4` | within 90 minutes | `.ci/run` |
 | continuous integration on 8 processors | 29.6 min, 232 processor-minutes, before the regression's runs were shortened | half an hour (aim) | `.ci/run` |
 
 The *Implementation notes* (Activity) break the SRAM accesses down by RAM.
@@ -274,7 +274,7 @@ Guarantee and admission:
 - The SImax checker (`sgn_formal_service_chk`) holds no Alloc-ID to `SI_MAX` while its port is outside the guarantee, so the rule that a miss needs urgent events that do not fit `CAPACITY` together is checked in `budget_overbook`, `deadline_first` and `surplus_random` only through the model's miss counts.
 
 Verification:
-- `.ci/run` on 2 processors takes 83.0 minutes, 7 minutes inside its limit, and took 88.1 minutes on `5f6b0af` before its builds were made faster, while the other six processors carried layouts and long runs.
+- `.ci/run` on 2 processors takes 84.4 minutes on `eafbfb4`, under 6 minutes inside its limit, while the other six processors carried synthesis and gate-level runs.
 - The calendar's properties and the service chain are bounded below the 63 cycles of one turn of the wheel plus `SI_MAX` (calendar 40 and 30, service chain 22, which covers the first job only), because their k-induction did not close within the stage's time. The walk, the insert queue, the RAM banks, the commit sequencer, the mode of `sgn_cal`, the walked-node table, the walk positions and the placement's choice of slot are proved alone at every depth, but the placement's linking of lists, the joins of `sgn_cal` around the walked-node table and the fixed pass of `sgn_gtd` are not, so the chain to `cal_due_in_time` rests on the bounded tasks and simulation at those links.
 - The walk proof assumes that every SImin list ends within `ALLOCS_PER_PORT` nodes, which only simulation checks.
 - The list invariants are bounded at 30 cycles rather than 32 to pay for the proofs of the calendar's parts, so the placement's linking of lists, which only they and `cal_due_once` and `cal_due_in_time` check formally, is covered by them for two cycles fewer.
