@@ -719,8 +719,10 @@ data is inverted.
 every ONU-ID, so the ledger's burst table of 1,024 entries maps onto 32 ``fakeregfile_32x46``
 macros, and the netlist benches load our own model of that macro from ``dv/gate``, because the
 platform's macro models merge a written word into the old one and its model of this shape does not
-parse. Measured by ``make gate`` on ``966e987``, the current design's RTL, with the synthesis up to
-date from an earlier run on the same RTL:
+parse. Measured by ``make gate`` on ``966e987``, before the calendar's two-cycle placement and the
+sequencer's split of work behind a queued job, with the synthesis up to date from an earlier run on
+the same RTL. On ``eafbfb4`` the same runs pass but the netlist replay of ``tb_gate_lists``, whose
+handshake outputs turn unknown from cycle 2,528 (see the README's known issues):
 
 .. list-table::
    :header-rows: 1
